@@ -1,0 +1,18 @@
++incdir+${SWL_ROOT}/rtl/common
+${SWL_ROOT}/rtl/common/swl_lpm_pkg.sv
+${SWL_ROOT}/rtl/common/swl_reset_sync.sv
+${SWL_ROOT}/rtl/common/swl_rr_arb.sv
+${SWL_ROOT}/rtl/common/swl_fifo.sv
+${SWL_ROOT}/rtl/common/swl_skid.sv
+${SWL_ROOT}/rtl/common/swl_free_list.sv
+${SWL_ROOT}/rtl/common/swl_ram_1rw.sv
+${SWL_ROOT}/rtl/common/swl_ram_1r1w.sv
+${SWL_ROOT}/rtl/units/swl_admission.sv
+${SWL_ROOT}/rtl/units/swl_hash.sv
+${SWL_ROOT}/rtl/units/swl_bloom.sv
+${SWL_ROOT}/rtl/units/swl_prio_select.sv
+${SWL_ROOT}/rtl/units/swl_probe_sched.sv
+${SWL_ROOT}/rtl/units/swl_read_tracker.sv
+${SWL_ROOT}/rtl/units/swl_completion.sv
+${SWL_ROOT}/rtl/units/swl_regs.sv
+${SWL_ROOT}/rtl/top/swl_lpm.sv
