@@ -422,12 +422,37 @@ package swl_lpm_pkg;
   localparam logic [ApbAddrW-1:0] RegDrainBusy = 16'h001C;
   localparam logic [ApbAddrW-1:0] RegSharedInUse = 16'h0020;
   localparam logic [ApbAddrW-1:0] RegMatrixBase = 16'h0400;
+
+  // Live per-tenant registers at RegTenantBase + t * TenantStride
   localparam logic [ApbAddrW-1:0] RegTenantBase = 16'h1000;
   localparam int unsigned TenantStride = 'h40;
+  localparam int unsigned TenantCtrlOffset = 'h00;
+  localparam int unsigned TenantWeightOffset = 'h04;
+  localparam int unsigned TenantGuaranteeOffset = 'h08;
+  localparam int unsigned TenantSharedMaxOffset = 'h0C;
+  localparam int unsigned TenantWindowLoOffset = 'h10;
+  localparam int unsigned TenantWindowHiOffset = 'h14;
+  localparam int unsigned TenantWindowLog2Offset = 'h18;
+  localparam int unsigned TenantChargedOffset = 'h1C;
+  localparam int unsigned TenantStatusOffset = 'h20;
+
+  // Configuration banks at RegBankBase + t * BankTenantStride + b * BankStride,
+  // family blocks at f * FamilyStride inside a bank
   localparam logic [ApbAddrW-1:0] RegBankBase = 16'h4000;
   localparam int unsigned BankTenantStride = 'h400;
   localparam int unsigned BankStride = 'h200;
-  localparam int unsigned FamilyStride = 'h100;
+  localparam int unsigned FamilyStride = 'h80;
+  localparam int unsigned FamLengthsOffset = 'h00;
+  localparam int unsigned FamRegionOffset = 'h20;
+  localparam int unsigned FamTableLoOffset = 'h24;
+  localparam int unsigned FamTableHiOffset = 'h28;
+  localparam int unsigned FamTableLog2Offset = 'h2C;
+  localparam int unsigned FamSaltLoOffset = 'h30;
+  localparam int unsigned FamSaltHiOffset = 'h34;
+  localparam int unsigned FamDefaultOffset = 'h38;
+  localparam int unsigned BankBudgetOffset = 'h100;
+
+  // Statistics, reserved, at RegStatsBase + t * StatsStride
   localparam logic [ApbAddrW-1:0] RegStatsBase = 16'h8000;
   localparam int unsigned StatsStride = 'h40;
 
