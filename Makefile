@@ -1,0 +1,44 @@
+# Swellendam-LPM build and test entry points
+SWL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+export SWL_ROOT
+BUILD_DIR := $(SWL_ROOT)/build
+FILELIST := $(SWL_ROOT)/rtl/swl_lpm.f
+BUILDS := BuildLarge BuildSmall
+JOBS ?= $(shell nproc)
+
+.PHONY: all lint lint-verilator lint-slang elab test coverage synth help
+all: lint elab test
+
+help:
+	@echo "make lint      Verilator -Wall and slang on both builds"
+	@echo "make elab      synthesis read-in: no latch, loop, undriven or multiply driven net"
+	@echo "make test      unit and top-level tests on both builds"
+	@echo "make coverage  line and branch coverage of the top-level tests"
+	@echo "make synth     synthesis and timing of both builds"
+
+# Lint
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@for b in 0 1; do \
+	  echo "lint: verilator build $$b"; \
+	  verilator --lint-only -Wall $(SWL_ROOT)/rtl/lint/verilator.vlt -f $(FILELIST) \
+	    --top-module swl_lpm -GBuild=$$b || exit 1; \
+	done
+
+lint-slang:
+	@for b in $(BUILDS); do \
+	  echo "lint: slang $$b"; \
+	  slang -f $(FILELIST) --top swl_lpm -G Build=$$b -Weverything \
+	    -Wno-unused-but-set-variable -Wno-unused -Wno-implicit-net-port \
+	    --error-limit=20 -q || exit 1; \
+	done
+
+include $(SWL_ROOT)/tools/tools.mk
+-include $(SWL_ROOT)/dv/model/model.mk
+-include $(SWL_ROOT)/dv/tb/tb.mk
+-include $(SWL_ROOT)/dv/unit/unit.mk
+
+# Continuous integration: the command named in the README
+.PHONY: ci
+ci: lint elab test
