@@ -674,6 +674,27 @@ words can only be loaded by a testbench. The formats below are fixed.
    * - 31:28
      - reserved
 
+Update ordering rules
+~~~~~~~~~~~~~~~~~~~~~
+
+The update engine will keep these rules, which the tests of its change
+check:
+
+* A new entry is written with its valid bit clear, and the header bit is set
+  only after that write's response. A new overflow bucket is written whole
+  before the primary's header links it.
+* A filter word is written at the command's retirement, after every bucket
+  write response of that command and of all earlier commands, and the
+  response follows in command order.
+* A DELETE clears its valid bit, and after that write's response overwrites
+  the entry's length with 255. It does so only after its retirement turn has
+  come and every lookup of the tenant admitted before that turn has been
+  decided. Otherwise a lookup filtered before an earlier ADD of a longer
+  prefix retired could find neither the old nor the new route.
+* An ADD that uses its spare overflow bucket writes it only after every
+  earlier command has received its last write response, because a DELETE
+  still in flight may be emptying the same bucket under another primary.
+
 Requests that meet
 ------------------
 
