@@ -28,17 +28,41 @@ module swl_free_list #(
   logic [IdW-1:0] first_free;
   logic take;
 
-  // Lowest free identifier
+  // Lowest free identifier, found in groups of 16 so that the search is two
+  // short priority encoders instead of one ripple chain over Depth bits
+  localparam int unsigned GroupW = 16;
+  localparam int unsigned Groups = Depth / GroupW;
+  localparam int unsigned GroupIdxW = $clog2(Groups);
+  localparam int unsigned BitIdxW = $clog2(GroupW);
+
+  logic [Groups-1:0] group_any;
+  logic [GroupIdxW-1:0] group_sel;
+  logic [GroupW-1:0] group_bits;
+  logic [BitIdxW-1:0] bit_sel;
+
   always_comb begin
-    found = 1'b0;
-    first_free = '0;
-    for (int i = Depth - 1; i >= 0; i--) begin
-      if (free_q[i]) begin
-        found = 1'b1;
-        first_free = IdW'(i);
+    for (int g = 0; g < Groups; g++) begin
+      group_any[g] = |free_q[g*GroupW+:GroupW];
+    end
+
+    group_sel = '0;
+    for (int g = Groups - 1; g >= 0; g--) begin
+      if (group_any[g]) begin
+        group_sel = GroupIdxW'(g);
+      end
+    end
+
+    group_bits = free_q[group_sel*GroupW+:GroupW];
+    bit_sel = '0;
+    for (int i = GroupW - 1; i >= 0; i--) begin
+      if (group_bits[i]) begin
+        bit_sel = BitIdxW'(i);
       end
     end
   end
+
+  assign found = |group_any;
+  assign first_free = {group_sel, bit_sel};
 
   assign take = out_valid_q && alloc_ready_i;
   assign load = (!out_valid_q || take) && found;
@@ -83,5 +107,9 @@ module swl_free_list #(
   `SWL_ASSERT(ReleaseNotHeld1, release_valid_i[1] && out_valid_q |-> release_id_i[1] != out_id_q)
   `SWL_ASSERT(ReleasesDiffer, &release_valid_i |-> release_id_i[0] != release_id_i[1])
   `SWL_ASSERT(CountInRange, count_q <= CountW'(Depth))
+
+  if (Depth % GroupW != 0 || Groups < 2) begin : gen_depth_check
+    $error("swl_free_list: Depth must be a multiple of 16 and at least 32");
+  end
 
 endmodule
