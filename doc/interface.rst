@@ -272,8 +272,9 @@ of its bucket at byte address ``table_base | ((h[63:30] & (2^table_log2 -
 1)) << 6)``. Every read of a round is made, even after the lookup has been
 decided. A candidate resolves as:
 
+* ERROR when the read returns a response other than OKAY on any beat,
+  whatever the bucket holds;
 * HIT when a valid entry of the bucket matches;
-* ERROR when the read returns a response other than OKAY on any beat;
 * otherwise, when the header's overflow-valid bit is set, one overflow read
   of bucket ``overflow_ptr`` follows. It is made only when the bucket's byte
   address lies in the tenant's memory window; a pointer outside the window

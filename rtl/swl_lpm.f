@@ -12,6 +12,7 @@ ${SWL_ROOT}/rtl/units/swl_hash.sv
 ${SWL_ROOT}/rtl/units/swl_bloom.sv
 ${SWL_ROOT}/rtl/units/swl_prio_select.sv
 ${SWL_ROOT}/rtl/units/swl_probe_sched.sv
+${SWL_ROOT}/rtl/units/swl_read_tracker_compare.sv
 ${SWL_ROOT}/rtl/units/swl_read_tracker.sv
 ${SWL_ROOT}/rtl/units/swl_completion.sv
 ${SWL_ROOT}/rtl/units/swl_regs.sv
