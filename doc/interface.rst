@@ -390,9 +390,13 @@ Writes must have all four PSTRB bits set. PPROT is ignored. PSLVERR is
 returned, and nothing changes, for the cases listed under each register and
 for:
 
-* any access to an address that is not listed (reads then return zero);
+* any access to an address that is not listed, including addresses that are
+  not a multiple of four and the statistics space at 0x8000, which is
+  reserved for per-tenant counters (reads then return zero);
 * a write to a read-only register;
 * a write with a PSTRB other than 1111.
+
+Reserved bits of a register are ignored on writes and read as zero.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -511,7 +515,9 @@ following writes return PSLVERR:
   the same write that sets it;
 * ``TENANT_CTRL`` that sets ``ENABLE`` from 0 when the tenant's window or the
   bank named by ``ACTIVE_BANK`` fails a configuration check;
-* ``WINDOW_LO``, ``WINDOW_HI`` and ``WINDOW_LOG2`` while ``ENABLE`` is set;
+* ``WINDOW_LO``, ``WINDOW_HI`` and ``WINDOW_LOG2`` while ``ENABLE`` is set
+  or while either bank of the tenant is in use, so that the window an
+  overflow pointer is checked against never changes under a lookup;
 * ``GUARANTEE`` that raises the value, unless the sum over all tenants of
   the larger of the guarantee (the new value for this tenant) and
   ``CHARGED``, plus ``SHARED_IN_USE``, is at most ``C``.
@@ -581,7 +587,9 @@ A bank and window pass when all of these hold:
   ends inside the bank; the table's log2 size is at most 34, its base is
   aligned to its size (64 bytes a bucket), and the table lies inside the
   window;
-* when both families have a valid slot, their regions do not overlap;
+* when both families have a valid slot, their regions do not overlap.
+  Their tables must not overlap either, but that is left to software and is
+  not checked;
 * the budget is 1 to ``B_MAX``.
 
 Errors and interrupt
@@ -613,7 +621,8 @@ Errors and interrupt
      - the request is dropped
 
 Each cause sets its bit of ``ERR_STATUS`` and records the tenant in
-``ERR_TENANT``. ``irq_o`` is high while ``ERR_STATUS & IRQ_MASK`` is
+``ERR_TENANT``. ``READ_RESP`` and ``OVERFLOW_WINDOW`` are raised by every read
+concerned, including reads of a lookup that was already decided. ``irq_o`` is high while ``ERR_STATUS & IRQ_MASK`` is
 non-zero.
 
 Updates
