@@ -63,7 +63,9 @@ Rounds (``round_req_t``)
    A set of slots of one context whose primaries are to be read. The
    scheduler issues every slot of every accepted round exactly once, the
    lowest slot index first, and keeps the rounds of one tenant in acceptance
-   order. ``round_ready`` may drop; priority select queues its rounds.
+   order. The scheduler holds ``round_ready`` high after reset. Priority
+   select queues rounds only while it waits for a bubble, and it can absorb
+   a drop of a few cycles.
 
 Issues (``issue_t``)
    One per lookup AR, primary or overflow, in the cycle the AR handshake

@@ -10,6 +10,8 @@ ${SWL_ROOT}/rtl/common/swl_ram_1r1w.sv
 ${SWL_ROOT}/rtl/units/swl_admission.sv
 ${SWL_ROOT}/rtl/units/swl_hash.sv
 ${SWL_ROOT}/rtl/units/swl_bloom.sv
+${SWL_ROOT}/rtl/units/swl_prio_select_rounds.sv
+${SWL_ROOT}/rtl/units/swl_prio_select_decisions.sv
 ${SWL_ROOT}/rtl/units/swl_prio_select.sv
 ${SWL_ROOT}/rtl/units/swl_probe_sched.sv
 ${SWL_ROOT}/rtl/units/swl_read_tracker_compare.sv

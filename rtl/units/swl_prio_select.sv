@@ -1,36 +1,586 @@
+// Priority select. We split each lookup's candidates into rounds of `budget`
+// slots, longest first, and decide the lookup from the outcomes that the read
+// tracker reports: the longest hit or error wins once every longer candidate
+// has missed. Outcomes update the context state in a two-stage read-modify-
+// write pipeline, and a context is released once its result has been sent and
+// every requested candidate has its outcome.
 module swl_prio_select
   import swl_lpm_pkg::*;
 #(
-  parameter cfg_t Cfg = CfgLarge,
-  localparam int unsigned T = Cfg.num_tenants
+    parameter cfg_t Cfg = CfgLarge,
+    localparam int unsigned T = Cfg.num_tenants
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  logic cand_valid_i,
-  input  cand_t cand_i,
-  input  budget_t [T-1:0][1:0] budget_i,
+    input logic cand_valid_i,
+    input cand_t cand_i,
+    input budget_t [T-1:0][1:0] budget_i,
 
-  // Rounds of primaries to the probe scheduler
-  output logic round_valid_o,
-  input  logic round_ready_i,
-  output round_req_t round_o,
-  output logic hold_req_o,
+    // Rounds of primaries to the probe scheduler
+    output logic round_valid_o,
+    input logic round_ready_i,
+    output round_req_t round_o,
+    output logic hold_req_o,
 
-  input  logic issue_valid_i,
-  input  issue_t issue_i,
+    input logic   issue_valid_i,
+    input issue_t issue_i,
 
-  input  logic outcome_valid_i,
-  input  outcome_t outcome_i,
+    input logic outcome_valid_i,
+    input outcome_t outcome_i,
 
-  output logic decision_valid_o,
-  output decision_t decision_o,
+    output logic decision_valid_o,
+    output decision_t decision_o,
 
-  input  logic sent_valid_i,
-  input  ctx_t sent_ctx_i,
+    input logic sent_valid_i,
+    input ctx_t sent_ctx_i,
 
-  output logic [1:0] release_valid_o,
-  output ctx_t [1:0] release_ctx_o
+    output logic [1:0] release_valid_o,
+    output ctx_t [1:0] release_ctx_o
 );
+
+  `include "swl_assert.svh"
+
+  localparam int unsigned C = Cfg.num_ctx;
+  localparam int unsigned NB = Cfg.num_banks;
+  localparam int unsigned CtxIdxW = $clog2(C);
+  localparam int unsigned TenantIdxW = (T > 1) ? $clog2(T) : 1;
+  localparam int unsigned CountW = $clog2(NB + 1);
+  // A queued round's bubble reaches us about eight cycles after the round was
+  // queued (admission, hash and Bloom), and each queued round has its own
+  // bubble on the way, so with round_ready high the queue holds at most about
+  // eight rounds. Sixteen leaves room for short drops of round_ready.
+  localparam int unsigned RoundQueueDepth = 16;
+
+  typedef logic [NB-1:0] vec_t;
+  typedef logic [CountW-1:0] count_t;
+  typedef logic [CtxIdxW-1:0] ctx_idx_t;
+
+  // Written at arrival. Slots below `frontier` form the first round.
+  typedef struct packed {
+    vec_t cand;
+    count_t frontier;
+    budget_t budget;
+    family_e family;
+    logic bank;
+  } cand_entry_t;
+
+  // Written by outcome processing. Slots below `frontier` have been requested.
+  typedef struct packed {
+    vec_t resolved;
+    count_t frontier;
+    logic decided;
+    logic best_valid;
+    logic best_error;
+    slot_t best_slot;
+    len_t best_length;
+    nexthop_t best_nexthop;
+  } ctx_state_t;
+
+  function automatic vec_t slot_mask(slot_t slot);
+    return vec_t'(1) << slot;
+  endfunction
+
+  // Slots below a count
+  function automatic vec_t below(count_t limit);
+    vec_t mask;
+    for (int unsigned j = 0; j < NB; j++) begin
+      mask[j] = (count_t'(j) < limit);
+    end
+    return mask;
+  endfunction
+
+  // Slots up to and including the budget-th set bit of vec, or every slot
+  // when vec has fewer. A prefix popcount in log2(NB) levels keeps this
+  // inside one stage.
+  function automatic vec_t round_region(vec_t vec, budget_t budget);
+    count_t [NB-1:0] sum;
+    vec_t region;
+    for (int unsigned j = 0; j < NB; j++) begin
+      sum[j] = count_t'(vec[j]);
+    end
+    for (int unsigned span = 1; span < NB; span = span * 2) begin
+      for (int unsigned j = NB - 1; j >= span; j--) begin
+        sum[j] = sum[j] + sum[j-span];
+      end
+    end
+    region[0] = 1'b1;
+    for (int unsigned j = 1; j < NB; j++) begin
+      region[j] = (BudgetW'(sum[j-1]) < budget);
+    end
+    return region;
+  endfunction
+
+  // Number of slots in a region, which always starts at slot 0
+  function automatic count_t region_end(vec_t region);
+    vec_t   last;
+    count_t frontier;
+    last = region & ~(region >> 1);
+    frontier = '0;
+    for (int unsigned j = 0; j < NB; j++) begin
+      if (last[j]) begin
+        frontier |= count_t'(j + 1);
+      end
+    end
+    return frontier;
+  endfunction
+
+  // Arrival
+  ctx_idx_t arrival_idx;
+  budget_t arrival_budget;
+  vec_t arrival_cand;
+  logic arrival_reads;
+  logic arrival_decide;
+  vec_t arrival_region;
+  vec_t arrival_slots;
+  round_req_t arrival_round;
+  cand_entry_t arrival_entry;
+
+  // Outcome pipeline
+  ctx_idx_t outcome_idx;
+  logic s1_valid_q;
+  outcome_t s1_q;
+  logic s1_fresh_q;
+  logic s1_forward_q;
+  ctx_idx_t s1_idx;
+  cand_entry_t entry;
+  ctx_state_t state_rdata;
+  ctx_state_t wb_q;
+  ctx_state_t state;
+  ctx_state_t state_next;
+  vec_t slot_bit;
+  vec_t resolved;
+  logic longer;
+  logic better;
+  logic longer_clear;
+  logic all_resolved;
+  logic decided;
+  logic emit;
+  vec_t requested;
+  logic round_done;
+  logic trigger;
+  logic idle;
+  vec_t remaining;
+  vec_t next_region;
+  vec_t next_slots;
+  logic sent_seen;
+  decision_t s1_decision;
+  logic next_valid_q;
+  round_req_t next_q;
+
+  // Per-context flags
+  logic [C-1:0] fresh_q;
+  logic [C-1:0] fresh_d;
+  logic [C-1:0] idle_q;
+  logic [C-1:0] idle_d;
+  logic [C-1:0] sent_q;
+  logic [C-1:0] sent_d;
+  ctx_idx_t sent_idx;
+
+  logic [1:0] release_valid_q;
+  ctx_t [1:0] release_ctx_q;
+
+  // Arrival: first round, or a decision without reads
+  assign arrival_idx = cand_i.ctx[CtxIdxW-1:0];
+  assign arrival_cand = cand_i.cand[NB-1:0];
+  assign arrival_reads = cand_valid_i && cand_i.enabled && (arrival_cand != '0);
+  assign arrival_decide = cand_valid_i && !arrival_reads;
+
+  always_comb begin
+    arrival_budget = budget_i[cand_i.tenant[TenantIdxW-1:0]][cand_i.bank];
+    if (arrival_budget == '0) begin
+      arrival_budget = budget_t'(1);
+    end
+  end
+
+  assign arrival_region = round_region(arrival_cand, arrival_budget);
+  assign arrival_slots  = arrival_cand & arrival_region;
+
+  always_comb begin
+    arrival_round.ctx = cand_i.ctx;
+    arrival_round.tenant = cand_i.tenant;
+    arrival_round.family = cand_i.family;
+    arrival_round.bank = cand_i.bank;
+    arrival_round.slots = slot_vec_t'(arrival_slots);
+  end
+
+  always_comb begin
+    arrival_entry.cand = arrival_cand;
+    arrival_entry.frontier = region_end(arrival_region);
+    arrival_entry.budget = arrival_budget;
+    arrival_entry.family = cand_i.family;
+    arrival_entry.bank = cand_i.bank;
+  end
+
+  swl_ram_1r1w #(
+      .Depth(C),
+      .Width($bits(cand_entry_t))
+  ) u_cand_ram (
+      .clk_i(clk_i),
+      .we_i(arrival_reads),
+      .waddr_i(arrival_idx),
+      .wdata_i(arrival_entry),
+      .re_i(outcome_valid_i),
+      .raddr_i(outcome_idx),
+      .rdata_o(entry)
+  );
+
+  // Stage 0: read the context. The state written by stage 1 in this same
+  // cycle reads back unknown, so stage 1 takes it from wb_q instead.
+  assign outcome_idx = outcome_i.ctx[CtxIdxW-1:0];
+
+  swl_ram_1r1w #(
+      .Depth(C),
+      .Width($bits(ctx_state_t))
+  ) u_state_ram (
+      .clk_i(clk_i),
+      .we_i(s1_valid_q),
+      .waddr_i(s1_idx),
+      .wdata_i(state_next),
+      .re_i(outcome_valid_i),
+      .raddr_i(outcome_idx),
+      .rdata_o(state_rdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q   <= 1'b0;
+      s1_fresh_q   <= 1'b0;
+      s1_forward_q <= 1'b0;
+    end else begin
+      s1_valid_q <= outcome_valid_i;
+      if (outcome_valid_i) begin
+        s1_fresh_q   <= fresh_q[outcome_idx];
+        s1_forward_q <= s1_valid_q && (s1_q.ctx == outcome_i.ctx);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (outcome_valid_i) begin
+      s1_q <= outcome_i;
+    end
+    if (s1_valid_q) begin
+      wb_q <= state_next;
+    end
+  end
+
+  // Stage 1: merge the outcome
+  assign s1_idx = s1_q.ctx[CtxIdxW-1:0];
+
+  always_comb begin
+    if (s1_forward_q) begin
+      state = wb_q;
+    end else if (s1_fresh_q) begin
+      state = '0;
+      state.frontier = entry.frontier;
+    end else begin
+      state = state_rdata;
+    end
+  end
+
+  assign slot_bit = slot_mask(s1_q.slot);
+  assign resolved = state.resolved | slot_bit;
+  assign longer   = !state.best_valid || (s1_q.slot < state.best_slot);
+  assign better   = (s1_q.kind != OutcomeMiss) && longer;
+
+  // Both possible best slots are checked in parallel to keep the compare
+  // off the path to the decision.
+  always_comb begin
+    if (better) begin
+      longer_clear = (entry.cand & below(count_t'(s1_q.slot)) & ~resolved) == '0;
+    end else begin
+      longer_clear = state.best_valid &&
+          ((entry.cand & below(count_t'(state.best_slot)) & ~resolved) == '0);
+    end
+  end
+
+  assign all_resolved = ((entry.cand & ~resolved) == '0);
+  assign decided = state.decided || all_resolved || longer_clear;
+  assign emit = s1_valid_q && decided && !state.decided;
+
+  // Further rounds
+  assign requested = entry.cand & below(state.frontier);
+  assign round_done = ((requested & ~resolved) == '0);
+  assign trigger = round_done && !decided;
+  assign idle = round_done && decided;
+  assign remaining = entry.cand & ~below(state.frontier);
+  assign next_region = round_region(remaining, entry.budget);
+  assign next_slots = remaining & next_region;
+
+  always_comb begin
+    state_next = state;
+    state_next.resolved = resolved;
+    state_next.decided = decided;
+    if (better) begin
+      state_next.best_valid = 1'b1;
+      state_next.best_error = (s1_q.kind == OutcomeError);
+      state_next.best_slot = s1_q.slot;
+      state_next.best_length = s1_q.length;
+      state_next.best_nexthop = s1_q.nexthop;
+    end
+    if (trigger) begin
+      state_next.frontier = region_end(next_region);
+    end
+  end
+
+  // Decision
+  always_comb begin
+    s1_decision = '0;
+    s1_decision.ctx = s1_q.ctx;
+    if (!state_next.best_valid) begin
+      s1_decision.status = StatusDefault;
+    end else if (state_next.best_error) begin
+      s1_decision.status = StatusError;
+    end else begin
+      s1_decision.status  = StatusHit;
+      s1_decision.length  = state_next.best_length;
+      s1_decision.nexthop = state_next.best_nexthop;
+    end
+  end
+
+  swl_prio_select_decisions #(
+      .Cfg(Cfg)
+  ) u_decisions (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .outcome_valid_i(emit),
+      .outcome_i(s1_decision),
+      .arrival_valid_i(arrival_decide),
+      .arrival_ctx_i(cand_i.ctx),
+      .arrival_error_i(!cand_i.enabled),
+      .decision_valid_o(decision_valid_o),
+      .decision_o(decision_o)
+  );
+
+  // Next round, registered before it meets the arrivals
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_valid_q <= 1'b0;
+    end else begin
+      next_valid_q <= s1_valid_q && trigger;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_valid_q && trigger) begin
+      next_q.ctx <= s1_q.ctx;
+      next_q.tenant <= s1_q.tenant;
+      next_q.family <= entry.family;
+      next_q.bank <= entry.bank;
+      next_q.slots <= slot_vec_t'(next_slots);
+    end
+  end
+
+  swl_prio_select_rounds #(
+      .Depth(RoundQueueDepth)
+  ) u_rounds (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .arrival_valid_i(arrival_reads),
+      .arrival_i(arrival_round),
+      .next_valid_i(next_valid_q),
+      .next_i(next_q),
+      .round_valid_o(round_valid_o),
+      .round_ready_i(round_ready_i),
+      .round_o(round_o),
+      .hold_req_o(hold_req_o)
+  );
+
+  // Flags. Arrival, stage 1 and the sent pulse never name the same context
+  // in one cycle.
+  assign sent_idx = sent_ctx_i[CtxIdxW-1:0];
+
+  always_comb begin
+    fresh_d = fresh_q;
+    idle_d  = idle_q;
+    sent_d  = sent_q;
+    if (cand_valid_i) begin
+      fresh_d[arrival_idx] = arrival_reads;
+      idle_d[arrival_idx]  = !arrival_reads;
+      sent_d[arrival_idx]  = 1'b0;
+    end
+    if (s1_valid_q) begin
+      fresh_d[s1_idx] = 1'b0;
+      idle_d[s1_idx]  = idle;
+    end
+    if (sent_valid_i) begin
+      sent_d[sent_idx] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q <= '0;
+      idle_q  <= '0;
+      sent_q  <= '0;
+    end else begin
+      fresh_q <= fresh_d;
+      idle_q  <= idle_d;
+      sent_q  <= sent_d;
+    end
+  end
+
+  // Releases. A sent pulse in the same cycle as the last outcome is seen by
+  // stage 1 only, so port 1 releases that context and port 0 does not.
+  assign sent_seen = sent_q[s1_idx] || (sent_valid_i && (sent_ctx_i == s1_q.ctx));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_valid_q <= '0;
+    end else begin
+      release_valid_q[0] <= sent_valid_i && idle_q[sent_idx];
+      release_valid_q[1] <= s1_valid_q && idle && sent_seen;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    release_ctx_q[0] <= sent_ctx_i;
+    release_ctx_q[1] <= s1_q.ctx;
+  end
+
+  assign release_valid_o = release_valid_q;
+  assign release_ctx_o   = release_ctx_q;
+
+  // Port checks
+  `SWL_ASSERT_KNOWN(ReleaseValidKnown, release_valid_o)
+  `SWL_ASSERT_KNOWN(ReleaseCtx0Known, release_valid_o[0] ? release_ctx_o[0] : '0)
+  `SWL_ASSERT_KNOWN(ReleaseCtx1Known, release_valid_o[1] ? release_ctx_o[1] : '0)
+  `SWL_ASSERT_KNOWN(CandValidKnown, cand_valid_i)
+  `SWL_ASSERT_KNOWN(CandKnown, cand_valid_i ? cand_i : '0)
+  `SWL_ASSERT_KNOWN(OutcomeValidKnown, outcome_valid_i)
+  `SWL_ASSERT_KNOWN(OutcomeKnown, outcome_valid_i ? outcome_i : '0)
+  `SWL_ASSERT_KNOWN(SentValidKnown, sent_valid_i)
+  `SWL_ASSERT_KNOWN(SentCtxKnown, sent_valid_i ? sent_ctx_i : '0)
+  `SWL_ASSERT(ReleasesDiffer, &release_valid_o |-> release_ctx_o[0] != release_ctx_o[1])
+  `SWL_ASSERT(DisabledNoCand, cand_valid_i && !cand_i.enabled |-> cand_i.cand == '0)
+  `SWL_ASSERT(ArrivalNotOutcome, cand_valid_i && outcome_valid_i |-> cand_i.ctx != outcome_i.ctx)
+  `SWL_ASSERT(ArrivalNotStage1, cand_valid_i && s1_valid_q |-> cand_i.ctx != s1_q.ctx)
+  `SWL_ASSERT(ArrivalNotSent, cand_valid_i && sent_valid_i |-> cand_i.ctx != sent_ctx_i)
+
+  // Pipeline invariants
+  `SWL_ASSERT(OutcomeRequested, s1_valid_q |-> (requested & ~state.resolved & slot_bit) != '0)
+  `SWL_ASSERT(TriggerHasSlots, s1_valid_q && trigger |-> next_slots != '0)
+  `SWL_ASSERT(NoRoundAfterDecision, s1_valid_q && state.decided |-> !trigger)
+  `SWL_ASSERT(SentOnlyWhenDecided, s1_valid_q && sent_seen |-> state.decided)
+
+  if (NB < MaxBanks) begin : gen_cand_width
+    `SWL_ASSERT(CandUpperZero, cand_valid_i |-> cand_i.cand[MaxBanks-1:NB] == '0)
+    `SWL_ASSERT(OutcomeSlotInRange, outcome_valid_i |-> outcome_i.slot < SlotW'(NB))
+  end
+
+  if (CtxIdxW < CtxW) begin : gen_ctx_width
+    `SWL_ASSERT(CandCtxInRange, cand_valid_i |-> cand_i.ctx[CtxW-1:CtxIdxW] == '0)
+    `SWL_ASSERT(OutcomeCtxInRange, outcome_valid_i |-> outcome_i.ctx[CtxW-1:CtxIdxW] == '0)
+    `SWL_ASSERT(SentCtxInRange, sent_valid_i |-> sent_ctx_i[CtxW-1:CtxIdxW] == '0)
+  end
+
+  if (TenantIdxW < TenantW) begin : gen_tenant_width
+    `SWL_ASSERT(CandTenantInRange, cand_valid_i |-> cand_i.tenant[TenantW-1:TenantIdxW] == '0)
+  end
+
+`ifndef SYNTHESIS
+  // Bookkeeping of every context for the protocol checks below
+  logic [C-1:0] sim_active_q;
+  logic [C-1:0] sim_decided_q;
+  logic [C-1:0] sim_sent_q;
+  vec_t sim_requested_q[C];
+  vec_t sim_issued_q[C];
+  vec_t sim_resolved_q[C];
+  tenant_t sim_tenant_q[C];
+  ctx_idx_t sim_round_idx;
+  ctx_idx_t sim_issue_idx;
+  ctx_idx_t sim_decision_idx;
+  ctx_idx_t [1:0] sim_release_idx;
+  vec_t sim_issue_slot;
+  vec_t sim_outcome_slot;
+  logic [1:0] sim_release_done;
+
+  assign sim_round_idx = round_o.ctx[CtxIdxW-1:0];
+  assign sim_issue_idx = issue_i.ctx[CtxIdxW-1:0];
+  assign sim_decision_idx = decision_o.ctx[CtxIdxW-1:0];
+  assign sim_issue_slot = slot_mask(issue_i.slot);
+  assign sim_outcome_slot = slot_mask(outcome_i.slot);
+
+  for (genvar p = 0; p < 2; p++) begin : gen_sim_release
+    assign sim_release_idx[p] = release_ctx_o[p][CtxIdxW-1:0];
+    assign sim_release_done[p] = sim_active_q[sim_release_idx[p]]
+        && sim_sent_q[sim_release_idx[p]]
+        && (sim_issued_q[sim_release_idx[p]] == sim_requested_q[sim_release_idx[p]])
+        && (sim_resolved_q[sim_release_idx[p]] == sim_requested_q[sim_release_idx[p]]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sim_active_q <= '0;
+      sim_decided_q <= '0;
+      sim_sent_q <= '0;
+    end else begin
+      if (cand_valid_i) begin
+        sim_active_q[arrival_idx] <= 1'b1;
+        sim_decided_q[arrival_idx] <= 1'b0;
+        sim_sent_q[arrival_idx] <= 1'b0;
+      end
+      if (decision_valid_o) begin
+        sim_decided_q[sim_decision_idx] <= 1'b1;
+      end
+      if (sent_valid_i) begin
+        sim_sent_q[sent_idx] <= 1'b1;
+      end
+      for (int p = 0; p < 2; p++) begin
+        if (release_valid_o[p]) begin
+          sim_active_q[sim_release_idx[p]] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Cleared at arrival, read only for active contexts
+  always_ff @(posedge clk_i) begin
+    if (cand_valid_i) begin
+      sim_requested_q[arrival_idx] <= '0;
+      sim_issued_q[arrival_idx] <= '0;
+      sim_resolved_q[arrival_idx] <= '0;
+      sim_tenant_q[arrival_idx] <= cand_i.tenant;
+    end
+    if (round_valid_o && round_ready_i) begin
+      sim_requested_q[sim_round_idx] <= sim_requested_q[sim_round_idx] | round_o.slots[NB-1:0];
+    end
+    if (issue_valid_i && !issue_i.overflow) begin
+      sim_issued_q[sim_issue_idx] <= sim_issued_q[sim_issue_idx] | sim_issue_slot;
+    end
+    if (outcome_valid_i) begin
+      sim_resolved_q[outcome_idx] <= sim_resolved_q[outcome_idx] | sim_outcome_slot;
+    end
+  end
+
+  // Protocol terms
+  logic sim_round_new;
+  logic sim_issue_requested;
+  logic sim_issue_first;
+  logic sim_issue_hop;
+  logic sim_outcome_open;
+
+  assign sim_round_new = (sim_requested_q[sim_round_idx] & round_o.slots[NB-1:0]) == '0;
+  assign sim_issue_requested = (sim_requested_q[sim_issue_idx] & sim_issue_slot) != '0;
+  assign sim_issue_first = (sim_issued_q[sim_issue_idx] & sim_issue_slot) == '0;
+  assign sim_issue_hop = !sim_issue_first && (sim_resolved_q[sim_issue_idx] & sim_issue_slot) == '0;
+  assign sim_outcome_open = (sim_issued_q[outcome_idx] & ~sim_resolved_q[outcome_idx]
+      & sim_outcome_slot) != '0;
+
+  `SWL_ASSERT(ArrivalCtxFree, cand_valid_i |-> !sim_active_q[arrival_idx])
+  `SWL_ASSERT(RoundActive, round_valid_o |-> sim_active_q[sim_round_idx] && sim_round_new)
+  `SWL_ASSERT(IssueActive, issue_valid_i |-> sim_active_q[sim_issue_idx] && sim_issue_requested)
+  `SWL_ASSERT(IssueTenant, issue_valid_i |-> issue_i.tenant == sim_tenant_q[sim_issue_idx])
+  `SWL_ASSERT(IssuePrimaryOnce, issue_valid_i && !issue_i.overflow |-> sim_issue_first)
+  `SWL_ASSERT(IssueHopAfterPrimary, issue_valid_i && issue_i.overflow |-> sim_issue_hop)
+  `SWL_ASSERT(OutcomeIssued, outcome_valid_i |-> sim_active_q[outcome_idx] && sim_outcome_open)
+  `SWL_ASSERT(OutcomeTenant, outcome_valid_i |-> outcome_i.tenant == sim_tenant_q[outcome_idx])
+  `SWL_ASSERT(DecisionOnce, decision_valid_o |-> !sim_decided_q[sim_decision_idx])
+  `SWL_ASSERT(DecisionActive, decision_valid_o |-> sim_active_q[sim_decision_idx])
+  `SWL_ASSERT(SentDecided, sent_valid_i |-> sim_decided_q[sent_idx] && !sim_sent_q[sent_idx])
+  `SWL_ASSERT(Release0Done, release_valid_o[0] |-> sim_release_done[0])
+  `SWL_ASSERT(Release1Done, release_valid_o[1] |-> sim_release_done[1])
+`endif
 
 endmodule

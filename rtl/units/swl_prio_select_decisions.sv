@@ -1,0 +1,158 @@
+// Decision output of priority select. A decision from outcome processing is
+// registered straight to the output. Lookups decided at arrival (no candidate
+// or disabled) set a pending bit of their context instead and leave in cycles
+// without an outcome decision, so they need no queue that could overflow.
+module swl_prio_select_decisions
+  import swl_lpm_pkg::*;
+#(
+    parameter cfg_t Cfg = CfgLarge,
+    localparam int unsigned C = Cfg.num_ctx
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Decision found by outcome processing
+    input logic outcome_valid_i,
+    input decision_t outcome_i,
+
+    // Lookup decided at arrival, ERROR or DEFAULT
+    input logic arrival_valid_i,
+    input ctx_t arrival_ctx_i,
+    input logic arrival_error_i,
+
+    output logic decision_valid_o,
+    output decision_t decision_o
+);
+
+  `include "swl_assert.svh"
+
+  localparam int unsigned CtxIdxW = $clog2(C);
+  localparam int unsigned GroupW = 32;
+  localparam int unsigned Groups = C / GroupW;
+  localparam int unsigned GroupIdxW = $clog2(Groups);
+  localparam int unsigned BitIdxW = $clog2(GroupW);
+
+  typedef logic [CtxIdxW-1:0] ctx_idx_t;
+
+  logic [C-1:0] pending_q;
+  logic [C-1:0] pending_d;
+  logic [C-1:0] error_q;
+  ctx_idx_t arrival_idx;
+
+  logic [Groups-1:0] group_any;
+  logic group_valid;
+  logic [Groups-1:0] group_gnt;
+  logic [GroupIdxW-1:0] group_idx;
+  logic [GroupW-1:0] group_bits;
+  logic [BitIdxW-1:0] bit_idx;
+  ctx_idx_t take_idx;
+  logic take;
+
+  logic decision_valid_q;
+  decision_t decision_q;
+  decision_t pending_decision;
+
+  assign arrival_idx = arrival_ctx_i[CtxIdxW-1:0];
+
+  // Pending arrival decisions, a round-robin over groups of 32 contexts and
+  // the lowest context inside the granted group
+  for (genvar g = 0; g < Groups; g++) begin : gen_group
+    assign group_any[g] = |pending_q[g*GroupW+:GroupW];
+  end
+
+  swl_rr_arb #(
+      .N(Groups)
+  ) u_group_arb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .req_i(group_any),
+      .advance_i(take),
+      .gnt_valid_o(group_valid),
+      .gnt_o(group_gnt),
+      .gnt_idx_o(group_idx)
+  );
+
+  always_comb begin
+    group_bits = '0;
+    for (int unsigned g = 0; g < Groups; g++) begin
+      if (group_gnt[g]) begin
+        group_bits |= pending_q[g*GroupW+:GroupW];
+      end
+    end
+  end
+
+  always_comb begin
+    bit_idx = '0;
+    for (int i = GroupW - 1; i >= 0; i--) begin
+      if (group_bits[i]) begin
+        bit_idx = BitIdxW'(i);
+      end
+    end
+  end
+
+  assign take_idx = {group_idx, bit_idx};
+  assign take = group_valid && !outcome_valid_i;
+
+  always_comb begin
+    pending_d = pending_q;
+    if (take) begin
+      pending_d[take_idx] = 1'b0;
+    end
+    if (arrival_valid_i) begin
+      pending_d[arrival_idx] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+    end else begin
+      pending_q <= pending_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (arrival_valid_i) begin
+      error_q[arrival_idx] <= arrival_error_i;
+    end
+  end
+
+  always_comb begin
+    pending_decision = '0;
+    pending_decision.ctx = ctx_t'(take_idx);
+    pending_decision.status = error_q[take_idx] ? StatusError : StatusDefault;
+  end
+
+  // Output register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decision_valid_q <= 1'b0;
+    end else begin
+      decision_valid_q <= outcome_valid_i || take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (outcome_valid_i) begin
+      decision_q <= outcome_i;
+    end else if (take) begin
+      decision_q <= pending_decision;
+    end
+  end
+
+  assign decision_valid_o = decision_valid_q;
+  assign decision_o = decision_q;
+
+  if (Groups * GroupW != C) begin : gen_size_check
+    $error("context count must be a multiple of 32");
+  end
+
+  `SWL_ASSERT_KNOWN(DecisionValidKnown, decision_valid_o)
+  `SWL_ASSERT_KNOWN(DecisionKnown, decision_valid_o ? decision_o : '0)
+  `SWL_ASSERT(ArrivalNotPending, arrival_valid_i |-> !pending_q[arrival_idx])
+  `SWL_ASSERT(TakePending, take |-> pending_q[take_idx])
+  `SWL_ASSERT(ArrivalNotDeciding,
+              arrival_valid_i |-> !outcome_valid_i || outcome_i.ctx != arrival_ctx_i)
+  `SWL_ASSERT(PendingServed, !outcome_valid_i && pending_q != '0 |-> take)
+
+endmodule
