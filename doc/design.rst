@@ -38,8 +38,9 @@ Inter-unit contracts
 Admitted lookup (``adm_valid``, ``lookup_t``)
    Admission broadcasts each admitted lookup for one cycle. The hash unit
    starts on it, completion appends the context to the tenant's order list and
-   stores the tag, and the probe scheduler writes the key, tenant, family and
-   bank into its key store at the context's address. There is no backpressure.
+   stores the tag, and the probe scheduler writes the key into its key store
+   at the context's address. Tenant, family and bank reach the scheduler with
+   each round. There is no backpressure.
 
 Bubble requests (``hold_req``)
    The front pipeline never stalls. A unit that needs a cycle without a
@@ -73,8 +74,9 @@ Issues (``issue_t``)
 
 Slot table (``slot_wr``)
    The scheduler takes the tracker's free slot (``slot_take``) and writes the
-   slot entry in the cycle of the primary's AR handshake. The ARID is the
-   slot. An overflow hop reuses its slot, so it takes none and writes nothing.
+   slot entry no later than the cycle of the AR handshake of a primary or
+   update read. The ARID is the slot. An overflow hop reuses its slot, so it
+   takes none and writes nothing.
 
 Overflow hops (``overflow_req_t``)
    The tracker requests the hop of a primary that found no match and whose
@@ -154,10 +156,17 @@ The scheduler arbitrates read beats between the ``T`` tenants and the update
 engine. A participant is backlogged while it has a queued read. Its
 quantum is its weight (a weight of zero counts as one) and each read costs
 ``beats_per_bucket``. The round-robin pointer stays on a participant while
-its deficit covers a read; when it does not, or the participant has nothing
-queued, the pointer moves to the next backlogged participant and adds that
-participant's quantum. A primary can be issued only when a tracker slot is
-free; an overflow hop needs none.
+its deficit covers a read. When it does not, or the participant has nothing
+queued, the pointer moves to the next backlogged participant whose deficit
+covers a read once its quantum is added, and every backlogged participant it
+passes gains its quantum, so a move of any length takes one cycle. A primary
+can be issued only when a tracker slot is free, and an overflow hop needs
+none. When the participant under the pointer waits only for a slot, the
+pointer waits with it and the cycle goes to a spare grant: a participant with
+an overflow hop, or one that may still borrow, is served in round-robin order
+and charged its beats. In the small build the slot pool is empty most of the
+time at full load, and moving the pointer past a tenant that waits for a slot
+cost that tenant up to a quarter of its share.
 
 A participant that turns backlogged after being idle is served ahead of the
 pointer until it has issued the reads queued at that moment, and its deficit

@@ -13,6 +13,8 @@ ${SWL_ROOT}/rtl/units/swl_bloom.sv
 ${SWL_ROOT}/rtl/units/swl_prio_select_rounds.sv
 ${SWL_ROOT}/rtl/units/swl_prio_select_decisions.sv
 ${SWL_ROOT}/rtl/units/swl_prio_select.sv
+${SWL_ROOT}/rtl/units/swl_probe_sched_list.sv
+${SWL_ROOT}/rtl/units/swl_probe_sched_drr.sv
 ${SWL_ROOT}/rtl/units/swl_probe_sched.sv
 ${SWL_ROOT}/rtl/units/swl_read_tracker_compare.sv
 ${SWL_ROOT}/rtl/units/swl_read_tracker.sv

@@ -1,0 +1,216 @@
+// Deficit round robin on read beats for the probe scheduler. The pointer
+// moves over backlogged participants in one cycle: it stays while its
+// participant's deficit covers a read, and otherwise goes to the next one
+// whose deficit covers a read once its quantum is added, adding the quantum
+// to every participant it passes. A participant back from idle is granted
+// ahead of the pointer while it may borrow, and a participant under the
+// pointer that waits for a tracker slot keeps the pointer while others send
+// their overflow hops.
+module swl_probe_sched_drr
+  import swl_lpm_pkg::*;
+#(
+    parameter int unsigned N = 17,
+    parameter int unsigned Cost = 1,
+    parameter int unsigned DebtReads = 32,
+    parameter int unsigned ArriveW = 6
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Grants allowed this cycle
+    input logic enable_i,
+
+    // Participant state: queued reads (registered by the caller), a read that
+    // needs no tracker slot, and a read that can go this cycle
+    input logic [N-1:0] backlogged_i,
+    input logic [N-1:0] hop_ready_i,
+    input logic [N-1:0] eligible_i,
+    input weight_t [N-1:0] weight_i,
+
+    // Reads queued this cycle, counted for a participant that was idle
+    input logic [N-1:0][ArriveW-1:0] arrive_i,
+
+    output logic grant_valid_o,
+    output logic [N-1:0] grant_o
+);
+
+  `include "swl_assert.svh"
+
+  localparam int unsigned DeficitW = 12;
+  localparam int signed DeficitMax = 2 ** (DeficitW - 1) - 1;
+  localparam int signed DeficitFloor = -int'(DebtReads * Cost);
+  localparam int signed BorrowMin = int'(Cost) + DeficitFloor;
+
+  typedef logic signed [DeficitW-1:0] deficit_t;
+  typedef logic signed [DeficitW+1:0] deficit_wide_t;
+
+  deficit_t [N-1:0] deficit_q;
+  deficit_t [N-1:0] deficit_d;
+  logic [N-1:0][ArriveW-1:0] early_q;
+  logic [N-1:0][ArriveW-1:0] early_d;
+  logic [N-1:0] ptr_q;
+  logic [N-1:0] ptr_d;
+
+  deficit_t [N-1:0] quantum;
+  logic [N-1:0] stay_ok;
+  logic [N-1:0] visit_ok;
+  logic [N-1:0] borrow_ok;
+  logic [N-1:0] early_req;
+  logic [N-1:0] visit_req;
+  logic [N-1:0] spare_req;
+  logic [N-1:0] above_ptr;
+  logic [N-1:0] from_ptr;
+  logic [N-1:0] early_pick;
+  logic [N-1:0] visit_pick;
+  logic [N-1:0] spare_pick;
+  logic [N-1:0] target;
+  logic [N-1:0] passed;
+  logic [N-1:0] gain;
+  logic visit_wrapped;
+  logic early;
+  logic stay;
+  logic move;
+  logic lap;
+  logic wrap;
+  logic target_go;
+
+  function automatic logic [N-1:0] lowest(logic [N-1:0] vec);
+    return vec & (~vec + N'(1));
+  endfunction
+
+  // First requester at or after the pointer, wrapping round
+  function automatic logic [N-1:0] rotate_first(logic [N-1:0] req, logic [N-1:0] from);
+    return (|(req & from)) ? lowest(req & from) : lowest(req);
+  endfunction
+
+  // Per-participant tests
+  for (genvar p = 0; p < N; p++) begin : gen_test
+    deficit_wide_t visit_sum;
+
+    assign quantum[p] = (weight_i[p] == '0) ? deficit_t'(1) : deficit_t'({1'b0, weight_i[p]});
+    assign visit_sum = deficit_wide_t'(deficit_q[p]) + deficit_wide_t'(quantum[p]);
+    assign stay_ok[p] = deficit_q[p] >= deficit_t'(Cost);
+    assign visit_ok[p] = visit_sum >= deficit_wide_t'(Cost);
+    assign borrow_ok[p] = deficit_q[p] >= deficit_t'(BorrowMin);
+  end
+
+  assign above_ptr = ~((ptr_q << 1) - N'(1));
+  assign from_ptr  = ~(ptr_q - N'(1));
+
+  // Early grants, ahead of the pointer
+  for (genvar p = 0; p < N; p++) begin : gen_early
+    assign early_req[p] = eligible_i[p] && (early_q[p] != '0) && borrow_ok[p];
+  end
+
+  assign early = |early_req;
+  assign early_pick = rotate_first(early_req, from_ptr);
+
+  // Pointer move over the backlogged participants, registered state only
+  assign visit_req = backlogged_i & visit_ok;
+  assign visit_wrapped = !(|(visit_req & above_ptr));
+  assign visit_pick = rotate_first(visit_req, above_ptr);
+  assign stay = enable_i && !early && (|(backlogged_i & ptr_q & stay_ok));
+  assign move = enable_i && !early && !stay && (|visit_req);
+  assign lap = enable_i && !early && !stay && !(|visit_req) && (|backlogged_i);
+  assign wrap = (move && visit_wrapped) || lap;
+  assign target = stay ? ptr_q : (move ? visit_pick : '0);
+  assign target_go = |(target & eligible_i);
+
+  // Spare grant when the target cannot go: hops always, others while they may borrow
+  assign spare_req = eligible_i & (hop_ready_i | borrow_ok);
+  assign spare_pick = rotate_first(spare_req, from_ptr);
+
+  always_comb begin
+    if (early) begin
+      grant_o = early_pick;
+    end else if (target_go) begin
+      grant_o = target;
+    end else if (!stay && !move && !lap) begin
+      grant_o = '0;
+    end else begin
+      grant_o = spare_pick;
+    end
+  end
+
+  assign grant_valid_o = |grant_o;
+
+  // Participants the pointer reaches or passes gain their quantum
+  always_comb begin
+    passed = '0;
+    if (move) begin
+      passed = visit_wrapped ? (above_ptr | (visit_pick - N'(1)))
+                             : (above_ptr & (visit_pick - N'(1)));
+      passed = passed & backlogged_i;
+    end else if (lap) begin
+      passed = backlogged_i;
+    end
+  end
+
+  assign gain  = passed | (move ? visit_pick : '0);
+  assign ptr_d = move ? visit_pick : ptr_q;
+
+  always_comb begin
+    for (int p = 0; p < N; p++) begin
+      deficit_wide_t sum;
+      deficit_wide_t repaid;
+
+      sum = deficit_wide_t'(deficit_q[p]);
+      if (gain[p]) begin
+        sum = sum + deficit_wide_t'(quantum[p]);
+      end
+      if (grant_o[p]) begin
+        sum = sum - deficit_wide_t'(Cost);
+      end
+      if (sum > deficit_wide_t'(DeficitMax)) begin
+        deficit_d[p] = deficit_t'(DeficitMax);
+      end else if (sum < deficit_wide_t'(DeficitFloor)) begin
+        deficit_d[p] = deficit_t'(DeficitFloor);
+      end else begin
+        deficit_d[p] = deficit_t'(sum);
+      end
+
+      // Idle participants drop credit and repay debt as the pointer wraps
+      repaid = deficit_wide_t'(deficit_q[p]) + deficit_wide_t'(quantum[p]);
+      if (!backlogged_i[p]) begin
+        if (deficit_q[p] > 0 || !(|backlogged_i)) begin
+          deficit_d[p] = '0;
+        end else if (wrap) begin
+          deficit_d[p] = (repaid > 0) ? '0 : deficit_t'(repaid);
+        end
+      end
+
+      // Reads to serve early, counted when the participant leaves idle
+      early_d[p] = early_q[p];
+      if (!backlogged_i[p]) begin
+        early_d[p] = arrive_i[p];
+      end else if (grant_o[p] && early_q[p] != '0) begin
+        early_d[p] = early_q[p] - ArriveW'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      deficit_q <= '0;
+      early_q <= '0;
+      ptr_q <= N'(1);
+    end else begin
+      deficit_q <= deficit_d;
+      early_q <= early_d;
+      ptr_q <= ptr_d;
+    end
+  end
+
+  `SWL_ASSERT_ONEHOT0(GrantOneHot, grant_o)
+  `SWL_ASSERT(GrantEligible, (grant_o & ~eligible_i) == '0)
+  `SWL_ASSERT(EligibleBacklogged, (eligible_i & ~backlogged_i) == '0)
+  `SWL_ASSERT(EligibleEnabled, enable_i || eligible_i == '0)
+  `SWL_ASSERT(HopsEligible, enable_i |-> (hop_ready_i & ~eligible_i) == '0)
+  `SWL_ASSERT(PointerOneHot, $onehot(ptr_q))
+  `SWL_ASSERT(HopsAlwaysGo, (|(eligible_i & hop_ready_i)) |-> grant_valid_o)
+  for (genvar p = 0; p < N; p++) begin : gen_assert
+    `SWL_ASSERT(DeficitAboveFloor, deficit_q[p] >= deficit_t'(DeficitFloor))
+    `SWL_ASSERT(IdleNoCredit, !backlogged_i[p] && $past(!backlogged_i[p]) |-> deficit_q[p] <= 0)
+  end
+
+endmodule
