@@ -55,11 +55,12 @@ Clock and reset
 
 Every port is synchronous to ``clk_i`` (320 MHz). ``rst_ni`` is an
 active-low asynchronous reset whose release is synchronized inside the block
-over two clock edges. While the internal reset is asserted, and until two
-rising edges after ``rst_ni`` rises, no port accepts a transfer: the lookup
-TREADY, the credit ready, the update TREADY, APB PREADY, RREADY and BREADY are
-low, and every valid output is low. No port needs an initialization period
-after that.
+over two clock edges. While the internal reset is asserted no port accepts a
+transfer: the lookup TREADY, the credit ready, the update TREADY, APB PREADY,
+RREADY and BREADY are low, and every valid output is low. The ready outputs
+come from flops, so they rise on the third rising edge after ``rst_ni``
+rises. No port needs a longer initialization period; a partner simply waits
+for ready.
 
 A reset discards every lookup in flight, every result not yet sent, every
 credit and all configuration. The AXI4 memory subordinate and both stream
@@ -231,7 +232,8 @@ transfer (``credit_valid_i`` and ``credit_ready_o`` high) adds
 ``credit_count_i`` to the counter of ``credit_tenant_i``. A result of a tenant
 is offered only while its counter is non-zero, and its handshake takes one
 credit. A credit transfer and a result handshake of the same tenant in one
-cycle both count. A sum above 65,535 saturates at 65,535 and sets
+cycle both count: the new value is the old one plus the transfer minus one.
+A value above 65,535 saturates at 65,535 and sets
 ``ERR_STATUS.CREDIT_OVERFLOW``. A transfer naming a tenant of ``T`` or above
 is ignored. ``credit_ready_o`` is low during reset and high at all other
 times, so a consumer must hold its credit transfer until it sees ready.

@@ -1,39 +1,446 @@
+// Lookup admission. Requests wait in a four-deep queue per tenant, and each
+// cycle we pick one tenant in round-robin order among those with a queued
+// lookup and a context they may take, then allocate the context and broadcast
+// the lookup. The charge (guarantee or shared pool) and the bank are kept per
+// context, so that a release returns them to the right counters.
 module swl_admission
   import swl_lpm_pkg::*;
 #(
-  parameter cfg_t Cfg = CfgLarge,
-  localparam int unsigned T = Cfg.num_tenants
+    parameter cfg_t Cfg = CfgLarge,
+    localparam int unsigned T = Cfg.num_tenants
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Lookup request stream
-  input  logic s_lookup_tvalid_i,
-  output logic s_lookup_tready_o,
-  input  lookup_req_t s_lookup_tdata_i,
-  output logic [T-1:0] ingress_space_o,
+    // Lookup request stream
+    input logic s_lookup_tvalid_i,
+    output logic s_lookup_tready_o,
+    input lookup_req_t s_lookup_tdata_i,
+    output logic [T-1:0] ingress_space_o,
 
-  // Live tenant configuration
-  input  logic engine_enable_i,
-  input  tenant_cfg_t [T-1:0] tenant_cfg_i,
+    // Live tenant configuration
+    input logic engine_enable_i,
+    input tenant_cfg_t [T-1:0] tenant_cfg_i,
 
-  // Bubble requests, one pulse per free cycle wanted downstream
-  input  logic [1:0] hold_req_i,
+    // Bubble requests, one pulse per free cycle wanted downstream
+    input logic [1:0] hold_req_i,
 
-  // Admitted lookup, to hashing, completion and the probe scheduler
-  output logic adm_valid_o,
-  output lookup_t adm_o,
+    // Admitted lookup, to hashing, completion and the probe scheduler
+    output logic adm_valid_o,
+    output lookup_t adm_o,
 
-  // Context releases from priority select
-  input  logic [1:0] release_valid_i,
-  input  ctx_t [1:0] release_ctx_i,
+    // Context releases from priority select
+    input logic [1:0] release_valid_i,
+    input ctx_t [1:0] release_ctx_i,
 
-  // Quota and drain state, to the register file
-  output quota_t [T-1:0] guarantee_charged_o,
-  output quota_t shared_in_use_o,
-  output logic [T-1:0][1:0] bank_busy_o,
-  output logic idle_o,
-  output err_event_t bad_tenant_o
+    // Quota and drain state, to the register file
+    output quota_t [T-1:0] guarantee_charged_o,
+    output quota_t shared_in_use_o,
+    output logic [T-1:0][1:0] bank_busy_o,
+    output logic idle_o,
+    output err_event_t bad_tenant_o
 );
+
+  `include "swl_assert.svh"
+
+  localparam int unsigned C = Cfg.num_ctx;
+  localparam int unsigned IdW = $clog2(C);
+  localparam int unsigned CountW = $clog2(C + 1);
+  localparam int unsigned TenantIdxW = (T > 1) ? $clog2(T) : 1;
+  localparam int unsigned QueueDepth = 4;
+  localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
+  localparam int unsigned SumW = QuotaW + TenantIdxW;
+
+  // Nothing is admitted while a bubble is owed, so priority select can only
+  // ask for further rounds of contexts already in flight (fewer than C x NB in
+  // all) and Bloom for its filter writes. The count is sized for that with one
+  // bit of margin.
+  localparam int unsigned OwedW = $clog2(C * Cfg.num_banks) + 1;
+
+  typedef logic [IdW-1:0] id_t;
+  typedef logic [CountW-1:0] count_t;
+  typedef logic [TenantIdxW-1:0] tenant_idx_t;
+
+  typedef enum logic {
+    ChargeGuarantee = 1'b0,
+    ChargeShared = 1'b1
+  } charge_e;
+
+  typedef struct packed {
+    family_e family;
+    tag_t tag;
+    key_t key;
+  } entry_t;
+
+  typedef struct packed {
+    tenant_t tenant;
+    charge_e charge;
+    logic bank;
+  } record_t;
+
+  // Request intake
+
+  logic ready_q;
+  logic in_bad;
+  tenant_idx_t in_index;
+  logic in_fire;
+  entry_t in_entry;
+
+  logic [T-1:0] queue_push;
+  logic [T-1:0] queue_in_ready;
+  logic [T-1:0] queue_valid;
+  logic [T-1:0] queue_pop;
+  entry_t [T-1:0] queue_head;
+  logic [T-1:0][QueueCountW-1:0] queue_count;
+
+  if (T < MaxTenants) begin : gen_bad_tenant
+    assign in_bad = (s_lookup_tdata_i.tenant >= tenant_t'(T));
+  end else begin : gen_no_bad_tenant
+    assign in_bad = 1'b0;
+  end
+
+  assign in_index = s_lookup_tdata_i.tenant[TenantIdxW-1:0];
+  assign in_entry.family = s_lookup_tdata_i.family;
+  assign in_entry.tag = s_lookup_tdata_i.tag;
+  assign in_entry.key = s_lookup_tdata_i.key;
+
+  assign s_lookup_tready_o = ready_q &&
+      !(s_lookup_tvalid_i && !in_bad && !queue_in_ready[in_index]);
+  assign in_fire = s_lookup_tvalid_i && s_lookup_tready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+      bad_tenant_o <= '0;
+    end else begin
+      ready_q <= 1'b1;
+      bad_tenant_o.valid <= in_fire && in_bad;
+      if (in_fire && in_bad) begin
+        bad_tenant_o.tenant <= s_lookup_tdata_i.tenant;
+      end
+    end
+  end
+
+  // Ingress queues
+
+  for (genvar t = 0; t < T; t++) begin : gen_queue
+    assign queue_push[t] = in_fire && !in_bad && (in_index == tenant_idx_t'(t));
+
+    swl_fifo #(
+        .Depth(QueueDepth),
+        .Width($bits(entry_t))
+    ) u_queue (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .in_valid_i(queue_push[t]),
+        .in_ready_o(queue_in_ready[t]),
+        .in_data_i(in_entry),
+        .out_valid_o(queue_valid[t]),
+        .out_ready_i(queue_pop[t]),
+        .out_data_o(queue_head[t]),
+        .count_o(queue_count[t])
+    );
+
+    assign ingress_space_o[t] = (queue_count[t] <= QueueCountW'(QueueDepth - 2));
+  end
+
+  // Quota state
+
+  quota_t [T-1:0] charged_q;
+  quota_t [T-1:0] charged_d;
+  quota_t [T-1:0] shared_q;
+  quota_t [T-1:0] shared_d;
+  count_t shared_in_use_q;
+  count_t shared_in_use_d;
+  count_t [T-1:0][1:0] bank_count_q;
+  count_t [T-1:0][1:0] bank_count_d;
+
+  // Shared pool. The pool register lags two cycles behind the charges and the
+  // guarantees, which never over-commits because a charge never raises
+  // max(g, gc) and a release only lowers it, and shared charges are held off
+  // while a guarantee change or the reset value may still be in the register.
+  quota_t [T-1:0] guarantee_q;
+  quota_t [T-1:0] floor_q;
+  logic [SumW-1:0] floor_sum;
+  count_t pool_q;
+  logic guarantee_moved;
+  logic [1:0] moved_history_q;
+  logic pool_open;
+
+  always_comb begin
+    guarantee_moved = 1'b0;
+    floor_sum = '0;
+    for (int unsigned t = 0; t < T; t++) begin
+      guarantee_moved |= (guarantee_q[t] != tenant_cfg_i[t].guarantee);
+      floor_sum += SumW'(floor_q[t]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      guarantee_q <= '0;
+      floor_q <= '0;
+      pool_q <= '0;
+      moved_history_q <= '1;
+    end else begin
+      for (int unsigned t = 0; t < T; t++) begin
+        guarantee_q[t] <= tenant_cfg_i[t].guarantee;
+        floor_q[t] <= (charged_q[t] > tenant_cfg_i[t].guarantee) ? charged_q[t] :
+            tenant_cfg_i[t].guarantee;
+      end
+      pool_q <= (floor_sum >= SumW'(C)) ? '0 : count_t'(SumW'(C) - floor_sum);
+      moved_history_q <= {moved_history_q[0], guarantee_moved};
+    end
+  end
+
+  assign pool_open = (shared_in_use_q < pool_q) && !guarantee_moved && (moved_history_q == '0);
+
+  // Eligible tenants
+
+  logic [T-1:0] take_guarantee;
+  logic [T-1:0] eligible;
+
+  always_comb begin
+    for (int unsigned t = 0; t < T; t++) begin
+      take_guarantee[t] = (charged_q[t] < tenant_cfg_i[t].guarantee);
+      eligible[t] = queue_valid[t] && (take_guarantee[t] ||
+          ((shared_q[t] < tenant_cfg_i[t].shared_max) && pool_open));
+    end
+  end
+
+  // Arbitration and context allocation
+
+  logic [OwedW-1:0] owed_q;
+  logic [OwedW-1:0] owed_d;
+  logic grant_valid;
+  logic [T-1:0] grant;
+  tenant_idx_t grant_index;
+  logic ctx_valid;
+  id_t ctx_id;
+  count_t free_count;
+  logic admit;
+  logic [1:0] release_valid_q;
+  id_t [1:0] release_id_q;
+
+  assign admit = grant_valid && ctx_valid && (owed_q == '0);
+  assign queue_pop = admit ? grant : '0;
+
+  swl_rr_arb #(
+      .N(T)
+  ) u_arb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .req_i(eligible),
+      .advance_i(admit),
+      .gnt_valid_o(grant_valid),
+      .gnt_o(grant),
+      .gnt_idx_o(grant_index)
+  );
+
+  swl_free_list #(
+      .Depth(C)
+  ) u_free_list (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .alloc_valid_o(ctx_valid),
+      .alloc_ready_i(admit),
+      .alloc_id_o(ctx_id),
+      .release_valid_i(release_valid_q),
+      .release_id_i(release_id_q),
+      .free_count_o(free_count)
+  );
+
+  // Admitted lookup
+
+  entry_t grant_entry;
+  logic grant_bank;
+  logic grant_enable;
+  logic grant_guarantee;
+  logic adm_valid_q;
+  lookup_t adm_q;
+
+  assign grant_entry = queue_head[grant_index];
+  assign grant_bank = tenant_cfg_i[grant_index].active_bank;
+  assign grant_enable = tenant_cfg_i[grant_index].enable;
+  assign grant_guarantee = take_guarantee[grant_index];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      adm_valid_q <= 1'b0;
+    end else begin
+      adm_valid_q <= admit;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (admit) begin
+      adm_q.ctx <= ctx_t'(ctx_id);
+      adm_q.tenant <= tenant_t'(grant_index);
+      adm_q.family <= grant_entry.family;
+      adm_q.bank <= grant_bank;
+      adm_q.enabled <= engine_enable_i && grant_enable;
+      adm_q.tag <= grant_entry.tag;
+      adm_q.key <= grant_entry.key;
+    end
+  end
+
+  assign adm_valid_o = adm_valid_q;
+  assign adm_o = adm_q;
+
+  // Per-context records
+
+  record_t records_q[C];
+  record_t [1:0] release_record;
+
+  always_ff @(posedge clk_i) begin
+    if (admit) begin
+      records_q[ctx_id] <= '{
+          tenant: tenant_t'(grant_index),
+          charge: grant_guarantee ? ChargeGuarantee : ChargeShared,
+          bank: grant_bank
+      };
+    end
+  end
+
+  // Releases are registered before they reach the records and the free list
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_valid_q <= '0;
+      release_id_q <= '0;
+    end else begin
+      release_valid_q <= release_valid_i;
+      for (int unsigned p = 0; p < 2; p++) begin
+        release_id_q[p] <= release_ctx_i[p][IdW-1:0];
+      end
+    end
+  end
+
+  for (genvar p = 0; p < 2; p++) begin : gen_release_read
+    assign release_record[p] = records_q[release_id_q[p]];
+  end
+
+  // Counter updates
+
+  always_comb begin
+    charged_d = charged_q;
+    shared_d = shared_q;
+    shared_in_use_d = shared_in_use_q;
+    bank_count_d = bank_count_q;
+
+    if (admit) begin
+      if (grant_guarantee) begin
+        charged_d[grant_index] = charged_q[grant_index] + quota_t'(1);
+      end else begin
+        shared_d[grant_index] = shared_q[grant_index] + quota_t'(1);
+        shared_in_use_d = shared_in_use_q + count_t'(1);
+      end
+      bank_count_d[grant_index][grant_bank] = bank_count_q[grant_index][grant_bank] + count_t'(1);
+    end
+
+    for (int unsigned p = 0; p < 2; p++) begin
+      if (release_valid_q[p]) begin
+        if (release_record[p].charge == ChargeGuarantee) begin
+          charged_d[release_record[p].tenant[TenantIdxW-1:0]] -= quota_t'(1);
+        end else begin
+          shared_d[release_record[p].tenant[TenantIdxW-1:0]] -= quota_t'(1);
+          shared_in_use_d -= count_t'(1);
+        end
+        bank_count_d[release_record[p].tenant[TenantIdxW-1:0]][release_record[p].bank] -=
+            count_t'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      charged_q <= '0;
+      shared_q <= '0;
+      shared_in_use_q <= '0;
+      bank_count_q <= '0;
+    end else begin
+      charged_q <= charged_d;
+      shared_q <= shared_d;
+      shared_in_use_q <= shared_in_use_d;
+      bank_count_q <= bank_count_d;
+    end
+  end
+
+  // Bubbles. Any cycle without an admission pays one, including the cycle of
+  // the request itself, since that empty slot still reaches the requester.
+  logic bubble_paid;
+
+  assign bubble_paid = !admit && ((owed_q != '0) || (hold_req_i != '0));
+  assign owed_d = owed_q + OwedW'(hold_req_i[0]) + OwedW'(hold_req_i[1]) - OwedW'(bubble_paid);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= '0;
+    end else begin
+      owed_q <= owed_d;
+    end
+  end
+
+  // Status outputs
+
+  always_comb begin
+    for (int unsigned t = 0; t < T; t++) begin
+      guarantee_charged_o[t] = charged_q[t];
+      for (int unsigned b = 0; b < 2; b++) begin
+        bank_busy_o[t][b] = (bank_count_q[t][b] != '0);
+      end
+    end
+  end
+
+  assign shared_in_use_o = quota_t'(shared_in_use_q);
+  assign idle_o = (free_count == count_t'(C));
+
+  // Assertions
+
+`ifndef SYNTHESIS
+  logic [SumW-1:0] exact_floor_sum;
+  logic [SumW-1:0] charged_sum;
+  logic [SumW-1:0] shared_sum;
+
+  always_comb begin
+    exact_floor_sum = '0;
+    charged_sum = '0;
+    shared_sum = '0;
+    for (int unsigned t = 0; t < T; t++) begin
+      exact_floor_sum += SumW'((charged_q[t] > tenant_cfg_i[t].guarantee) ? charged_q[t] :
+          tenant_cfg_i[t].guarantee);
+      charged_sum += SumW'(charged_q[t]);
+      shared_sum += SumW'(shared_q[t]);
+    end
+  end
+
+  `SWL_ASSERT(SharedWithinPool,
+              admit && !grant_guarantee |-> SumW'(shared_in_use_q) + exact_floor_sum < SumW'(C))
+  `SWL_ASSERT(SharedSumMatches, SumW'(shared_in_use_q) == shared_sum)
+  `SWL_ASSERT(ContextsBalance, SumW'(C - free_count) == charged_sum + shared_sum)
+`endif
+
+  `SWL_ASSERT_HANDSHAKE(LookupHeld, s_lookup_tvalid_i, s_lookup_tready_o, s_lookup_tdata_i)
+  `SWL_ASSERT_KNOWN(LookupReadyKnown, s_lookup_tready_o)
+  `SWL_ASSERT_KNOWN(LookupTenantKnown, s_lookup_tvalid_i ? s_lookup_tdata_i.tenant : '0)
+  `SWL_ASSERT_KNOWN(AdmValidKnown, adm_valid_o)
+  `SWL_ASSERT_KNOWN(AdmKnown, adm_valid_o ? adm_o : '0)
+  `SWL_ASSERT_KNOWN(ReleaseValidKnown, release_valid_i)
+  `SWL_ASSERT_ONEHOT0(PopOneHot, queue_pop)
+  `SWL_ASSERT(PushOnlyWithRoom, (queue_push & ~queue_in_ready) == '0)
+  `SWL_ASSERT(OwedNeverSaturates, owed_q <= {OwedW{1'b1}} - OwedW'(2))
+  `SWL_ASSERT(NoAdmitWhileOwed, adm_valid_o |-> $past(owed_q) == '0)
+  `SWL_ASSERT(ReleasesDiffer, &release_valid_i |-> release_ctx_i[0] != release_ctx_i[1])
+  `SWL_ASSERT(SharedInUseInRange, shared_in_use_q <= count_t'(C))
+  if (C < MaxCtx) begin : gen_release_check
+    for (genvar p = 0; p < 2; p++) begin : gen_port
+      `SWL_ASSERT(ReleaseInRange, release_valid_i[p] |-> release_ctx_i[p] < ctx_t'(C))
+    end
+  end
+  for (genvar t = 0; t < T; t++) begin : gen_count_check
+    `SWL_ASSERT(ChargedInRange, charged_q[t] <= quota_t'(C))
+    `SWL_ASSERT(SharedInRange, shared_q[t] <= quota_t'(C))
+    `SWL_ASSERT(BankCountInRange,
+                (bank_count_q[t][0] <= count_t'(C)) && (bank_count_q[t][1] <= count_t'(C)))
+  end
 
 endmodule

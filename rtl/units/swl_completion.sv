@@ -1,37 +1,536 @@
+// Result completion. Every admitted context is appended to its tenant's order
+// list, and its decision is turned into a result (with the default route of
+// the lookup's bank for a miss) and kept until the context reaches the head of
+// the list. Each cycle we pick one tenant in round-robin order among those
+// whose head is decided and which hold a credit, and send its head result on
+// the result stream in admission order.
 module swl_completion
   import swl_lpm_pkg::*;
 #(
-  parameter cfg_t Cfg = CfgLarge,
-  localparam int unsigned T = Cfg.num_tenants
+    parameter cfg_t Cfg = CfgLarge,
+    localparam int unsigned T = Cfg.num_tenants
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Order list append at admission
-  input  logic adm_valid_i,
-  input  lookup_t adm_i,
+    // Order list append at admission
+    input logic adm_valid_i,
+    input lookup_t adm_i,
 
-  input  logic decision_valid_i,
-  input  decision_t decision_i,
+    input logic decision_valid_i,
+    input decision_t decision_i,
 
-  input  logic [T-1:0][1:0][1:0] default_valid_i,
-  input  nexthop_t [T-1:0][1:0][1:0] default_nexthop_i,
+    input logic [T-1:0][1:0][1:0] default_valid_i,
+    input nexthop_t [T-1:0][1:0][1:0] default_nexthop_i,
 
-  // Result credits
-  input  logic credit_valid_i,
-  output logic credit_ready_o,
-  input  tenant_t credit_tenant_i,
-  input  logic [CreditW-1:0] credit_count_i,
+    // Result credits
+    input logic credit_valid_i,
+    output logic credit_ready_o,
+    input tenant_t credit_tenant_i,
+    input logic [CreditW-1:0] credit_count_i,
 
-  // Result stream
-  output logic m_result_tvalid_o,
-  input  logic m_result_tready_i,
-  output result_t m_result_tdata_o,
+    // Result stream
+    output logic m_result_tvalid_o,
+    input logic m_result_tready_i,
+    output result_t m_result_tdata_o,
 
-  output logic sent_valid_o,
-  output ctx_t sent_ctx_o,
+    output logic sent_valid_o,
+    output ctx_t sent_ctx_o,
 
-  output err_event_t credit_overflow_o
+    output err_event_t credit_overflow_o
 );
+
+  `include "swl_assert.svh"
+
+  localparam int unsigned C = Cfg.num_ctx;
+  localparam int unsigned IdW = $clog2(C);
+  localparam int unsigned TenantIdxW = (T > 1) ? $clog2(T) : 1;
+  localparam int unsigned CreditMax = (1 << CreditCountW) - 1;
+  localparam int unsigned CreditSumW = CreditCountW + 1;
+
+  // Results chosen and not yet sent live in the read stage, the spare FIFO
+  // and the output register, so a tenant has at most three reserved credits.
+  localparam int unsigned OutSlots = 3;
+  localparam int unsigned SpareDepth = 2;
+  localparam int unsigned SpareCountW = $clog2(SpareDepth + 1);
+  localparam int unsigned ReservedW = $clog2(OutSlots + 1);
+
+  typedef logic [IdW-1:0] id_t;
+  typedef logic [TenantIdxW-1:0] tenant_idx_t;
+  typedef logic [CreditCountW-1:0] credit_t;
+  typedef logic [ReservedW-1:0] reserved_t;
+
+  typedef struct packed {
+    tag_t tag;
+    tenant_t tenant;
+    family_e family;
+    logic bank;
+  } info_t;
+
+  typedef struct packed {
+    id_t ctx;
+    result_t result;
+  } out_entry_t;
+
+  id_t adm_id;
+  id_t decision_id;
+  tenant_idx_t adm_index;
+
+  assign adm_id = adm_i.ctx[IdW-1:0];
+  assign decision_id = decision_i.ctx[IdW-1:0];
+  assign adm_index = adm_i.tenant[TenantIdxW-1:0];
+
+  // Lookup information, written at admission and read with the decision
+
+  info_t adm_info;
+  info_t info;
+
+  assign adm_info.tag = adm_i.tag;
+  assign adm_info.tenant = adm_i.tenant;
+  assign adm_info.family = adm_i.family;
+  assign adm_info.bank = adm_i.bank;
+
+  swl_ram_1r1w #(
+      .Depth(C),
+      .Width($bits(info_t))
+  ) u_info_ram (
+      .clk_i(clk_i),
+      .we_i(adm_valid_i),
+      .waddr_i(adm_id),
+      .wdata_i(adm_info),
+      .re_i(decision_valid_i),
+      .raddr_i(decision_id),
+      .rdata_o(info)
+  );
+
+  // Result forming
+
+  logic decision_valid_q;
+  decision_t decision_q;
+  id_t decision_id_q;
+  result_t result_wdata;
+  tenant_idx_t info_index;
+  logic default_hit;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decision_valid_q <= 1'b0;
+    end else begin
+      decision_valid_q <= decision_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (decision_valid_i) begin
+      decision_q <= decision_i;
+    end
+  end
+
+  assign decision_id_q = decision_q.ctx[IdW-1:0];
+  assign info_index = info.tenant[TenantIdxW-1:0];
+  assign default_hit = default_valid_i[info_index][info.bank][info.family];
+
+  always_comb begin
+    result_wdata = '0;
+    result_wdata.tag = info.tag;
+    result_wdata.tenant = info.tenant;
+    result_wdata.family = info.family;
+    unique case (decision_q.status)
+      StatusHit: begin
+        result_wdata.status  = StatusHit;
+        result_wdata.length  = decision_q.length;
+        result_wdata.nexthop = decision_q.nexthop;
+      end
+      StatusError: begin
+        result_wdata.status = StatusError;
+      end
+      default: begin
+        if (default_hit) begin
+          result_wdata.status  = StatusDefault;
+          result_wdata.nexthop = default_nexthop_i[info_index][info.bank][info.family];
+        end else begin
+          result_wdata.status = StatusMiss;
+        end
+      end
+    endcase
+  end
+
+  // Decided flags, cleared at admission and set by the decision
+  logic [C-1:0] decided_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decided_q <= '0;
+    end else begin
+      if (adm_valid_i) begin
+        decided_q[adm_id] <= 1'b0;
+      end
+      if (decision_valid_i) begin
+        decided_q[decision_id] <= 1'b1;
+      end
+    end
+  end
+
+  // Order lists. Each tenant keeps its head and the entry after it in flops,
+  // and the links behind them sit in a RAM. A pop reads the link of the new
+  // head, and the tenant's next entry is taken from the read data one cycle
+  // later, so a tenant can be picked again in that cycle.
+  logic [T-1:0] head_valid_q;
+  logic [T-1:0] head_done_q;
+  id_t [T-1:0] head_q;
+  logic [T-1:0] next_valid_q;
+  id_t [T-1:0] next_q;
+  id_t [T-1:0] tail_q;
+  logic [T-1:0] head_valid_d;
+  logic [T-1:0] head_done_d;
+  id_t [T-1:0] head_d;
+  logic [T-1:0] next_valid_d;
+  id_t [T-1:0] next_d;
+  id_t [T-1:0] tail_d;
+  logic refill_valid_q;
+  tenant_idx_t refill_tenant_q;
+  logic refill_valid_d;
+  tenant_idx_t refill_tenant_d;
+  id_t [T-1:0] next_now;
+  id_t link_rdata;
+  logic link_write;
+  logic link_read;
+
+  always_comb begin
+    next_now = next_q;
+    if (refill_valid_q) begin
+      next_now[refill_tenant_q] = link_rdata;
+    end
+  end
+
+  assign link_write = adm_valid_i && head_valid_q[adm_index];
+
+  // Tenant choice
+
+  credit_t [T-1:0] credit_q;
+  reserved_t [T-1:0] reserved_q;
+  logic [T-1:0] ready;
+  logic grant_valid;
+  logic [T-1:0] grant;
+  tenant_idx_t grant_index;
+  logic room;
+  logic pick;
+
+  always_comb begin
+    for (int unsigned t = 0; t < T; t++) begin
+      ready[t] = head_valid_q[t] && head_done_q[t] && (credit_q[t] > credit_t'(reserved_q[t]));
+    end
+  end
+
+  assign pick = grant_valid && room;
+
+  swl_rr_arb #(
+      .N(T)
+  ) u_arb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .req_i(ready),
+      .advance_i(pick),
+      .gnt_valid_o(grant_valid),
+      .gnt_o(grant),
+      .gnt_idx_o(grant_index)
+  );
+
+  // List update. Only the picked tenant pops, so one link read and one read
+  // of the decided flags serve every tenant.
+  id_t  pick_head;
+  id_t  pick_next;
+  logic pick_next_done;
+  logic pick_next_last;
+
+  assign pick_head = head_q[grant_index];
+  assign pick_next = next_now[grant_index];
+  assign pick_next_done = decided_q[pick_next] || (decision_valid_i && decision_id == pick_next);
+  assign pick_next_last = (pick_next == tail_q[grant_index]);
+  assign link_read = pick && next_valid_q[grant_index] && !pick_next_last;
+
+  swl_ram_1r1w #(
+      .Depth(C),
+      .Width(IdW)
+  ) u_link_ram (
+      .clk_i(clk_i),
+      .we_i(link_write),
+      .waddr_i(tail_q[adm_index]),
+      .wdata_i(adm_id),
+      .re_i(link_read),
+      .raddr_i(pick_next),
+      .rdata_o(link_rdata)
+  );
+
+  always_comb begin
+    head_valid_d = head_valid_q;
+    head_done_d = head_done_q;
+    head_d = head_q;
+    next_valid_d = next_valid_q;
+    next_d = next_now;
+    tail_d = tail_q;
+    refill_valid_d = link_read;
+    refill_tenant_d = grant_index;
+
+    for (int unsigned t = 0; t < T; t++) begin
+      logic append;
+      logic pop;
+
+      append = adm_valid_i && (adm_index == tenant_idx_t'(t));
+      pop = pick && grant[t];
+
+      if (decision_valid_i && head_valid_q[t] && (decision_id == head_q[t])) begin
+        head_done_d[t] = 1'b1;
+      end
+
+      if (pop) begin
+        if (next_valid_q[t]) begin
+          head_d[t] = pick_next;
+          head_done_d[t] = pick_next_done;
+          if (pick_next_last) begin
+            next_valid_d[t] = append;
+            next_d[t] = adm_id;
+          end
+        end else begin
+          head_valid_d[t] = append;
+          head_done_d[t] = 1'b0;
+          head_d[t] = adm_id;
+        end
+      end else if (append) begin
+        if (!head_valid_q[t]) begin
+          head_valid_d[t] = 1'b1;
+          head_done_d[t] = 1'b0;
+          head_d[t] = adm_id;
+        end else if (!next_valid_q[t]) begin
+          next_valid_d[t] = 1'b1;
+          next_d[t] = adm_id;
+        end
+      end
+
+      if (append) begin
+        tail_d[t] = adm_id;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= '0;
+      head_done_q <= '0;
+      head_q <= '0;
+      next_valid_q <= '0;
+      next_q <= '0;
+      tail_q <= '0;
+      refill_valid_q <= 1'b0;
+      refill_tenant_q <= '0;
+    end else begin
+      head_valid_q <= head_valid_d;
+      head_done_q <= head_done_d;
+      head_q <= head_d;
+      next_valid_q <= next_valid_d;
+      next_q <= next_d;
+      tail_q <= tail_d;
+      refill_valid_q <= refill_valid_d;
+      refill_tenant_q <= refill_tenant_d;
+    end
+  end
+
+  // Result read. A result written in the cycle of its read is taken from the
+  // write port, because the RAM returns unknown data for that case.
+  result_t result_rdata;
+  logic read_valid_q;
+  id_t read_id_q;
+  logic read_bypass_q;
+  result_t bypass_result_q;
+  out_entry_t read_entry;
+
+  swl_ram_1r1w #(
+      .Depth(C),
+      .Width($bits(result_t))
+  ) u_result_ram (
+      .clk_i(clk_i),
+      .we_i(decision_valid_q),
+      .waddr_i(decision_id_q),
+      .wdata_i(result_wdata),
+      .re_i(pick),
+      .raddr_i(pick_head),
+      .rdata_o(result_rdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q <= 1'b0;
+    end else begin
+      read_valid_q <= pick;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pick) begin
+      read_id_q <= pick_head;
+      read_bypass_q <= decision_valid_q && (decision_id_q == pick_head);
+      bypass_result_q <= result_wdata;
+    end
+  end
+
+  assign read_entry.ctx = read_id_q;
+  assign read_entry.result = read_bypass_q ? bypass_result_q : result_rdata;
+
+  // Output register with a spare FIFO behind it
+
+  logic out_valid_q;
+  out_entry_t out_q;
+  logic handshake;
+  logic out_free;
+  logic spare_valid;
+  out_entry_t spare_head;
+  logic [SpareCountW-1:0] spare_count;
+  logic spare_push;
+  logic spare_in_ready;
+  logic spare_pop;
+  logic read_to_out;
+  logic [SpareCountW:0] occupancy;
+
+  assign handshake = out_valid_q && m_result_tready_i;
+  assign out_free = !out_valid_q || handshake;
+  assign spare_pop = out_free && spare_valid;
+  assign read_to_out = out_free && !spare_valid && read_valid_q;
+  assign spare_push = read_valid_q && !read_to_out;
+  assign occupancy = (SpareCountW + 1)'(out_valid_q) + (SpareCountW + 1)'(spare_count) +
+      (SpareCountW + 1)'(read_valid_q);
+  assign room = (occupancy < (SpareCountW + 1)'(OutSlots));
+
+  swl_fifo #(
+      .Depth(SpareDepth),
+      .Width($bits(out_entry_t))
+  ) u_spare (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(spare_push),
+      .in_ready_o(spare_in_ready),
+      .in_data_i(read_entry),
+      .out_valid_o(spare_valid),
+      .out_ready_i(spare_pop),
+      .out_data_o(spare_head),
+      .count_o(spare_count)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else if (out_free) begin
+      out_valid_q <= spare_valid || read_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (spare_pop) begin
+      out_q <= spare_head;
+    end else if (read_to_out) begin
+      out_q <= read_entry;
+    end
+  end
+
+  assign m_result_tvalid_o = out_valid_q;
+  assign m_result_tdata_o = out_q.result;
+  assign sent_valid_o = handshake;
+  assign sent_ctx_o = ctx_t'(out_q.ctx);
+
+  // Credits. A counter is checked against the results already chosen for its
+  // tenant and taken only at the handshake, so saturation sees the same
+  // count as the consumer.
+  logic credit_ready_q;
+  logic credit_known;
+  logic credit_take;
+  tenant_idx_t credit_index;
+  tenant_idx_t out_index;
+  logic credit_sent;
+  logic [CreditSumW-1:0] credit_sum;
+  logic credit_over;
+  credit_t [T-1:0] credit_d;
+  reserved_t [T-1:0] reserved_d;
+
+  if (T < MaxTenants) begin : gen_credit_check
+    assign credit_known = (credit_tenant_i < tenant_t'(T));
+  end else begin : gen_no_credit_check
+    assign credit_known = 1'b1;
+  end
+
+  assign credit_ready_o = credit_ready_q;
+  assign credit_take = credit_valid_i && credit_ready_q && credit_known;
+  assign credit_index = credit_tenant_i[TenantIdxW-1:0];
+  assign out_index = out_q.result.tenant[TenantIdxW-1:0];
+  assign credit_sent = handshake && (out_index == credit_index);
+  assign credit_sum = CreditSumW'(credit_q[credit_index]) + CreditSumW'(credit_count_i) -
+      CreditSumW'(credit_sent);
+  assign credit_over = (credit_sum > CreditSumW'(CreditMax));
+
+  always_comb begin
+    credit_d   = credit_q;
+    reserved_d = reserved_q;
+    if (handshake) begin
+      credit_d[out_index]   = credit_q[out_index] - credit_t'(1);
+      reserved_d[out_index] = reserved_q[out_index] - reserved_t'(1);
+    end
+    if (credit_take) begin
+      credit_d[credit_index] = credit_over ? credit_t'(CreditMax) : credit_sum[CreditCountW-1:0];
+    end
+    if (pick) begin
+      reserved_d[grant_index] = reserved_d[grant_index] + reserved_t'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_ready_q <= 1'b0;
+      credit_q <= '0;
+      reserved_q <= '0;
+      credit_overflow_o <= '0;
+    end else begin
+      credit_ready_q <= 1'b1;
+      credit_q <= credit_d;
+      reserved_q <= reserved_d;
+      credit_overflow_o.valid <= credit_take && credit_over;
+      if (credit_take && credit_over) begin
+        credit_overflow_o.tenant <= credit_tenant_i;
+      end
+    end
+  end
+
+  // Fields that completion does not use
+  logic unused_inputs;
+
+  assign unused_inputs = ^{adm_i.ctx, adm_i.enabled, adm_i.key, decision_i.ctx};
+
+  // Assertions
+
+  `SWL_ASSERT_HANDSHAKE(ResultHeld, m_result_tvalid_o, m_result_tready_i, m_result_tdata_o)
+  `SWL_ASSERT_KNOWN(ResultValidKnown, m_result_tvalid_o)
+  `SWL_ASSERT_KNOWN(ResultKnown, m_result_tvalid_o ? {out_q.ctx, m_result_tdata_o} : '0)
+  `SWL_ASSERT_KNOWN(CreditReadyKnown, credit_ready_o)
+  `SWL_ASSERT_KNOWN(DecisionValidKnown, decision_valid_i)
+  `SWL_ASSERT_KNOWN(AdmValidKnown, adm_valid_i)
+  `SWL_ASSERT(ResultReservedZero, m_result_tvalid_o |-> m_result_tdata_o.reserved == '0)
+  `SWL_ASSERT(DecisionOnce, decision_valid_i |-> !decided_q[decision_id])
+  `SWL_ASSERT(DecisionStatus, decision_valid_i |-> decision_i.status != StatusMiss)
+  `SWL_ASSERT(DecisionNotAdmitted, decision_valid_i && adm_valid_i |-> decision_id != adm_id)
+  `SWL_ASSERT(ReadKnown, read_valid_q && !read_bypass_q |-> !$isunknown(result_rdata))
+  `SWL_ASSERT(LinkKnown, refill_valid_q |-> !$isunknown(link_rdata))
+  `SWL_ASSERT(LinkNotWrittenWhenRead, link_read && link_write |-> pick_next != tail_q[adm_index])
+  `SWL_ASSERT(SpareHasRoom, spare_push |-> spare_in_ready)
+  `SWL_ASSERT(OccupancyInRange, occupancy <= (SpareCountW + 1)'(OutSlots))
+  `SWL_ASSERT(SentWithCredit, handshake |-> credit_q[out_index] != '0)
+  `SWL_ASSERT(SentWasReserved, handshake |-> reserved_q[out_index] != '0)
+  `SWL_ASSERT(ReserveInRange, pick |-> reserved_q[grant_index] < reserved_t'(OutSlots))
+  if (T < MaxTenants) begin : gen_adm_check
+    `SWL_ASSERT(AdmTenantInRange, adm_valid_i |-> adm_i.tenant < tenant_t'(T))
+  end
+  for (genvar t = 0; t < T; t++) begin : gen_list_check
+    `SWL_ASSERT(HeadDoneMatches, head_valid_q[t] |-> head_done_q[t] == decided_q[head_q[t]])
+    `SWL_ASSERT(NextNeedsHead, next_valid_q[t] |-> head_valid_q[t])
+    `SWL_ASSERT(RefillHasNext,
+                refill_valid_q && refill_tenant_q == tenant_idx_t'(t) |-> next_valid_q[t])
+    `SWL_ASSERT(ReservedCovered, credit_q[t] >= credit_t'(reserved_q[t]))
+  end
 
 endmodule
