@@ -189,3 +189,326 @@ guarantee and the contexts still charged to its guarantee. Counting the
 charged contexts keeps a guarantee that was lowered while in use from being
 promised to another tenant. The charge is recorded per context and returned
 to the same place at release.
+
+Units
+-----
+
+Admission
+~~~~~~~~~
+
+Each tenant has a four-entry flop queue holding family, tag and key.
+``s_lookup_tready_o`` looks only at the queue of the tenant named by the
+offered request, so a full queue stalls the stream while the other queues
+keep draining. ``ingress_space_o[t]`` is high while queue ``t`` holds two
+lookups or fewer.
+
+Admission takes one cycle, and it works from registered state only. A tenant
+is eligible when its queue is not empty and a context can be charged to it.
+It is charged to the guarantee while ``CHARGED`` is below ``GUARANTEE``.
+Otherwise it is charged to the shared pool, provided the tenant holds fewer
+shared contexts than ``SHARED_MAX`` and ``SHARED_IN_USE`` is below the pool.
+``swl_rr_arb`` picks one eligible tenant. We then pop its queue head, take
+the context that ``swl_free_list`` holds ready, update the counters and
+register the broadcast. A request accepted in cycle 0 is broadcast in
+cycle 2, and one tenant can be admitted on consecutive cycles.
+
+The pool is ``C`` minus the sum over the tenants of the larger of guarantee
+and charged count. The sum is a wide adder, so we build it over two register
+stages. A stale pool is safe while no guarantee rises. A guarantee charge is
+made only below the guarantee, so it never raises the larger value, and a
+release can only lower it. Shared charges are therefore held off for three
+cycles after any guarantee changes and after reset. An assertion checks
+every shared charge against the exact pool.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - size (large)
+     - written / read
+   * - ingress queues
+     - 16 x 4 x 145 flops
+     - request / admission
+   * - context records (tenant, charge kind, bank)
+     - 512 x 6 flops
+     - admission / release, two read ports
+   * - charged and shared counts, in-flight count per tenant and bank
+     - 10 bits each
+     - admission and release
+   * - owed bubbles
+     - 15 bits
+     - every cycle
+
+Releases are registered as they enter. In the next cycle both records are
+read, the counters are decremented and the contexts go back to the free
+list, so ``bank_busy`` and ``idle`` follow a release by one cycle. Bubble
+pulses add to the owed count. Nothing is admitted while it is non-zero, and
+every cycle without an admission takes one off. That includes the cycle in
+which the pulse arrives, because that empty slot still reaches the
+requester. An assertion checks that the count never saturates.
+
+Completion
+~~~~~~~~~~
+
+Completion keeps three 1R1W RAMs indexed by context, and a decided flag per
+context in flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - array
+     - content
+     - written / read
+   * - info RAM
+     - tag, tenant, family, bank
+     - admission / decision
+   * - result RAM
+     - ``result_t``
+     - one cycle after the decision / pick
+   * - link RAM
+     - successor in the tenant's order list
+     - append / pop
+   * - decided flags
+     - ``C`` flops
+     - cleared at admission, set by the decision
+
+A decision in cycle 0 reads the info RAM and sets the decided flag. In
+cycle 1 the result is formed and written. A DEFAULT decision becomes DEFAULT
+with the bank's next hop when the bank's default route is valid, and MISS
+otherwise. The tenant can be picked in that same cycle. The read stage then
+takes the result from the write port, because a 1R1W read of the address
+being written returns unknown data. The result enters the output register in
+cycle 2, and TVALID rises in cycle 3.
+
+Each tenant keeps the head, next and tail of its order list in flops, with a
+decided flag for the head. A tenant is ready when its head is decided and
+its credit counter exceeds the number of its results already picked and not
+yet sent. One ready tenant is picked per cycle in round-robin order. On a
+pop, next becomes the head and its decided flag is read from the flag
+vector. The link of the new head is read in the same cycle and lands one
+cycle later, where it is used straight from the RAM output if the tenant is
+picked again. When the new head is the tail, the lookup appended in that
+cycle, if any, becomes next without a link read.
+
+A picked result passes a read stage, a two-entry spare FIFO and the output
+register. A pick is allowed while these hold fewer than three results, so
+the pick never depends on TREADY and one result per cycle is sustained.
+Credits are taken at the handshake.
+
+Hashing
+~~~~~~~
+
+The hash unit takes one admitted lookup per cycle and gives the filter word
+and three bit positions of every slot three cycles later. The first stage
+reads the lookup's family configuration from its tenant and bank, which is a
+wide multiplexer, and registers only what the filter needs: the ``NB``
+lengths, the slot valid bits gated by the lookup's enable, the region and the
+low 30 bits of the salt. Bits 63:30 of the hash select the bucket and are
+computed by the probe scheduler, so this unit never forms them.
+
+The second stage uses the linearity of H3. The part of the hash that comes
+from the masked key is the XOR of the matrix rows of the key's set bits among
+its first ``L`` bits, so we compute these prefix XORs once for all slots. The
+key is cut into sixteen 8-bit chunks. Each chunk keeps its partial sums
+(``chunk_part[c][r]``, the first ``r`` rows) and a Kogge-Stone scan gives the
+XOR of all chunks below each chunk (``chunk_prefix[q]``). A slot with length
+``L = 8q + r`` takes ``chunk_prefix[q] ^ chunk_part[q][r]``, then adds the
+rows of the length and family bits and the salt. A length of 128 or more
+selects the whole key, as ``prefix_mask`` does. For example, length 20 takes
+the prefix of chunks 0 and 1 and the first four rows of chunk 2. The
+per-slot select by length is most of the unit's area, about 128 select cells
+per hash bit and slot.
+
+The third stage forms ``region_base | (h[11:0] & region_mask)``, clears the
+word bits above the bank size and splits bits 29:12 into the three bit
+positions. Slots at or above ``NB`` leave the unit with all fields zero.
+
+Bloom filter banks
+~~~~~~~~~~~~~~~~~~
+
+Each of the ``NB`` banks is a ``swl_ram_1rw`` of ``bank_words`` x 64 bits.
+In the cycle of ``hashed_valid`` every bank with a valid slot reads its word,
+and the bit positions are registered beside the read. In the next cycle the
+three bits are selected from the read data and ANDed with the slot's valid
+bit, and the candidate vector is registered, giving a latency of two cycles.
+
+A filter write from the update engine is taken into a pending register while
+it is free (``fw_ready``). The unit pulses ``hold_req`` once in the cycle
+after the handshake so that admission leaves a bubble, and writes the word
+into bank ``fw.bank`` in the first cycle in which no lookup is at the RAM
+stage. That cycle can come before the requested bubble arrives, because any
+empty cycle will do. A lookup whose read comes after the write cycle sees the
+new word, and an earlier one sees the old word. A write never shares a cycle
+with a lookup read, so the single RAM port needs no arbitration.
+
+Priority select
+~~~~~~~~~~~~~~~
+
+Priority select holds the state of every context from its candidate vector
+to its release. A lookup of a disabled tenant is decided ERROR at arrival,
+and a lookup without candidates is decided DEFAULT. Neither makes a read.
+Any other lookup writes its candidates, budget, family, bank and the end of
+its first round into the candidate RAM. Its first round, the first
+``budget`` candidates counted from slot 0, is presented in the next cycle.
+A budget of zero acts as one. We form rounds with a prefix popcount over the
+candidate vector. A round is then a run of consecutive candidates, and the
+requested set is kept as one count, the frontier.
+
+Outcomes pass through a two-stage read-modify-write pipeline. Stage 0 reads
+the candidate RAM and the state RAM of the outcome's context. Stage 1 adds
+the slot to the resolved vector and keeps the lowest hit or error as the
+best. It decides the lookup when every candidate longer than the best has
+resolved, or when every candidate has resolved. When the current round has
+missed in full it forms the next round, and it writes the state back. An
+outcome in cycle 0 gives its decision in cycle 2. A fresh flag per context,
+set at arrival, stands for the initial state, so the state RAM is never
+cleared. Two outcomes of one context in consecutive cycles would read the
+RAM in the cycle it is written, so stage 1 takes the state from a copy of
+the last write instead.
+
+.. list-table::
+   :header-rows: 1
+
+   * - storage
+     - contents
+     - written by
+   * - candidate RAM, ``C`` x 46
+     - candidates, first frontier, budget, family, bank
+     - arrival
+   * - state RAM, ``C`` x 78
+     - resolved vector, frontier, decided, best slot, status, length, next hop
+     - stage 1
+   * - flags, ``C`` flops each
+     - fresh, idle (every requested outcome is in), sent
+     - arrival, stage 1, sent pulse
+   * - pending decisions, ``C`` x 2 flops
+     - lookup decided at arrival and not yet output, ERROR or DEFAULT
+     - arrival, decision output
+
+An arrival round always takes the round register. A next round takes it
+when no arrival does. Otherwise the next round waits in a 16-entry queue and
+pulses ``hold_req``. The bubble comes back about eight cycles later as a
+cycle without an arrival, and the oldest queued round leaves in it. Every
+queued round has its own bubble on the way, so the queue holds at most
+about eight rounds while ``round_ready`` is high. An assertion checks that
+it never overflows.
+
+A decision from stage 1 always takes the decision register. A lookup decided
+at arrival sets a pending bit instead, and pending decisions leave in cycles
+without a stage 1 decision. We pick them round robin over groups of 32
+contexts and then lowest first within the group. While outcomes keep
+deciding lookups, pending decisions can pile up well beyond what a small
+queue would hold. One bit per context bounds them by the context count
+without any backpressure.
+
+Port 0 releases a context on its sent pulse when its idle flag is set. Port
+1 releases it from stage 1 when the last outcome makes it idle and it has
+been sent, counting a sent pulse in that same cycle. Exactly one port
+therefore releases each context, and the two ports never name the same
+context in one cycle. A lookup without reads is idle from arrival. Issue
+reports are used only by simulation checks, for example that an issue names
+a requested slot of an active context.
+
+Probe scheduler
+~~~~~~~~~~~~~~~
+
+The scheduler keeps two linked lists per tenant: the contexts with requested
+primaries, in the order their rounds were accepted, and the overflow hops,
+linked through storage indexed by read slot. We keep the head and the next
+element of every list in flops, and the rest in a link RAM in which the
+entry at an element's address holds its successor's identifier and payload
+(the request vector with family and bank, or the hop's bucket). When a grant
+pops a head, next moves up and the successor of the new head is read in the
+same cycle, so it lands before next is needed even when a tenant issues one
+single-slot context per cycle. A round for a tenant with fewer than two
+elements goes straight into the flops, otherwise it is written behind the
+tail. The update engine's reads wait in a two-entry queue.
+
+A grant takes one cycle and picks one participant. A tenant sends its oldest
+hop if it has one, otherwise the lowest set slot of its head context, which
+is then cleared, and the context leaves the list with its last slot.
+Primaries and update reads take the tracker's free slot in the grant cycle.
+Two stages follow:
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - grant
+     - DRR, list pops, slot take
+   * - configuration
+     - key store read (primary), context and slot read (hop), length, salt
+       and table fields of the context's bank and family
+   * - hash
+     - key masked to the length, H3 bits 63:30, bucket address, slot entry
+       write, push into the AR queue
+
+The AR queue has four entries, and a grant needs a free entry counted over
+the queue and both stages, so the grant never depends on ARREADY of the same
+cycle. A round accepted in cycle 0 by an idle tenant has ARVALID in cycle 4.
+Issues are reported from the queue head in the AR handshake cycle. The
+deficit is a 12-bit signed count that saturates at +2047, and a spare grant
+of a hop clamps it at the borrowing floor.
+
+Read tracker
+~~~~~~~~~~~~
+
+The read tracker owns the read slots. The scheduler takes a slot from
+``swl_free_list`` when it issues a primary, the slot is the read's ARID, and
+the read keeps it through an overflow hop until its final outcome or update
+data leaves. The slot table, written at issue, holds the candidate's
+context, tenant, family, length and masked key, so nothing about the lookup
+travels with the read.
+
+Every R beat passes three stages. In the cycle the beat arrives we register
+it and start the slot table read with RID as the address. In the compare
+stage each 32-byte half of the bucket is checked by one
+``swl_read_tracker_compare``. A half holds at most two IPv4 entries or one
+IPv6 entry in a 24-byte window, so the large build uses two instances and
+the small build one. Tenant, length and prefix matches are registered
+without the valid bits. In the resolve stage the matches are qualified with
+the header, the lowest matching entry wins, and the outcome, overflow hop or
+update data is registered to the outputs. The result leaves three cycles
+after the last beat, and the slot is released in that cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - array
+     - large
+     - small
+     - written / read
+   * - slot table
+     - 512 x 161, register file macros
+     - 256 x 161
+     - at issue / in the beat cycle
+   * - hop flags
+     - 512 flops, reset
+     - 256 flops, reset
+     - at resolve / at compare
+   * - first-beat state
+     - none
+     - 256 x 63, register file macros
+     - at resolve of a first beat / at compare of a second beat
+   * - update first halves
+     - none
+     - 16 x 256, flops
+     - at compare, by update context
+
+A read with an error response on any beat resolves as ERROR, whatever its
+entries hold. A primary that has no error and no match, and whose header
+holds an overflow pointer, is checked against the tenant's window at
+resolve. Inside the window we send the hop, keep the slot and set its hop
+flag. The overflow read then resolves like a primary, except that its own
+pointer is ignored. Outside the window the candidate resolves as ERROR and a
+window error event is raised.
+
+In the small build the beats of different reads may interleave, so a first
+beat cannot be finished on its own. Its error, hit and next hop, the valid
+bits of the two later entries and the overflow pointer are written per slot,
+and the second beat (RLAST) reads them back. When the second beat directly
+follows its first, the read falls in the cycle of the write. The write data
+is then forwarded through a register, because the RAM returns unknown data
+in that case. The first half of an update bucket is stored by update
+context until the second half arrives.
