@@ -512,3 +512,42 @@ follows its first, the read falls in the cycle of the write. The write data
 is then forwarded through a register, because the RAM returns unknown data
 in that case. The first half of an update bucket is stored by update
 context until the second half arrives.
+
+Register file
+~~~~~~~~~~~~~
+
+The register file (``swl_regs``) is an APB4 subordinate with one wait state
+on every access. We decode the address in the setup cycle, so the first
+access cycle starts from registered decode fields (region, tenant, bank,
+matrix row, read-only) and from the captured write data and strobes. In that
+cycle the read mux selects the addressed word, every refusal condition is
+evaluated, and an accepted write is committed. PRDATA, PSLVERR and PREADY
+are registered, so the second access cycle answers from flops. Because the
+check and the commit fall in the same cycle, a datapath input such as
+``bank_busy`` or ``idle`` cannot change between them.
+
+Each tenant bank is a ``swl_regs_bank`` instance, two per tenant. It keeps
+the written fields and, beside them, the derived values the datapath uses:
+slot valid bits, the region mask and the table mask. These are computed when
+their register is written, so every configuration output comes from a flop.
+The window mask of the live tenant registers is kept the same way.
+
+Setting ``TENANT_CTRL.ENABLE`` runs ``swl_regs_check`` on the addressed
+tenant's window and on the bank named by its current ``ACTIVE_BANK``. The
+checker compares neighbouring slots for order and tests alignment and
+containment with masks. Both the region and the table are aligned powers of
+two, so containment reduces to a mask test and a log2 compare, and the two
+family regions overlap exactly when their bases agree above the larger mask.
+The guarantee check sums, over all tenants, the larger of the guarantee (the
+new value for the written tenant) and the charged count, plus the shared
+contexts in use.
+
+Error causes arrive as one-cycle pulses. Each sets its ``ERR_STATUS`` bit,
+and the tenant of the lowest set cause is recorded in ``ERR_TENANT``. A set
+and a write-1-to-clear in the same cycle leave the bit set. ``irq_o`` is
+registered from the next state of ``ERR_STATUS`` and ``IRQ_MASK``.
+
+The large build holds about 41,000 flops here: 31,000 in the configuration
+banks, 8,800 in the hash matrix and 1,800 in the live tenant registers.
+About 5,600 of them are the stored masks and slot valid bits, which could be
+replaced by decoders at a small timing cost to the consumers.

@@ -398,7 +398,10 @@ for:
 * a write to a read-only register;
 * a write with a PSTRB other than 1111.
 
-Reserved bits of a register are ignored on writes and read as zero.
+Reserved bits of a register are ignored on writes and read as zero. A log2
+field keeps any value written, and only the configuration checks judge it.
+The conditions for PSLVERR are sampled in the first access cycle, and an
+accepted write takes effect at the end of that cycle.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -623,7 +626,8 @@ Errors and interrupt
      - the request is dropped
 
 Each cause sets its bit of ``ERR_STATUS`` and records the tenant in
-``ERR_TENANT``. ``READ_RESP`` and ``OVERFLOW_WINDOW`` are raised by every read
+``ERR_TENANT``. When several causes arrive in one cycle, the tenant of the
+lowest cause bit is recorded. ``READ_RESP`` and ``OVERFLOW_WINDOW`` are raised by every read
 concerned, including reads of a lookup that was already decided. ``irq_o`` is high while ``ERR_STATUS & IRQ_MASK`` is
 non-zero.
 

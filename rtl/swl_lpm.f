@@ -19,5 +19,7 @@ ${SWL_ROOT}/rtl/units/swl_probe_sched.sv
 ${SWL_ROOT}/rtl/units/swl_read_tracker_compare.sv
 ${SWL_ROOT}/rtl/units/swl_read_tracker.sv
 ${SWL_ROOT}/rtl/units/swl_completion.sv
+${SWL_ROOT}/rtl/units/swl_regs_check.sv
+${SWL_ROOT}/rtl/units/swl_regs_bank.sv
 ${SWL_ROOT}/rtl/units/swl_regs.sv
 ${SWL_ROOT}/rtl/top/swl_lpm.sv

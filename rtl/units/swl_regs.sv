@@ -1,44 +1,626 @@
+// APB register file. It holds the hash matrix, the live tenant registers and
+// both configuration banks of every tenant, and it gathers the error causes
+// into ERR_STATUS and the interrupt. Every access takes one wait state: we
+// decode the address in the setup cycle, read, check and commit a write in
+// the first access cycle, and answer from flops in the second.
 module swl_regs
   import swl_lpm_pkg::*;
 #(
-  parameter cfg_t Cfg = CfgLarge,
-  localparam int unsigned T = Cfg.num_tenants
+    parameter cfg_t Cfg = CfgLarge,
+    localparam int unsigned T = Cfg.num_tenants
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // APB4
-  input  logic psel_i,
-  input  logic penable_i,
-  input  logic pwrite_i,
-  input  logic [ApbAddrW-1:0] paddr_i,
-  input  logic [31:0] pwdata_i,
-  input  logic [3:0] pstrb_i,
-  input  logic [2:0] pprot_i,
-  output logic [31:0] prdata_o,
-  output logic pready_o,
-  output logic pslverr_o,
+    // APB4
+    input logic psel_i,
+    input logic penable_i,
+    input logic pwrite_i,
+    input logic [ApbAddrW-1:0] paddr_i,
+    input logic [31:0] pwdata_i,
+    input logic [3:0] pstrb_i,
+    input logic [2:0] pprot_i,
+    output logic [31:0] prdata_o,
+    output logic pready_o,
+    output logic pslverr_o,
 
-  // Configuration
-  output logic engine_enable_o,
-  output matrix_t matrix_o,
-  output bank_cfg_t [T-1:0][1:0] bank_cfg_o,
-  output tenant_cfg_t [T-1:0] tenant_cfg_o,
-  output weight_t update_weight_o,
+    // Configuration
+    output logic engine_enable_o,
+    output matrix_t matrix_o,
+    output bank_cfg_t [T-1:0][1:0] bank_cfg_o,
+    output tenant_cfg_t [T-1:0] tenant_cfg_o,
+    output weight_t update_weight_o,
 
-  // State from the datapath
-  input  quota_t [T-1:0] guarantee_charged_i,
-  input  quota_t shared_in_use_i,
-  input  logic [T-1:0][1:0] bank_busy_i,
-  input  logic idle_i,
+    // State from the datapath
+    input quota_t [T-1:0] guarantee_charged_i,
+    input quota_t shared_in_use_i,
+    input logic [T-1:0][1:0] bank_busy_i,
+    input logic idle_i,
 
-  // Error causes
-  input  err_event_t credit_overflow_i,
-  input  err_event_t read_resp_err_i,
-  input  err_event_t window_err_i,
-  input  err_event_t bad_tenant_i,
+    // Error causes
+    input err_event_t credit_overflow_i,
+    input err_event_t read_resp_err_i,
+    input err_event_t window_err_i,
+    input err_event_t bad_tenant_i,
 
-  output logic irq_o
+    output logic irq_o
 );
+
+  `include "swl_assert.svh"
+
+  localparam int unsigned NB = Cfg.num_banks;
+  localparam int unsigned DataW = 32;
+  localparam int unsigned TenantIdxW = (T > 1) ? $clog2(T) : 1;
+  localparam int unsigned RowW = $clog2(MatrixRows);
+  localparam int unsigned BucketShift = $clog2(BucketBytes);
+  localparam int unsigned WindowBaseW = AddrW - BucketShift;
+  localparam int unsigned WindowLog2W = 6;
+  localparam int unsigned RegionLog2W = 4;
+  localparam int unsigned TableLog2W = 6;
+  localparam int unsigned SumW = QuotaW + $clog2(T + 2);
+  localparam int unsigned Version = 1;
+  localparam bit SmallBuild = (Cfg == CfgSmall);
+
+  // Address layout
+  localparam int unsigned GlobalShift = 6;
+  localparam int unsigned RowShift = 3;
+  localparam int unsigned HalfBit = 2;
+  localparam int unsigned TenantShift = $clog2(TenantStride);
+  localparam int unsigned BankShift = $clog2(BankStride);
+  localparam int unsigned BankTenantShift = $clog2(BankTenantStride);
+  localparam int unsigned FamilyShift = $clog2(FamilyStride);
+  localparam int unsigned MatrixBytes = MatrixRows * 8;
+  localparam int unsigned TenantAreaBytes = T * TenantStride;
+  localparam int unsigned BankAreaBytes = T * BankTenantStride;
+
+  typedef logic [GlobalShift-1:0] global_offset_t;
+  typedef logic [TenantShift-1:0] tenant_offset_t;
+  typedef logic [FamilyShift-1:0] fam_offset_t;
+  typedef logic [TenantIdxW-1:0] tenant_idx_t;
+
+  localparam global_offset_t OffId = RegId[GlobalShift-1:0];
+  localparam global_offset_t OffCtrl = RegCtrl[GlobalShift-1:0];
+  localparam global_offset_t OffStatus = RegStatus[GlobalShift-1:0];
+  localparam global_offset_t OffErrStatus = RegErrStatus[GlobalShift-1:0];
+  localparam global_offset_t OffIrqMask = RegIrqMask[GlobalShift-1:0];
+  localparam global_offset_t OffErrTenant = RegErrTenant[GlobalShift-1:0];
+  localparam global_offset_t OffUpdateWeight = RegUpdateWeight[GlobalShift-1:0];
+  localparam global_offset_t OffDrainBusy = RegDrainBusy[GlobalShift-1:0];
+  localparam global_offset_t OffSharedInUse = RegSharedInUse[GlobalShift-1:0];
+
+  localparam tenant_offset_t OffTenantCtrl = tenant_offset_t'(TenantCtrlOffset);
+  localparam tenant_offset_t OffWeight = tenant_offset_t'(TenantWeightOffset);
+  localparam tenant_offset_t OffGuarantee = tenant_offset_t'(TenantGuaranteeOffset);
+  localparam tenant_offset_t OffSharedMax = tenant_offset_t'(TenantSharedMaxOffset);
+  localparam tenant_offset_t OffWindowLo = tenant_offset_t'(TenantWindowLoOffset);
+  localparam tenant_offset_t OffWindowHi = tenant_offset_t'(TenantWindowHiOffset);
+  localparam tenant_offset_t OffWindowLog2 = tenant_offset_t'(TenantWindowLog2Offset);
+  localparam tenant_offset_t OffCharged = tenant_offset_t'(TenantChargedOffset);
+  localparam tenant_offset_t OffTenantStatus = tenant_offset_t'(TenantStatusOffset);
+
+  // TENANT_CTRL and TENANT_STATUS bits
+  localparam int unsigned CtrlEnableBit = 0;
+  localparam int unsigned CtrlBankBit = 1;
+  localparam int unsigned StatusDrainBit = 2;
+
+  typedef enum logic [2:0] {
+    AreaNone,
+    AreaGlobal,
+    AreaMatrix,
+    AreaTenant,
+    AreaBank
+  } area_e;
+
+  typedef struct packed {
+    area_e area;
+    logic read_only;
+    tenant_idx_t tenant;
+    logic bank;
+    logic [RowW-1:0] row;
+    logic [ApbAddrW-1:0] addr;
+  } decode_t;
+
+  function automatic addr_t window_mask(logic [WindowLog2W-1:0] log2);
+    addr_t mask;
+    for (int unsigned i = 0; i < AddrW; i++) begin
+      mask[i] = (i < 32'(log2));
+    end
+    return mask;
+  endfunction
+
+  function automatic logic fam_reg_mapped(fam_offset_t offset);
+    return (32'(offset) < NB) ||
+           (32'(offset) inside {FamRegionOffset, FamTableLoOffset, FamTableHiOffset,
+                                FamTableLog2Offset, FamSaltLoOffset, FamSaltHiOffset,
+                                FamDefaultOffset});
+  endfunction
+
+  // Setup cycle: capture and decode
+
+  logic setup;
+  logic [ApbAddrW-1:0] matrix_offset;
+  logic [ApbAddrW-1:0] tenant_offset;
+  logic [ApbAddrW-1:0] bank_offset;
+  logic [BankShift-1:0] in_bank;
+  logic fam_mapped;
+  logic bank_reg_mapped;
+  decode_t dec_d;
+
+  assign setup = psel_i && !penable_i;
+  assign matrix_offset = paddr_i - RegMatrixBase;
+  assign tenant_offset = paddr_i - RegTenantBase;
+  assign bank_offset = paddr_i - RegBankBase;
+  assign in_bank = bank_offset[BankShift-1:0];
+  assign fam_mapped = fam_reg_mapped(in_bank[FamilyShift-1:0]);
+  assign bank_reg_mapped = (32'(in_bank) == BankBudgetOffset) ||
+                           ((32'(in_bank) < BankBudgetOffset) && fam_mapped);
+
+  always_comb begin
+    dec_d = '0;
+    dec_d.addr = paddr_i;
+    if (paddr_i[1:0] == 2'b00) begin
+      if (paddr_i <= RegSharedInUse) begin
+        dec_d.area = AreaGlobal;
+        dec_d.read_only = (paddr_i inside {RegId, RegStatus, RegErrTenant, RegDrainBusy,
+                                           RegSharedInUse});
+      end else if (paddr_i >= RegMatrixBase && 32'(matrix_offset) < MatrixBytes) begin
+        dec_d.area = AreaMatrix;
+        dec_d.row  = matrix_offset[RowShift+:RowW];
+      end else if (paddr_i >= RegTenantBase && 32'(tenant_offset) < TenantAreaBytes &&
+                   32'(tenant_offset[TenantShift-1:0]) <= TenantStatusOffset) begin
+        dec_d.area = AreaTenant;
+        dec_d.tenant = tenant_offset[TenantShift+:TenantIdxW];
+        dec_d.read_only = (32'(tenant_offset[TenantShift-1:0]) inside {TenantChargedOffset,
+                                                                      TenantStatusOffset});
+      end else if (paddr_i >= RegBankBase && 32'(bank_offset) < BankAreaBytes &&
+                   bank_reg_mapped) begin
+        dec_d.area   = AreaBank;
+        dec_d.tenant = bank_offset[BankTenantShift+:TenantIdxW];
+        dec_d.bank   = bank_offset[BankShift];
+      end
+    end
+  end
+
+  decode_t dec_q;
+  logic write_q;
+  logic strobe_full_q;
+  logic [DataW-1:0] wdata_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dec_q <= '0;
+      write_q <= 1'b0;
+      strobe_full_q <= 1'b0;
+      wdata_q <= '0;
+    end else if (setup) begin
+      dec_q <= dec_d;
+      write_q <= pwrite_i;
+      strobe_full_q <= (pstrb_i == 4'b1111);
+      wdata_q <= pwdata_i;
+    end
+  end
+
+  // Handshake
+
+  logic access_first;
+  logic pready_q;
+  logic pslverr_q;
+  logic [DataW-1:0] prdata_q;
+  logic access_error;
+  logic [DataW-1:0] read_word;
+  logic commit;
+
+  assign access_first = psel_i && penable_i && !pready_q;
+
+  // A write lands in the cycle in which it was checked, so nothing can change between the two
+  assign commit = access_first && write_q && !access_error;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pready_q  <= 1'b0;
+      pslverr_q <= 1'b0;
+      prdata_q  <= '0;
+    end else begin
+      pready_q  <= access_first;
+      pslverr_q <= access_first && access_error;
+      prdata_q  <= (access_first && !write_q && !access_error) ? read_word : '0;
+    end
+  end
+
+  assign pready_o  = pready_q;
+  assign pslverr_o = pslverr_q;
+  assign prdata_o  = prdata_q;
+
+  // Register state
+
+  logic engine_enable_q;
+  logic [NumErr-1:0] err_status_q;
+  logic [NumErr-1:0] irq_mask_q;
+  tenant_t err_tenant_q;
+  weight_t update_weight_q;
+  matrix_t matrix_q;
+  logic irq_q;
+
+  logic [T-1:0] tenant_enable_q;
+  logic [T-1:0] active_bank_q;
+  weight_t [T-1:0] weight_q;
+  quota_t [T-1:0] guarantee_q;
+  quota_t [T-1:0] shared_max_q;
+  logic [T-1:0][WindowBaseW-1:0] window_base_q;
+  logic [T-1:0][WindowLog2W-1:0] window_log2_q;
+  addr_t [T-1:0] window_mask_q;
+
+  bank_cfg_t [T-1:0][1:0] bank_cfg;
+  logic [T-1:0][1:0][1:0][RegionLog2W-1:0] region_log2;
+  logic [T-1:0][1:0][1:0][TableLog2W-1:0] table_log2;
+  logic [T-1:0][1:0][DataW-1:0] bank_word;
+
+  // Drain state belongs to the update engine and reads as zero without it
+  logic [T-1:0] drain_busy;
+
+  assign drain_busy = '0;
+
+  // Access selects
+
+  global_offset_t global_offset;
+  tenant_offset_t tenant_reg;
+  tenant_idx_t tenant;
+  logic is_global;
+  logic is_matrix;
+  logic is_tenant;
+  logic is_bank;
+
+  assign global_offset = dec_q.addr[GlobalShift-1:0];
+  assign tenant_reg = dec_q.addr[TenantShift-1:0];
+  assign tenant = dec_q.tenant;
+  assign is_global = (dec_q.area == AreaGlobal);
+  assign is_matrix = (dec_q.area == AreaMatrix);
+  assign is_tenant = (dec_q.area == AreaTenant);
+  assign is_bank = (dec_q.area == AreaBank);
+
+  // Guarantee raise: the sum of max(guarantee, charged) with the new value
+
+  quota_t new_quota;
+  quota_t [T-1:0] granted;
+  quota_t [T-1:0] held;
+  logic [SumW-1:0] quota_sum;
+  logic guarantee_raise;
+
+  assign new_quota = wdata_q[QuotaW-1:0];
+  assign guarantee_raise = (new_quota > guarantee_q[tenant]);
+
+  always_comb begin
+    quota_sum = SumW'(shared_in_use_i);
+    for (int unsigned t = 0; t < T; t++) begin
+      granted[t] = (tenant == tenant_idx_t'(t)) ? new_quota : guarantee_q[t];
+      held[t] = (granted[t] > guarantee_charged_i[t]) ? granted[t] : guarantee_charged_i[t];
+      quota_sum += SumW'(held[t]);
+    end
+  end
+
+  // Configuration checks on the active bank of the addressed tenant
+
+  logic check_bank;
+  logic check_pass;
+
+  assign check_bank = active_bank_q[tenant];
+
+  swl_regs_check #(
+      .Cfg(Cfg)
+  ) u_check (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .bank_i(bank_cfg[tenant][check_bank]),
+      .region_log2_i(region_log2[tenant][check_bank]),
+      .table_log2_i(table_log2[tenant][check_bank]),
+      .window_base_i(window_base_q[tenant]),
+      .window_log2_i(window_log2_q[tenant]),
+      .window_mask_i(window_mask_q[tenant][AddrW-1:BucketShift]),
+      .pass_o(check_pass)
+  );
+
+  // Write refusals
+
+  logic new_enable;
+  logic new_bank;
+  logic ctrl_refused;
+  logic tenant_refused;
+  logic bank_refused;
+
+  assign new_enable = wdata_q[CtrlEnableBit];
+  assign new_bank = wdata_q[CtrlBankBit];
+  assign ctrl_refused = ((new_bank != active_bank_q[tenant]) &&
+                         (tenant_enable_q[tenant] || new_enable)) ||
+                        (!tenant_enable_q[tenant] && new_enable && !check_pass);
+
+  always_comb begin
+    unique case (tenant_reg)
+      OffTenantCtrl: tenant_refused = ctrl_refused;
+      OffGuarantee: tenant_refused = guarantee_raise && (32'(quota_sum) > Cfg.num_ctx);
+      OffWindowLo, OffWindowHi, OffWindowLog2: begin
+        tenant_refused = tenant_enable_q[tenant] || (|bank_busy_i[tenant]);
+      end
+      default: tenant_refused = 1'b0;
+    endcase
+  end
+
+  assign bank_refused = bank_busy_i[tenant][dec_q.bank] || drain_busy[tenant] ||
+                        (tenant_enable_q[tenant] && (active_bank_q[tenant] == dec_q.bank));
+
+  always_comb begin
+    access_error = 1'b0;
+    if (dec_q.area == AreaNone) begin
+      access_error = 1'b1;
+    end else if (write_q) begin
+      access_error = !strobe_full_q || dec_q.read_only ||
+                     (is_matrix && (engine_enable_q || !idle_i)) ||
+                     (is_tenant && tenant_refused) || (is_bank && bank_refused);
+    end
+  end
+
+  // Read mux
+
+  logic [DataW-1:0] global_word;
+  logic [DataW-1:0] tenant_word;
+  logic [HashW-1:0] matrix_row;
+
+  always_comb begin
+    global_word = '0;
+    unique case (global_offset)
+      OffId: begin
+        global_word[7:0] = 8'(T);
+        global_word[15:8] = 8'(NB);
+        global_word[16] = SmallBuild;
+        global_word[31:24] = 8'(Version);
+      end
+      OffCtrl: global_word[0] = engine_enable_q;
+      OffStatus: global_word[1:0] = {engine_enable_q, idle_i};
+      OffErrStatus: global_word[NumErr-1:0] = err_status_q;
+      OffIrqMask: global_word[NumErr-1:0] = irq_mask_q;
+      OffErrTenant: global_word[TenantW-1:0] = err_tenant_q;
+      OffUpdateWeight: global_word[WeightW-1:0] = update_weight_q;
+      OffDrainBusy: global_word[T-1:0] = drain_busy;
+      OffSharedInUse: global_word[QuotaW-1:0] = shared_in_use_i;
+      default: ;
+    endcase
+  end
+
+  always_comb begin
+    tenant_word = '0;
+    unique case (tenant_reg)
+      OffTenantCtrl: begin
+        tenant_word[CtrlEnableBit] = tenant_enable_q[tenant];
+        tenant_word[CtrlBankBit]   = active_bank_q[tenant];
+      end
+      OffWeight: tenant_word[WeightW-1:0] = weight_q[tenant];
+      OffGuarantee: tenant_word[QuotaW-1:0] = guarantee_q[tenant];
+      OffSharedMax: tenant_word[QuotaW-1:0] = shared_max_q[tenant];
+      OffWindowLo: tenant_word[31:BucketShift] = window_base_q[tenant][31-BucketShift:0];
+      OffWindowHi: tenant_word[AddrW-33:0] = window_base_q[tenant][WindowBaseW-1:32-BucketShift];
+      OffWindowLog2: tenant_word[WindowLog2W-1:0] = window_log2_q[tenant];
+      OffCharged: tenant_word[QuotaW-1:0] = guarantee_charged_i[tenant];
+      OffTenantStatus: tenant_word[StatusDrainBit:0] = {drain_busy[tenant], bank_busy_i[tenant]};
+      default: ;
+    endcase
+  end
+
+  // A loop rather than an index, so that row numbers past the matrix read as zero
+  always_comb begin
+    matrix_row = '0;
+    for (int unsigned r = 0; r < MatrixRows; r++) begin
+      if (dec_q.row == RowW'(r)) begin
+        matrix_row = matrix_q[r];
+      end
+    end
+  end
+
+  always_comb begin
+    unique case (dec_q.area)
+      AreaGlobal: read_word = global_word;
+      AreaMatrix: read_word = dec_q.addr[HalfBit] ? matrix_row[HashW-1:32] : matrix_row[31:0];
+      AreaTenant: read_word = tenant_word;
+      AreaBank: read_word = bank_word[tenant][dec_q.bank];
+      default: read_word = '0;
+    endcase
+  end
+
+  // Global registers and matrix
+
+  logic global_write;
+  logic [NumErr-1:0] err_set;
+  logic [NumErr-1:0] err_clear;
+  logic [NumErr-1:0] err_status_d;
+  logic [NumErr-1:0] irq_mask_d;
+  tenant_t err_tenant_d;
+
+  assign global_write = commit && is_global;
+
+  always_comb begin
+    err_set = '0;
+    err_set[ErrCreditOverflow] = credit_overflow_i.valid;
+    err_set[ErrReadResp] = read_resp_err_i.valid;
+    err_set[ErrOverflowWindow] = window_err_i.valid;
+    err_set[ErrBadTenant] = bad_tenant_i.valid;
+  end
+
+  // Of several events in one cycle, the lowest cause bit names the tenant
+  always_comb begin
+    if (credit_overflow_i.valid) begin
+      err_tenant_d = credit_overflow_i.tenant;
+    end else if (read_resp_err_i.valid) begin
+      err_tenant_d = read_resp_err_i.tenant;
+    end else if (window_err_i.valid) begin
+      err_tenant_d = window_err_i.tenant;
+    end else if (bad_tenant_i.valid) begin
+      err_tenant_d = bad_tenant_i.tenant;
+    end else begin
+      err_tenant_d = err_tenant_q;
+    end
+  end
+
+  // A cause that arrives with its clear stays set
+  assign err_clear = (global_write && global_offset == OffErrStatus) ? wdata_q[NumErr-1:0] : '0;
+  assign err_status_d = (err_status_q & ~err_clear) | err_set;
+  assign irq_mask_d = (global_write && global_offset == OffIrqMask) ? wdata_q[NumErr-1:0] :
+                                                                       irq_mask_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      engine_enable_q <= 1'b0;
+      err_status_q <= '0;
+      irq_mask_q <= '0;
+      err_tenant_q <= '0;
+      update_weight_q <= WeightW'(1);
+      irq_q <= 1'b0;
+    end else begin
+      err_status_q <= err_status_d;
+      irq_mask_q <= irq_mask_d;
+      err_tenant_q <= err_tenant_d;
+      irq_q <= |(err_status_d & irq_mask_d);
+      if (global_write && global_offset == OffCtrl) begin
+        engine_enable_q <= wdata_q[0];
+      end
+      if (global_write && global_offset == OffUpdateWeight) begin
+        update_weight_q <= wdata_q[WeightW-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned r = 0; r < MatrixRows; r++) begin
+        matrix_q[r] <= '0;
+      end
+    end else if (commit && is_matrix) begin
+      for (int unsigned r = 0; r < MatrixRows; r++) begin
+        if (dec_q.row == RowW'(r)) begin
+          if (dec_q.addr[HalfBit]) begin
+            matrix_q[r][HashW-1:32] <= wdata_q;
+          end else begin
+            matrix_q[r][31:0] <= wdata_q;
+          end
+        end
+      end
+    end
+  end
+
+  // Live tenant registers
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tenant_enable_q <= '0;
+      active_bank_q <= '0;
+      weight_q <= {T{WeightW'(1)}};
+      guarantee_q <= '0;
+      shared_max_q <= '0;
+      window_base_q <= '0;
+      window_log2_q <= '0;
+      window_mask_q <= '0;
+    end else if (commit && is_tenant) begin
+      unique case (tenant_reg)
+        OffTenantCtrl: begin
+          tenant_enable_q[tenant] <= wdata_q[CtrlEnableBit];
+          active_bank_q[tenant]   <= wdata_q[CtrlBankBit];
+        end
+        OffWeight: weight_q[tenant] <= wdata_q[WeightW-1:0];
+        OffGuarantee: guarantee_q[tenant] <= wdata_q[QuotaW-1:0];
+        OffSharedMax: shared_max_q[tenant] <= wdata_q[QuotaW-1:0];
+        OffWindowLo: window_base_q[tenant][31-BucketShift:0] <= wdata_q[31:BucketShift];
+        OffWindowHi: begin
+          window_base_q[tenant][WindowBaseW-1:32-BucketShift] <= wdata_q[AddrW-33:0];
+        end
+        OffWindowLog2: begin
+          window_log2_q[tenant] <= wdata_q[WindowLog2W-1:0];
+          window_mask_q[tenant] <= window_mask(wdata_q[WindowLog2W-1:0]);
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Configuration banks
+
+  for (genvar t = 0; t < T; t++) begin : gen_tenant
+    for (genvar b = 0; b < 2; b++) begin : gen_bank
+      logic write;
+
+      assign write = commit && is_bank && (tenant == tenant_idx_t'(t)) && (dec_q.bank == b);
+
+      swl_regs_bank #(
+          .Cfg(Cfg)
+      ) u_bank (
+          .clk_i(clk_i),
+          .rst_ni(rst_ni),
+          .wr_valid_i(write),
+          .offset_i(dec_q.addr[BankShift-1:0]),
+          .wr_data_i(wdata_q),
+          .rd_data_o(bank_word[t][b]),
+          .cfg_o(bank_cfg[t][b]),
+          .region_log2_o(region_log2[t][b]),
+          .table_log2_o(table_log2[t][b])
+      );
+    end
+  end
+
+  // Outputs
+
+  assign engine_enable_o = engine_enable_q;
+  assign matrix_o = matrix_q;
+  assign bank_cfg_o = bank_cfg;
+  assign update_weight_o = update_weight_q;
+  assign irq_o = irq_q;
+
+  always_comb begin
+    for (int unsigned t = 0; t < T; t++) begin
+      tenant_cfg_o[t].enable = tenant_enable_q[t];
+      tenant_cfg_o[t].active_bank = active_bank_q[t];
+      tenant_cfg_o[t].weight = weight_q[t];
+      tenant_cfg_o[t].guarantee = guarantee_q[t];
+      tenant_cfg_o[t].shared_max = shared_max_q[t];
+      tenant_cfg_o[t].window_base = {window_base_q[t], BucketShift'(0)};
+      tenant_cfg_o[t].window_mask = window_mask_q[t];
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // PPROT carries nothing this block uses
+  logic pprot_unused;
+  assign pprot_unused = ^pprot_i;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // APB protocol, as the requester must drive it
+  `SWL_ASSERT(EnableNeedsSelect, penable_i |-> psel_i)
+  `SWL_ASSERT(SetupThenAccess, setup |=> psel_i && penable_i)
+  `SWL_ASSERT(RequestStable, psel_i && !pready_o |=> $stable(paddr_i) && $stable(pwrite_i)
+                             && $stable(pwdata_i) && $stable(pstrb_i))
+
+  // One wait state on every access
+  `SWL_ASSERT(ReadyOnlyInAccess, pready_o |-> psel_i && penable_i)
+  `SWL_ASSERT(SlverrOnlyWithReady, pslverr_o |-> pready_o)
+  `SWL_ASSERT(FirstAccessWaits, setup |=> !pready_o)
+  `SWL_ASSERT(SecondAccessReady, access_first |=> pready_o)
+  `SWL_ASSERT(ReadDataOnlyWithReady, !pready_o |-> prdata_o == '0)
+  `SWL_ASSERT_KNOWN(ReadyKnown, pready_o)
+  `SWL_ASSERT_KNOWN(ResponseKnown, pready_o ? {pslverr_o, prdata_o} : '0)
+  `SWL_ASSERT_KNOWN(IrqKnown, irq_o)
+  `SWL_ASSERT_KNOWN(CausesKnown, {credit_overflow_i.valid, read_resp_err_i.valid,
+                                  window_err_i.valid, bad_tenant_i.valid})
+
+  // Refused writes change nothing, and enabled tenants keep bank and window
+  `SWL_ASSERT(RefusedLeavesMatrix, pslverr_o |-> $stable(matrix_q))
+  `SWL_ASSERT(RefusedLeavesTenants, pslverr_o |-> $stable(tenant_cfg_o))
+  `SWL_ASSERT(RefusedLeavesBanks, pslverr_o |-> $stable(bank_cfg))
+  `SWL_ASSERT(MatrixFrozenWhileEnabled, $past(engine_enable_q) |-> $stable(matrix_q))
+  for (genvar t = 0; t < T; t++) begin : gen_tenant_check
+    `SWL_ASSERT(EnabledKeepsBank, tenant_enable_q[t] |=> $stable(active_bank_q[t]))
+    `SWL_ASSERT(EnabledKeepsWindow,
+                tenant_enable_q[t] |=> $stable(window_base_q[t]) && $stable(window_log2_q[t]))
+    for (genvar b = 0; b < 2; b++) begin : gen_bank_check
+      `SWL_ASSERT(EnabledKeepsActiveBank,
+                  tenant_enable_q[t] && (active_bank_q[t] == b) |=> $stable(bank_cfg[t][b]))
+    end
+    `SWL_ASSERT(WindowMaskDerived, window_mask_q[t] == window_mask(window_log2_q[t]))
+  end
+  `SWL_ASSERT(IrqFollowsStatus, irq_q == |(err_status_q & irq_mask_q))
 
 endmodule
