@@ -26,11 +26,14 @@ lint-verilator:
 	    --top-module swl_lpm -GBuild=$$b || exit 1; \
 	done
 
+# Defaults kept in complete unique cases guard against unknown selects, and
+# enum casts that slang calls useless are needed by Verilator's enum checks.
+SLANG_WAIVERS := -Wno-case-redundant-default -Wno-useless-cast -Werror
+
 lint-slang:
 	@for b in $(BUILDS); do \
 	  echo "lint: slang $$b"; \
-	  slang -f $(FILELIST) --top swl_lpm -G Build=$$b -Weverything \
-	    -Wno-unused-but-set-variable -Wno-unused -Wno-implicit-net-port \
+	  slang -f $(FILELIST) --top swl_lpm -G Build=$$b -Wextra $(SLANG_WAIVERS) \
 	    --error-limit=20 -q || exit 1; \
 	done
 

@@ -389,4 +389,22 @@ module swl_lpm
   assign m_axi_wlast_o = 1'b0;
   assign m_axi_bready_o = rst_n;
 
+  // Inputs of the update path, unused until its engine is built
+  logic unused_update;
+
+  assign unused_update = ^{
+    s_update_tvalid_i,
+    s_update_tdata_i,
+    m_update_tready_i,
+    m_axi_awready_i,
+    m_axi_wready_i,
+    m_axi_bvalid_i,
+    m_axi_bid_i,
+    m_axi_bresp_i,
+    fw_ready,
+    upd_rd_ready,
+    upd_data_valid,
+    upd_data
+  };
+
 endmodule

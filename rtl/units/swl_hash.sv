@@ -172,7 +172,10 @@ module swl_hash
       end
     end
 
-    assign key_hash = chunk_prefix[chunk] ^ chunk_part[chunk[ChunkNumW-1:0]][offset];
+    // Chunk never exceeds NumChunks; the full-key case is picked explicitly
+    // so that the index stays inside the array
+    assign key_hash = ((chunk == ChunkSelW'(NumChunks)) ? chunk_prefix[NumChunks]
+        : chunk_prefix[chunk[ChunkNumW-1:0]]) ^ chunk_part[chunk[ChunkNumW-1:0]][offset];
 
     always_comb begin
       length_hash = family_row;
