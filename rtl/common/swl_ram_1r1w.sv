@@ -72,7 +72,11 @@ module swl_ram_1r1w #(
         mem_q[waddr_i] <= wdata_i;
       end
       if (re_i) begin
+`ifdef SYNTHESIS
+        rdata_q <= mem_q[raddr_i];
+`else
         rdata_q <= (we_i && waddr_i == raddr_i) ? 'x : mem_q[raddr_i];
+`endif
       end
     end
 
