@@ -303,15 +303,16 @@ and three bit positions of every slot three cycles later. The first stage
 reads the lookup's family configuration from its tenant and bank, which is a
 wide multiplexer, and registers only what the filter needs: the ``NB``
 lengths, the slot valid bits gated by the lookup's enable, the region and the
-low 30 bits of the salt. Bits 63:30 of the hash select the bucket and are
+low 30 bits of the salt. Beside it, the same stage forms the prefix XORs of
+the key described next, which depend on the key and the matrix only. Bits 63:30 of the hash select the bucket and are
 computed by the probe scheduler, so this unit never forms them.
 
-The second stage uses the linearity of H3. The part of the hash that comes
+The prefix XORs use the linearity of H3. The part of the hash that comes
 from the masked key is the XOR of the matrix rows of the key's set bits among
 its first ``L`` bits, so we compute these prefix XORs once for all slots. The
 key is cut into sixteen 8-bit chunks. Each chunk keeps its partial sums
 (``chunk_part[c][r]``, the first ``r`` rows) and a Kogge-Stone scan gives the
-XOR of all chunks below each chunk (``chunk_prefix[q]``). A slot with length
+XOR of all chunks below each chunk (``chunk_prefix[q]``). Both are registered. In the second stage a slot with length
 ``L = 8q + r`` takes ``chunk_prefix[q] ^ chunk_part[q][r]``, then adds the
 rows of the length and family bits and the salt. A length of 128 or more
 selects the whole key, as ``prefix_mask`` does. For example, length 20 takes

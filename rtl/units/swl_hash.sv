@@ -1,8 +1,8 @@
 // Filter hashing. Every admitted lookup gets the filter word and three bit
-// positions of each slot of its family, three cycles after admission. We read
-// the lookup's family configuration in the first stage, form the prefix XOR of
-// the key's matrix rows once in the second and pick each slot's value by its
-// length, then apply the tenant's filter region in the third.
+// positions of each slot of its family, three cycles after admission. The
+// first stage reads the lookup's family configuration and, beside it, forms
+// the prefix XOR of the key's matrix rows once for all slots. The second picks
+// each slot's value by its length, and the third applies the filter region.
 module swl_hash
   import swl_lpm_pkg::*;
 #(
@@ -83,7 +83,8 @@ module swl_hash
 
   logic s1_valid_q;
   meta_t s1_meta_q;
-  key_t s1_key_q;
+  part_t [NumChunks-1:0][ChunkW-1:0] s1_chunk_part_q;
+  part_t [NumChunks:0] s1_chunk_prefix_q;
   slot_cfg_t s1_cfg_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -94,22 +95,15 @@ module swl_hash
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (adm_valid_i) begin
-      s1_meta_q <= adm_meta;
-      s1_key_q  <= adm_i.key;
-      s1_cfg_q  <= s1_cfg_d;
-    end
-  end
-
-  // Stage 2: shared prefix XOR
+  // Stage 1: shared prefix XOR, beside the configuration read. It depends on
+  // the key and the matrix only, so we take it out of the per-slot stage.
 
   // Prefix position k is key bit KeyW-1-k, whose matrix row is HashInW-1-k
   part_t [KeyW-1:0] key_row;
 
   always_comb begin
     for (int unsigned k = 0; k < KeyW; k++) begin
-      key_row[k] = s1_key_q[KeyW-1-k] ? matrix_i[HashInW-1-k][UsedW-1:0] : '0;
+      key_row[k] = adm_i.key[KeyW-1-k] ? matrix_i[HashInW-1-k][UsedW-1:0] : '0;
     end
   end
 
@@ -144,6 +138,15 @@ module swl_hash
   assign chunk_prefix[0] = '0;
   assign chunk_prefix[NumChunks:1] = scan[ScanLevels];
 
+  always_ff @(posedge clk_i) begin
+    if (adm_valid_i) begin
+      s1_meta_q <= adm_meta;
+      s1_cfg_q  <= s1_cfg_d;
+      s1_chunk_part_q <= chunk_part;
+      s1_chunk_prefix_q <= chunk_prefix;
+    end
+  end
+
   // Stage 2: per-slot selection by length
 
   part_t family_row;
@@ -174,8 +177,9 @@ module swl_hash
 
     // Chunk never exceeds NumChunks; the full-key case is picked explicitly
     // so that the index stays inside the array
-    assign key_hash = ((chunk == ChunkSelW'(NumChunks)) ? chunk_prefix[NumChunks]
-        : chunk_prefix[chunk[ChunkNumW-1:0]]) ^ chunk_part[chunk[ChunkNumW-1:0]][offset];
+    assign key_hash = ((chunk == ChunkSelW'(NumChunks)) ? s1_chunk_prefix_q[NumChunks]
+        : s1_chunk_prefix_q[chunk[ChunkNumW-1:0]])
+        ^ s1_chunk_part_q[chunk[ChunkNumW-1:0]][offset];
 
     always_comb begin
       length_hash = family_row;
