@@ -17,3 +17,14 @@ elab:
 	  if [ $$rc -ne 0 ]; then echo "elab: $$b failed (exit $$rc)"; exit 1; fi; \
 	  echo "elab: $$b clean"; \
 	done
+
+# Synthesis and timing of both builds at the ASAP7 slow corner
+.PHONY: synth
+synth:
+	@mkdir -p $(BUILD_DIR)/synth
+	@for b in 0 1; do \
+	  echo "synth: build $$b"; \
+	  $(GATESYN) $(SWL_ROOT)/tools/synth.tcl $$b $(BUILD_DIR)/synth/build$$b \
+	    > $(BUILD_DIR)/synth/build$$b.log 2>&1 || { tail -n 20 $(BUILD_DIR)/synth/build$$b.log; exit 1; }; \
+	  grep -E "FLOW-040" $(BUILD_DIR)/synth/build$$b.log; \
+	done
