@@ -387,7 +387,19 @@ module swl_lpm
   assign m_axi_wdata_o = '0;
   assign m_axi_wstrb_o = '0;
   assign m_axi_wlast_o = 1'b0;
-  assign m_axi_bready_o = rst_n;
+
+  // BREADY rises with the other readies, one edge after the internal reset
+  logic bready_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      bready_q <= 1'b0;
+    end else begin
+      bready_q <= 1'b1;
+    end
+  end
+
+  assign m_axi_bready_o = bready_q;
 
   // Inputs of the update path, unused until its engine is built
   logic unused_update;

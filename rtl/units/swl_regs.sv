@@ -186,31 +186,43 @@ module swl_regs
   logic strobe_full_q;
   logic [DataW-1:0] wdata_q;
 
+  // The request is captured in its setup cycle, or in the first cycle after
+  // reset when its setup cycle fell into reset, so such an access still ends
+  // normally, one cycle later.
+  logic capture;
+  logic decoded_q;
+  logic access_first;
+  logic pready_q;
+
+  assign capture = psel_i && !decoded_q && !pready_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dec_q <= '0;
       write_q <= 1'b0;
       strobe_full_q <= 1'b0;
       wdata_q <= '0;
-    end else if (setup) begin
-      dec_q <= dec_d;
-      write_q <= pwrite_i;
-      strobe_full_q <= (pstrb_i == 4'b1111);
-      wdata_q <= pwdata_i;
+      decoded_q <= 1'b0;
+    end else begin
+      if (capture) begin
+        dec_q <= dec_d;
+        write_q <= pwrite_i;
+        strobe_full_q <= (pstrb_i == 4'b1111);
+        wdata_q <= pwdata_i;
+      end
+      decoded_q <= capture || (decoded_q && !access_first);
     end
   end
 
   // Handshake
 
-  logic access_first;
-  logic pready_q;
   logic pslverr_q;
   logic [DataW-1:0] prdata_q;
   logic access_error;
   logic [DataW-1:0] read_word;
   logic commit;
 
-  assign access_first = psel_i && penable_i && !pready_q;
+  assign access_first = psel_i && penable_i && decoded_q;
 
   // A write lands in the cycle in which it was checked, so nothing can change between the two
   assign commit = access_first && write_q && !access_error;
@@ -598,6 +610,7 @@ module swl_regs
   `SWL_ASSERT(ReadyOnlyInAccess, pready_o |-> psel_i && penable_i)
   `SWL_ASSERT(SlverrOnlyWithReady, pslverr_o |-> pready_o)
   `SWL_ASSERT(FirstAccessWaits, setup |=> !pready_o)
+  `SWL_ASSERT(SetupCaptured, setup |-> capture)
   `SWL_ASSERT(SecondAccessReady, access_first |=> pready_o)
   `SWL_ASSERT(ReadDataOnlyWithReady, !pready_o |-> prdata_o == '0)
   `SWL_ASSERT_KNOWN(ReadyKnown, pready_o)
