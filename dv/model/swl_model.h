@@ -575,7 +575,7 @@ class Scoreboard {
   // otherwise a message; the result is consumed either way.
   std::string check(uint64_t result_word);
 
-  size_t pending(unsigned tenant) const { return queues_.at(tenant).size(); }
+  size_t pending(unsigned tenant) const { return queues_.at(tenant).size() - heads_.at(tenant); }
   size_t pending() const;
   uint64_t expected_reads(unsigned tenant) const { return reads_.at(tenant); }
   uint64_t expected_reads() const;
