@@ -1,0 +1,384 @@
+#include "tb_agents.h"
+
+#include <algorithm>
+
+bool ports_open(const Env& env) { return !env.in_reset() && env.edges_since_reset() >= 3; }
+
+// APB
+
+void ApbDriver::drive(Pins& pins) {
+  if (phase_ == Phase::Idle && !queue_.empty() && !env_.in_reset() &&
+      (ports_open(env_) || queue_.front().early)) {
+    current_ = queue_.front();
+    queue_.pop_front();
+    phase_ = Phase::Setup;
+    access_cycles_ = 0;
+  }
+  pins.psel = phase_ != Phase::Idle;
+  pins.penable = phase_ == Phase::Access;
+  if (phase_ == Phase::Setup) {
+    pins.pwrite = current_.write;
+    pins.paddr = current_.address;
+    pins.pwdata = current_.write ? current_.data : static_cast<uint32_t>(env_.rng()());
+    pins.pstrb = current_.write ? current_.strb : 0;
+    pins.pprot = static_cast<unsigned>(env_.range(0, 7));
+  }
+}
+
+void ApbDriver::sample(const Pins& pins) {
+  Checks& checks = env_.checks();
+  if (phase_ == Phase::Setup) {
+    phase_ = Phase::Access;
+    return;
+  }
+  if (phase_ != Phase::Access) return;
+
+  access_cycles_++;
+  if (!pins.pready) {
+    if (access_cycles_ > 64) {
+      checks.fail("APB %s 0x%04x: no PREADY after 64 cycles", current_.write ? "write" : "read",
+                  current_.address);
+      phase_ = Phase::Idle;
+    }
+    return;
+  }
+
+  const char* kind = current_.write ? "write" : "read";
+  if (current_.exact_wait) {
+    checks.check(access_cycles_ == 2, "APB %s 0x%04x: PREADY in access cycle %u, expected 2", kind,
+                 current_.address, access_cycles_);
+  }
+  if (current_.expect_error) {
+    checks.check(pins.pslverr == *current_.expect_error,
+                 "APB %s 0x%04x data 0x%08x strb %x (%s): PSLVERR %d, expected %d", kind,
+                 current_.address, current_.data, current_.strb, current_.what.c_str(),
+                 pins.pslverr, *current_.expect_error);
+  }
+  if (!current_.write && current_.expect_data) {
+    checks.check(pins.prdata == *current_.expect_data, "APB read 0x%04x (%s): 0x%08x, expected 0x%08x",
+                 current_.address, current_.what.c_str(), pins.prdata, *current_.expect_data);
+  }
+  phase_ = Phase::Idle;
+  completed_++;
+  env_.progress();
+  if (current_.done) current_.done(pins.pslverr, pins.prdata);
+}
+
+void ApbDriver::reset() {
+  queue_.clear();
+  phase_ = Phase::Idle;
+}
+
+// Lookup requests
+
+void LookupDriver::drive(Pins& pins) {
+  if (!offering_ && !queue_.empty() && !(gap > 0 && env_.uniform() < gap)) {
+    size_t pick = queue_.size();
+    if (!respect_space) {
+      pick = 0;
+    } else {
+      for (size_t i = 0; i < queue_.size(); i++) {
+        unsigned tenant = queue_[i].tenant;
+        if (tenant >= tenants_ || ((space_ >> tenant) & 1)) {
+          pick = i;
+          break;
+        }
+      }
+    }
+    if (pick < queue_.size()) {
+      current_ = queue_[pick];
+      queue_.erase(queue_.begin() + static_cast<long>(pick));
+      offering_ = true;
+    }
+  }
+  pins.lookup_valid = offering_;
+  if (offering_) swl::pack_request(current_, pins.lookup_data.data());
+}
+
+void LookupDriver::sample(const Pins& pins) {
+  space_ = pins.ingress_space;
+  if (!offering_) return;
+  Checks& checks = env_.checks();
+  if (!ports_open(env_)) {
+    if (pins.lookup_ready) checks.fail("lookup TREADY high during reset");
+    return;
+  }
+  unsigned tenant = current_.tenant;
+  if (tenant < tenants_ && ((pins.ingress_space >> tenant) & 1) && !pins.lookup_ready &&
+      ports_open(env_)) {
+    checks.fail("lookup TREADY low for tenant %u while its ingress_space bit is high", tenant);
+  }
+  if (pins.lookup_ready) {
+    accepted++;
+    offering_ = false;
+    env_.progress();
+    if (on_accept) on_accept(current_, env_.cycle());
+  }
+}
+
+void LookupDriver::reset() {
+  queue_.clear();
+  offering_ = false;
+}
+
+// Credits
+
+void CreditDriver::grant(unsigned tenant, unsigned count) {
+  while (count > 0) {
+    unsigned part = std::min(count, 255u);
+    push(tenant, part);
+    count -= part;
+  }
+}
+
+void CreditDriver::drive(Pins& pins) {
+  if (!offering_ && !queue_.empty()) {
+    current_ = queue_.front();
+    queue_.pop_front();
+    offering_ = true;
+  }
+  pins.credit_valid = offering_;
+  if (offering_) {
+    pins.credit_tenant = current_.tenant;
+    pins.credit_count = current_.count;
+  }
+}
+
+void CreditDriver::sample(const Pins& pins) {
+  Checks& checks = env_.checks();
+  bool open = ports_open(env_);
+  if (pins.credit_ready ? !open : ports_open(env_)) {
+    checks.fail("credit_ready is %d %llu edges after reset", pins.credit_ready,
+                static_cast<unsigned long long>(env_.edges_since_reset()));
+  }
+  if (!offering_ || !pins.credit_ready || !open) return;
+  if (transfers == 0) first_transfer_edge = env_.edges_since_reset();
+  transfers++;
+  offering_ = false;
+  env_.progress();
+  checks.pass();
+  if (current_.tenant >= tenants_) return;
+  uint32_t sum = counters_[current_.tenant] + current_.count;
+  if (sum > 65535) {
+    sum = 65535;
+    overflowed = true;
+  }
+  counters_[current_.tenant] = sum;
+}
+
+void CreditDriver::reset() {
+  queue_.clear();
+  offering_ = false;
+  std::fill(counters_.begin(), counters_.end(), 0);
+  transfers = 0;
+  overflowed = false;
+}
+
+// Results
+
+void ResultMonitor::drive(Pins& pins) {
+  pins.result_ready = !hold_low && (ready_rate >= 1.0 || env_.uniform() < ready_rate);
+}
+
+void ResultMonitor::sample(const Pins& pins) {
+  Checks& checks = env_.checks();
+  if (was_valid_ && !was_taken_ && !env_.in_reset()) {
+    if (!pins.result_valid) {
+      checks.fail("result TVALID dropped before TREADY");
+    } else if (pins.result_data != last_word_) {
+      checks.fail("result TDATA changed before TREADY: 0x%016llx to 0x%016llx",
+                  static_cast<unsigned long long>(last_word_),
+                  static_cast<unsigned long long>(pins.result_data));
+    }
+  }
+  bool valid = pins.result_valid && ports_open(env_);
+  if (valid) {
+    unsigned tenant = (pins.result_data >> 16) & 0xF;
+    if (!was_valid_ || was_taken_) {
+      first_valid_cycle = env_.cycle();
+      if (tenant >= tenants_) {
+        checks.fail("result of tenant %u, above the build's tenants", tenant);
+      } else if (credits_.counter(tenant) == 0) {
+        checks.fail("result of tenant %u offered without a credit", tenant);
+      }
+    }
+    if (pins.result_ready) {
+      received++;
+      env_.progress();
+      if (tenant < tenants_ && credits_.counter(tenant) > 0) credits_.take(tenant);
+      if (on_result) on_result(pins.result_data, env_.cycle());
+    }
+  }
+  was_valid_ = valid;
+  was_taken_ = valid && pins.result_ready;
+  last_word_ = pins.result_data;
+}
+
+void ResultMonitor::reset() {
+  was_valid_ = false;
+  was_taken_ = false;
+}
+
+// Memory
+
+void AxiMemory::sample_halves() {
+  uint64_t now = env_.cycle();
+  for (Read& read : reads_) {
+    for (unsigned half = 0; half < 2; half++) {
+      if (read.sampled[half] || now < read.sample_at[half]) continue;
+      swl::Bucket bucket = image_ ? image_->read(read.address) : swl::Bucket{};
+      std::copy(bucket.begin() + 32 * half, bucket.begin() + 32 * (half + 1),
+                read.data.begin() + 32 * half);
+      read.sampled[half] = true;
+    }
+  }
+}
+
+int AxiMemory::choose() {
+  uint64_t now = env_.cycle();
+  bool bursts_whole = !options.interleave || params_.beats_per_bucket == 1;
+  std::vector<int> ready;
+  for (size_t i = 0; i < reads_.size(); i++) {
+    const Read& read = reads_[i];
+    if (read.due > now || !read.sampled[0] || !read.sampled[1]) continue;
+    if (bursts_whole && read.next_beat > 0) return static_cast<int>(i);
+    ready.push_back(static_cast<int>(i));
+  }
+  if (ready.empty()) return -1;
+  if (options.reorder) return ready[env_.range(0, ready.size() - 1)];
+  return *std::min_element(ready.begin(), ready.end(), [this](int a, int b) {
+    return reads_[a].order < reads_[b].order;
+  });
+}
+
+void AxiMemory::drive(Pins& pins) {
+  sample_halves();
+  arready_ = !hold_arready && (options.arready_rate >= 1.0 || env_.uniform() < options.arready_rate);
+  pins.arready = arready_;
+
+  if (presenting_ < 0 && !(options.rvalid_gap > 0 && env_.uniform() < options.rvalid_gap)) {
+    presenting_ = choose();
+  }
+  pins.rvalid = presenting_ >= 0;
+  if (presenting_ < 0) return;
+
+  const Read& read = reads_[presenting_];
+  unsigned beats = params_.beats_per_bucket;
+  pins.rid = read.id;
+  pins.rdata.fill(0);
+  swl::bucket_beat_words(read.data, read.next_beat, beats, pins.rdata.data());
+  pins.rresp = ((read.error_beats >> read.next_beat) & 1) ? 2 : 0;
+  pins.rlast = read.next_beat == beats - 1;
+}
+
+void AxiMemory::sample(const Pins& pins) {
+  Checks& checks = env_.checks();
+  uint64_t now = env_.cycle();
+  bool open = ports_open(env_);
+
+  if (ar_pending_ && open) {
+    if (!pins.arvalid) {
+      checks.fail("ARVALID dropped before ARREADY (ARID %u)", pending_id_);
+    } else if (pins.arid != pending_id_ || pins.araddr != pending_address_) {
+      checks.fail("AR changed before ARREADY: ARID %u addr 0x%010llx to ARID %u addr 0x%010llx",
+                  pending_id_, static_cast<unsigned long long>(pending_address_), pins.arid,
+                  static_cast<unsigned long long>(pins.araddr));
+    }
+  }
+  if (pins.arvalid && !ar_pending_) first_arvalid_cycle = now;
+
+  if (pins.arvalid && arready_ && open) {
+    ar_pending_ = false;
+    unsigned beats = params_.beats_per_bucket;
+    unsigned size = params_.data_width == 512 ? 6 : 5;
+    bool format = pins.arlen == beats - 1 && pins.arsize == size && pins.arburst == 1 &&
+                  pins.arcache == 3 && pins.arprot == 0;
+    checks.check(format, "AR attributes: ARLEN %u ARSIZE %u ARBURST %u ARCACHE %u ARPROT %u",
+                 pins.arlen, pins.arsize, pins.arburst, pins.arcache, pins.arprot);
+    checks.check((pins.araddr & 63) == 0, "ARADDR 0x%010llx not 64-byte aligned",
+                 static_cast<unsigned long long>(pins.araddr));
+    bool busy = std::any_of(reads_.begin(), reads_.end(),
+                            [&](const Read& read) { return read.id == pins.arid; });
+    checks.check(!busy && pins.arid < params_.reads, "ARID %u reused while its read is outstanding",
+                 pins.arid);
+
+    Read read{};
+    read.id = pins.arid;
+    read.address = pins.araddr & ~uint64_t{63};
+    auto fixed = latency_override.find(read.address);
+    uint64_t latency = fixed != latency_override.end()
+                           ? fixed->second
+                           : env_.range(options.latency_min, options.latency_max);
+    read.due = now + 1 + latency;
+    // Each 32-byte half is copied from the image at its own time before the
+    // data is due, as a memory that is atomic only per 32 bytes may do.
+    for (unsigned half = 0; half < 2; half++) read.sample_at[half] = env_.range(now + 1, read.due);
+    if (read.due > now + 1 && read.sample_at[0] == read.sample_at[1]) {
+      read.sample_at[1] = read.sample_at[0] == read.due ? read.due - 1 : read.sample_at[0] + 1;
+    }
+    read.sampled = {false, false};
+    read.error_beats = image_ ? image_->error_beats(read.address) & ((1u << beats) - 1) : 0;
+    read.next_beat = 0;
+    read.order = order_++;
+    reads_.push_back(read);
+    peak_outstanding = std::max(peak_outstanding, reads_.size());
+    ar_count++;
+    env_.progress();
+    if (on_ar) on_ar({now, read.id, read.address});
+  } else {
+    ar_pending_ = pins.arvalid && open;
+    pending_id_ = pins.arid;
+    pending_address_ = pins.araddr;
+  }
+
+  if (ports_open(env_) && !pins.rready) {
+    checks.fail("RREADY low %llu edges after reset", static_cast<unsigned long long>(env_.edges_since_reset()));
+  }
+  if (presenting_ >= 0 && pins.rready && open) {
+    Read& read = reads_[presenting_];
+    bool last = read.next_beat == params_.beats_per_bucket - 1;
+    env_.progress();
+    if (on_beat) on_beat(read.id, read.address, last, now);
+    read.next_beat++;
+    if (last) reads_.erase(reads_.begin() + presenting_);
+    presenting_ = -1;
+  }
+}
+
+void AxiMemory::reset() {
+  reads_.clear();
+  presenting_ = -1;
+  ar_pending_ = false;
+}
+
+// Idle ports and reset behaviour
+
+void PortMonitor::drive(Pins& pins) {
+  pins.update_valid = false;
+  pins.update_rsp_ready = true;
+  pins.awready = true;
+  pins.wready = true;
+  pins.bvalid = false;
+}
+
+void PortMonitor::sample(const Pins& pins) {
+  Checks& checks = env_.checks();
+  if (!ports_open(env_)) {
+    bool quiet = !pins.lookup_ready && !pins.credit_ready && !pins.update_ready && !pins.pready &&
+                 !pins.rready && !(pins.bready && check_bready) && !pins.result_valid && !pins.update_rsp_valid &&
+                 !pins.arvalid && !pins.awvalid && !pins.wvalid;
+    checks.check(quiet,
+                 "port active during reset (%llu edges after release): lookup_ready %d credit_ready "
+                 "%d update_ready %d pready %d rready %d bready %d result_valid %d update_rsp_valid "
+                 "%d arvalid %d awvalid %d wvalid %d",
+                 static_cast<unsigned long long>(env_.edges_since_reset()), pins.lookup_ready,
+                 pins.credit_ready, pins.update_ready, pins.pready, pins.rready, pins.bready,
+                 pins.result_valid, pins.update_rsp_valid, pins.arvalid, pins.awvalid, pins.wvalid);
+    return;
+  }
+  if (pins.update_ready || pins.update_rsp_valid || pins.awvalid || pins.wvalid) {
+    checks.fail("update port or write channel active: update_ready %d update_rsp_valid %d awvalid "
+                "%d wvalid %d",
+                pins.update_ready, pins.update_rsp_valid, pins.awvalid, pins.wvalid);
+  }
+}

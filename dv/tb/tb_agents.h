@@ -1,0 +1,212 @@
+// Port agents: APB, lookup and result streams, credits and AXI4 memory
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <optional>
+#include <string>
+#include <vector>
+
+#include "swl_model.h"
+#include "tb_env.h"
+
+// The ready outputs come from flops that rise on the third rising edge after
+// rst_ni rises, so the first transfer can complete on the fourth
+bool ports_open(const Env& env);
+
+// APB4 requester
+struct ApbOp {
+  bool write = false;
+  uint16_t address = 0;
+  uint32_t data = 0;
+  unsigned strb = 0xF;
+  std::optional<bool> expect_error;
+  std::optional<uint32_t> expect_data;
+  bool exact_wait = true;  // PREADY in the second access cycle
+  bool early = false;       // may start before the ports open after reset
+  std::string what;
+  std::function<void(bool error, uint32_t data)> done;
+};
+
+class ApbDriver : public Agent {
+ public:
+  explicit ApbDriver(Env& env) : env_(env) {}
+  void drive(Pins& pins) override;
+  void sample(const Pins& pins) override;
+  void reset() override;
+
+  void push(const ApbOp& op) { queue_.push_back(op); }
+  bool idle() const { return queue_.empty() && phase_ == Phase::Idle; }
+  uint64_t completed() const { return completed_; }
+
+ private:
+  enum class Phase { Idle, Setup, Access };
+  Env& env_;
+  std::deque<ApbOp> queue_;
+  ApbOp current_;
+  Phase phase_ = Phase::Idle;
+  unsigned access_cycles_ = 0;
+  uint64_t completed_ = 0;
+};
+
+// Lookup request source
+class LookupDriver : public Agent {
+ public:
+  LookupDriver(Env& env, unsigned tenants) : env_(env), tenants_(tenants) {}
+  void drive(Pins& pins) override;
+  void sample(const Pins& pins) override;
+  void reset() override;
+
+  void push(const swl::LookupRequest& request) { queue_.push_back(request); }
+  size_t queued() const { return queue_.size() + (offering_ ? 1 : 0); }
+  bool idle() const { return queue_.empty() && !offering_; }
+
+  double gap = 0.0;            // chance of an idle cycle between requests
+  bool respect_space = false;  // offer a tenant only while its ingress has space
+  std::function<void(const swl::LookupRequest&, uint64_t cycle)> on_accept;
+  uint64_t accepted = 0;
+
+ private:
+  Env& env_;
+  unsigned tenants_;
+  std::deque<swl::LookupRequest> queue_;
+  swl::LookupRequest current_;
+  bool offering_ = false;
+  unsigned space_ = 0;
+};
+
+// Result credits
+class CreditDriver : public Agent {
+ public:
+  CreditDriver(Env& env, unsigned tenants) : env_(env), tenants_(tenants), counters_(tenants, 0) {}
+  void drive(Pins& pins) override;
+  void sample(const Pins& pins) override;
+  void reset() override;
+
+  void push(unsigned tenant, unsigned count) { queue_.push_back({tenant, count}); }
+  // Splits a grant into transfers of at most 255
+  void grant(unsigned tenant, unsigned count);
+  bool idle() const { return queue_.empty() && !offering_; }
+  uint32_t counter(unsigned tenant) const { return counters_.at(tenant); }
+  void take(unsigned tenant) { counters_.at(tenant)--; }
+  bool overflowed = false;
+  uint64_t transfers = 0;
+  uint64_t first_transfer_edge = 0;  // edges after reset at the first transfer
+
+ private:
+  struct Grant {
+    unsigned tenant;
+    unsigned count;
+  };
+  Env& env_;
+  unsigned tenants_;
+  std::vector<uint32_t> counters_;
+  std::deque<Grant> queue_;
+  Grant current_{0, 0};
+  bool offering_ = false;
+};
+
+// Result sink
+class ResultMonitor : public Agent {
+ public:
+  ResultMonitor(Env& env, CreditDriver& credits, unsigned tenants)
+      : env_(env), credits_(credits), tenants_(tenants) {}
+  void drive(Pins& pins) override;
+  void sample(const Pins& pins) override;
+  void reset() override;
+
+  double ready_rate = 1.0;
+  bool hold_low = false;
+  std::function<void(uint64_t word, uint64_t cycle)> on_result;
+  uint64_t received = 0;
+  uint64_t first_valid_cycle = 0;  // cycle TVALID was first seen for the current result
+
+ private:
+  Env& env_;
+  CreditDriver& credits_;
+  unsigned tenants_;
+  bool was_valid_ = false;
+  bool was_taken_ = false;
+  uint64_t last_word_ = 0;
+};
+
+// AXI4 read subordinate serving the model's memory image
+struct MemoryOptions {
+  unsigned latency_min = 200;
+  unsigned latency_max = 400;
+  double arready_rate = 1.0;
+  double rvalid_gap = 0.0;
+  bool reorder = true;
+  bool interleave = true;
+};
+
+struct ArRecord {
+  uint64_t cycle;
+  unsigned id;
+  uint64_t address;
+};
+
+class AxiMemory : public Agent {
+ public:
+  AxiMemory(Env& env, const swl::BuildParams& params) : env_(env), params_(params) {}
+  void drive(Pins& pins) override;
+  void sample(const Pins& pins) override;
+  void reset() override;
+
+  void attach(const swl::MemoryImage* image) { image_ = image; }
+  size_t outstanding() const { return reads_.size(); }
+  bool idle() const { return reads_.empty(); }
+
+  MemoryOptions options;
+  bool hold_arready = false;
+  // Fixed latency for reads of one bucket, to force an order of return
+  std::map<uint64_t, unsigned> latency_override;
+  std::function<void(const ArRecord&)> on_ar;
+  std::function<void(unsigned id, uint64_t address, bool last, uint64_t cycle)> on_beat;
+  uint64_t ar_count = 0;
+  uint64_t first_arvalid_cycle = 0;  // first cycle of the current ARVALID
+  size_t peak_outstanding = 0;
+
+ private:
+  struct Read {
+    unsigned id;
+    uint64_t address;
+    uint64_t due;
+    std::array<uint64_t, 2> sample_at;
+    std::array<bool, 2> sampled;
+    swl::Bucket data;
+    unsigned error_beats;
+    unsigned next_beat;
+    uint64_t order;
+  };
+  void sample_halves();
+  int choose();
+
+  Env& env_;
+  const swl::BuildParams& params_;
+  const swl::MemoryImage* image_ = nullptr;
+  std::vector<Read> reads_;
+  int presenting_ = -1;
+  uint64_t order_ = 0;
+  bool ar_pending_ = false;
+  unsigned pending_id_ = 0;
+  uint64_t pending_address_ = 0;
+  bool arready_ = false;
+};
+
+// Ports with nothing to do yet, and the reset behaviour of every port
+class PortMonitor : public Agent {
+ public:
+  explicit PortMonitor(Env& env) : env_(env) {}
+  void drive(Pins& pins) override;
+  void sample(const Pins& pins) override;
+  // BREADY belongs to the write channels, which have nothing to do yet;
+  // only the reset test holds it to the timing of the other readies
+  bool check_bready = false;
+
+ private:
+  Env& env_;
+};

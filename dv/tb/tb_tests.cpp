@@ -1,0 +1,1536 @@
+#include "tb_tests.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <map>
+#include <set>
+
+using swl::Key;
+using swl::LookupRequest;
+using swl::Route;
+
+namespace {
+
+// Stimulus
+
+struct RouteSet {
+  std::map<std::pair<unsigned, unsigned>, std::vector<Route>> by_table;
+  size_t size = 0;
+
+  void add(const Route& route) {
+    by_table[{route.tenant, route.family}].push_back(route);
+    size++;
+  }
+  const std::vector<Route>* find(unsigned tenant, unsigned family) const {
+    auto it = by_table.find({tenant, family});
+    return it == by_table.end() || it->second.empty() ? nullptr : &it->second;
+  }
+};
+
+bool placed(swl::AddStatus status) {
+  return status == swl::AddStatus::Added || status == swl::AddStatus::AddedOverflow ||
+         status == swl::AddStatus::Replaced;
+}
+
+RouteSet add_routes(Bench& b, unsigned per_family, std::mt19937_64& rng) {
+  RouteSet routes;
+  for (unsigned t = 0; t < b.tenants(); t++) {
+    for (unsigned f = 0; f < 2; f++) {
+      for (unsigned i = 0; i < per_family; i++) {
+        Route route = swl::random_route(b.config, t, f, rng);
+        if (placed(b.tables->add(route))) routes.add(route);
+      }
+    }
+  }
+  return routes;
+}
+
+LookupRequest random_request(Bench& b, const RouteSet& routes, std::mt19937_64& rng,
+                             double under_route, unsigned tenant_limit = 0) {
+  unsigned tenants = tenant_limit ? tenant_limit : b.tenants();
+  unsigned tenant = rng() % tenants;
+  unsigned family = rng() % 2;
+  const std::vector<Route>* list = routes.find(tenant, family);
+  Key key;
+  if (list && std::uniform_real_distribution<double>(0, 1)(rng) < under_route) {
+    key = swl::random_key_under((*list)[rng() % list->size()], rng);
+  } else {
+    key = swl::random_key(family, rng);
+  }
+  return b.request(tenant, family, key);
+}
+
+// Some keys of every table become candidates at every length without a route
+void add_false_positives(Bench& b, unsigned per_family, std::mt19937_64& rng,
+                         std::vector<LookupRequest>* keys = nullptr) {
+  for (unsigned t = 0; t < b.tenants(); t++) {
+    for (unsigned f = 0; f < 2; f++) {
+      for (unsigned i = 0; i < per_family; i++) {
+        Key key = swl::random_key(f, rng);
+        b.tables->inject_all_false_positives(t, f, key);
+        if (keys) keys->push_back(b.request(t, f, key));
+      }
+    }
+  }
+}
+
+void stress_memory(Bench& b) {
+  b.memory.options.latency_min = 8;
+  b.memory.options.latency_max = 90;
+  b.memory.options.arready_rate = 0.7;
+  b.memory.options.rvalid_gap = 0.15;
+  b.memory.options.reorder = true;
+  b.memory.options.interleave = true;
+}
+
+void measure_memory(Bench& b) {
+  b.memory.options.latency_min = 200;
+  b.memory.options.latency_max = 400;
+  b.memory.options.arready_rate = 1.0;
+  b.memory.options.rvalid_gap = 0.0;
+}
+
+void zero_latency_memory(Bench& b) {
+  b.memory.options.latency_min = 0;
+  b.memory.options.latency_max = 0;
+  b.memory.options.arready_rate = 1.0;
+  b.memory.options.rvalid_gap = 0.0;
+  b.memory.options.reorder = false;
+}
+
+// Credits follow the results that wait for them, with random delay
+void credits_follow(Bench& b, double rate, unsigned most = 8) {
+  b.env.tick = [&b, rate, most] {
+    if (!b.credits.idle() || b.env.uniform() >= rate) return;
+    std::vector<unsigned> short_of;
+    for (unsigned t = 0; t < b.tenants(); t++) {
+      if (b.scoreboard->pending(t) + 2 > b.credits.counter(t)) short_of.push_back(t);
+    }
+    if (short_of.empty()) return;
+    unsigned tenant = short_of[b.env.range(0, short_of.size() - 1)];
+    b.credits.push(tenant, static_cast<unsigned>(b.env.range(1, most)));
+  };
+}
+
+void plenty_of_credits(Bench& b) {
+  for (unsigned t = 0; t < b.tenants(); t++) b.credits.grant(t, 4000);
+  b.env.wait_until([&b] { return b.credits.idle(); }, 10000, "credit transfers");
+}
+
+// Credits for every result still owed
+void settle_credits(Bench& b) {
+  for (unsigned t = 0; t < b.tenants(); t++) {
+    size_t pending = b.scoreboard->pending(t);
+    if (pending > b.credits.counter(t)) {
+      b.credits.grant(t, static_cast<unsigned>(pending - b.credits.counter(t)));
+    }
+  }
+}
+
+bool send_all(Bench& b, const std::vector<LookupRequest>& requests, uint64_t limit = 2000000) {
+  for (const LookupRequest& request : requests) b.send(request);
+  return b.env.wait_until([&b] { return b.lookups.idle(); }, limit, "lookups accepted");
+}
+
+bool finish_traffic(Bench& b) {
+  b.env.tick = nullptr;
+  settle_credits(b);
+  b.results.hold_low = false;
+  b.memory.hold_arready = false;
+  bool done = b.drain();
+  if (done) b.check_read_totals();
+  return done;
+}
+
+uint32_t id_value(const swl::BuildParams& p) {
+  return p.tenants | (p.banks << 8) | ((p.tenants == 4 ? 1u : 0u) << 16) | (1u << 24);
+}
+
+uint32_t tenant_ctrl(const swl::TenantConfig& tc) {
+  return (tc.enable ? 1u : 0u) | (tc.active_bank << 1);
+}
+
+void set_tenant_enable(Bench& b, unsigned tenant, bool enable) {
+  b.config.tenant[tenant].enable = enable;
+  b.write(swl::reg::tenant(tenant, swl::reg::kTenantCtrl), tenant_ctrl(b.config.tenant[tenant]),
+          false, "TENANT_CTRL");
+}
+
+void set_engine_enable(Bench& b, bool enable) {
+  b.config.enable = enable;
+  b.write(swl::reg::kCtrl, enable ? 1 : 0, false, "CTRL");
+}
+
+// Standard start: reset, a random legal configuration and random tables
+swl::RandomConfigOptions default_options() {
+  swl::RandomConfigOptions options;
+  options.v4_slots = 8;
+  options.v6_slots = 8;
+  options.table_log2 = 6;
+  return options;
+}
+
+void start(Bench& b, const swl::Config& config) {
+  b.reset();
+  b.use_config(config);
+}
+
+// Random traffic with backpressure everywhere, checking results and read totals
+void random_traffic(Bench& b, unsigned count, bool every_filter_word) {
+  std::mt19937_64 rng(b.env.rng()());
+  start(b, swl::random_config(b.build, rng(), default_options()));
+  RouteSet routes = add_routes(b, 24, rng);
+  add_false_positives(b, 3, rng);
+  // A few buckets answer with an error response
+  std::vector<uint64_t> addresses;
+  for (const auto& [address, bucket] : b.tables->memory().buckets()) addresses.push_back(address);
+  for (size_t i = 0; i < addresses.size(); i += 37) {
+    b.tables->mark_error(addresses[i], 1u << (rng() % b.params.beats_per_bucket));
+  }
+  b.program(every_filter_word);
+
+  // Short random latency with backpressure on every port, and arbitration
+  // registers rewritten under traffic
+  stress_memory(b);
+  b.lookups.gap = 0.3;
+  b.results.ready_rate = 0.7;
+  credits_follow(b, 0.3);
+  auto credit_tick = b.env.tick;
+  b.env.tick = [&b, credit_tick] {
+    credit_tick();
+    if (!b.apb.idle() || b.env.uniform() >= 0.002) return;
+    unsigned tenant = static_cast<unsigned>(b.env.range(0, b.tenants() - 1));
+    ApbOp op;
+    op.write = true;
+    op.expect_error = false;
+    if (b.env.uniform() < 0.5) {
+      op.address = swl::reg::tenant(tenant, swl::reg::kWeight);
+      op.data = static_cast<uint32_t>(b.env.range(0, 255));
+      op.what = "WEIGHT under traffic";
+    } else {
+      op.address = swl::reg::tenant(tenant, swl::reg::kSharedMax);
+      op.data = static_cast<uint32_t>(b.env.range(4, b.params.contexts));
+      op.what = "SHARED_MAX under traffic";
+    }
+    b.apb.push(op);
+  };
+  std::vector<LookupRequest> requests;
+  for (unsigned i = 0; i < count; i++) requests.push_back(random_request(b, routes, rng, 0.6));
+  send_all(b, requests);
+  finish_traffic(b);
+  b.check_err_status();
+  uint64_t stress_lookups = b.lookups.accepted;
+  size_t stress_peak = b.memory.peak_outstanding;
+
+  // Measurement latency with a dense stream, so that many lookups are in flight
+  measure_memory(b);
+  b.memory.options.arready_rate = 0.9;
+  b.memory.options.rvalid_gap = 0.05;
+  b.lookups.gap = 0.02;
+  b.results.ready_rate = 0.9;
+  credits_follow(b, 0.6, 32);
+  b.memory.peak_outstanding = 0;
+  requests.clear();
+  for (unsigned i = 0; i < count / 2; i++) requests.push_back(random_request(b, routes, rng, 0.6));
+  send_all(b, requests);
+  finish_traffic(b);
+  b.check_err_status();
+  b.checks.note("%zu routes, %llu lookups at short latency (peak %zu reads outstanding), %llu at "
+                "200 to 400 cycles (peak %zu), %llu reads",
+                routes.size, static_cast<unsigned long long>(stress_lookups), stress_peak,
+                static_cast<unsigned long long>(b.lookups.accepted - stress_lookups),
+                b.memory.peak_outstanding, static_cast<unsigned long long>(b.memory.ar_count));
+}
+
+// Tests
+
+void test_random(Bench& b) { random_traffic(b, b.build == swl::Build::Large ? 8000 : 6000, false); }
+
+void test_random_init(Bench& b) { random_traffic(b, 2000, true); }
+
+void test_false_positive(Bench& b) {
+  std::mt19937_64 rng(b.env.rng()());
+  swl::RandomConfigOptions options = default_options();
+  options.table_log2 = 10;
+  options.budget = b.params.budget_max;
+  swl::Config config = swl::random_config(b.build, rng(), options);
+  // Half of the tables have a default route, the others answer MISS
+  for (unsigned t = 0; t < b.tenants(); t++) {
+    for (unsigned f = 0; f < 2; f++) {
+      for (swl::BankConfig& bank : config.tenant[t].bank) {
+        bank.family[f].default_valid = (t + f) % 2 == 0;
+        bank.family[f].default_nexthop = bank.family[f].default_valid ? 0x100000u + t * 2 + f : 0;
+      }
+    }
+  }
+  start(b, config);
+  // Routes of 12 bits or more fill the buckets without covering the keys
+  for (unsigned t = 0; t < b.tenants(); t++) {
+    for (unsigned f = 0; f < 2; f++) {
+      for (unsigned i = 0; i < 24; i++) {
+        Route route = swl::random_route(b.config, t, f, rng);
+        if (route.length >= 12) b.tables->add(route);
+      }
+    }
+  }
+  std::vector<LookupRequest> keys;
+  add_false_positives(b, 8, rng, &keys);
+  b.program();
+  plenty_of_credits(b);
+  zero_latency_memory(b);
+  b.memory.options.latency_max = 30;
+
+  // Keep the keys whose every candidate is false; short routes can cover
+  // some of the others
+  std::vector<LookupRequest> all_false;
+  for (const LookupRequest& request : keys) {
+    swl::Prediction prediction =
+        swl::predict(b.config, b.tables->filters(), b.tables->memory(), request);
+    bool misses = std::all_of(prediction.candidates.begin(), prediction.candidates.end(),
+                              [](const swl::Candidate& c) { return c.outcome == swl::Outcome::Miss; });
+    if (misses && prediction.candidates.size() >= 2) all_false.push_back(request);
+  }
+  b.checks.check(all_false.size() >= keys.size() / 2, "only %zu of %zu keys have only false candidates",
+                 all_false.size(), keys.size());
+  keys = all_false;
+  if (keys.empty()) return;
+
+  unsigned serial = 0;
+  unsigned defaults = 0;
+  for (size_t i = 0; i < keys.size() && i < 60; i++) {
+    auto record = b.serial(keys[i]);
+    if (!record) break;
+    serial++;
+    swl::Status status = record->prediction.result.status;
+    if (status == swl::Status::Default) defaults++;
+    b.checks.check(status == swl::Status::Default || status == swl::Status::Miss,
+                   "all-false lookup predicted %s", swl::to_string(record->prediction.result).c_str());
+  }
+
+  stress_memory(b);
+  b.results.ready_rate = 0.8;
+  std::vector<LookupRequest> requests;
+  for (unsigned i = 0; i < 1500; i++) {
+    LookupRequest request = keys[rng() % keys.size()];
+    request.tag = b.next_tag++;
+    requests.push_back(request);
+  }
+  send_all(b, requests);
+  finish_traffic(b);
+  b.check_err_status();
+  b.checks.note("%u serial lookups with every candidate false, %u of them to a default route", serial,
+                defaults);
+}
+
+void test_prefix_lengths(Bench& b) {
+  std::mt19937_64 rng(b.env.rng()());
+  swl::RandomConfigOptions options = default_options();
+  options.table_log2 = 8;
+  options.budget = b.params.budget_max;
+  swl::Config config = swl::random_config(b.build, rng(), options);
+  const std::vector<unsigned> v4 = {32, 31, 24, 1, 0};
+  const std::vector<unsigned> v6 = {128, 127, 64, 32, 1, 0};
+  for (unsigned t = 0; t < b.tenants(); t++) {
+    for (swl::BankConfig& bank : config.tenant[t].bank) {
+      bank.family[0].lengths.fill(swl::kLenUnused);
+      bank.family[1].lengths.fill(swl::kLenUnused);
+      for (size_t s = 0; s < v4.size(); s++) bank.family[0].lengths[s] = v4[s];
+      for (size_t s = 0; s < v6.size(); s++) bank.family[1].lengths[s] = v6[s];
+      bank.family[0].default_valid = true;
+      bank.family[0].default_nexthop = 0xD00000 + t;
+      bank.family[1].default_valid = false;
+    }
+  }
+  start(b, config);
+
+  // Even tenants get a /0 route, odd ones /1 routes and the default
+  RouteSet routes;
+  swl::TrieSet tries(b.tenants());
+  auto add = [&](unsigned t, unsigned f, const Key& prefix, unsigned length) {
+    Route route;
+    route.tenant = t;
+    route.family = f;
+    route.prefix = prefix.masked(length);
+    route.length = length;
+    route.nexthop = static_cast<uint32_t>(rng() & 0xFFFFFF);
+    if (placed(b.tables->add(route))) {
+      routes.add(route);
+      tries.insert(route);
+    }
+  };
+  std::vector<LookupRequest> requests;
+  for (unsigned t = 0; t < b.tenants(); t++) {
+    for (unsigned f = 0; f < 2; f++) {
+      if (t % 2 == 0) add(t, f, Key{}, 0);
+      unsigned full = f == 0 ? 32 : 128;
+      for (unsigned i = 0; i < 6; i++) {
+        Key host = swl::random_key(f, rng);
+        add(t, f, host, full);
+        if (t % 2 == 1) add(t, f, host, 1);
+        requests.push_back(b.request(t, f, host));
+        Key neighbour = host;
+        neighbour.set_bit(128 - full, !host.bit(128 - full));
+        requests.push_back(b.request(t, f, neighbour));
+        requests.push_back(b.request(t, f, swl::random_key(f, rng)));
+      }
+    }
+  }
+  b.program();
+  plenty_of_credits(b);
+  zero_latency_memory(b);
+  b.memory.options.latency_max = 20;
+
+  std::map<unsigned, unsigned> hits;
+  for (const LookupRequest& request : requests) {
+    auto record = b.serial(request);
+    if (!record) break;
+    const swl::Result& result = record->prediction.result;
+    std::string disagreement = swl::check_against_trie(
+        b.config, tries, request, swl::admission_of(b.config, request.tenant), record->prediction);
+    b.checks.check(disagreement.empty(), "model and trie disagree: %s", disagreement.c_str());
+    if (result.status == swl::Status::Hit) hits[result.length]++;
+  }
+  b.checks.check(hits[0] > 0 && hits[32] > 0 && hits[128] > 0,
+                 "lengths hit: /0 %u, /32 %u, /128 %u", hits[0], hits[32], hits[128]);
+  b.checks.note("hits: /0 %u, /1 %u, /31 %u, /32 %u, /127 %u, /128 %u", hits[0], hits[1], hits[31],
+                hits[32], hits[127], hits[128]);
+}
+
+void test_zero_candidates(Bench& b) {
+  std::mt19937_64 rng(b.env.rng()());
+  swl::RandomConfigOptions options = default_options();
+  options.table_log2 = 8;
+  swl::Config config = swl::random_config(b.build, rng(), options);
+  // Tenant 1 has no active IPv6 length at all
+  for (swl::BankConfig& bank : config.tenant[1].bank) bank.family[1].lengths.fill(swl::kLenUnused);
+  start(b, config);
+  RouteSet routes = add_routes(b, 12, rng);
+  b.program();
+  plenty_of_credits(b);
+  zero_latency_memory(b);
+
+  std::vector<LookupRequest> requests;
+  for (unsigned attempt = 0; requests.size() < 160 && attempt < 20000; attempt++) {
+    LookupRequest request = random_request(b, routes, rng, 0.0);
+    if (requests.size() % 8 == 0) {
+      request.tenant = 1;
+      request.family = 1;
+    }
+    swl::Prediction prediction =
+        swl::predict(b.config, b.tables->filters(), b.tables->memory(), request);
+    if (prediction.candidates.empty()) requests.push_back(request);
+  }
+  b.checks.check(requests.size() == 160, "only %zu keys without a candidate", requests.size());
+  for (size_t i = 0; i < 40 && i < requests.size(); i++) b.serial(requests[i]);
+
+  b.results.ready_rate = 0.6;
+  b.lookups.gap = 0.2;
+  send_all(b, requests);
+  finish_traffic(b);
+  b.checks.check(b.memory.ar_count == 0, "%llu reads for lookups without a candidate",
+                 static_cast<unsigned long long>(b.memory.ar_count));
+}
+
+void test_disabled_tenant(Bench& b) {
+  std::mt19937_64 rng(b.env.rng()());
+  swl::Config config = swl::random_config(b.build, rng(), default_options());
+  config.tenant[1].enable = false;
+  config.tenant[b.tenants() - 1].enable = false;
+  start(b, config);
+  RouteSet routes = add_routes(b, 16, rng);
+  b.program();
+  credits_follow(b, 0.5);
+  stress_memory(b);
+
+  auto traffic = [&](unsigned count) {
+    std::vector<LookupRequest> requests;
+    for (unsigned i = 0; i < count; i++) requests.push_back(random_request(b, routes, rng, 0.7));
+    send_all(b, requests);
+    settle_credits(b);
+    b.drain();
+  };
+
+  // Two tenants disabled
+  traffic(300);
+  for (unsigned t : {1u, b.tenants() - 1}) {
+    uint64_t before = b.reads_seen[t];
+    auto record = b.serial(b.request(t, 0, swl::random_key(0, rng)));
+    b.checks.check(record && record->prediction.result.status == swl::Status::Error,
+                   "disabled tenant %u lookup not predicted ERROR", t);
+    b.checks.check(b.reads_seen[t] == before, "disabled tenant %u made reads", t);
+  }
+
+  // Tenant 2 disabled while its lookups wait for their reads: they complete
+  // with their bank, later ones are disabled
+  measure_memory(b);
+  const unsigned tenant = 2 % b.tenants();
+  std::vector<LookupRequest> in_flight;
+  for (unsigned i = 0; i < 24; i++) in_flight.push_back(random_request(b, routes, rng, 0.9));
+  for (LookupRequest& request : in_flight) request.tenant = tenant;
+  send_all(b, in_flight);
+  b.env.run(30);
+  b.checks.check(!b.memory.idle(), "no read outstanding when tenant %u was disabled", tenant);
+  set_tenant_enable(b, tenant, false);
+  for (unsigned i = 0; i < 8; i++) b.send(b.request(tenant, i % 2, swl::random_key(i % 2, rng)));
+  settle_credits(b);
+  b.drain();
+  set_tenant_enable(b, tenant, true);
+  stress_memory(b);
+
+  // Engine disabled: every tenant's lookups are disabled
+  set_engine_enable(b, false);
+  b.read(swl::reg::kStatus, 1u, false, "STATUS with the engine disabled");
+  traffic(200);
+
+  // Enabled again
+  set_engine_enable(b, true);
+  set_tenant_enable(b, 1, true);
+  traffic(300);
+  b.check_read_totals();
+
+  // Lookups and credits naming a tenant the build does not have
+  if (b.tenants() < 16) {
+    unsigned before = static_cast<unsigned>(b.results.received);
+    b.credits.push(9, 20);
+    b.send(b.request(9, 0, swl::random_key(0, rng)));
+    b.send(b.request(12, 1, swl::random_key(1, rng)));
+    b.env.wait_until([&b] { return b.lookups.idle(); }, 1000, "requests of absent tenants");
+    b.quiet(200);
+    b.checks.check(b.results.received == before, "result for a request of an absent tenant");
+    b.checks.check((b.expected_errors & swl::kErrBadTenant) != 0, "model did not flag BAD_TENANT");
+    b.read(swl::reg::kErrTenant, 12u, false, "ERR_TENANT after the absent tenant");
+  }
+  b.check_err_status();
+}
+
+// Read errors on a longer and a shorter candidate, in both return orders
+void test_read_errors(Bench& b) {
+  std::mt19937_64 rng(b.env.rng()());
+  swl::RandomConfigOptions options = default_options();
+  options.table_log2 = 14;
+  options.budget = b.params.budget_max;
+  swl::Config config = swl::random_config(b.build, rng(), options);
+  for (unsigned t = 0; t < b.tenants(); t++) {
+    for (swl::BankConfig& bank : config.tenant[t].bank) {
+      bank.family[0].lengths.fill(swl::kLenUnused);
+      bank.family[0].lengths[0] = 32;
+      bank.family[0].lengths[1] = 24;
+      bank.family[0].lengths[2] = 16;
+    }
+  }
+  start(b, config);
+  b.program();
+  plenty_of_credits(b);
+  zero_latency_memory(b);
+
+  const unsigned tenant = 0;
+  const unsigned mask_all = (1u << b.params.beats_per_bucket) - 1;
+  struct Case {
+    const char* name;
+    unsigned hit_length;    // 0: no route
+    unsigned error_length;  // candidate answered with an error
+    swl::Status expected;
+  };
+  const Case cases[] = {
+      {"longer error, shorter hit", 24, 32, swl::Status::Error},
+      {"longer hit, shorter error", 32, 24, swl::Status::Hit},
+      {"longer miss, shorter error", 0, 24, swl::Status::Error},
+      {"longer error, shorter miss", 0, 32, swl::Status::Error},
+  };
+
+  unsigned index = 0;
+  for (const Case& c : cases) {
+    for (unsigned beat_case = 0; beat_case < b.params.beats_per_bucket + 1; beat_case++) {
+      unsigned mask = beat_case == b.params.beats_per_bucket ? mask_all : 1u << beat_case;
+      for (unsigned order = 0; order < 2; order++) {
+        Key key = swl::random_key(0, rng);
+        b.tables->inject_all_false_positives(tenant, 0, key);
+        if (c.hit_length) {
+          Route route;
+          route.tenant = tenant;
+          route.family = 0;
+          route.prefix = key.masked(c.hit_length);
+          route.length = c.hit_length;
+          route.nexthop = 0x200000 + index;
+          b.tables->add(route);
+        }
+        b.load_filters(false);
+        LookupRequest request = b.request(tenant, 0, key);
+        swl::Prediction clean = swl::predict(b.config, b.tables->filters(), b.tables->memory(), request);
+        std::map<unsigned, uint64_t> address_of;
+        for (const swl::Candidate& candidate : clean.candidates) {
+          address_of[candidate.length] = candidate.address;
+        }
+        std::set<uint64_t> distinct;
+        for (const auto& [length, address] : address_of) distinct.insert(address);
+        if (address_of.size() != 3 || distinct.size() != 3) {
+          b.checks.note("case %s: bucket collision, key skipped", c.name);
+          continue;
+        }
+        uint64_t error_address = address_of[c.error_length];
+        uint64_t other_address = address_of[c.error_length == 32 ? 24 : 32];
+        b.tables->mark_error(error_address, mask);
+        // order 0: the error returns first; order 1: it returns last
+        b.memory.latency_override[error_address] = order == 0 ? 5 : 120;
+        b.memory.latency_override[other_address] = order == 0 ? 120 : 5;
+        b.memory.latency_override[address_of[16]] = 60;
+
+        auto record = b.serial(request);
+        if (record) {
+          const swl::Result& result = record->prediction.result;
+          b.checks.check(result.status == c.expected, "case %s: model predicts %s",
+                         c.name, swl::to_string(result).c_str());
+        }
+        b.read(swl::reg::kErrTenant, tenant, false, "ERR_TENANT");
+        b.check_err_status();
+        b.tables->memory().clear_error(error_address);
+        b.memory.latency_override.clear();
+        index++;
+      }
+    }
+  }
+  b.checks.note("%u error cases", index);
+}
+
+// An overflow pointer outside the tenant's window, and one inside
+void test_overflow_window(Bench& b) {
+  std::mt19937_64 rng(b.env.rng()());
+  swl::RandomConfigOptions options = default_options();
+  options.table_log2 = 12;
+  options.budget = b.params.budget_max;
+  swl::Config config = swl::random_config(b.build, rng(), options);
+  start(b, config);
+  RouteSet routes = add_routes(b, 8, rng);
+  b.program();
+  plenty_of_credits(b);
+  zero_latency_memory(b);
+  b.memory.options.latency_max = 40;
+
+  unsigned cases = 0;
+  for (unsigned t = 0; t < b.tenants(); t++) {
+    unsigned family = t % 2;
+    const swl::TenantConfig& tc = b.config.tenant[t];
+    uint64_t window_size = uint64_t{1} << tc.window_log2;
+    // Outside: just past the window, and in another tenant's window
+    const uint64_t outside[] = {tc.window_base + window_size,
+                                (tc.window_base + window_size * 3) & ((uint64_t{1} << 40) - 1)};
+    for (uint64_t target : outside) {
+      Key key = swl::random_key(family, rng);
+      b.tables->inject_all_false_positives(t, family, key);
+      b.load_filters(false);
+      LookupRequest request = b.request(t, family, key);
+      swl::Prediction clean = swl::predict(b.config, b.tables->filters(), b.tables->memory(), request);
+      if (clean.candidates.empty()) continue;
+      const swl::Candidate& first = clean.candidates.front();
+      swl::Bucket saved = b.tables->memory().read(first.address);
+      b.tables->link(first.address, target);
+      auto record = b.serial(request);
+      if (record) {
+        b.checks.check(record->prediction.result.status == swl::Status::Error,
+                       "window case: model predicts %s", swl::to_string(record->prediction.result).c_str());
+        b.checks.check((record->prediction.err_causes & swl::kErrOverflowWindow) != 0,
+                       "window case: model has no OVERFLOW_WINDOW");
+      }
+      b.read(swl::reg::kErrTenant, t, false, "ERR_TENANT");
+      b.check_err_status();
+      b.tables->memory().at(first.address) = saved;
+      cases++;
+    }
+
+    // Inside: the overflow bucket holds the route
+    Key key = swl::random_key(family, rng);
+    b.tables->inject_all_false_positives(t, family, key);
+    b.load_filters(false);
+    LookupRequest request = b.request(t, family, key);
+    swl::Prediction clean = swl::predict(b.config, b.tables->filters(), b.tables->memory(), request);
+    if (clean.candidates.empty()) continue;
+    const swl::Candidate& first = clean.candidates.front();
+    uint64_t overflow = tc.window_base + (window_size >> 1) + 64 * (t + 1);
+    swl::Bucket saved = b.tables->memory().read(first.address);
+    b.tables->link(first.address, overflow);
+    swl::Bucket& bucket = b.tables->memory().at(overflow);
+    swl::Entry entry;
+    entry.prefix = key.masked(first.length);
+    entry.length = static_cast<uint8_t>(first.length);
+    entry.tenant = static_cast<uint8_t>(t);
+    entry.nexthop = 0x300000 + t;
+    swl::set_entry(bucket, family, 1, entry);
+    swl::BucketHeader header;
+    header.entry_valid = 2;
+    swl::set_header(bucket, header);
+    auto record = b.serial(request);
+    if (record) {
+      b.checks.check(record->prediction.result.status == swl::Status::Hit &&
+                         record->prediction.reads.size() >= 2,
+                     "overflow hit case: model predicts %s with %zu reads",
+                     swl::to_string(record->prediction.result).c_str(), record->prediction.reads.size());
+    }
+    b.tables->memory().at(first.address) = saved;
+    b.tables->memory().erase(overflow);
+    cases++;
+  }
+
+  // Random traffic over tables with natural overflow buckets
+  stress_memory(b);
+  std::vector<LookupRequest> requests;
+  for (unsigned i = 0; i < 400; i++) requests.push_back(random_request(b, routes, rng, 0.7));
+  send_all(b, requests);
+  finish_traffic(b);
+  b.check_err_status();
+  b.checks.note("%u directed window cases", cases);
+}
+
+// Exact read list of every lookup, one lookup in flight
+void serial_reads(Bench& b, unsigned budget, unsigned count) {
+  std::mt19937_64 rng(b.env.rng()());
+  swl::RandomConfigOptions options = default_options();
+  options.table_log2 = 3;
+  options.budget = budget;
+  options.v4_slots = 10;
+  options.v6_slots = 10;
+  start(b, swl::random_config(b.build, rng(), options));
+  RouteSet routes = add_routes(b, 20, rng);
+  std::vector<LookupRequest> false_keys;
+  add_false_positives(b, 4, rng, &false_keys);
+  std::vector<uint64_t> addresses;
+  for (const auto& [address, bucket] : b.tables->memory().buckets()) addresses.push_back(address);
+  for (size_t i = 0; i < addresses.size(); i += 23) b.tables->mark_error(addresses[i]);
+  b.program();
+  plenty_of_credits(b);
+  zero_latency_memory(b);
+  b.memory.options.latency_max = 40;
+  b.memory.options.reorder = true;
+
+  std::map<size_t, unsigned> by_reads;
+  unsigned max_rounds = 0;
+  for (unsigned i = 0; i < count; i++) {
+    LookupRequest request;
+    if (i % 3 == 0) {
+      request = false_keys[rng() % false_keys.size()];
+      request.tag = b.next_tag++;
+    } else {
+      request = random_request(b, routes, rng, 0.8);
+    }
+    auto record = b.serial(request);
+    if (!record) break;
+    by_reads[record->prediction.reads.size()]++;
+    max_rounds = std::max(max_rounds, record->prediction.rounds);
+    if (i % 16 == 0) b.read(swl::reg::kStatus, 3u, false, "STATUS between lookups");
+  }
+  b.check_read_totals();
+  b.check_err_status();
+  std::string histogram;
+  for (const auto& [reads, lookups] : by_reads) {
+    histogram += " " + std::to_string(reads) + ":" + std::to_string(lookups);
+  }
+  b.checks.note("reads per lookup (reads:lookups)%s, up to %u rounds", histogram.c_str(), max_rounds);
+}
+
+void test_serial_reads(Bench& b) { serial_reads(b, b.params.budget_max, 400); }
+
+void test_budget_rounds(Bench& b) {
+  serial_reads(b, 2, 200);
+  // Random traffic with a budget of one
+  std::mt19937_64 rng(b.env.rng()());
+  swl::RandomConfigOptions options = default_options();
+  options.budget = 1;
+  options.table_log2 = 16;
+  start(b, swl::random_config(b.build, rng(), options));
+  RouteSet routes = add_routes(b, 20, rng);
+  add_false_positives(b, 4, rng);
+  b.program();
+  stress_memory(b);
+  credits_follow(b, 0.4);
+  b.results.ready_rate = 0.8;
+  std::vector<LookupRequest> requests;
+  for (unsigned i = 0; i < 1500; i++) requests.push_back(random_request(b, routes, rng, 0.6));
+  send_all(b, requests);
+  finish_traffic(b);
+}
+
+// Fixed latencies with an empty pipeline
+void test_latency(Bench& b) {
+  std::mt19937_64 rng(b.env.rng()());
+  swl::RandomConfigOptions options = default_options();
+  options.table_log2 = 12;
+  options.budget = b.params.budget_max;
+  start(b, swl::random_config(b.build, rng(), options));
+  RouteSet routes = add_routes(b, 20, rng);
+  b.program();
+  plenty_of_credits(b);
+  measure_memory(b);
+
+  uint64_t last_beat = 0;
+  b.memory.on_beat = [&last_beat](unsigned, uint64_t, bool last, uint64_t cycle) {
+    if (last) last_beat = cycle;
+  };
+
+  unsigned measured = 0;
+  unsigned worst_request = 0;
+  unsigned worst_return = 0;
+  unsigned attempts = 0;
+  while (measured < 24 && attempts < 400) {
+    attempts++;
+    LookupRequest request = random_request(b, routes, rng, 0.9);
+    swl::Prediction prediction = swl::predict(b.config, b.tables->filters(), b.tables->memory(), request);
+    if (prediction.reads.size() != 1) continue;
+    uint64_t ar_before = b.memory.ar_count;
+    auto record = b.serial(request);
+    if (!record) break;
+    if (b.memory.ar_count != ar_before + 1) continue;
+    unsigned to_request = static_cast<unsigned>(b.memory.first_arvalid_cycle - record->accept_cycle);
+    unsigned to_result = static_cast<unsigned>(b.results.first_valid_cycle - last_beat);
+    worst_request = std::max(worst_request, to_request);
+    worst_return = std::max(worst_return, to_result);
+    b.checks.check(to_request <= 12, "request handshake to ARVALID: %u cycles, limit 12", to_request);
+    b.checks.check(to_result <= 8, "last R beat to result TVALID: %u cycles, limit 8", to_result);
+    measured++;
+  }
+  b.checks.check(measured >= 8, "only %u single-read lookups measured", measured);
+  b.checks.note("request to ARVALID %u cycles (limit 12), last R beat to TVALID %u cycles (limit 8), "
+                "worst of %u lookups",
+                worst_request, worst_return, measured);
+}
+
+// Admission and result rates with zero-latency memory
+void test_throughput(Bench& b) {
+  std::mt19937_64 rng(b.env.rng()());
+  swl::RandomConfigOptions options = default_options();
+  options.table_log2 = 12;
+  options.budget = b.params.budget_max;
+  start(b, swl::random_config(b.build, rng(), options));
+  b.program();
+  plenty_of_credits(b);
+  zero_latency_memory(b);
+
+  std::vector<uint64_t> result_cycles;
+  b.results.on_result = [&b, &result_cycles](uint64_t word, uint64_t cycle) {
+    std::string message = b.scoreboard->check(word);
+    b.checks.check(message.empty(), "%s", message.c_str());
+    result_cycles.push_back(cycle);
+  };
+  std::vector<uint64_t> accept_cycles;
+  auto accept = b.lookups.on_accept;
+  b.lookups.on_accept = [&accept, &accept_cycles](const LookupRequest& request, uint64_t cycle) {
+    accept(request, cycle);
+    accept_cycles.push_back(cycle);
+  };
+
+  // Rate over the middle of a burst, past the pipeline fill and before its drain
+  auto rate = [](const std::vector<uint64_t>& cycles) {
+    size_t skip = cycles.size() / 10;
+    if (cycles.size() < 3 * skip + 2) return 0.0;
+    uint64_t span = cycles[cycles.size() - 1 - skip] - cycles[skip];
+    return span ? static_cast<double>(cycles.size() - 1 - 2 * skip) / static_cast<double>(span) : 0.0;
+  };
+
+  // Lookups without a candidate (the tables are still empty), tenants in turn
+  RouteSet routes;
+  std::vector<LookupRequest> requests;
+  while (requests.size() < 2000) {
+    LookupRequest request = random_request(b, routes, rng, 0.0);
+    request.tenant = requests.size() % b.tenants();
+    requests.push_back(request);
+  }
+  send_all(b, requests);
+  b.drain();
+  double admitted = rate(accept_cycles);
+  double completed = rate(result_cycles);
+  b.checks.check(admitted >= 0.99, "lookups admitted per cycle %.3f, expected 1", admitted);
+  b.checks.check(completed >= 0.99, "results per cycle %.3f, expected 1", completed);
+  b.checks.note("no candidate: %.3f lookups and %.3f results per cycle", admitted, completed);
+
+  // One read per lookup; the small build's R channel carries a bucket in two beats
+  routes = add_routes(b, 24, rng);
+  b.load_filters(false);
+  accept_cycles.clear();
+  result_cycles.clear();
+  requests.clear();
+  unsigned attempts = 0;
+  while (requests.size() < 1500 && attempts++ < 200000) {
+    LookupRequest request = random_request(b, routes, rng, 1.0);
+    request.tenant = requests.size() % b.tenants();
+    if (swl::predict(b.config, b.tables->filters(), b.tables->memory(), request).reads.size() == 1) {
+      requests.push_back(request);
+    }
+  }
+  send_all(b, requests);
+  b.drain();
+  b.check_read_totals();
+  double bound = 1.0 / b.params.beats_per_bucket;
+  double one_read = rate(result_cycles);
+  b.checks.check(one_read >= 0.9 * bound, "one read per lookup: %.3f results per cycle, bound %.2f",
+                 one_read, bound);
+  b.checks.note("one read per lookup: %.3f lookups and %.3f results per cycle, bound %.2f",
+                rate(accept_cycles), one_read, bound);
+}
+
+// ARREADY low for long stretches while decided lookups still have reads queued
+void test_arready_hold(Bench& b) {
+  std::mt19937_64 rng(b.env.rng()());
+  swl::RandomConfigOptions options = default_options();
+  options.table_log2 = 10;
+  options.budget = b.params.budget_max;
+  swl::Config config = swl::random_config(b.build, rng(), options);
+  for (unsigned t = 0; t < b.tenants(); t++) config.tenant[t].weight = 1;
+  start(b, config);
+
+  // Keys with a route at the longest length and false candidates below it
+  std::vector<LookupRequest> keys;
+  for (unsigned t = 0; t < b.tenants(); t++) {
+    for (unsigned f = 0; f < 2; f++) {
+      const swl::FamilyConfig& fc = b.config.tenant[t].bank[0].family[f];
+      for (unsigned i = 0; i < 6; i++) {
+        Route route;
+        route.tenant = t;
+        route.family = f;
+        route.length = fc.lengths[0];
+        route.prefix = swl::random_key(f, rng).masked(route.length);
+        route.nexthop = static_cast<uint32_t>(rng() & 0xFFFFFF);
+        if (!placed(b.tables->add(route))) continue;
+        Key key = swl::random_key_under(route, rng);
+        b.tables->inject_all_false_positives(t, f, key);
+        keys.push_back(b.request(t, f, key));
+      }
+    }
+  }
+  b.program();
+  plenty_of_credits(b);
+  b.memory.options.latency_min = 10;
+  b.memory.options.latency_max = 40;
+  b.memory.options.arready_rate = 1.0;
+  b.env.watchdog = 3000;
+
+  uint64_t held_results = 0;
+  uint64_t holds = 0;
+  auto results = b.results.on_result;
+  b.results.on_result = [&](uint64_t word, uint64_t cycle) {
+    results(word, cycle);
+    if (b.memory.hold_arready) held_results++;
+  };
+  // ARREADY pattern: 80 cycles high, then 600 low
+  uint64_t phase_start = b.env.cycle();
+  b.env.tick = [&] {
+    uint64_t in_phase = b.env.cycle() - phase_start;
+    if (!b.memory.hold_arready && in_phase >= 80) {
+      b.memory.hold_arready = true;
+      phase_start = b.env.cycle();
+      holds++;
+    } else if (b.memory.hold_arready && in_phase >= 600) {
+      b.memory.hold_arready = false;
+      phase_start = b.env.cycle();
+    }
+  };
+
+  std::vector<LookupRequest> requests;
+  for (unsigned i = 0; i < 2000; i++) {
+    LookupRequest request = keys[rng() % keys.size()];
+    request.tag = b.next_tag++;
+    requests.push_back(request);
+  }
+  b.lookups.gap = 0.5;
+  send_all(b, requests);
+  b.env.tick = nullptr;
+  b.memory.hold_arready = false;
+  finish_traffic(b);
+  b.checks.check(held_results > 0, "no result left while ARREADY was held low");
+  b.checks.note("%llu holds of 600 cycles, %llu results sent while held",
+                static_cast<unsigned long long>(holds), static_cast<unsigned long long>(held_results));
+}
+
+// Every bucket linked to an overflow bucket, more primaries than read slots
+void test_slot_exhaustion(Bench& b) {
+  std::mt19937_64 rng(b.env.rng()());
+  swl::RandomConfigOptions options = default_options();
+  options.table_log2 = 5;
+  options.budget = b.params.budget_max;
+  options.v4_slots = 12;
+  options.v6_slots = 12;
+  start(b, swl::random_config(b.build, rng(), options));
+  RouteSet routes = add_routes(b, 6, rng);
+  std::vector<LookupRequest> keys;
+  add_false_positives(b, 8, rng, &keys);
+
+  for (unsigned t = 0; t < b.tenants(); t++) {
+    const swl::TenantConfig& tc = b.config.tenant[t];
+    uint64_t overflow_area = tc.window_base + (uint64_t{1} << (tc.window_log2 - 1));
+    unsigned linked = 0;
+    for (unsigned f = 0; f < 2; f++) {
+      const swl::FamilyConfig& fc = tc.bank[tc.active_bank].family[f];
+      for (uint64_t i = 0; i < (uint64_t{1} << fc.table_log2); i++) {
+        uint64_t primary = fc.table_base + i * 64;
+        if (swl::get_header(b.tables->memory().read(primary)).overflow_valid) continue;
+        b.tables->link(primary, overflow_area + 64 * linked++);
+      }
+    }
+  }
+  b.program();
+  plenty_of_credits(b);
+  // Long latency, so that the slots run out with every overflow read
+  b.memory.options.latency_min = 600;
+  b.memory.options.latency_max = 900;
+  b.env.watchdog = 3000;
+
+  std::vector<LookupRequest> requests;
+  for (unsigned i = 0; i < 300; i++) {
+    LookupRequest request = keys[rng() % keys.size()];
+    request.tag = b.next_tag++;
+    requests.push_back(request);
+  }
+  send_all(b, requests);
+  finish_traffic(b);
+  b.checks.check(b.memory.peak_outstanding == b.params.reads,
+                 "read slots never ran out: peak %zu of %u", b.memory.peak_outstanding, b.params.reads);
+  b.checks.note("%llu reads, peak %zu outstanding of %u slots",
+                static_cast<unsigned long long>(b.memory.ar_count), b.memory.peak_outstanding,
+                b.params.reads);
+}
+
+// Results of a tenant without credits wait; the other tenants keep going
+void test_credit_backpressure(Bench& b) {
+  std::mt19937_64 rng(b.env.rng()());
+  swl::Config config = swl::random_config(b.build, rng(), default_options());
+  const unsigned contexts = b.params.contexts;
+  config.tenant[0].shared_max = contexts / 5;
+  start(b, config);
+  RouteSet routes = add_routes(b, 16, rng);
+  b.program();
+  stress_memory(b);
+  b.results.ready_rate = 0.5;
+  b.lookups.respect_space = true;
+  b.env.watchdog = 6000;
+
+  // Credits for everyone but tenant 0
+  b.env.tick = [&b] {
+    if (!b.credits.idle() || b.env.uniform() >= 0.3) return;
+    unsigned tenant = static_cast<unsigned>(b.env.range(1, b.tenants() - 1));
+    if (b.scoreboard->pending(tenant) + 2 > b.credits.counter(tenant)) {
+      b.credits.push(tenant, static_cast<unsigned>(b.env.range(1, 6)));
+    }
+  };
+
+  // Tenant 0 offers lookups that never get a credit, the others some each
+  size_t tenant0 = 0;
+  auto phase = [&](unsigned count0, unsigned others, const char* what) {
+    std::vector<LookupRequest> requests;
+    for (unsigned i = 0; i < count0 + others; i++) {
+      LookupRequest request = random_request(b, routes, rng, 0.6);
+      if (i % 2 == 0 && i / 2 < count0) {
+        request.tenant = 0;
+        tenant0++;
+      } else if (request.tenant == 0) {
+        request.tenant = 1 + static_cast<unsigned>(rng() % (b.tenants() - 1));
+      }
+      requests.push_back(request);
+    }
+    for (const LookupRequest& request : requests) b.send(request);
+    return b.env.wait_until(
+        [&b, &tenant0] {
+          size_t others_left = 0;
+          for (unsigned t = 1; t < b.tenants(); t++) others_left += b.scoreboard->pending(t);
+          return others_left == 0 && b.lookups.queued() == tenant0 - b.scoreboard->pending(0);
+        },
+        400000, what);
+  };
+
+  // One decided result of tenant 0 waits for a credit; one of tenant 1
+  // follows it and has credits
+  b.credits.push(1, 4);
+  b.send(b.request(0, 0, swl::random_key(0, rng)));
+  tenant0++;
+  b.env.run(600);
+  b.send(b.request(1, 0, swl::random_key(0, rng)));
+  b.env.wait_until([&b] { return b.scoreboard->pending(1) == 0 && b.lookups.idle(); }, 2000,
+                   "tenant 1 result behind a tenant 0 result without credit");
+
+  // A few results of tenant 0 wait, then its whole quota
+  phase(2, 300, "other tenants past two results without credits");
+  phase(contexts + 100, 600, "other tenants past a tenant holding its quota");
+  b.env.tick = nullptr;
+
+  // Credits at last: everything drains
+  b.credits.grant(0, static_cast<unsigned>(tenant0));
+  finish_traffic(b);
+}
+
+// A tenant without credits fills its quota; context accounting and guarantee
+// raises; credit counter saturation
+void test_credit_quota(Bench& b) {
+  std::mt19937_64 rng(b.env.rng()());
+  swl::Config config = swl::random_config(b.build, rng(), default_options());
+  const unsigned contexts = b.params.contexts;
+  const unsigned shared_max = contexts / 5;
+  config.tenant[0].shared_max = shared_max;
+  start(b, config);
+  RouteSet routes = add_routes(b, 16, rng);
+  b.program();
+  stress_memory(b);
+  b.lookups.respect_space = true;
+
+  const swl::TenantConfig& tc0 = b.config.tenant[0];
+  uint32_t guarantee_sum = 0;
+  for (unsigned t = 0; t < b.tenants(); t++) guarantee_sum += b.config.tenant[t].guarantee;
+  const uint32_t shared = std::min(shared_max, contexts - guarantee_sum);
+
+  const unsigned flood = contexts + 100;
+  for (unsigned i = 0; i < flood; i++) {
+    LookupRequest request = random_request(b, routes, rng, 0.6);
+    request.tenant = 0;
+    b.send(request);
+  }
+  b.env.wait_until([&] { return b.scoreboard->pending(0) >= tc0.guarantee + shared + 3; }, 100000,
+                   "tenant 0 filling its quota");
+  b.env.run(1500);
+
+  // The ingress queue holds the rest: three or four, as the source stops
+  // offering once ingress_space drops
+  uint64_t held = b.scoreboard->pending(0);
+  b.checks.check(held >= tc0.guarantee + shared + 3 && held <= tc0.guarantee + shared + 4,
+                 "tenant 0 holds %llu lookups, expected guarantee %u + shared %u + 3 or 4 queued",
+                 static_cast<unsigned long long>(held), tc0.guarantee, shared);
+  b.checks.check(b.results.received == 0, "results of a tenant without credits");
+  b.read(swl::reg::tenant(0, swl::reg::kCharged), tc0.guarantee, false, "CHARGED of tenant 0");
+  b.read(swl::reg::kSharedInUse, shared, false, "SHARED_IN_USE");
+  b.read(swl::reg::tenant(0, swl::reg::kTenantStatus), 1u << tc0.active_bank, false,
+         "TENANT_STATUS of tenant 0");
+  b.read(swl::reg::kStatus, 2u, false, "STATUS with lookups held");
+  b.checks.check(!(b.env.pins().ingress_space & 1), "tenant 0 ingress_space high with a full queue");
+
+  // Guarantee raises are checked against the shared contexts in use
+  uint32_t others = guarantee_sum - tc0.guarantee - b.config.tenant[1].guarantee;
+  uint32_t room = contexts - shared - tc0.guarantee - others;
+  b.write(swl::reg::tenant(1, swl::reg::kGuarantee), room + 1, true, "GUARANTEE raise over C");
+  b.write(swl::reg::tenant(1, swl::reg::kGuarantee), room, false, "GUARANTEE raise to C");
+  // A lowered guarantee still counts while CHARGED is above it
+  b.write(swl::reg::tenant(0, swl::reg::kGuarantee), 0, false, "GUARANTEE lowered under CHARGED");
+  b.write(swl::reg::tenant(2, swl::reg::kGuarantee), b.config.tenant[2].guarantee + 1, true,
+          "GUARANTEE raise with CHARGED above a lowered guarantee");
+  b.write(swl::reg::tenant(1, swl::reg::kGuarantee), b.config.tenant[1].guarantee, false,
+          "GUARANTEE restored");
+  b.write(swl::reg::tenant(0, swl::reg::kGuarantee), tc0.guarantee, false, "GUARANTEE restored");
+
+  // Credits at last, with result backpressure
+  b.results.ready_rate = 0.5;
+  credits_follow(b, 0.5, 16);
+  b.env.wait_until([&b] { return b.lookups.idle(); }, 400000, "remaining lookups of tenant 0");
+  finish_traffic(b);
+  b.read(swl::reg::kSharedInUse, 0u, false, "SHARED_IN_USE when idle");
+  b.read(swl::reg::tenant(0, swl::reg::kCharged), 0u, false, "CHARGED when idle");
+
+  // Credit counter saturation
+  b.credits.grant(2, 65535);
+  b.credits.push(2, 200);
+  b.env.wait_until([&b] { return b.credits.idle(); }, 2000, "credit transfers");
+  b.checks.check(b.credits.overflowed, "bench saw no credit saturation");
+  b.read(swl::reg::kErrTenant, 2u, false, "ERR_TENANT after credit overflow");
+  b.write(swl::reg::kIrqMask, swl::kErrCreditOverflow, false, "IRQ_MASK");
+  b.check_err_status(swl::kErrCreditOverflow);
+  b.checks.check(!b.env.pins().irq, "irq_o high after ERR_STATUS was cleared");
+}
+
+// Transfers on every port in the first cycles after reset
+void test_reset_first_cycle(Bench& b) {
+  std::mt19937_64 rng(b.env.rng()());
+  b.use_config(swl::Config(b.build));
+  b.results.ready_rate = 1.0;
+  zero_latency_memory(b);
+  b.ports.check_bready = true;
+  const swl::BuildParams& p = b.params;
+
+  for (unsigned round = 0; round < 2; round++) {
+    b.reset(4);
+    b.config = swl::Config(b.build);
+    // Round 0 offers everything from the first cycle with rst_ni high and
+    // holds it until accepted; round 1 offers it in the first cycle the
+    // ports may accept
+    if (round == 1) {
+      while (b.env.edges_since_reset() < 3) b.env.step();
+    }
+    uint64_t offer_edge = b.env.edges_since_reset();
+    b.credits.push(0, 3);
+    ApbOp op;
+    op.address = swl::reg::kId;
+    op.expect_data = id_value(p);
+    op.expect_error = false;
+    op.exact_wait = round == 1;
+    op.early = true;
+    op.what = round == 0 ? "ID read started during reset" : "ID read in the first open cycle";
+    uint64_t apb_edge = 0;
+    op.done = [&b, &apb_edge](bool, uint32_t) { apb_edge = b.env.edges_since_reset(); };
+    b.apb.push(op);
+    uint64_t accept_edge = 0;
+    auto accept = b.lookups.on_accept;
+    b.lookups.on_accept = [&](const LookupRequest& request, uint64_t cycle) {
+      if (accept_edge == 0) accept_edge = b.env.edges_since_reset();
+      accept(request, cycle);
+    };
+    // The ingress queue holds four; no context is granted before GUARANTEE
+    // or SHARED_MAX is written
+    for (unsigned i = 0; i < 4; i++) b.send(b.request(0, i % 2, swl::random_key(i % 2, rng)));
+
+    b.env.wait_until([&b] { return b.apb.idle() && b.lookups.idle() && b.credits.idle(); }, 200,
+                     "first transfers");
+    b.lookups.on_accept = accept;
+    b.checks.check(b.credits.first_transfer_edge == 3,
+                   "round %u: credit transfer at edge %llu after reset, expected 3", round,
+                   static_cast<unsigned long long>(b.credits.first_transfer_edge));
+    b.checks.check(accept_edge == 3, "round %u: first lookup accepted at edge %llu, expected 3",
+                   round, static_cast<unsigned long long>(accept_edge));
+    if (round == 1) {
+      b.checks.check(apb_edge == offer_edge + 2, "round %u: APB access done at edge %llu, expected %llu",
+                     round, static_cast<unsigned long long>(apb_edge),
+                     static_cast<unsigned long long>(offer_edge + 2));
+    }
+
+    // Tenant 0 stays disabled: ERROR results, three for the first credits,
+    // then two more once two further credits arrive
+    b.config.tenant[0].guarantee = 4;
+    b.write(swl::reg::tenant(0, swl::reg::kGuarantee), 4, false, "GUARANTEE");
+    b.send(b.request(0, 0, swl::random_key(0, rng)));
+    b.env.run(400);
+    b.checks.check(b.results.received == 3, "round %u: %llu results with 3 credits", round,
+                   static_cast<unsigned long long>(b.results.received));
+    b.credits.push(0, 2);
+    b.drain(5000);
+    b.checks.check(b.results.received == 5, "round %u: %llu results with 5 credits", round,
+                   static_cast<unsigned long long>(b.results.received));
+    b.results.received = 0;
+  }
+
+  // Normal operation afterwards
+  start(b, swl::random_config(b.build, rng(), default_options()));
+  RouteSet routes = add_routes(b, 16, rng);
+  b.program();
+  stress_memory(b);
+  credits_follow(b, 0.4);
+  std::vector<LookupRequest> requests;
+  for (unsigned i = 0; i < 300; i++) requests.push_back(random_request(b, routes, rng, 0.6));
+  send_all(b, requests);
+  finish_traffic(b);
+}
+
+// Reset in the middle of traffic, then the same block is used again
+void test_reset_mid_traffic(Bench& b) {
+  std::mt19937_64 rng(b.env.rng()());
+  swl::Config config = swl::random_config(b.build, rng(), default_options());
+  start(b, config);
+  RouteSet routes = add_routes(b, 20, rng);
+  add_false_positives(b, 2, rng);
+  b.program();
+  stress_memory(b);
+  b.results.ready_rate = 0.7;
+  b.lookups.gap = 0.2;
+
+  for (unsigned round = 0; round < 4; round++) {
+    credits_follow(b, 0.3);
+    for (unsigned i = 0; i < 400; i++) b.send(random_request(b, routes, rng, 0.6));
+    uint64_t stop = b.env.cycle() + b.env.range(300, 1500);
+    b.env.wait_until([&] { return b.env.cycle() >= stop || b.lookups.idle(); }, 20000, "traffic");
+    b.checks.note("round %u: reset with %zu reads outstanding, %zu results pending", round,
+                  b.memory.outstanding(), b.scoreboard->pending());
+    b.env.tick = nullptr;
+
+    // Everything in flight is discarded, configuration included
+    b.reset(3 + round);
+    swl::Config saved = b.config;
+    b.config = swl::Config(b.build);
+    // Lookups see the reset configuration: the tenant is disabled and has
+    // no context until GUARANTEE is written
+    b.credits.push(1, 2);
+    b.config.tenant[1].guarantee = 2;
+    b.write(swl::reg::tenant(1, swl::reg::kGuarantee), 2, false, "GUARANTEE after reset");
+    b.send(b.request(1, 0, swl::random_key(0, rng)));
+    b.send(b.request(1, 1, swl::random_key(1, rng)));
+    b.drain(5000);
+    b.read(swl::reg::kCtrl, 0u, false, "CTRL after reset");
+    b.read(swl::reg::tenant(1, swl::reg::kTenantCtrl), 0u, false, "TENANT_CTRL after reset");
+    b.read(swl::reg::kErrStatus, 0u, false, "ERR_STATUS after reset");
+
+    b.config = saved;
+    b.program();
+    settle_credits(b);
+  }
+
+  credits_follow(b, 0.3);
+  std::vector<LookupRequest> requests;
+  for (unsigned i = 0; i < 600; i++) requests.push_back(random_request(b, routes, rng, 0.6));
+  send_all(b, requests);
+  finish_traffic(b);
+  b.check_err_status();
+}
+
+// Register map against the register model, and every PSLVERR case
+void test_registers(Bench& b) {
+  std::mt19937_64 rng(b.env.rng()());
+  const swl::BuildParams& p = b.params;
+  b.reset();
+  b.use_config(swl::Config(b.build));
+  swl::RegisterModel model(b.build);
+
+  auto access = [&](bool write, uint16_t address, uint32_t data, unsigned strb, const std::string& what) {
+    if (write) {
+      swl::ApbResponse want = model.write(address, data, static_cast<uint8_t>(strb));
+      std::string reason = want.slverr ? " (" + model.last_error() + ")" : "";
+      b.write(address, data, want.slverr, what + reason, strb);
+    } else {
+      swl::ApbResponse want = model.read(address);
+      b.read(address, want.slverr ? 0u : want.rdata, want.slverr, what);
+    }
+  };
+  auto read_all = [&](const std::string& what) {
+    std::vector<uint16_t> addresses = {swl::reg::kId, swl::reg::kCtrl, swl::reg::kStatus,
+                                       swl::reg::kErrStatus, swl::reg::kIrqMask, swl::reg::kErrTenant,
+                                       swl::reg::kUpdateWeight, swl::reg::kDrainBusy,
+                                       swl::reg::kSharedInUse};
+    for (unsigned row = 0; row < swl::kMatrixRows; row += 17) {
+      addresses.push_back(swl::reg::matrix_lo(row));
+      addresses.push_back(swl::reg::matrix_hi(row));
+    }
+    addresses.push_back(swl::reg::matrix_hi(swl::kMatrixRows - 1));
+    for (unsigned t = 0; t < p.tenants; t++) {
+      for (uint16_t offset = 0; offset <= swl::reg::kTenantStatus; offset += 4) {
+        addresses.push_back(swl::reg::tenant(t, offset));
+      }
+      for (unsigned bank = 0; bank < 2; bank++) {
+        for (unsigned f = 0; f < 2; f++) {
+          for (uint16_t offset = 0; offset <= swl::reg::kDefault; offset += 4) {
+            if (offset < swl::reg::kRegion && offset >= p.banks) continue;
+            addresses.push_back(swl::reg::family(t, bank, f, offset));
+          }
+        }
+        addresses.push_back(swl::reg::budget(t, bank));
+      }
+    }
+    for (uint16_t address : addresses) access(false, address, 0, 0, what);
+  };
+
+  // Reset values
+  read_all("reset value");
+
+  // Addresses the map does not list
+  std::vector<uint16_t> unlisted = {0x0002, 0x0024, 0x0028, 0x03FC, 0x0848, 0x0FFC,
+                                    swl::reg::tenant(0, 0x24), swl::reg::tenant(0, 0x3C),
+                                    swl::reg::family(0, 0, 0, 0x3C), swl::reg::family(0, 1, 1, 0x7C),
+                                    static_cast<uint16_t>(swl::reg::budget(0, 0) + 4),
+                                    static_cast<uint16_t>(swl::reg::budget(0, 1) + 0xFC),
+                                    0x8000, 0x8040, 0xC000, 0xFFFC};
+  if (p.tenants < 16) {
+    unlisted.push_back(swl::reg::tenant(p.tenants, 0));
+    unlisted.push_back(swl::reg::budget(p.tenants, 0));
+    unlisted.push_back(swl::reg::family(0, 0, 0, 0x10));
+    unlisted.push_back(swl::reg::family(0, 0, 1, 0x1C));
+  }
+  for (uint16_t address : unlisted) {
+    b.checks.check(!model.mapped(address), "model maps 0x%04x", address);
+    b.read(address, 0u, true, "unlisted address");
+    b.write(address, 0xFFFFFFFF, true, "unlisted address");
+  }
+
+  // Writes to read-only registers
+  const uint16_t read_only[] = {swl::reg::kId, swl::reg::kStatus, swl::reg::kErrTenant,
+                                swl::reg::kDrainBusy, swl::reg::kSharedInUse,
+                                swl::reg::tenant(0, swl::reg::kCharged),
+                                swl::reg::tenant(p.tenants - 1, swl::reg::kTenantStatus)};
+  for (uint16_t address : read_only) access(true, address, 0xFFFFFFFF, 0xF, "read-only");
+
+  // Partial strobes
+  for (unsigned strb : {0x0u, 0x1u, 0x7u, 0xEu, 0x8u}) {
+    access(true, swl::reg::kIrqMask, 0x3F, strb, "partial PSTRB");
+    access(true, swl::reg::tenant(1, swl::reg::kWeight), 0x55, strb, "partial PSTRB");
+    access(true, swl::reg::family(1, 1, 0, swl::reg::kSaltLo), 0x12345678, strb, "partial PSTRB");
+    access(true, swl::reg::matrix_lo(3), 0xABCD, strb, "partial PSTRB");
+  }
+  read_all("after refused writes");
+
+  // A legal configuration, written through the model as well
+  swl::Config config = swl::random_config(b.build, rng(), default_options());
+  for (const swl::ApbWrite& write : swl::program_writes(config)) {
+    access(true, write.address, write.data, 0xF, "programming");
+  }
+  read_all("programmed");
+
+  // Matrix while enabled
+  access(true, swl::reg::matrix_lo(0), 1, 0xF, "matrix while enabled");
+  access(true, swl::reg::matrix_hi(136), 1, 0xF, "matrix while enabled");
+  // Active bank of an enabled tenant, the shadow bank, bank changes and windows
+  for (unsigned t = 0; t < p.tenants; t++) {
+    const swl::TenantConfig& tc = model.config().tenant[t];
+    unsigned active = tc.active_bank;
+    access(true, swl::reg::family(t, active, 0, swl::reg::kSaltLo), 0x1234, 0xF, "active bank");
+    access(true, swl::reg::budget(t, active), 1, 0xF, "active bank");
+    access(true, swl::reg::family(t, active ^ 1, 1, swl::reg::kSaltHi), 0x77, 0xF, "shadow bank");
+    access(true, swl::reg::tenant(t, swl::reg::kTenantCtrl), 1 | ((active ^ 1) << 1), 0xF,
+           "ACTIVE_BANK change while enabled");
+    access(true, swl::reg::tenant(t, swl::reg::kTenantCtrl), (active ^ 1) << 1, 0xF,
+           "ACTIVE_BANK change in a write that clears ENABLE");
+    access(true, swl::reg::tenant(t, swl::reg::kWindowLo), 0, 0xF, "WINDOW_LO while enabled");
+    access(true, swl::reg::tenant(t, swl::reg::kWindowHi), 0, 0xF, "WINDOW_HI while enabled");
+    access(true, swl::reg::tenant(t, swl::reg::kWindowLog2), 20, 0xF, "WINDOW_LOG2 while enabled");
+  }
+
+  // Guarantee raises against C
+  uint32_t sum = 0;
+  for (unsigned t = 0; t < p.tenants; t++) sum += model.config().tenant[t].guarantee;
+  uint32_t g3 = model.config().tenant[p.tenants - 1].guarantee;
+  access(true, swl::reg::tenant(p.tenants - 1, swl::reg::kGuarantee), g3 + (p.contexts - sum) + 1, 0xF,
+         "GUARANTEE raise past C");
+  access(true, swl::reg::tenant(p.tenants - 1, swl::reg::kGuarantee), g3 + (p.contexts - sum), 0xF,
+         "GUARANTEE raise to C");
+  access(true, swl::reg::tenant(0, swl::reg::kGuarantee), model.config().tenant[0].guarantee + 1, 0xF,
+         "GUARANTEE raise with the sum at C");
+  access(true, swl::reg::tenant(0, swl::reg::kGuarantee), 0, 0xF, "GUARANTEE lowered");
+  access(true, swl::reg::tenant(p.tenants - 1, swl::reg::kGuarantee), g3, 0xF, "GUARANTEE lowered");
+
+  // Configuration checks at enable, one failing rule at a time, on tenant 1
+  const unsigned t = 1;
+  access(true, swl::reg::tenant(t, swl::reg::kTenantCtrl), 0, 0xF, "disable tenant 1");
+  const swl::Config good = model.config();
+  const unsigned bank = good.tenant[t].active_bank;
+  const swl::FamilyConfig& v4 = good.tenant[t].bank[bank].family[0];
+  const unsigned window_log2 = good.tenant[t].window_log2;
+  struct Breaker {
+    const char* what;
+    uint16_t address;
+    uint32_t value;
+  };
+  auto lengths_word = [](const swl::FamilyConfig& fc, unsigned w) {
+    uint32_t word = 0;
+    for (unsigned s = 0; s < 4; s++) word |= uint32_t{fc.lengths[4 * w + s]} << (8 * s);
+    return word;
+  };
+  const uint32_t lengths0 = lengths_word(v4, 0);
+  const uint32_t region = v4.region_base | (v4.region_log2 << 16);
+  std::vector<Breaker> breakers = {
+      {"window log2 5", swl::reg::tenant(t, swl::reg::kWindowLog2), 5},
+      {"window log2 41", swl::reg::tenant(t, swl::reg::kWindowLog2), 41},
+      {"window base unaligned", swl::reg::tenant(t, swl::reg::kWindowLo),
+       static_cast<uint32_t>(good.tenant[t].window_base) | 0x40},
+      {"IPv4 length 33", swl::reg::family(t, bank, 0, swl::reg::kLengths),
+       (lengths0 & 0xFFFFFF00u) | 33},
+      {"lengths not decreasing", swl::reg::family(t, bank, 0, swl::reg::kLengths),
+       (lengths0 & 0xFFFF0000u) | ((lengths0 & 0xFF) << 8) | (lengths0 >> 8 & 0xFF)},
+      {"equal lengths", swl::reg::family(t, bank, 0, swl::reg::kLengths),
+       (lengths0 & 0xFFFF00FFu) | ((lengths0 & 0xFF) << 8)},
+      {"valid slot after an unused one", swl::reg::family(t, bank, 0, swl::reg::kLengths),
+       (lengths0 & 0xFFFFFF00u) | 0xFF},
+      {"IPv6 length 129", swl::reg::family(t, bank, 1, swl::reg::kLengths),
+       (lengths_word(good.tenant[t].bank[bank].family[1], 0) & 0xFFFFFF00u) | 129},
+      {"region larger than a bank", swl::reg::family(t, bank, 0, swl::reg::kRegion),
+       (p.bank_words_log2 + 1) << 16},
+      {"region base unaligned", swl::reg::family(t, bank, 0, swl::reg::kRegion),
+       region | (v4.region_log2 ? (1u << (v4.region_log2 - 1)) : 0)},
+      {"regions overlap", swl::reg::family(t, bank, 1, swl::reg::kRegion), region},
+      {"table log2 35", swl::reg::family(t, bank, 0, swl::reg::kTableLog2), 35},
+      {"table base unaligned", swl::reg::family(t, bank, 0, swl::reg::kTableLo),
+       static_cast<uint32_t>(v4.table_base) | 0x40},
+      {"table outside the window", swl::reg::family(t, bank, 0, swl::reg::kTableLog2), window_log2 - 5},
+      {"table in another window", swl::reg::family(t, bank, 0, swl::reg::kTableHi),
+       static_cast<uint32_t>(v4.table_base >> 32) ^ 0x4},
+      {"budget 0", swl::reg::budget(t, bank), 0},
+      {"budget above B_MAX", swl::reg::budget(t, bank), p.budget_max + 1},
+  };
+  if (p.bank_words_log2 < 12) {
+    breakers.push_back({"region past the bank end", swl::reg::family(t, bank, 0, swl::reg::kRegion),
+                        (4096u - (1u << v4.region_log2)) | (v4.region_log2 << 16)});
+  }
+  for (const Breaker& breaker : breakers) {
+    uint32_t old_value = 0;
+    swl::config_register(model.config(), breaker.address, old_value);
+    access(true, breaker.address, breaker.value, 0xF, std::string("break: ") + breaker.what);
+    access(true, swl::reg::tenant(t, swl::reg::kTenantCtrl), 1 | (bank << 1), 0xF,
+           std::string("ENABLE with ") + breaker.what);
+    access(true, swl::reg::tenant(t, swl::reg::kTenantCtrl), bank << 1, 0xF, "disable again");
+    access(true, breaker.address, old_value, 0xF, std::string("mend: ") + breaker.what);
+  }
+  access(true, swl::reg::tenant(t, swl::reg::kTenantCtrl), 1 | ((bank ^ 1) << 1), 0xF,
+         "ENABLE with a bank change");
+  access(true, swl::reg::tenant(t, swl::reg::kTenantCtrl), 1 | (bank << 1), 0xF, "ENABLE passes");
+  read_all("after the configuration checks");
+
+  // Matrix while disabled and idle
+  access(true, swl::reg::kCtrl, 0, 0xF, "engine off");
+  access(true, swl::reg::matrix_lo(5), 0xDEADBEEF, 0xF, "matrix while idle");
+  access(true, swl::reg::matrix_hi(136), 0xFEEDF00D, 0xF, "matrix while idle");
+
+  // Random accesses
+  for (unsigned i = 0; i < 2000; i++) {
+    uint16_t address;
+    switch (rng() % 4) {
+      case 0: address = static_cast<uint16_t>(rng() % 0x40) & ~3u; break;
+      case 1: address = swl::reg::tenant(rng() % 16, (rng() % 16) * 4); break;
+      case 2: address = swl::reg::family(rng() % 16, rng() % 2, rng() % 2, (rng() % 32) * 4); break;
+      default: address = static_cast<uint16_t>(0x400 + (rng() % 0x120) * 4); break;
+    }
+    if (address == swl::reg::kErrStatus) continue;
+    bool write = rng() % 2;
+    unsigned strb = rng() % 8 == 0 ? rng() % 16 : 0xF;
+    uint32_t data = static_cast<uint32_t>(rng());
+    if (rng() % 2) data &= 0xFF;
+    access(write, address, data, write ? strb : 0, "random access");
+  }
+  read_all("after random accesses");
+
+  // Bank writes while the bank is in use; matrix writes while busy
+  b.reset();
+  swl::Config traffic_config = swl::random_config(b.build, rng(), default_options());
+  b.use_config(traffic_config);
+  RouteSet routes = add_routes(b, 8, rng);
+  b.program();
+  zero_latency_memory(b);
+  const unsigned busy = 2 % p.tenants;
+  const unsigned busy_bank = b.config.tenant[busy].active_bank;
+  for (unsigned i = 0; i < 6; i++) b.send(b.request(busy, i % 2, swl::random_key(i % 2, rng)));
+  b.env.wait_until([&b] { return b.lookups.idle(); }, 2000, "lookups without credits");
+  b.quiet(200);
+  b.read(swl::reg::tenant(busy, swl::reg::kTenantStatus), 1u << busy_bank, false,
+         "TENANT_STATUS with lookups held");
+  set_tenant_enable(b, busy, false);
+  b.write(swl::reg::budget(busy, busy_bank), 3, true, "bank in use");
+  b.write(swl::reg::family(busy, busy_bank, 0, swl::reg::kSaltLo), 5, true, "bank in use");
+  b.write(swl::reg::budget(busy, busy_bank ^ 1), 3, false, "bank not in use");
+  const uint32_t window_lo = static_cast<uint32_t>(b.config.tenant[busy].window_base) & ~63u;
+  b.write(swl::reg::tenant(busy, swl::reg::kWindowLo), window_lo, true, "WINDOW_LO with a bank in use");
+  b.write(swl::reg::tenant(busy, swl::reg::kWindowLog2), b.config.tenant[busy].window_log2, true,
+          "WINDOW_LOG2 with a bank in use");
+  b.config.tenant[busy].bank[busy_bank ^ 1].budget = 3;
+  b.config.enable = false;
+  b.write(swl::reg::kCtrl, 0, false, "engine off");
+  b.write(swl::reg::matrix_lo(7), 0x1111, true, "matrix while not idle");
+  b.read(swl::reg::kStatus, 0u, false, "STATUS busy and disabled");
+  b.credits.grant(busy, 6);
+  b.drain(20000);
+  b.read(swl::reg::kStatus, 1u, false, "STATUS idle and disabled");
+  b.read(swl::reg::tenant(busy, swl::reg::kTenantStatus), 0u, false, "TENANT_STATUS when idle");
+  b.write(swl::reg::budget(busy, busy_bank), 3, false, "bank after its lookups left");
+  b.write(swl::reg::tenant(busy, swl::reg::kWindowLo), window_lo, false, "WINDOW_LO when idle");
+  b.write(swl::reg::matrix_lo(7), 0x1111, false, "matrix while idle");
+  b.write(swl::reg::matrix_lo(7), static_cast<uint32_t>(b.config.matrix[7]), false, "matrix restored");
+  b.write(swl::reg::budget(busy, busy_bank), b.config.tenant[busy].bank[busy_bank].budget, false,
+          "budget restored");
+}
+
+const std::vector<TestCase> kTests = {
+    {"random", test_random},
+    {"false_positive", test_false_positive},
+    {"prefix_lengths", test_prefix_lengths},
+    {"zero_candidates", test_zero_candidates},
+    {"disabled_tenant", test_disabled_tenant},
+    {"read_errors", test_read_errors},
+    {"overflow_window", test_overflow_window},
+    {"serial_reads", test_serial_reads},
+    {"budget_rounds", test_budget_rounds},
+    {"latency", test_latency},
+    {"throughput", test_throughput},
+    {"arready_hold", test_arready_hold},
+    {"slot_exhaustion", test_slot_exhaustion},
+    {"credit_backpressure", test_credit_backpressure},
+    {"credit_quota", test_credit_quota},
+    {"reset_first_cycle", test_reset_first_cycle},
+    {"reset_mid_traffic", test_reset_mid_traffic},
+    {"random_init", test_random_init, true},
+    {"registers", test_registers},
+};
+
+}  // namespace
+
+const std::vector<TestCase>& test_cases() { return kTests; }
