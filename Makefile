@@ -6,7 +6,7 @@ FILELIST := $(SWL_ROOT)/rtl/swl_lpm.f
 BUILDS := BuildLarge BuildSmall
 JOBS ?= $(shell nproc)
 
-.PHONY: all lint lint-verilator lint-slang elab test coverage synth help
+.PHONY: all lint lint-verilator lint-slang test help
 all: lint elab test
 
 help:
@@ -15,6 +15,8 @@ help:
 	@echo "make test      unit and top-level tests on both builds"
 	@echo "make coverage  line and branch coverage of the top-level tests"
 	@echo "make synth     synthesis and timing of both builds"
+	@echo "make test-sim  top-level tests in the second simulator"
+	@echo "make mutants   mutation run over the committed mutant table"
 
 # Lint
 lint: lint-verilator lint-slang
@@ -38,9 +40,18 @@ lint-slang:
 	done
 
 include $(SWL_ROOT)/tools/tools.mk
--include $(SWL_ROOT)/dv/model/model.mk
--include $(SWL_ROOT)/dv/tb/tb.mk
--include $(SWL_ROOT)/dv/unit/unit.mk
+include $(SWL_ROOT)/dv/model/model.mk
+include $(SWL_ROOT)/dv/unit/unit.mk
+include $(SWL_ROOT)/dv/tb/tb.mk
+include $(SWL_ROOT)/tools/sim.mk
+include $(SWL_ROOT)/dv/mutants/mutants.mk
+
+# Model self-test, unit testbenches, then the top-level tests, whose closing
+# line counts every top-level check
+test:
+	@$(MAKE) --no-print-directory model-selftest
+	@$(MAKE) --no-print-directory unit-test
+	@$(MAKE) --no-print-directory tb-test
 
 # Continuous integration: the command named in the README
 .PHONY: ci

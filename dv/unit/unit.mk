@@ -48,4 +48,3 @@ UNIT_RUNS := $(foreach m,$(UNIT_BUILDS),prio_select:$(m):prio_select \
 unit-test: unit-build
 	@$(UNIT_DIR)/run_unit.sh $(UNIT_OUT) $(UNIT_SEED) $(UNIT_RUNS)
 
-test: unit-test
