@@ -1,0 +1,315 @@
+#!/usr/bin/env python3
+"""Apply each mutant of the table to a copy of the tree and run its test."""
+
+import argparse
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+OUT = ROOT / "build/mutants"
+COPIED = ["Makefile", "rtl", "dv", "tools", "sw"]
+
+# Mutants build without coverage, because compile time is nearly all of a run
+MAKE_VARIABLES = ["TB_COVERAGE_FLAGS="]
+CLOSING = re.compile(r"^\S+: (\d+) passed, (\d+) failed", re.MULTILINE)
+COUNTED_AS_PASSED = {"killed", "waived"}
+
+
+def read_table(path):
+    rows = []
+    columns = None
+    for text in path.read_text().splitlines():
+        if text.startswith("#") or not text.strip():
+            continue
+        fields = text.split("\t")
+        if fields[0] == "id":
+            columns = fields
+            continue
+        if columns is None:
+            sys.exit(f"{path}: rows before the column line")
+        rows.append(dict(zip(columns, fields + [""] * (len(columns) - len(fields)))))
+    return rows
+
+
+def read_waivers(path):
+    waivers = {}
+    if path.exists():
+        for text in path.read_text().splitlines():
+            if text.startswith("#") or not text.strip():
+                continue
+            identifier, _, reason = text.partition("\t")
+            if not reason.strip():
+                sys.exit(f"{path}: waiver of {identifier} has no reason")
+            waivers[identifier.strip()] = reason.strip()
+    if len(waivers) > 2:
+        sys.exit(f"{path}: {len(waivers)} waivers, at most two are allowed")
+    return waivers
+
+
+def clean_environment():
+    env = dict(os.environ)
+    for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES", "SWL_ROOT"):
+        env.pop(name, None)
+    return env
+
+
+def call(command, log, timeout, cwd=None):
+    """Runs a command into the log; returns its exit code, or None on a time-out."""
+    log.write(f"$ {' '.join(str(part) for part in command)}\n")
+    log.flush()
+    process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
+                               env=clean_environment(), process_group=0)
+    try:
+        return process.wait(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.wait()
+        log.write(f"time-out after {timeout} s\n")
+        return None
+
+
+class Test:
+    """One entry of the test column: harness:BUILD:TEST or unit:BUILD:BENCH."""
+
+    def __init__(self, spec):
+        self.spec = spec
+        self.kind, self.build, self.name = spec.split(":")
+        if self.kind not in ("harness", "unit"):
+            raise ValueError(f"unknown test kind in {spec}")
+
+    def outputs(self, tree):
+        if self.kind == "harness":
+            return tree / "build/harness" / self.build
+        return tree / "build/unit" / self.name / self.build
+
+    def make(self, tree, jobs):
+        jobs_variable = "TB_JOBS" if self.kind == "harness" else "UNIT_JOBS"
+        return ["make", "-C", tree, "--no-print-directory", f"SWL_ROOT={tree}",
+                f"{jobs_variable}={jobs}"] + MAKE_VARIABLES
+
+    def build_command(self, tree, jobs):
+        binary = "harness" if self.kind == "harness" else "Vtb"
+        return self.make(tree, jobs) + [self.outputs(tree) / binary]
+
+    def run_command(self, tree, jobs):
+        if self.kind == "harness":
+            return self.make(tree, jobs) + ["test-one", f"BUILD={self.build}", f"TEST={self.name}"]
+        seed = subprocess.run(
+            self.make(tree, jobs) + ["-s", "--eval", "mutants-seed: ; @echo $(UNIT_SEED)",
+                                     "mutants-seed"],
+            capture_output=True, text=True, env=clean_environment()).stdout.strip()
+        if not seed:
+            raise RuntimeError("no UNIT_SEED in the unit testbench makefile")
+        return [self.outputs(tree) / "Vtb", f"+seed={seed}"]
+
+
+def build(test, tree, log, args):
+    """Returns None when the test binary was built, else no-build or time-out."""
+    status = call(test.build_command(tree, args.build_jobs), log, args.build_timeout)
+    if status is None:
+        return "time-out"
+    return None if status == 0 else "no-build"
+
+
+def run(test, tree, log, args):
+    """Returns passed, failed or time-out."""
+    log.flush()
+    mark = os.path.getsize(log.name)
+    try:
+        status = call(test.run_command(tree, args.build_jobs), log, args.timeout)
+    except RuntimeError as error:
+        log.write(f"{error}\n")
+        status = 1
+    if status is None:
+        return "time-out"
+    with open(log.name, "rb") as output:
+        output.seek(mark)
+        closing = CLOSING.findall(output.read().decode(errors="replace"))
+    return "passed" if status == 0 and closing and closing[-1][1] == "0" else "failed"
+
+
+def build_and_run(test, tree, log_path, args):
+    """Returns the outcome, the build seconds and the run seconds."""
+    with open(log_path, "w") as log:
+        start = time.monotonic()
+        outcome = build(test, tree, log, args)
+        built = time.monotonic()
+        if outcome is None:
+            outcome = run(test, tree, log, args)
+    return outcome, built - start, time.monotonic() - built
+
+
+def first_failure(log_path):
+    for text in Path(log_path).read_text(errors="replace").splitlines():
+        if re.search(r"FAIL|%Error|%Fatal|watchdog|[1-9]\d* failed", text):
+            return text.strip()[:120]
+    return ""
+
+
+def find_line(lines, row):
+    """Index of the row's line in the file, or None when it is gone. A line
+    that moved but is still unique in the file is found again."""
+    number = int(row["line"]) - 1
+    if number < len(lines) and lines[number].strip() == row["old"]:
+        return number
+    matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
+def run_mutant(row, baseline, args):
+    identifier = row["id"]
+    tree = OUT / identifier
+    result = {"id": identifier, "build_s": 0.0, "run_s": 0.0, "detail": ""}
+    if baseline[row["test"]] != "passed":
+        return dict(result, result="baseline fails",
+                    detail=f"{row['test']} fails without the mutant")
+
+    base = OUT / "base"
+    source = base / row["file"]
+    lines = source.read_text().splitlines(keepends=True) if source.exists() else []
+    index = find_line(lines, row)
+    if index is None:
+        return dict(result, result="line gone")
+    if index + 1 != int(row["line"]):
+        result["detail"] = f"line moved to {index + 1}; "
+
+    # The copy starts from the baseline objects, so only what the mutant
+    # changes is compiled again
+    test = Test(row["test"])
+    if tree.exists():
+        shutil.rmtree(tree)
+    shutil.copytree(base, tree, symlinks=True, ignore=lambda folder, names:
+                    ["build"] if Path(folder) == base else [])
+    shutil.copytree(test.outputs(base), test.outputs(tree), symlinks=True)
+    text = lines[index]
+    indent = text[:len(text) - len(text.lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    (tree / row["file"]).write_text("".join(lines))
+
+    outcome, build_s, run_s = build_and_run(test, tree, tree / "mutant.log", args)
+    verdict = {"passed": "survived", "failed": "killed"}.get(outcome, outcome)
+    if verdict == "killed":
+        result["detail"] += first_failure(tree / "mutant.log") + "; "
+    if not args.keep:
+        shutil.rmtree(tree / "build", ignore_errors=True)
+    return dict(result, result=verdict, build_s=build_s, run_s=run_s,
+                detail=result["detail"] + f"log {tree.relative_to(ROOT)}/mutant.log")
+
+
+def prepare_base(tests, args):
+    """Copies the tree once and runs every named test without mutants."""
+    base = OUT / "base"
+    if base.exists():
+        shutil.rmtree(base)
+    base.mkdir(parents=True)
+    for name in COPIED:
+        source = ROOT / name
+        if source.is_dir():
+            shutil.copytree(source, base / name, symlinks=True)
+        elif source.exists():
+            shutil.copy2(source, base / name)
+
+    # Each test binary is built once, then its tests run on it
+    outcomes = {}
+    groups = {}
+    for spec in sorted(tests):
+        try:
+            test = Test(spec)
+        except ValueError as error:
+            outcomes[spec] = str(error)
+            continue
+        groups.setdefault(test.outputs(base), []).append(test)
+
+    def baseline(group):
+        outputs = group[0].outputs(base).relative_to(base)
+        with open(base / f"baseline-{'-'.join(outputs.parts[1:])}.log", "w") as log:
+            start = time.monotonic()
+            failure = build(group[0], base, log, args)
+            print(f"baseline build {outputs}: "
+                  f"{failure or 'built'} in {time.monotonic() - start:.0f} s", flush=True)
+            for test in group:
+                start = time.monotonic()
+                outcome = failure or run(test, base, log, args)
+                print(f"baseline {test.spec}: {outcome} in {time.monotonic() - start:.1f} s",
+                      flush=True)
+                outcomes[test.spec] = outcome
+
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        list(pool.map(baseline, groups.values()))
+    return outcomes
+
+
+def main():
+    cores = os.cpu_count() or 2
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("ids", nargs="*", help="mutants to run, all when none are given")
+    parser.add_argument("--table", type=Path, default=ROOT / "dv/mutants/mutants.tsv")
+    parser.add_argument("--waivers", type=Path, default=ROOT / "dv/mutants/waivers.tsv")
+    parser.add_argument("-j", "--jobs", type=int, default=max(1, cores // 2))
+    parser.add_argument("--timeout", type=int, default=300, help="seconds per test run")
+    parser.add_argument("--build-timeout", type=int, default=1200, help="seconds per build")
+    parser.add_argument("--keep", action="store_true", help="keep the build outputs of each copy")
+    args = parser.parse_args()
+    args.build_jobs = max(1, cores // args.jobs)
+
+    rows = read_table(args.table)
+    waivers = read_waivers(args.waivers)
+    if args.ids:
+        unknown = set(args.ids) - {row["id"] for row in rows}
+        if unknown:
+            sys.exit(f"not in {args.table}: {' '.join(sorted(unknown))}")
+        rows = [row for row in rows if row["id"] in args.ids]
+    live = [row for row in rows if not row.get("removed")]
+
+    OUT.mkdir(parents=True, exist_ok=True)
+    started = time.monotonic()
+    baseline = prepare_base({row["test"] for row in live}, args)
+
+    results = {row["id"]: dict(id=row["id"], result=f"removed ({row['removed']})", build_s=0.0,
+                               run_s=0.0, detail="")
+               for row in rows if row.get("removed")}
+
+    def one(row):
+        result = run_mutant(row, baseline, args)
+        if result["result"] == "survived" and row["id"] in waivers:
+            result["result"] = "waived"
+            result["detail"] = waivers[row["id"]]
+        print(f"{row['id']} {row['file']}:{row['line']} {result['result']} "
+              f"(build {result['build_s']:.0f} s, run {result['run_s']:.1f} s)", flush=True)
+        return result
+
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for result in pool.map(one, live):
+            results[result["id"]] = result
+
+    # Results table and summary
+    with open(OUT / "results.tsv", "w") as out:
+        out.write("id\tunit\tfile\tline\tclass\ttest\tresult\tbuild_s\trun_s\tdetail\n")
+        for row in rows:
+            result = results[row["id"]]
+            out.write("\t".join([row["id"], row["unit"], row["file"], row["line"], row["class"],
+                                 row["test"], result["result"], f"{result['build_s']:.0f}",
+                                 f"{result['run_s']:.1f}", result["detail"]]) + "\n")
+
+    counts = {}
+    for row in live:
+        outcome = results[row["id"]]["result"]
+        counts[outcome] = counts.get(outcome, 0) + 1
+    passed = sum(counts.get(outcome, 0) for outcome in COUNTED_AS_PASSED)
+    failed = len(live) - passed
+    skipped = len(rows) - len(live)
+    print(", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items()))
+          + f" in {time.monotonic() - started:.0f} s; results in {OUT.relative_to(ROOT)}/results.tsv")
+    print(f"mutants: {passed} passed, {failed} failed" + (f", {skipped} skipped" if skipped else ""))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
