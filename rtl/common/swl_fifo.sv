@@ -1,19 +1,19 @@
 // Flop FIFO with valid/ready on both sides; the head is read from flops
 module swl_fifo #(
-  parameter int unsigned Depth = 4,
-  parameter int unsigned Width = 8,
-  localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1,
-  localparam int unsigned CountW = $clog2(Depth + 1)
+    parameter  int unsigned Depth  = 4,
+    parameter  int unsigned Width  = 8,
+    localparam int unsigned PtrW   = (Depth > 1) ? $clog2(Depth) : 1,
+    localparam int unsigned CountW = $clog2(Depth + 1)
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
-  input  logic in_valid_i,
-  output logic in_ready_o,
-  input  logic [Width-1:0] in_data_i,
-  output logic out_valid_o,
-  input  logic out_ready_i,
-  output logic [Width-1:0] out_data_o,
-  output logic [CountW-1:0] count_o
+    input logic clk_i,
+    input logic rst_ni,
+    input logic in_valid_i,
+    output logic in_ready_o,
+    input logic [Width-1:0] in_data_i,
+    output logic out_valid_o,
+    input logic out_ready_i,
+    output logic [Width-1:0] out_data_o,
+    output logic [CountW-1:0] count_o
 );
 
   `include "swl_assert.svh"
@@ -40,7 +40,7 @@ module swl_fifo #(
     if (!rst_ni) begin
       wr_ptr_q <= '0;
       rd_ptr_q <= '0;
-      count_q <= '0;
+      count_q  <= '0;
     end else begin
       if (push) begin
         wr_ptr_q <= next_ptr(wr_ptr_q);

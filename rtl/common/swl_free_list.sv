@@ -2,18 +2,18 @@
 // taken, and one identifier is held ready at the output; all are free after
 // reset, so no initialization pass is needed.
 module swl_free_list #(
-  parameter int unsigned Depth = 512,
-  localparam int unsigned IdW = $clog2(Depth),
-  localparam int unsigned CountW = $clog2(Depth + 1)
+    parameter int unsigned Depth = 512,
+    localparam int unsigned IdW = $clog2(Depth),
+    localparam int unsigned CountW = $clog2(Depth + 1)
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
-  output logic alloc_valid_o,
-  input  logic alloc_ready_i,
-  output logic [IdW-1:0] alloc_id_o,
-  input  logic [1:0] release_valid_i,
-  input  logic [1:0][IdW-1:0] release_id_i,
-  output logic [CountW-1:0] free_count_o
+    input logic clk_i,
+    input logic rst_ni,
+    output logic alloc_valid_o,
+    input logic alloc_ready_i,
+    output logic [IdW-1:0] alloc_id_o,
+    input logic [1:0] release_valid_i,
+    input logic [1:0][IdW-1:0] release_id_i,
+    output logic [CountW-1:0] free_count_o
 );
 
   `include "swl_assert.svh"

@@ -20,27 +20,27 @@ package swl_lpm_pkg;
   } cfg_t;
 
   localparam cfg_t CfgLarge = '{
-    num_tenants: 16,
-    num_banks: 32,
-    bank_words: 4096,
-    num_ctx: 512,
-    num_reads: 512,
-    axi_data_w: 512,
-    beats_per_bucket: 1,
-    num_uctx: 32,
-    budget_max: 32
+      num_tenants: 16,
+      num_banks: 32,
+      bank_words: 4096,
+      num_ctx: 512,
+      num_reads: 512,
+      axi_data_w: 512,
+      beats_per_bucket: 1,
+      num_uctx: 32,
+      budget_max: 32
   };
 
   localparam cfg_t CfgSmall = '{
-    num_tenants: 4,
-    num_banks: 16,
-    bank_words: 1024,
-    num_ctx: 256,
-    num_reads: 256,
-    axi_data_w: 256,
-    beats_per_bucket: 2,
-    num_uctx: 16,
-    budget_max: 16
+      num_tenants: 4,
+      num_banks: 16,
+      bank_words: 1024,
+      num_ctx: 256,
+      num_reads: 256,
+      axi_data_w: 256,
+      beats_per_bucket: 2,
+      num_uctx: 16,
+      budget_max: 16
   };
 
   function automatic cfg_t build_cfg(build_e build);
@@ -332,8 +332,8 @@ package swl_lpm_pkg;
   } overflow_req_t;
 
   typedef enum logic [1:0] {
-    OutcomeMiss = 2'd0,
-    OutcomeHit = 2'd1,
+    OutcomeMiss  = 2'd0,
+    OutcomeHit   = 2'd1,
     OutcomeError = 2'd2
   } outcome_e;
 

@@ -3,27 +3,33 @@
 // data, so callers bypass. Arrays over 4,096 bits map to 128 x 64 register
 // file macros in synthesis.
 module swl_ram_1r1w #(
-  parameter int unsigned Depth = 128,
-  parameter int unsigned Width = 64,
-  localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
+    parameter  int unsigned Depth = 128,
+    parameter  int unsigned Width = 64,
+    localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
-  input  logic clk_i,
-  input  logic we_i,
-  input  logic [AddrW-1:0] waddr_i,
-  input  logic [Width-1:0] wdata_i,
-  input  logic re_i,
-  input  logic [AddrW-1:0] raddr_i,
-  output logic [Width-1:0] rdata_o
+    input logic clk_i,
+    input logic we_i,
+    input logic [AddrW-1:0] waddr_i,
+    input logic [Width-1:0] wdata_i,
+    input logic re_i,
+    input logic [AddrW-1:0] raddr_i,
+    output logic [Width-1:0] rdata_o
 );
 
+  // Macros replace large arrays in synthesis only; simulation keeps the model
 `ifdef SYNTHESIS
+  localparam bit MapMacros = 1'b1;
+`else
+  localparam bit MapMacros = 1'b0;
+`endif
+
   localparam int unsigned MacroDepth = 128;
   localparam int unsigned MacroWidth = 64;
   localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
   localparam int unsigned Cols = (Width + MacroWidth - 1) / MacroWidth;
   localparam bit UseMacro = (Depth * Width > 4096) && (Depth % MacroDepth == 0);
 
-  if (UseMacro) begin : gen_macro
+  if (MapMacros && UseMacro) begin : gen_macro
     localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
     localparam int unsigned PadW = Cols * MacroWidth;
 
@@ -36,35 +42,32 @@ module swl_ram_1r1w #(
     for (genvar r = 0; r < Rows; r++) begin : gen_row
       logic wsel;
       logic rsel;
-      assign wsel = (Rows == 1) || (waddr_i[AddrW-1 -: RowW] == RowW'(r));
-      assign rsel = (Rows == 1) || (raddr_i[AddrW-1 -: RowW] == RowW'(r));
+      assign wsel = (Rows == 1) || (waddr_i[AddrW-1-:RowW] == RowW'(r));
+      assign rsel = (Rows == 1) || (raddr_i[AddrW-1-:RowW] == RowW'(r));
       for (genvar c = 0; c < Cols; c++) begin : gen_col
         fakeregfile_128x64 u_macro (
-          .wclk(clk_i),
-          .wen_in(we_i && wsel),
-          .waddr_in(waddr_i[6:0]),
-          .wdata_in(wdata_pad[c*MacroWidth +: MacroWidth]),
-          .wmask_in({MacroWidth{1'b1}}),
-          .rclk(clk_i),
-          .ren_in(re_i && rsel),
-          .raddr_in(raddr_i[6:0]),
-          .rdata_out(row_rdata[r][c*MacroWidth +: MacroWidth])
+            .wclk(clk_i),
+            .wen_in(we_i && wsel),
+            .waddr_in(waddr_i[6:0]),
+            .wdata_in(wdata_pad[c*MacroWidth+:MacroWidth]),
+            .wmask_in({MacroWidth{1'b1}}),
+            .rclk(clk_i),
+            .ren_in(re_i && rsel),
+            .raddr_in(raddr_i[6:0]),
+            .rdata_out(row_rdata[r][c*MacroWidth+:MacroWidth])
         );
       end
     end
 
     always_ff @(posedge clk_i) begin
       if (re_i) begin
-        row_q <= (Rows == 1) ? '0 : raddr_i[AddrW-1 -: RowW];
+        row_q <= (Rows == 1) ? '0 : raddr_i[AddrW-1-:RowW];
       end
     end
 
     assign rdata_o = row_rdata[row_q][Width-1:0];
-  end else begin : gen_flops
-`else
-  begin : gen_model
-`endif
-    logic [Width-1:0] mem_q [Depth];
+  end else begin : gen_model
+    logic [Width-1:0] mem_q[Depth];
     logic [Width-1:0] rdata_q;
 
     always_ff @(posedge clk_i) begin

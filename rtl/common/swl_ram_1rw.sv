@@ -1,25 +1,31 @@
 // Single-port RAM wrapper, one access per cycle, read data one cycle later.
 // Arrays over 4,096 bits map to 256 x 64 macros in synthesis.
 module swl_ram_1rw #(
-  parameter int unsigned Depth = 256,
-  parameter int unsigned Width = 64,
-  localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
+    parameter  int unsigned Depth = 256,
+    parameter  int unsigned Width = 64,
+    localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
-  input  logic clk_i,
-  input  logic req_i,
-  input  logic we_i,
-  input  logic [AddrW-1:0] addr_i,
-  input  logic [Width-1:0] wdata_i,
-  output logic [Width-1:0] rdata_o
+    input logic clk_i,
+    input logic req_i,
+    input logic we_i,
+    input logic [AddrW-1:0] addr_i,
+    input logic [Width-1:0] wdata_i,
+    output logic [Width-1:0] rdata_o
 );
 
+  // Macros replace large arrays in synthesis only; simulation keeps the model
 `ifdef SYNTHESIS
+  localparam bit MapMacros = 1'b1;
+`else
+  localparam bit MapMacros = 1'b0;
+`endif
+
   localparam int unsigned MacroDepth = 256;
   localparam int unsigned MacroWidth = 64;
   localparam bit UseMacro = (Depth * Width > 4096) && (Depth % MacroDepth == 0)
       && (Width % MacroWidth == 0);
 
-  if (UseMacro) begin : gen_macro
+  if (MapMacros && UseMacro) begin : gen_macro
     localparam int unsigned Rows = Depth / MacroDepth;
     localparam int unsigned Cols = Width / MacroWidth;
     localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
@@ -29,31 +35,28 @@ module swl_ram_1rw #(
 
     for (genvar r = 0; r < Rows; r++) begin : gen_row
       logic row_sel;
-      assign row_sel = (Rows == 1) || (addr_i[AddrW-1 -: RowW] == RowW'(r));
+      assign row_sel = (Rows == 1) || (addr_i[AddrW-1-:RowW] == RowW'(r));
       for (genvar c = 0; c < Cols; c++) begin : gen_col
         fakeram_256x64 u_macro (
-          .clk(clk_i),
-          .ce_in(req_i && row_sel),
-          .we_in(we_i),
-          .addr_in(addr_i[7:0]),
-          .wd_in(wdata_i[c*MacroWidth +: MacroWidth]),
-          .rd_out(row_rdata[r][c*MacroWidth +: MacroWidth])
+            .clk(clk_i),
+            .ce_in(req_i && row_sel),
+            .we_in(we_i),
+            .addr_in(addr_i[7:0]),
+            .wd_in(wdata_i[c*MacroWidth+:MacroWidth]),
+            .rd_out(row_rdata[r][c*MacroWidth+:MacroWidth])
         );
       end
     end
 
     always_ff @(posedge clk_i) begin
       if (req_i && !we_i) begin
-        row_q <= (Rows == 1) ? '0 : addr_i[AddrW-1 -: RowW];
+        row_q <= (Rows == 1) ? '0 : addr_i[AddrW-1-:RowW];
       end
     end
 
     assign rdata_o = row_rdata[row_q];
-  end else begin : gen_flops
-`else
-  begin : gen_model
-`endif
-    logic [Width-1:0] mem_q [Depth];
+  end else begin : gen_model
+    logic [Width-1:0] mem_q[Depth];
     logic [Width-1:0] rdata_q;
 
     always_ff @(posedge clk_i) begin

@@ -1,16 +1,16 @@
 // Round-robin arbiter. The grant is combinational from the requests; the
 // pointer moves past the granted requester when advance_i is set.
 module swl_rr_arb #(
-  parameter int unsigned N = 4,
-  localparam int unsigned IdxW = (N > 1) ? $clog2(N) : 1
+    parameter int unsigned N = 4,
+    localparam int unsigned IdxW = (N > 1) ? $clog2(N) : 1
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
-  input  logic [N-1:0] req_i,
-  input  logic advance_i,
-  output logic gnt_valid_o,
-  output logic [N-1:0] gnt_o,
-  output logic [IdxW-1:0] gnt_idx_o
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [N-1:0] req_i,
+    input logic advance_i,
+    output logic gnt_valid_o,
+    output logic [N-1:0] gnt_o,
+    output logic [IdxW-1:0] gnt_idx_o
 );
 
   `include "swl_assert.svh"

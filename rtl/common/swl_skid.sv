@@ -1,15 +1,15 @@
 // Two-entry skid buffer: registers valid, data and ready
 module swl_skid #(
-  parameter int unsigned Width = 8
+    parameter int unsigned Width = 8
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
-  input  logic in_valid_i,
-  output logic in_ready_o,
-  input  logic [Width-1:0] in_data_i,
-  output logic out_valid_o,
-  input  logic out_ready_i,
-  output logic [Width-1:0] out_data_o
+    input logic clk_i,
+    input logic rst_ni,
+    input logic in_valid_i,
+    output logic in_ready_o,
+    input logic [Width-1:0] in_data_i,
+    output logic out_valid_o,
+    input logic out_ready_i,
+    output logic [Width-1:0] out_data_o
 );
 
   `include "swl_assert.svh"
@@ -19,17 +19,17 @@ module swl_skid #(
   logic spare_valid_q;
   logic [Width-1:0] spare_data_q;
 
-  assign in_ready_o = !spare_valid_q;
+  assign in_ready_o  = !spare_valid_q;
   assign out_valid_o = out_valid_q;
-  assign out_data_o = out_data_q;
+  assign out_data_o  = out_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_valid_q <= 1'b0;
+      out_valid_q   <= 1'b0;
       spare_valid_q <= 1'b0;
     end else begin
       if (!out_valid_q || out_ready_i) begin
-        out_valid_q <= spare_valid_q || in_valid_i;
+        out_valid_q   <= spare_valid_q || in_valid_i;
         spare_valid_q <= 1'b0;
       end else if (in_valid_i && !spare_valid_q) begin
         spare_valid_q <= 1'b1;

@@ -5,91 +5,91 @@
 module swl_lpm
   import swl_lpm_pkg::*;
 #(
-  parameter build_e Build = BuildLarge,
-  localparam cfg_t Cfg = build_cfg(Build),
-  localparam int unsigned T = Cfg.num_tenants,
-  localparam int unsigned IdW = $clog2(Cfg.num_reads),
-  localparam int unsigned DataW = Cfg.axi_data_w,
-  localparam int unsigned StrbW = DataW / 8
+    parameter build_e Build = BuildLarge,
+    localparam cfg_t Cfg = build_cfg(Build),
+    localparam int unsigned T = Cfg.num_tenants,
+    localparam int unsigned IdW = $clog2(Cfg.num_reads),
+    localparam int unsigned DataW = Cfg.axi_data_w,
+    localparam int unsigned StrbW = DataW / 8
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Lookup requests
-  input  logic s_lookup_tvalid_i,
-  output logic s_lookup_tready_o,
-  input  lookup_req_t s_lookup_tdata_i,
-  output logic [T-1:0] ingress_space_o,
+    // Lookup requests
+    input logic s_lookup_tvalid_i,
+    output logic s_lookup_tready_o,
+    input lookup_req_t s_lookup_tdata_i,
+    output logic [T-1:0] ingress_space_o,
 
-  // Lookup results
-  output logic m_result_tvalid_o,
-  input  logic m_result_tready_i,
-  output result_t m_result_tdata_o,
+    // Lookup results
+    output logic m_result_tvalid_o,
+    input logic m_result_tready_i,
+    output result_t m_result_tdata_o,
 
-  // Result credits
-  input  logic credit_valid_i,
-  output logic credit_ready_o,
-  input  tenant_t credit_tenant_i,
-  input  logic [CreditW-1:0] credit_count_i,
+    // Result credits
+    input logic credit_valid_i,
+    output logic credit_ready_o,
+    input tenant_t credit_tenant_i,
+    input logic [CreditW-1:0] credit_count_i,
 
-  // Update commands and responses
-  input  logic s_update_tvalid_i,
-  output logic s_update_tready_o,
-  input  update_cmd_t s_update_tdata_i,
-  output logic m_update_tvalid_o,
-  input  logic m_update_tready_i,
-  output update_rsp_t m_update_tdata_o,
+    // Update commands and responses
+    input logic s_update_tvalid_i,
+    output logic s_update_tready_o,
+    input update_cmd_t s_update_tdata_i,
+    output logic m_update_tvalid_o,
+    input logic m_update_tready_i,
+    output update_rsp_t m_update_tdata_o,
 
-  // AXI4 manager, read channels
-  output logic m_axi_arvalid_o,
-  input  logic m_axi_arready_i,
-  output logic [IdW-1:0] m_axi_arid_o,
-  output addr_t m_axi_araddr_o,
-  output logic [7:0] m_axi_arlen_o,
-  output logic [2:0] m_axi_arsize_o,
-  output logic [1:0] m_axi_arburst_o,
-  output logic [3:0] m_axi_arcache_o,
-  output logic [2:0] m_axi_arprot_o,
-  input  logic m_axi_rvalid_i,
-  output logic m_axi_rready_o,
-  input  logic [IdW-1:0] m_axi_rid_i,
-  input  logic [DataW-1:0] m_axi_rdata_i,
-  input  logic [1:0] m_axi_rresp_i,
-  input  logic m_axi_rlast_i,
+    // AXI4 manager, read channels
+    output logic m_axi_arvalid_o,
+    input logic m_axi_arready_i,
+    output logic [IdW-1:0] m_axi_arid_o,
+    output addr_t m_axi_araddr_o,
+    output logic [7:0] m_axi_arlen_o,
+    output logic [2:0] m_axi_arsize_o,
+    output logic [1:0] m_axi_arburst_o,
+    output logic [3:0] m_axi_arcache_o,
+    output logic [2:0] m_axi_arprot_o,
+    input logic m_axi_rvalid_i,
+    output logic m_axi_rready_o,
+    input logic [IdW-1:0] m_axi_rid_i,
+    input logic [DataW-1:0] m_axi_rdata_i,
+    input logic [1:0] m_axi_rresp_i,
+    input logic m_axi_rlast_i,
 
-  // AXI4 manager, write channels
-  output logic m_axi_awvalid_o,
-  input  logic m_axi_awready_i,
-  output logic [UctxW-1:0] m_axi_awid_o,
-  output addr_t m_axi_awaddr_o,
-  output logic [7:0] m_axi_awlen_o,
-  output logic [2:0] m_axi_awsize_o,
-  output logic [1:0] m_axi_awburst_o,
-  output logic [3:0] m_axi_awcache_o,
-  output logic [2:0] m_axi_awprot_o,
-  output logic m_axi_wvalid_o,
-  input  logic m_axi_wready_i,
-  output logic [DataW-1:0] m_axi_wdata_o,
-  output logic [StrbW-1:0] m_axi_wstrb_o,
-  output logic m_axi_wlast_o,
-  input  logic m_axi_bvalid_i,
-  output logic m_axi_bready_o,
-  input  logic [UctxW-1:0] m_axi_bid_i,
-  input  logic [1:0] m_axi_bresp_i,
+    // AXI4 manager, write channels
+    output logic m_axi_awvalid_o,
+    input logic m_axi_awready_i,
+    output logic [UctxW-1:0] m_axi_awid_o,
+    output addr_t m_axi_awaddr_o,
+    output logic [7:0] m_axi_awlen_o,
+    output logic [2:0] m_axi_awsize_o,
+    output logic [1:0] m_axi_awburst_o,
+    output logic [3:0] m_axi_awcache_o,
+    output logic [2:0] m_axi_awprot_o,
+    output logic m_axi_wvalid_o,
+    input logic m_axi_wready_i,
+    output logic [DataW-1:0] m_axi_wdata_o,
+    output logic [StrbW-1:0] m_axi_wstrb_o,
+    output logic m_axi_wlast_o,
+    input logic m_axi_bvalid_i,
+    output logic m_axi_bready_o,
+    input logic [UctxW-1:0] m_axi_bid_i,
+    input logic [1:0] m_axi_bresp_i,
 
-  // APB4 registers
-  input  logic psel_i,
-  input  logic penable_i,
-  input  logic pwrite_i,
-  input  logic [ApbAddrW-1:0] paddr_i,
-  input  logic [31:0] pwdata_i,
-  input  logic [3:0] pstrb_i,
-  input  logic [2:0] pprot_i,
-  output logic [31:0] prdata_o,
-  output logic pready_o,
-  output logic pslverr_o,
+    // APB4 registers
+    input logic psel_i,
+    input logic penable_i,
+    input logic pwrite_i,
+    input logic [ApbAddrW-1:0] paddr_i,
+    input logic [31:0] pwdata_i,
+    input logic [3:0] pstrb_i,
+    input logic [2:0] pprot_i,
+    output logic [31:0] prdata_o,
+    output logic pready_o,
+    output logic pslverr_o,
 
-  output logic irq_o
+    output logic irq_o
 );
 
   logic rst_n;
@@ -155,209 +155,209 @@ module swl_lpm
   err_event_t bad_tenant;
 
   swl_reset_sync u_reset_sync (
-    .clk_i(clk_i),
-    .rst_ni(rst_ni),
-    .rst_no(rst_n)
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
   );
 
   for (genvar t = 0; t < T; t++) begin : gen_tenant_cfg
     for (genvar b = 0; b < 2; b++) begin : gen_bank
       assign budget[t][b] = bank_cfg[t][b].budget;
       for (genvar f = 0; f < 2; f++) begin : gen_family
-        assign default_valid[t][b][f] = bank_cfg[t][b].family[f].default_valid;
+        assign default_valid[t][b][f]   = bank_cfg[t][b].family[f].default_valid;
         assign default_nexthop[t][b][f] = bank_cfg[t][b].family[f].default_nexthop;
       end
     end
   end
 
   swl_regs #(
-    .Cfg(Cfg)
+      .Cfg(Cfg)
   ) u_regs (
-    .clk_i(clk_i),
-    .rst_ni(rst_n),
-    .psel_i(psel_i),
-    .penable_i(penable_i),
-    .pwrite_i(pwrite_i),
-    .paddr_i(paddr_i),
-    .pwdata_i(pwdata_i),
-    .pstrb_i(pstrb_i),
-    .pprot_i(pprot_i),
-    .prdata_o(prdata_o),
-    .pready_o(pready_o),
-    .pslverr_o(pslverr_o),
-    .engine_enable_o(engine_enable),
-    .matrix_o(matrix),
-    .bank_cfg_o(bank_cfg),
-    .tenant_cfg_o(tenant_cfg),
-    .update_weight_o(update_weight),
-    .guarantee_charged_i(guarantee_charged),
-    .shared_in_use_i(shared_in_use),
-    .bank_busy_i(bank_busy),
-    .idle_i(idle),
-    .credit_overflow_i(credit_overflow),
-    .read_resp_err_i(read_resp_err),
-    .window_err_i(window_err),
-    .bad_tenant_i(bad_tenant),
-    .irq_o(irq_o)
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .psel_i(psel_i),
+      .penable_i(penable_i),
+      .pwrite_i(pwrite_i),
+      .paddr_i(paddr_i),
+      .pwdata_i(pwdata_i),
+      .pstrb_i(pstrb_i),
+      .pprot_i(pprot_i),
+      .prdata_o(prdata_o),
+      .pready_o(pready_o),
+      .pslverr_o(pslverr_o),
+      .engine_enable_o(engine_enable),
+      .matrix_o(matrix),
+      .bank_cfg_o(bank_cfg),
+      .tenant_cfg_o(tenant_cfg),
+      .update_weight_o(update_weight),
+      .guarantee_charged_i(guarantee_charged),
+      .shared_in_use_i(shared_in_use),
+      .bank_busy_i(bank_busy),
+      .idle_i(idle),
+      .credit_overflow_i(credit_overflow),
+      .read_resp_err_i(read_resp_err),
+      .window_err_i(window_err),
+      .bad_tenant_i(bad_tenant),
+      .irq_o(irq_o)
   );
 
   swl_admission #(
-    .Cfg(Cfg)
+      .Cfg(Cfg)
   ) u_admission (
-    .clk_i(clk_i),
-    .rst_ni(rst_n),
-    .s_lookup_tvalid_i(s_lookup_tvalid_i),
-    .s_lookup_tready_o(s_lookup_tready_o),
-    .s_lookup_tdata_i(s_lookup_tdata_i),
-    .ingress_space_o(ingress_space_o),
-    .engine_enable_i(engine_enable),
-    .tenant_cfg_i(tenant_cfg),
-    .hold_req_i(hold_req),
-    .adm_valid_o(adm_valid),
-    .adm_o(adm),
-    .release_valid_i(release_valid),
-    .release_ctx_i(release_ctx),
-    .guarantee_charged_o(guarantee_charged),
-    .shared_in_use_o(shared_in_use),
-    .bank_busy_o(bank_busy),
-    .idle_o(idle),
-    .bad_tenant_o(bad_tenant)
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .s_lookup_tvalid_i(s_lookup_tvalid_i),
+      .s_lookup_tready_o(s_lookup_tready_o),
+      .s_lookup_tdata_i(s_lookup_tdata_i),
+      .ingress_space_o(ingress_space_o),
+      .engine_enable_i(engine_enable),
+      .tenant_cfg_i(tenant_cfg),
+      .hold_req_i(hold_req),
+      .adm_valid_o(adm_valid),
+      .adm_o(adm),
+      .release_valid_i(release_valid),
+      .release_ctx_i(release_ctx),
+      .guarantee_charged_o(guarantee_charged),
+      .shared_in_use_o(shared_in_use),
+      .bank_busy_o(bank_busy),
+      .idle_o(idle),
+      .bad_tenant_o(bad_tenant)
   );
 
   swl_hash #(
-    .Cfg(Cfg)
+      .Cfg(Cfg)
   ) u_hash (
-    .clk_i(clk_i),
-    .rst_ni(rst_n),
-    .adm_valid_i(adm_valid),
-    .adm_i(adm),
-    .matrix_i(matrix),
-    .bank_cfg_i(bank_cfg),
-    .hashed_valid_o(hashed_valid),
-    .hashed_o(hashed)
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .adm_valid_i(adm_valid),
+      .adm_i(adm),
+      .matrix_i(matrix),
+      .bank_cfg_i(bank_cfg),
+      .hashed_valid_o(hashed_valid),
+      .hashed_o(hashed)
   );
 
   swl_bloom #(
-    .Cfg(Cfg)
+      .Cfg(Cfg)
   ) u_bloom (
-    .clk_i(clk_i),
-    .rst_ni(rst_n),
-    .hashed_valid_i(hashed_valid),
-    .hashed_i(hashed),
-    .fw_valid_i(fw_valid),
-    .fw_ready_o(fw_ready),
-    .fw_i(fw),
-    .hold_req_o(hold_req[0]),
-    .cand_valid_o(cand_valid),
-    .cand_o(cand)
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .hashed_valid_i(hashed_valid),
+      .hashed_i(hashed),
+      .fw_valid_i(fw_valid),
+      .fw_ready_o(fw_ready),
+      .fw_i(fw),
+      .hold_req_o(hold_req[0]),
+      .cand_valid_o(cand_valid),
+      .cand_o(cand)
   );
 
   swl_prio_select #(
-    .Cfg(Cfg)
+      .Cfg(Cfg)
   ) u_prio_select (
-    .clk_i(clk_i),
-    .rst_ni(rst_n),
-    .cand_valid_i(cand_valid),
-    .cand_i(cand),
-    .budget_i(budget),
-    .round_valid_o(round_valid),
-    .round_ready_i(round_ready),
-    .round_o(round),
-    .hold_req_o(hold_req[1]),
-    .issue_valid_i(issue_valid),
-    .issue_i(issue),
-    .outcome_valid_i(outcome_valid),
-    .outcome_i(outcome),
-    .decision_valid_o(decision_valid),
-    .decision_o(decision),
-    .sent_valid_i(sent_valid),
-    .sent_ctx_i(sent_ctx),
-    .release_valid_o(release_valid),
-    .release_ctx_o(release_ctx)
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .cand_valid_i(cand_valid),
+      .cand_i(cand),
+      .budget_i(budget),
+      .round_valid_o(round_valid),
+      .round_ready_i(round_ready),
+      .round_o(round),
+      .hold_req_o(hold_req[1]),
+      .issue_valid_i(issue_valid),
+      .issue_i(issue),
+      .outcome_valid_i(outcome_valid),
+      .outcome_i(outcome),
+      .decision_valid_o(decision_valid),
+      .decision_o(decision),
+      .sent_valid_i(sent_valid),
+      .sent_ctx_i(sent_ctx),
+      .release_valid_o(release_valid),
+      .release_ctx_o(release_ctx)
   );
 
   swl_probe_sched #(
-    .Cfg(Cfg)
+      .Cfg(Cfg)
   ) u_probe_sched (
-    .clk_i(clk_i),
-    .rst_ni(rst_n),
-    .adm_valid_i(adm_valid),
-    .adm_i(adm),
-    .round_valid_i(round_valid),
-    .round_ready_o(round_ready),
-    .round_i(round),
-    .ovf_valid_i(ovf_valid),
-    .ovf_i(ovf),
-    .upd_rd_valid_i(upd_rd_valid),
-    .upd_rd_ready_o(upd_rd_ready),
-    .upd_rd_i(upd_rd),
-    .matrix_i(matrix),
-    .bank_cfg_i(bank_cfg),
-    .tenant_cfg_i(tenant_cfg),
-    .update_weight_i(update_weight),
-    .slot_avail_i(slot_avail),
-    .slot_id_i(slot_id),
-    .slot_take_o(slot_take),
-    .slot_wr_valid_o(slot_wr_valid),
-    .slot_wr_id_o(slot_wr_id),
-    .slot_wr_o(slot_wr),
-    .m_axi_arvalid_o(m_axi_arvalid_o),
-    .m_axi_arready_i(m_axi_arready_i),
-    .m_axi_araddr_o(m_axi_araddr_o),
-    .m_axi_arid_o(m_axi_arid_o),
-    .issue_valid_o(issue_valid),
-    .issue_o(issue)
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .adm_valid_i(adm_valid),
+      .adm_i(adm),
+      .round_valid_i(round_valid),
+      .round_ready_o(round_ready),
+      .round_i(round),
+      .ovf_valid_i(ovf_valid),
+      .ovf_i(ovf),
+      .upd_rd_valid_i(upd_rd_valid),
+      .upd_rd_ready_o(upd_rd_ready),
+      .upd_rd_i(upd_rd),
+      .matrix_i(matrix),
+      .bank_cfg_i(bank_cfg),
+      .tenant_cfg_i(tenant_cfg),
+      .update_weight_i(update_weight),
+      .slot_avail_i(slot_avail),
+      .slot_id_i(slot_id),
+      .slot_take_o(slot_take),
+      .slot_wr_valid_o(slot_wr_valid),
+      .slot_wr_id_o(slot_wr_id),
+      .slot_wr_o(slot_wr),
+      .m_axi_arvalid_o(m_axi_arvalid_o),
+      .m_axi_arready_i(m_axi_arready_i),
+      .m_axi_araddr_o(m_axi_araddr_o),
+      .m_axi_arid_o(m_axi_arid_o),
+      .issue_valid_o(issue_valid),
+      .issue_o(issue)
   );
 
   swl_read_tracker #(
-    .Cfg(Cfg)
+      .Cfg(Cfg)
   ) u_read_tracker (
-    .clk_i(clk_i),
-    .rst_ni(rst_n),
-    .slot_avail_o(slot_avail),
-    .slot_id_o(slot_id),
-    .slot_take_i(slot_take),
-    .slot_wr_valid_i(slot_wr_valid),
-    .slot_wr_id_i(slot_wr_id),
-    .slot_wr_i(slot_wr),
-    .m_axi_rvalid_i(m_axi_rvalid_i),
-    .m_axi_rready_o(m_axi_rready_o),
-    .m_axi_rid_i(m_axi_rid_i),
-    .m_axi_rdata_i(m_axi_rdata_i),
-    .m_axi_rresp_i(m_axi_rresp_i),
-    .m_axi_rlast_i(m_axi_rlast_i),
-    .tenant_cfg_i(tenant_cfg),
-    .ovf_valid_o(ovf_valid),
-    .ovf_o(ovf),
-    .outcome_valid_o(outcome_valid),
-    .outcome_o(outcome),
-    .upd_data_valid_o(upd_data_valid),
-    .upd_data_o(upd_data),
-    .read_resp_err_o(read_resp_err),
-    .window_err_o(window_err)
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .slot_avail_o(slot_avail),
+      .slot_id_o(slot_id),
+      .slot_take_i(slot_take),
+      .slot_wr_valid_i(slot_wr_valid),
+      .slot_wr_id_i(slot_wr_id),
+      .slot_wr_i(slot_wr),
+      .m_axi_rvalid_i(m_axi_rvalid_i),
+      .m_axi_rready_o(m_axi_rready_o),
+      .m_axi_rid_i(m_axi_rid_i),
+      .m_axi_rdata_i(m_axi_rdata_i),
+      .m_axi_rresp_i(m_axi_rresp_i),
+      .m_axi_rlast_i(m_axi_rlast_i),
+      .tenant_cfg_i(tenant_cfg),
+      .ovf_valid_o(ovf_valid),
+      .ovf_o(ovf),
+      .outcome_valid_o(outcome_valid),
+      .outcome_o(outcome),
+      .upd_data_valid_o(upd_data_valid),
+      .upd_data_o(upd_data),
+      .read_resp_err_o(read_resp_err),
+      .window_err_o(window_err)
   );
 
   swl_completion #(
-    .Cfg(Cfg)
+      .Cfg(Cfg)
   ) u_completion (
-    .clk_i(clk_i),
-    .rst_ni(rst_n),
-    .adm_valid_i(adm_valid),
-    .adm_i(adm),
-    .decision_valid_i(decision_valid),
-    .decision_i(decision),
-    .default_valid_i(default_valid),
-    .default_nexthop_i(default_nexthop),
-    .credit_valid_i(credit_valid_i),
-    .credit_ready_o(credit_ready_o),
-    .credit_tenant_i(credit_tenant_i),
-    .credit_count_i(credit_count_i),
-    .m_result_tvalid_o(m_result_tvalid_o),
-    .m_result_tready_i(m_result_tready_i),
-    .m_result_tdata_o(m_result_tdata_o),
-    .sent_valid_o(sent_valid),
-    .sent_ctx_o(sent_ctx),
-    .credit_overflow_o(credit_overflow)
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .adm_valid_i(adm_valid),
+      .adm_i(adm),
+      .decision_valid_i(decision_valid),
+      .decision_i(decision),
+      .default_valid_i(default_valid),
+      .default_nexthop_i(default_nexthop),
+      .credit_valid_i(credit_valid_i),
+      .credit_ready_o(credit_ready_o),
+      .credit_tenant_i(credit_tenant_i),
+      .credit_count_i(credit_count_i),
+      .m_result_tvalid_o(m_result_tvalid_o),
+      .m_result_tready_i(m_result_tready_i),
+      .m_result_tdata_o(m_result_tdata_o),
+      .sent_valid_o(sent_valid),
+      .sent_ctx_o(sent_ctx),
+      .credit_overflow_o(credit_overflow)
   );
 
   // Fixed AR attributes: one bucket per burst

@@ -141,7 +141,7 @@ module swl_hash
   always_ff @(posedge clk_i) begin
     if (adm_valid_i) begin
       s1_meta_q <= adm_meta;
-      s1_cfg_q  <= s1_cfg_d;
+      s1_cfg_q <= s1_cfg_d;
       s1_chunk_part_q <= chunk_part;
       s1_chunk_prefix_q <= chunk_prefix;
     end
