@@ -969,6 +969,37 @@ module tb_swl_probe_sched #(
       drain("sparse");
     end
 
+    // A light tenant in short bursts against backlogged ones. It borrows when
+    // it comes back from idle, and its debt is repaid only as the pointer
+    // wraps, so over many rounds it takes at most about two quanta a round.
+    if (phase_on("bursty")) begin
+      set_weights(2);
+      tenant_cfg[0].weight = 8'd1;
+      ph = p;
+      feeding = 1'b1;
+      repeat (2000) step();
+      for (int t = 0; t < T; t++) beats_of[t] = 0;
+      measuring = 1'b1;
+      repeat (400) begin
+        void'(new_context(0));
+        repeat (25) step();
+      end
+      measuring = 1'b0;
+      all_beats = 0;
+      quanta = 0;
+      for (int t = 0; t < T; t++) begin
+        all_beats += beats_of[t];
+        quanta += quantum(t);
+      end
+      share = real'(beats_of[0]) / real'(all_beats);
+      expected = real'(quantum(0)) / real'(quanta);
+      check(share <= 2.5 * expected + real'(BMax * Beats) / real'(all_beats),
+            "bursty tenant bounded by its weight",
+            $sformatf("bursty tenant share %.4f, weight share %.4f", share, expected));
+      $display("bursty: tenant 0 share %.4f, weight share %.4f", share, expected);
+      drain("bursty");
+    end
+
     finish();
   end
 
