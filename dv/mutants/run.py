@@ -19,7 +19,8 @@ COPIED = ["Makefile", "rtl", "dv", "tools", "sw"]
 # Mutants build without coverage, because compile time is nearly all of a run
 MAKE_VARIABLES = ["TB_COVERAGE_FLAGS="]
 CLOSING = re.compile(r"^\S+: (\d+) passed, (\d+) failed", re.MULTILINE)
-COUNTED_AS_PASSED = {"killed", "waived"}
+COUNTED_AS_PASSED = {"killed", "waived", "proved equivalent"}
+PROOFS = ROOT / "dv/mutants/proofs"
 
 
 def read_table(path):
@@ -36,6 +37,21 @@ def read_table(path):
             sys.exit(f"{path}: rows before the column line")
         rows.append(dict(zip(columns, fields + [""] * (len(columns) - len(fields)))))
     return rows
+
+
+def read_known(path):
+    """Survivors listed as known issues: reported, counted as skipped."""
+    known = {}
+    if not path.exists():
+        return known
+    for text in path.read_text().splitlines():
+        if text.startswith("#") or not text.strip():
+            continue
+        identifier, _, reason = text.partition("\t")
+        if not reason.strip():
+            sys.exit(f"{path}: {identifier} has no reason")
+        known[identifier.strip()] = reason.strip()
+    return known
 
 
 def read_waivers(path):
@@ -203,6 +219,29 @@ def run_mutant(row, baseline, args):
                 detail=result["detail"] + f"log {tree.relative_to(ROOT)}/mutant.log")
 
 
+def prove(row, result, args):
+    """Runs the row's equivalence proof of the original against the mutated file."""
+    work = OUT / row["id"] / "proof"
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    shutil.copy2(OUT / "base" / row["file"], work / "gold.sv")
+    shutil.copy2(OUT / row["id"] / row["file"], work / "gate.sv")
+    template = (PROOFS / f"{row['id']}.eqy").read_text()
+    (work / "proof.eqy").write_text(template.replace("@ROOT@", str(OUT / "base")))
+    started = time.monotonic()
+    try:
+        done = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=work, capture_output=True,
+                              text=True, timeout=args.timeout)
+        passed = done.returncode == 0
+    except subprocess.TimeoutExpired:
+        passed = False
+    seconds = time.monotonic() - started
+    verdict = "proved equivalent" if passed else "survived"
+    detail = f"eqy {'passed' if passed else 'did not pass'} in {seconds:.0f} s; " + result["detail"]
+    return dict(result, result=verdict, detail=detail)
+
+
 def prepare_base(tests, args):
     """Copies the tree once and runs every named test without mutants."""
     base = OUT / "base"
@@ -261,6 +300,7 @@ def main():
 
     rows = read_table(args.table)
     waivers = read_waivers(args.waivers)
+    known = read_known(ROOT / "dv/mutants/known.tsv")
     if args.ids:
         unknown = set(args.ids) - {row["id"] for row in rows}
         if unknown:
@@ -278,9 +318,14 @@ def main():
 
     def one(row):
         result = run_mutant(row, baseline, args)
+        if result["result"] == "survived" and (PROOFS / f"{row['id']}.eqy").exists():
+            result = prove(row, result, args)
         if result["result"] == "survived" and row["id"] in waivers:
             result["result"] = "waived"
             result["detail"] = waivers[row["id"]]
+        elif result["result"] == "survived" and row["id"] in known:
+            result["result"] = "known survivor"
+            result["detail"] = known[row["id"]]
         print(f"{row['id']} {row['file']}:{row['line']} {result['result']} "
               f"(build {result['build_s']:.0f} s, run {result['run_s']:.1f} s)", flush=True)
         return result
@@ -303,8 +348,9 @@ def main():
         outcome = results[row["id"]]["result"]
         counts[outcome] = counts.get(outcome, 0) + 1
     passed = sum(counts.get(outcome, 0) for outcome in COUNTED_AS_PASSED)
-    failed = len(live) - passed
-    skipped = len(rows) - len(live)
+    known_left = counts.get("known survivor", 0)
+    failed = len(live) - passed - known_left
+    skipped = len(rows) - len(live) + known_left
     print(", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items()))
           + f" in {time.monotonic() - started:.0f} s; results in {OUT.relative_to(ROOT)}/results.tsv")
     print(f"mutants: {passed} passed, {failed} failed" + (f", {skipped} skipped" if skipped else ""))
