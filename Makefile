@@ -55,4 +55,4 @@ test:
 
 # Continuous integration: the command named in the README
 .PHONY: ci
-ci: lint elab test
+ci: lint elab test mutants

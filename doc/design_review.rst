@@ -145,8 +145,8 @@ that covers it. A row whose test does not exist yet says so.
      - high
      - A DELETE clears its entry only after its retirement turn and after
        every lookup of the tenant admitted before that turn is decided.
-     - not built yet: rule in the interface specification, test in the
-       update change
+     - not built yet: rule in the interface specification, test planned for
+       the update change in the test plan
    * - 15
      - A DELETE that empties overflow bucket O and a later ADD that takes O
        as its spare under another primary run in parallel; the DELETE's
@@ -154,8 +154,8 @@ that covers it. A row whose test does not exist yet says so.
      - high
      - An ADD writes its spare only after every earlier command has its last
        write response.
-     - not built yet: rule in the interface specification, test in the
-       update change
+     - not built yet: rule in the interface specification, test planned for
+       the update change in the test plan
    * - 16
      - Result credits sent in the first cycle after reset reach counters
        still held in reset and are lost, so the tenant hangs.
