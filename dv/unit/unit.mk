@@ -13,13 +13,13 @@ UNIT_JOBS ?= $(shell nproc)
 
 # Submodules of a unit that are not in the file list yet are found in the
 # units folder as libraries.
-UNIT_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+UNIT_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -I$(UNIT_DIR) \
   --timescale 1ns/1ps --x-assign unique --x-initial unique -y $(SWL_ROOT)/rtl/units
 
 UNIT_BINS := $(foreach b,$(UNIT_BENCHES),$(foreach m,$(UNIT_BUILDS),$(UNIT_OUT)/$(b)/$(m)/Vtb))
 
 define UNIT_BENCH_RULES
-$(UNIT_OUT)/$(1)/$(2)/Vtb: $(UNIT_DIR)/$(1)/tb_swl_$(1).sv $(FILELIST) \
+$(UNIT_OUT)/$(1)/$(2)/Vtb: $(UNIT_DIR)/$(1)/tb_swl_$(1).sv $(UNIT_DIR)/tb_common.svh $(FILELIST) \
   $(wildcard $(SWL_ROOT)/rtl/common/*.sv $(SWL_ROOT)/rtl/common/*.svh) \
   $(wildcard $(SWL_ROOT)/rtl/units/swl_$(1)*.sv)
 	@rm -f $$@

@@ -85,53 +85,12 @@ module tb_swl_probe_sched #(
 
   always #5 clk = ~clk;
 
-  // Random numbers
-  longint unsigned rng = 64'h9E37_79B9_7F4A_7C15;
-
-  function automatic int unsigned rand32();
-    rng ^= rng << 13;
-    rng ^= rng >> 7;
-    rng ^= rng << 17;
-    return int'(rng >> 16);
-  endfunction
-
-  function automatic int urange(int lo, int hi);
-    return lo + int'(rand32() % unsigned'(hi - lo + 1));
-  endfunction
-
-  function automatic bit chance(int percent);
-    return int'(rand32() % 100) < percent;
-  endfunction
+  `include "tb_common.svh"
 
   function automatic logic [63:0] rand64();
     return {rand32(), rand32()};
   endfunction
 
-  // Check bookkeeping
-  int cycle;
-  int passed;
-  int failed;
-  int fail_count[string];
-  int pass_count[string];
-
-  function automatic void fail(string name, string detail);
-    failed++;
-    if (!fail_count.exists(name)) fail_count[name] = 0;
-    fail_count[name]++;
-    if (fail_count[name] <= 5) begin
-      $display("[%0d] FAIL %s: %s", cycle, name, detail);
-    end
-  endfunction
-
-  function automatic void check(bit ok, string name, string detail);
-    if (ok) begin
-      passed++;
-      if (!pass_count.exists(name)) pass_count[name] = 0;
-      pass_count[name]++;
-    end else begin
-      fail(name, detail);
-    end
-  endfunction
 
   // Model records
   class Context;
@@ -804,11 +763,7 @@ module tb_swl_probe_sched #(
              ar_count, hop_without_slot, round_ready_low);
     $display("largest round to ARVALID latency of an idle tenant %0d (%0d checked)",
              max_idle_latency, idle_checks);
-    foreach (pass_count[n]) $display("  %8d passed: %s", pass_count[n], n);
-    foreach (fail_count[n]) $display("  %8d failed: %s", fail_count[n], n);
-    $display("%s: %0d passed, %0d failed", name, passed, failed);
-    if (failed > 0) $fatal(1, "%s failed", name);
-    $finish;
+    close_checks(name);
   endtask
 
   task automatic set_weights(int mode);
