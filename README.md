@@ -9,14 +9,11 @@ are isolated by context quotas, deficit round robin on memory read beats and
 per-tenant result credits.
 
 ```
- lookup ──► admission ──► hash ──► Bloom banks ──► priority select ──► probe scheduler ──► AR
-  stream    queues,        H3 of     one word per     rounds, decision,   per-tenant lists,
-            quotas,        every     bank, three      release             DRR on read beats
-            contexts       length    bit tests              ▲                    ▲
-                │                                           │ outcomes            │ overflow hops
-                ▼                                           │                     │
- result ◄── completion ◄────────── decisions ───────────── read tracker ◄──────── R
-  stream    order lists, credits                            slot table, bucket compare
+ lookup ──► admission ──► hash ──► Bloom ──► priority select ──► probe scheduler ──► AR
+                ▲                              │   ▲                    ▲
+       releases └──────────────────────────────┤   │ outcomes           │ overflow hops
+                                               │   │                    │
+ result ◄── completion ◄───── decisions ───────┘  read tracker ◄───────┴────────────── R
 
  APB ──► register file: configuration banks, H3 matrix, quotas, errors, interrupt
 ```
@@ -45,8 +42,9 @@ The top module `swl_lpm` takes the parameter `Build` (`BuildLarge` or
 - The APB register file with both configuration banks per tenant, the H3
   matrix, configuration checks, the PSLVERR rules, error causes and the
   interrupt. `sw/swl_lpm_regs.h` gives the register map to software.
-- Both builds lint, elaborate, synthesize and pass every top-level and unit
-  test listed below.
+- Both builds lint, elaborate, synthesize and pass all 19 top-level tests
+  and both unit testbenches, apart from the one unit run listed under known
+  issues. `doc/test_plan.rst` lists the tests.
 
 The update engine (ADD, DELETE, FILTER_WRITE, EPOCH_SWITCH) is not built.
 Its ports are on the top and stay idle, and the testbench loads the filter
