@@ -232,7 +232,7 @@ def prove(row, result, args):
     started = time.monotonic()
     try:
         done = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=work, capture_output=True,
-                              text=True, timeout=args.timeout)
+                              text=True, timeout=args.proof_timeout)
         passed = done.returncode == 0
     except subprocess.TimeoutExpired:
         passed = False
@@ -294,6 +294,7 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=max(1, cores // 2))
     parser.add_argument("--timeout", type=int, default=300, help="seconds per test run")
     parser.add_argument("--build-timeout", type=int, default=1200, help="seconds per build")
+    parser.add_argument("--proof-timeout", type=int, default=900, help="seconds per proof")
     parser.add_argument("--keep", action="store_true", help="keep the build outputs of each copy")
     args = parser.parse_args()
     args.build_jobs = max(1, cores // args.jobs)

@@ -1,0 +1,17 @@
+# At a charged count equal to the guarantee both arms give the same value.
+# The common blocks are black boxes, since the mutant does not reach them.
+[gold]
+read_slang -D SYNTHESIS -I @ROOT@/rtl/common @ROOT@/rtl/common/swl_lpm_pkg.sv @ROOT@/rtl/common/swl_fifo.sv @ROOT@/rtl/common/swl_rr_arb.sv @ROOT@/rtl/common/swl_free_list.sv gold.sv --top swl_admission --blackboxed-module swl_fifo --blackboxed-module swl_free_list --blackboxed-module swl_rr_arb
+prep -top swl_admission
+memory_map
+opt_clean
+
+[gate]
+read_slang -D SYNTHESIS -I @ROOT@/rtl/common @ROOT@/rtl/common/swl_lpm_pkg.sv @ROOT@/rtl/common/swl_fifo.sv @ROOT@/rtl/common/swl_rr_arb.sv @ROOT@/rtl/common/swl_free_list.sv gate.sv --top swl_admission --blackboxed-module swl_fifo --blackboxed-module swl_free_list --blackboxed-module swl_rr_arb
+prep -top swl_admission
+memory_map
+opt_clean
+
+[strategy sat]
+use sat
+depth 1
