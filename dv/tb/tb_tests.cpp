@@ -1,6 +1,7 @@
 #include "tb_tests.h"
 
 #include <algorithm>
+#include <cmath>
 #include <cstdio>
 #include <map>
 #include <set>
@@ -1509,6 +1510,443 @@ void test_registers(Bench& b) {
           "budget restored");
 }
 
+// Performance measurements
+
+// Keeps chosen tenants backlogged at 200 to 400 cycles of memory latency and
+// counts lookups, reads and results inside a measurement window
+class Backlog {
+ public:
+  struct Counts {
+    uint64_t lookups = 0;
+    uint64_t predicted_reads = 0;
+    uint64_t miss_reads = 0;
+    uint64_t overflow_reads = 0;
+    uint64_t reads = 0;
+    uint64_t results = 0;
+    uint64_t read_cycles = 0;
+    uint64_t lookup_cycles = 0;
+  };
+
+  // Weights of zero act as one; heavy names a tenant with four times the
+  // false-positive keys and every bucket linked to an overflow bucket
+  Backlog(Bench& b, std::vector<uint32_t> weights, int heavy = -1, int light = -1);
+  ~Backlog();
+
+  LookupRequest next_request(unsigned tenant);
+  void run(uint64_t warmup, uint64_t cycles);
+  bool in_window(uint64_t cycle) const { return cycle >= window_start && cycle < window_end; }
+  bool finish();
+
+  uint64_t total(uint64_t Counts::*field, bool backlogged_only = true) const;
+  double weight_share(unsigned tenant) const;
+
+  Bench& b;
+  std::mt19937_64 rng;
+  std::vector<uint32_t> weights;
+  std::vector<bool> backlogged;
+  RouteSet routes;
+  std::vector<std::vector<LookupRequest>> false_keys;
+  std::vector<double> false_share;
+  std::vector<unsigned> queued;
+  std::vector<Counts> counts;
+  uint64_t window_start = 0;
+  uint64_t window_end = 0;
+
+  // Hooks of the measurement that owns the run
+  std::function<void()> on_tick;
+  std::function<void(const LookupRecord&, uint64_t)> on_accept;
+  std::function<void(const ArRecord&, int tenant)> on_ar;
+  std::function<void(unsigned id, bool last, uint64_t cycle)> on_beat;
+  std::function<void(uint64_t word, uint64_t cycle)> on_result;
+
+ private:
+  std::map<unsigned, std::pair<int, uint64_t>> open_reads_;
+  std::vector<std::deque<uint64_t>> accept_cycles_;
+  std::function<void(const LookupRequest&, uint64_t)> saved_accept_;
+  std::function<void(uint64_t, uint64_t)> saved_result_;
+  std::function<void(const ArRecord&)> saved_ar_;
+  std::function<void(unsigned, uint64_t, bool, uint64_t)> saved_beat_;
+};
+
+Backlog::Backlog(Bench& bench, std::vector<uint32_t> weights_in, int heavy, int light)
+    : b(bench), rng(bench.env.rng()()), weights(std::move(weights_in)) {
+  const unsigned tenants = b.tenants();
+  weights.resize(tenants, 1);
+  backlogged.assign(tenants, true);
+  if (light >= 0) backlogged[light] = false;
+  queued.assign(tenants, 0);
+  counts.assign(tenants, Counts{});
+  false_share.assign(tenants, 0.05);
+  false_keys.resize(tenants);
+  accept_cycles_.resize(tenants);
+
+  swl::RandomConfigOptions options = default_options();
+  options.table_log2 = 10;
+  options.budget = b.params.budget_max;
+  swl::Config config = swl::random_config(b.build, rng(), options);
+
+  // Guarantees in proportion to the weights and nothing shared, so that each
+  // tenant holds the contexts its share of reads needs and no more
+  uint64_t weight_sum = 0;
+  for (unsigned t = 0; t < tenants; t++) weight_sum += std::max(weights[t], 1u);
+  unsigned given = 0;
+  for (unsigned t = 0; t < tenants; t++) {
+    config.tenant[t].weight = weights[t];
+    config.tenant[t].guarantee =
+        static_cast<uint32_t>(b.params.contexts * std::max(weights[t], 1u) / weight_sum);
+    config.tenant[t].shared_max = 0;
+    given += config.tenant[t].guarantee;
+  }
+  for (unsigned t = 0; given < b.params.contexts; t = (t + 1) % tenants, given++) {
+    config.tenant[t].guarantee++;
+  }
+  start(b, config);
+
+  // Routes, then keys that are candidates at every length of their family
+  routes = add_routes(b, 64, rng);
+  for (unsigned t = 0; t < tenants; t++) {
+    unsigned per_family = static_cast<int>(t) == heavy ? 16 : 4;
+    for (unsigned f = 0; f < 2; f++) {
+      for (unsigned i = 0; i < per_family; i++) {
+        Key key = swl::random_key(f, rng);
+        b.tables->inject_all_false_positives(t, f, key);
+        false_keys[t].push_back(b.request(t, f, key));
+      }
+    }
+  }
+
+  // Heavy tenant: every primary bucket of its tables points to an empty
+  // overflow bucket in the upper half of its window
+  if (heavy >= 0) {
+    false_share[heavy] = 0.2;
+    const swl::TenantConfig& tc = b.config.tenant[heavy];
+    uint64_t spare = tc.window_base + (uint64_t{1} << (tc.window_log2 - 1));
+    for (unsigned f = 0; f < 2; f++) {
+      const swl::FamilyConfig& fc = tc.bank[tc.active_bank].family[f];
+      for (uint64_t i = 0; i < (uint64_t{1} << fc.table_log2); i++) {
+        uint64_t address = fc.table_base + 64 * i;
+        if (swl::get_header(b.tables->memory().read(address)).overflow_valid) continue;
+        b.tables->link(address, spare);
+        spare += 64;
+      }
+    }
+  }
+
+  b.program();
+  measure_memory(b);
+  b.lookups.respect_space = true;
+  b.lookups.gap = 0.0;
+  b.results.ready_rate = 1.0;
+  b.results.hold_low = false;
+  plenty_of_credits(b);
+
+  // Hooks
+  b.keep_records = true;
+  saved_accept_ = b.lookups.on_accept;
+  saved_result_ = b.results.on_result;
+  saved_ar_ = b.memory.on_ar;
+  saved_beat_ = b.memory.on_beat;
+
+  b.lookups.on_accept = [this](const LookupRequest& request, uint64_t cycle) {
+    saved_accept_(request, cycle);
+    LookupRecord record = b.accepted.back();
+    b.accepted.pop_back();
+    unsigned t = request.tenant;
+    if (backlogged[t] && queued[t] > 0) queued[t]--;
+    if (!record.prediction.dropped) accept_cycles_[t].push_back(cycle);
+    if (in_window(cycle)) {
+      Counts& c = counts[t];
+      c.lookups++;
+      c.predicted_reads += record.prediction.reads.size();
+      for (const swl::BucketRead& read : record.prediction.reads) {
+        if (read.overflow) {
+          c.overflow_reads++;
+          continue;
+        }
+        for (const swl::Candidate& candidate : record.prediction.candidates) {
+          if (candidate.slot == read.slot && candidate.outcome == swl::Outcome::Miss) c.miss_reads++;
+        }
+      }
+    }
+    if (on_accept) on_accept(record, cycle);
+  };
+  b.results.on_result = [this](uint64_t word, uint64_t cycle) {
+    saved_result_(word, cycle);
+    unsigned t = (word >> 16) & 0xF;
+    if (t < counts.size() && !accept_cycles_[t].empty()) {
+      uint64_t accepted = accept_cycles_[t].front();
+      accept_cycles_[t].pop_front();
+      if (in_window(cycle)) counts[t].lookup_cycles += cycle - accepted;
+    }
+    if (in_window(cycle) && t < counts.size()) counts[t].results++;
+    if (on_result) on_result(word, cycle);
+  };
+  b.memory.on_ar = [this](const ArRecord& record) {
+    saved_ar_(record);
+    int t = swl::tenant_of_address(b.config, record.address);
+    if (t >= 0 && in_window(record.cycle)) counts[t].reads++;
+    open_reads_[record.id] = {t, record.cycle};
+    if (on_ar) on_ar(record, t);
+  };
+  b.memory.on_beat = [this](unsigned id, uint64_t address, bool last, uint64_t cycle) {
+    if (saved_beat_) saved_beat_(id, address, last, cycle);
+    if (last) {
+      auto it = open_reads_.find(id);
+      if (it != open_reads_.end()) {
+        auto [t, issued] = it->second;
+        if (t >= 0 && in_window(issued)) counts[t].read_cycles += cycle - issued;
+        open_reads_.erase(it);
+      }
+    }
+    if (on_beat) on_beat(id, last, cycle);
+  };
+
+  // Two requests per backlogged tenant wait at the source, and credits are
+  // topped up long before any tenant runs short
+  b.env.tick = [this] {
+    for (unsigned t = 0; t < b.tenants(); t++) {
+      while (backlogged[t] && queued[t] < 2) {
+        b.send(next_request(t));
+        queued[t]++;
+      }
+    }
+    if (b.credits.idle()) {
+      for (unsigned t = 0; t < b.tenants(); t++) {
+        if (b.credits.counter(t) < 2000) b.credits.grant(t, 4000);
+      }
+    }
+    if (on_tick) on_tick();
+  };
+}
+
+Backlog::~Backlog() {
+  b.env.tick = nullptr;
+  b.keep_records = false;
+  b.lookups.on_accept = saved_accept_;
+  b.results.on_result = saved_result_;
+  b.memory.on_ar = saved_ar_;
+  b.memory.on_beat = saved_beat_;
+  b.lookups.respect_space = false;
+}
+
+LookupRequest Backlog::next_request(unsigned tenant) {
+  std::uniform_real_distribution<double> uniform(0.0, 1.0);
+  if (uniform(rng) < false_share[tenant]) {
+    LookupRequest request = false_keys[tenant][rng() % false_keys[tenant].size()];
+    request.tag = b.next_tag++;
+    return request;
+  }
+  unsigned family = rng() % 2;
+  const std::vector<Route>* list = routes.find(tenant, family);
+  Key key = list && uniform(rng) < 0.9 ? swl::random_key_under((*list)[rng() % list->size()], rng)
+                                       : swl::random_key(family, rng);
+  return b.request(tenant, family, key);
+}
+
+void Backlog::run(uint64_t warmup, uint64_t cycles) {
+  window_start = b.env.cycle() + warmup;
+  window_end = window_start + cycles;
+  b.env.run(warmup + cycles);
+}
+
+bool Backlog::finish() {
+  b.env.tick = nullptr;
+  bool done = finish_traffic(b);
+  if (done) b.check_err_status();
+  return done;
+}
+
+uint64_t Backlog::total(uint64_t Counts::*field, bool backlogged_only) const {
+  uint64_t sum = 0;
+  for (unsigned t = 0; t < counts.size(); t++) {
+    if (backlogged[t] || !backlogged_only) sum += counts[t].*field;
+  }
+  return sum;
+}
+
+double Backlog::weight_share(unsigned tenant) const {
+  double sum = 0;
+  for (unsigned t = 0; t < weights.size(); t++) {
+    if (backlogged[t]) sum += std::max(weights[t], 1u);
+  }
+  return std::max(weights[tenant], 1u) / sum;
+}
+
+uint64_t percentile(std::vector<uint64_t> values, double fraction) {
+  if (values.empty()) return 0;
+  std::sort(values.begin(), values.end());
+  size_t rank = static_cast<size_t>(std::ceil(fraction * static_cast<double>(values.size())));
+  return values[std::min(values.size() - 1, rank ? rank - 1 : 0)];
+}
+
+// Memory bound in lookups per cycle: one read per cycle on the large build's
+// R channel and one beat per cycle on the small one's
+double memory_bound(const Bench& b, double mean_reads) {
+  double cap = 1.0 / b.params.beats_per_bucket;
+  return mean_reads > 0 ? std::min(cap, cap / mean_reads) : cap;
+}
+
+void test_perf_throughput(Bench& b) {
+  Backlog backlog(b, {});
+  backlog.run(4000, 50000);
+  double cycles = static_cast<double>(backlog.window_end - backlog.window_start);
+  uint64_t lookups = backlog.total(&Backlog::Counts::lookups);
+  double mean_reads = lookups ? static_cast<double>(backlog.total(&Backlog::Counts::predicted_reads)) /
+                                    static_cast<double>(lookups)
+                              : 0.0;
+  double rate = static_cast<double>(backlog.total(&Backlog::Counts::results)) / cycles;
+  double bound = memory_bound(b, mean_reads);
+  double read_rate = static_cast<double>(backlog.total(&Backlog::Counts::reads)) / cycles;
+  uint64_t results = backlog.total(&Backlog::Counts::results);
+  double in_flight = results ? static_cast<double>(backlog.total(&Backlog::Counts::lookup_cycles)) /
+                                   static_cast<double>(results)
+                             : 0.0;
+  backlog.finish();
+
+  b.checks.check(lookups > 0, "no lookups accepted in the measurement window");
+  b.checks.check(rate >= 0.9 * bound, "%.3f lookups per cycle, under 90%% of the bound %.3f", rate, bound);
+  b.checks.note("%.3f lookups per cycle, bound %.3f, target %.3f", rate, bound, 0.9 * bound);
+  b.checks.note("%.3f reads per lookup, %.3f reads per cycle, %u tenants backlogged, %.0f cycles",
+                mean_reads, read_rate, b.tenants(), cycles);
+  b.checks.note("%.0f cycles from request to result on average, %.0f lookups in flight", in_flight,
+                in_flight * rate);
+}
+
+// Beat shares of every backlogged tenant against its weight share
+void fairness_run(Bench& b, const char* name, const std::vector<uint32_t>& weights, int heavy) {
+  Backlog backlog(b, weights, heavy);
+  backlog.run(4000, 100000);
+  double window = static_cast<double>(backlog.window_end - backlog.window_start);
+  uint64_t all_reads = backlog.total(&Backlog::Counts::reads);
+  double worst = 1.0;
+  std::string shares;
+  for (unsigned t = 0; t < b.tenants(); t++) {
+    const Backlog::Counts& c = backlog.counts[t];
+    double share = all_reads ? static_cast<double>(c.reads) / static_cast<double>(all_reads) : 0.0;
+    double ratio = share / backlog.weight_share(t);
+    if (std::fabs(ratio - 1.0) > std::fabs(worst - 1.0)) worst = ratio;
+    b.checks.check(ratio >= 0.95 && ratio <= 1.05,
+                   "%s: tenant %u weight %u has %.4f of the read beats, weight share %.4f (ratio %.3f)",
+                   name, t, backlog.weights[t], share, backlog.weight_share(t), ratio);
+    char text[32];
+    std::snprintf(text, sizeof text, " %u:%.3f", t, ratio);
+    shares += text;
+  }
+  b.checks.check(all_reads > 0, "%s: no reads in the measurement window", name);
+  b.checks.note("%s: worst beat share over weight share %.3f, target 0.95 to 1.05", name, worst);
+  b.checks.note("%s: ratio by tenant%s", name, shares.c_str());
+
+  // Read mix and reads in flight per tenant
+  for (unsigned t = 0; t < b.tenants(); t++) {
+    const Backlog::Counts& c = backlog.counts[t];
+    if (heavy < 0 && t > 0) continue;
+    double lookups = std::max<double>(1.0, static_cast<double>(c.lookups));
+    b.checks.note("%s: tenant %u %llu lookups, %.2f reads, %.2f missed primaries and %.2f overflow "
+                  "reads per lookup, %.1f reads outstanding on average",
+                  name, t, static_cast<unsigned long long>(c.lookups), c.predicted_reads / lookups,
+                  c.miss_reads / lookups, c.overflow_reads / lookups, c.read_cycles / window);
+  }
+  backlog.finish();
+}
+
+void test_perf_fairness(Bench& b) {
+  const unsigned tenants = b.tenants();
+  fairness_run(b, "equal weights", std::vector<uint32_t>(tenants, 1), -1);
+
+  // 16, 4 and 1 on the first three tenants, 2 on the rest
+  std::vector<uint32_t> weights(tenants, 2);
+  weights[0] = 16;
+  weights[1] = 4;
+  weights[2] = 1;
+  fairness_run(b, "weights 16, 4, 1", weights, -1);
+
+  fairness_run(b, "false positives", std::vector<uint32_t>(tenants, 1), 0);
+}
+
+// A sparse tenant with one single-read lookup at a time among backlogged ones
+void test_perf_latency(Bench& b) {
+  const unsigned light = b.tenants() - 1;
+  Backlog backlog(b, {}, -1, static_cast<int>(light));
+
+  struct Sample {
+    uint64_t accept = 0;
+    uint64_t ar = 0;
+    uint64_t r = 0;
+    unsigned id = 0;
+  };
+  Sample current;
+  bool in_flight = false;
+  uint64_t next_send = 0;
+  std::vector<uint64_t> excess;
+  std::vector<uint64_t> to_request;
+  std::vector<uint64_t> to_result;
+  int64_t worst_excess = 0;
+
+  backlog.on_tick = [&] {
+    if (in_flight || b.env.cycle() < next_send) return;
+    for (unsigned attempt = 0; attempt < 1000; attempt++) {
+      LookupRequest request = backlog.next_request(light);
+      swl::Prediction prediction =
+          swl::predict(b.config, b.tables->filters(), b.tables->memory(), request);
+      if (prediction.reads.size() != 1 || prediction.reads[0].overflow) continue;
+      b.send(request);
+      current = Sample{};
+      in_flight = true;
+      return;
+    }
+  };
+  backlog.on_accept = [&](const LookupRecord& record, uint64_t cycle) {
+    if (record.request.tenant == light) current.accept = cycle;
+  };
+  backlog.on_ar = [&](const ArRecord& record, int tenant) {
+    if (tenant != static_cast<int>(light)) return;
+    current.ar = record.cycle;
+    current.id = record.id;
+  };
+  backlog.on_beat = [&](unsigned id, bool last, uint64_t cycle) {
+    if (last && in_flight && current.ar && id == current.id) current.r = cycle;
+  };
+  backlog.on_result = [&](uint64_t word, uint64_t cycle) {
+    if (((word >> 16) & 0xF) != light) return;
+    in_flight = false;
+    next_send = cycle + b.env.range(20, 200);
+    if (!backlog.in_window(current.accept) || !current.ar || !current.r) return;
+    uint64_t valid = b.results.first_valid_cycle;
+    int64_t over = static_cast<int64_t>(valid - current.accept) - static_cast<int64_t>(current.r - current.ar);
+    worst_excess = excess.empty() ? over : std::max(worst_excess, over);
+    excess.push_back(static_cast<uint64_t>(std::max<int64_t>(over, 0)));
+    to_request.push_back(current.ar - current.accept);
+    to_result.push_back(valid - current.r);
+    b.checks.check(over <= 24, "tenant %u lookup accepted at cycle %llu: %lld cycles over its memory "
+                   "latency of %llu, limit 24", light, static_cast<unsigned long long>(current.accept),
+                   static_cast<long long>(over), static_cast<unsigned long long>(current.r - current.ar));
+  };
+
+  backlog.run(4000, 100000);
+  double window = static_cast<double>(backlog.window_end - backlog.window_start);
+  double rate = static_cast<double>(backlog.total(&Backlog::Counts::results)) / window;
+  backlog.finish();
+
+  b.checks.check(excess.size() >= 50, "only %zu lookups of tenant %u measured", excess.size(), light);
+  b.checks.note("%lld cycles over the memory latency at worst, target 24, over %zu lookups",
+                static_cast<long long>(worst_excess), excess.size());
+  b.checks.note("over the memory latency: 50%% %llu, 90%% %llu, 99%% %llu cycles",
+                static_cast<unsigned long long>(percentile(excess, 0.5)),
+                static_cast<unsigned long long>(percentile(excess, 0.9)),
+                static_cast<unsigned long long>(percentile(excess, 0.99)));
+  b.checks.note("result TVALID after the last R beat: 50%% %llu, 90%% %llu, 99%% %llu, worst %llu cycles",
+                static_cast<unsigned long long>(percentile(to_result, 0.5)),
+                static_cast<unsigned long long>(percentile(to_result, 0.9)),
+                static_cast<unsigned long long>(percentile(to_result, 0.99)),
+                static_cast<unsigned long long>(percentile(to_result, 1.0)));
+  b.checks.note("request to AR: 50%% %llu, 90%% %llu, 99%% %llu, worst %llu cycles; %u tenants "
+                "backlogged at %.3f lookups per cycle",
+                static_cast<unsigned long long>(percentile(to_request, 0.5)),
+                static_cast<unsigned long long>(percentile(to_request, 0.9)),
+                static_cast<unsigned long long>(percentile(to_request, 0.99)),
+                static_cast<unsigned long long>(percentile(to_request, 1.0)), b.tenants() - 1, rate);
+}
+
 const std::vector<TestCase> kTests = {
     {"random", test_random},
     {"false_positive", test_false_positive},
@@ -1529,6 +1967,9 @@ const std::vector<TestCase> kTests = {
     {"reset_mid_traffic", test_reset_mid_traffic},
     {"random_init", test_random_init, true},
     {"registers", test_registers},
+    {"perf_throughput", test_perf_throughput},
+    {"perf_fairness", test_perf_fairness},
+    {"perf_latency", test_perf_latency},
 };
 
 }  // namespace
