@@ -49,8 +49,9 @@ that covers it. A row whose test does not exist yet says so.
        returns, also for a decided lookup, so slots are held only by queued
        or outstanding reads, and every read costs beats.
      - Scheduler unit testbench, ``exhaust`` phase (slots held only by queued
-       or outstanding reads). The top-level fairness run with one tenant's
-       filters loaded and every bucket linked is not written yet.
+       or outstanding reads); top-level test ``perf_fairness`` with one
+       tenant's filters loaded and its buckets linked, which passes in the
+       large build and fails in the small one (a listed known failure).
    * - 4
      - Renumbered lengths test the wrong bank when a switch keeps the filter
        region, and FILTER_WRITE cannot fill a shadow region.
@@ -68,8 +69,10 @@ that covers it. A row whose test does not exist yet says so.
        served first for its current round and may borrow up to ``B_MAX``
        reads of deficit.
      - Top-level test ``latency`` (12 and 8 cycles measured, both builds);
-       scheduler unit testbench, ``latency`` and ``sparse`` phases. The
-       latency target with 15 tenants backlogged is not measured yet.
+       scheduler unit testbench, ``latency`` and ``sparse`` phases;
+       top-level test ``perf_latency`` with 15 tenants backlogged, which
+       misses the target by 1 cycle (large) and 6 cycles (small), a listed
+       known failure.
    * - 6
      - An EPOCH_SWITCH holding in-order retirement for its whole drain stops
        every tenant's updates behind a tenant out of credits, and a second
@@ -100,10 +103,10 @@ that covers it. A row whose test does not exist yet says so.
      - Each tenant's head and next context with their request vectors are
        kept in flops. A deficit is lost only when the tenant has nothing
        queued.
-     - Top-level test ``throughput`` (one AR per cycle); scheduler unit
-       testbench, ``fairness`` phase with weights 1, 4 and 16. The
-       top-level throughput target at 200 to 400 cycles is not measured
-       yet.
+     - Top-level tests ``throughput`` (one AR per cycle) and
+       ``perf_throughput`` (the memory bound at 200 to 400 cycles);
+       scheduler unit testbench, ``fairness`` phase with weights 1, 4 and
+       16.
    * - 10
      - One slot-table read port serves both R returns and overflow issues,
        the small build needs two writes per cycle, and free lists receive
@@ -126,8 +129,7 @@ that covers it. A row whose test does not exist yet says so.
        bucket takes two beats.
      - medium
      - The small build's bound is stated in beats.
-     - not measured yet: the throughput measurement comes with the
-       performance change
+     - Top-level test ``perf_throughput`` in the small build.
    * - 13
      - An error on a shorter candidate decided ERROR at once, so the result
        depended on return order.

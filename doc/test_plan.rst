@@ -50,6 +50,15 @@ Top-level tests
        traffic, and a random start state
    * - ``registers``
      - programming from reset, every register and every PSLVERR case
+   * - ``perf_throughput``
+     - lookups per cycle against the memory bound, 16 tenants backlogged,
+       memory latency 200 to 400 cycles
+   * - ``perf_fairness``
+     - read-beat shares over 100,000 cycles with equal and unequal weights,
+       and with one tenant's filters loaded and its buckets linked
+   * - ``perf_latency``
+     - a tenant under its share against 15 backlogged ones, cycles past its
+       memory latency
 
 Unit testbenches
 ----------------
@@ -82,10 +91,3 @@ stream:
 * every update error case;
 * the update throughput target.
 
-Planned with the performance measurements
------------------------------------------
-
-* throughput, fairness and latency targets with 16 tenants backlogged and
-  memory latency uniform between 200 and 400 cycles, in both builds;
-* fairness with one tenant's filters loaded to four times the false
-  positives and its buckets linked, with slot occupancy per tenant.

@@ -42,9 +42,8 @@ The top module `swl_lpm` takes the parameter `Build` (`BuildLarge` or
 - The APB register file with both configuration banks per tenant, the H3
   matrix, configuration checks, the PSLVERR rules, error causes and the
   interrupt. `sw/swl_lpm_regs.h` gives the register map to software.
-- Both builds lint, elaborate, synthesize and pass all 19 top-level tests
-  and both unit testbenches, apart from the one unit run listed under known
-  issues. `doc/test_plan.rst` lists the tests.
+- Both builds lint, elaborate, synthesize and pass all top-level tests and
+  both unit testbenches, apart from the runs listed under known issues. `doc/test_plan.rst` lists the tests.
 
 The update engine (ADD, DELETE, FILTER_WRITE, EPOCH_SWITCH) is not built.
 Its ports are on the top and stay idle, and the testbench loads the filter
@@ -95,12 +94,15 @@ Which tool runs each step, and every tool-specific command, is in `tools/`
 | lookups admitted and results sent per cycle, no reads | 1 | 1.000, both builds | `make test` (`throughput`) |
 | results per cycle, one read each, zero-latency memory | 1 (large), 0.5 (small) | 0.987 (large), 0.500 (small) | `make test` (`throughput`) |
 | read-beat shares, weights 1, 4 and 16, all tenants backlogged | within 5% | within 0.1%, scheduler alone | `make test` (probe scheduler unit testbench) |
+| lookups per cycle, 16 tenants backlogged, memory 200 to 400 cycles | 90% of the memory bound | 0.455 at a bound of 0.455 (large), 0.254 at 0.254 (small) | `make test` (`perf_throughput`) |
+| read-beat share over weight share, 100,000 cycles, equal, unequal and fault-loaded | 0.95 to 1.05 | 1.000 in every run (large); 0.69 to 1.25 (small) | `make test` (`perf_fairness`) |
+| lookup of a tenant under its share, cycles past its memory latency | at most 24 | worst 25, 99th percentile 24 (large); worst 30 (small) | `make test` (`perf_latency`) |
 | line and branch coverage, top-level tests | 90% | 98% of lines, 95% of branches, both builds merged | `make coverage` |
 | timing at 3,125 ps, slow corner, layout estimate | met | met with 6 ps (large) and 50 ps (small) to spare | `make synth` |
 | timing at 3,125 ps, slow corner, timing report | met | worst slack -1,476 ps (large) and -686 ps (small) | `make synth` |
 | cells, registers, area (large) | | 446,876 cells, 73,686 registers, 424,600 um2, 512 RAM and 52 register-file macros | `make synth` |
 | cells, registers, area (small) | | 177,826 cells, 31,001 registers, 73,987 um2, 64 RAM and 24 register-file macros | `make synth` |
-| mutants killed or proved equivalent | 30, at most two waived | 27 killed or proved, 2 waived, 1 open | `make mutants` |
+| mutants killed or proved equivalent | 30, at most two waived | 26 killed, 2 proved equivalent, 2 waived | `make mutants` |
 
 ## Known issues
 
@@ -109,11 +111,17 @@ Which tool runs each step, and every tool-specific command, is in `tools/`
   stay idle.
 - The per-tenant statistics counters are not built. Their address space is
   reserved and returns PSLVERR.
-- The performance targets of the requirements (throughput at 90% of the
-  memory bound, fairness over 100,000 cycles with 200 to 400 cycle memory,
-  the latency target with 15 tenants backlogged, the update target) are not
-  measured at the top level yet. Only the scheduler's fairness was measured,
-  in its unit testbench.
+- The latency target is missed: a lookup of a tenant under its share
+  finishes up to 25 cycles (large) and 30 cycles (small) after its memory
+  latency, against 24. The time is lost between the request and AR, which
+  takes up to 17 (large) and 22 (small) cycles against 12 plus 4 for
+  arbitration. `perf_latency` is listed in `dv/tb/known_failures.txt`.
+- The fairness target is missed in the small build: read-beat shares range
+  from 0.69 to 1.25 of the weight share, the tenant with four times the
+  false positives and linked buckets taking the most. The large build meets
+  it. `perf_fairness` of the small build is listed in
+  `dv/tb/known_failures.txt`.
+- The update target is not measured, since the update engine is not built.
 - The fixed latencies are exactly at their limits (12 and 8 cycles), so no
   cycle is left for a later change.
 - The priority select unit testbench's `prio_select_backpressure` run fails
@@ -129,11 +137,6 @@ Which tool runs each step, and every tool-specific command, is in `tools/`
   into its in-flight counters, through nets of high fan-out driven by small
   cells. Place and route (`make pnr`) and equivalence checking of the
   netlists have not been run.
-- Mutant m03 (`>` for `>=` in admission's guarantee floor) survives. It is
-  equivalent, since both arms of the select are equal when the two values
-  are, but the equivalence proof did not finish in the time allowed, and the
-  two waivers are taken by m12 and m23. It is listed in
-  `dv/mutants/known.tsv` so that it does not fail `make mutants`.
 - Formal proofs (SymbiYosys) are not written, and coverage is measured but
   not part of continuous integration yet. Line coverage misses mostly the
   update-engine paths of the units, which nothing drives yet.
