@@ -130,8 +130,10 @@ Which tool runs each step, and every tool-specific command, is in `tools/`
   scheduler holds `round_ready` high after reset, so the top level cannot
   reach this.
 - Timing is not shown to be met. The synthesis tool's layout estimate meets
-  3,125 ps with 6 ps to spare in the large build, but its timing report on
-  the same netlist misses by 1,476 ps (large) and 686 ps (small). The worst
+  3,125 ps with 6 ps to spare in the large build, on admission's one-cycle
+  loop from the shared-pool count through eligibility and the round-robin
+  pick to the in-flight counters, but its timing report on the same netlist
+  misses by 1,476 ps (large) and 686 ps (small). The worst
   paths run from the admitted context number through a 512-way decode into
   completion's per-context decided flags, and from the admission records
   into its in-flight counters, through nets of high fan-out driven by small
