@@ -1,4 +1,6 @@
-// Random numbers and check bookkeeping shared by the unit testbenches
+// Random numbers, check bookkeeping and the cycle loop shared by the unit
+// testbenches. A testbench provides clk, CycleLimit and the tasks drive,
+// sample and finish.
 
   // Random numbers
   longint unsigned rng = 64'h9E37_79B9_7F4A_7C15;
@@ -51,4 +53,26 @@
     $display("%s: %0d passed, %0d failed", name, passed, failed);
     if (failed > 0) $fatal(1, "%s failed", name);
     $finish;
+  endtask
+
+  // Cycle loop, the only caller of drive and sample
+  bit running;
+
+  always begin
+    @(negedge clk);
+    if (running) begin
+      drive();
+      #1;
+      sample();
+      cycle++;
+      if (cycle >= CycleLimit) begin
+        fail("cycle watchdog", $sformatf("no end after %0d cycles", cycle));
+        finish();
+      end
+    end
+  end
+
+  task automatic step();
+    @(negedge clk);
+    #2;
   endtask

@@ -551,28 +551,6 @@ module tb_swl_prio_select #(
     end
   endtask
 
-  // Cycle loop, the only caller of drive and sample
-  bit running;
-
-  always begin
-    @(negedge clk);
-    if (running) begin
-      drive();
-      #1;
-      sample();
-      cycle++;
-      if (cycle >= CycleLimit) begin
-        fail("cycle watchdog", $sformatf("no end after %0d cycles", cycle));
-        finish();
-      end
-    end
-  end
-
-  task automatic step();
-    @(negedge clk);
-    #2;
-  endtask
-
   function automatic int held_count();
     int n = 0;
     foreach (held[c]) if (held[c] != null && !held[c].released) n++;

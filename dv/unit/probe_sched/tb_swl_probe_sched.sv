@@ -681,28 +681,6 @@ module tb_swl_probe_sched #(
     end
   endtask
 
-  // Cycle loop, the only caller of drive and sample
-  bit running;
-
-  always begin
-    @(negedge clk);
-    if (running) begin
-      drive();
-      #1;
-      sample();
-      cycle++;
-      if (cycle >= CycleLimit) begin
-        fail("cycle watchdog", $sformatf("no end after %0d cycles", cycle));
-        finish();
-      end
-    end
-  end
-
-  task automatic step();
-    @(negedge clk);
-    #2;
-  endtask
-
   function automatic bit quiet();
     if (round_q.size() > 0 || adm_q.size() > 0 || hop_out.size() > 0 || returns.size() > 0) return 1'b0;
     if (upd_expected.size() > 0 || upd_rd_valid || slots_in_use > 0) return 1'b0;
