@@ -128,6 +128,18 @@ void settle_credits(Bench& b) {
   }
 }
 
+// Requests drawn from a pool of keys, each with a fresh tag
+std::vector<LookupRequest> draw_requests(Bench& b, const std::vector<LookupRequest>& keys,
+                                         unsigned count, std::mt19937_64& rng) {
+  std::vector<LookupRequest> requests;
+  for (unsigned i = 0; i < count; i++) {
+    LookupRequest request = keys[rng() % keys.size()];
+    request.tag = b.next_tag++;
+    requests.push_back(request);
+  }
+  return requests;
+}
+
 bool send_all(Bench& b, const std::vector<LookupRequest>& requests, uint64_t limit = 2000000) {
   for (const LookupRequest& request : requests) b.send(request);
   return b.env.wait_until([&b] { return b.lookups.idle(); }, limit, "lookups accepted");
@@ -310,12 +322,7 @@ void test_false_positive(Bench& b) {
 
   stress_memory(b);
   b.results.ready_rate = 0.8;
-  std::vector<LookupRequest> requests;
-  for (unsigned i = 0; i < 1500; i++) {
-    LookupRequest request = keys[rng() % keys.size()];
-    request.tag = b.next_tag++;
-    requests.push_back(request);
-  }
+  std::vector<LookupRequest> requests = draw_requests(b, keys, 1500, rng);
   send_all(b, requests);
   finish_traffic(b);
   b.check_err_status();
@@ -923,12 +930,7 @@ void test_arready_hold(Bench& b) {
     }
   };
 
-  std::vector<LookupRequest> requests;
-  for (unsigned i = 0; i < 2000; i++) {
-    LookupRequest request = keys[rng() % keys.size()];
-    request.tag = b.next_tag++;
-    requests.push_back(request);
-  }
+  std::vector<LookupRequest> requests = draw_requests(b, keys, 2000, rng);
   b.lookups.gap = 0.5;
   send_all(b, requests);
   b.env.tick = nullptr;
@@ -972,12 +974,7 @@ void test_slot_exhaustion(Bench& b) {
   b.memory.options.latency_max = 900;
   b.env.watchdog = 3000;
 
-  std::vector<LookupRequest> requests;
-  for (unsigned i = 0; i < 300; i++) {
-    LookupRequest request = keys[rng() % keys.size()];
-    request.tag = b.next_tag++;
-    requests.push_back(request);
-  }
+  std::vector<LookupRequest> requests = draw_requests(b, keys, 300, rng);
   send_all(b, requests);
   finish_traffic(b);
   b.checks.check(b.memory.peak_outstanding == b.params.reads,
