@@ -176,10 +176,23 @@ package swl_lpm_pkg;
     UpdErrWriteResp = 4'd10
   } update_status_e;
 
+  // Step of a command at which it failed, UpdStepNone when it did not
+  typedef enum logic [3:0] {
+    UpdStepNone = 4'd0,
+    UpdStepCheck = 4'd1,
+    UpdStepPrimaryRead = 4'd2,
+    UpdStepOverflowRead = 4'd3,
+    UpdStepSpareWrite = 4'd4,
+    UpdStepEntryWrite = 4'd5,
+    UpdStepHeaderWrite = 4'd6,
+    UpdStepLengthWrite = 4'd7,
+    UpdStepSwitch = 4'd8
+  } update_step_e;
+
   // Update response TDATA, 32 bits
   typedef struct packed {
     logic [3:0] reserved;
-    logic [3:0] step;
+    update_step_e step;
     update_status_e status;
     tenant_t tenant;
     tag_t tag;
@@ -360,6 +373,13 @@ package swl_lpm_pkg;
     logic [BucketW-1:0] data;
   } update_data_t;
 
+  // Statistics increment of one tenant
+  typedef struct packed {
+    logic valid;
+    tenant_t tenant;
+    logic [1:0] count;
+  } stat_event_t;
+
   // Priority select to completion
   typedef struct packed {
     ctx_t ctx;
@@ -452,8 +472,16 @@ package swl_lpm_pkg;
   localparam int unsigned FamDefaultOffset = 'h38;
   localparam int unsigned BankBudgetOffset = 'h100;
 
-  // Statistics, reserved, at RegStatsBase + t * StatsStride
+  // Statistics at RegStatsBase + t * StatsStride, each counter a LO word
+  // (bits 31:0) and a HI word (bits 47:32) four bytes above it
   localparam logic [ApbAddrW-1:0] RegStatsBase = 16'h8000;
   localparam int unsigned StatsStride = 'h40;
+  localparam int unsigned StatW = 48;
+  localparam int unsigned StatLookupsOffset = 'h00;
+  localparam int unsigned StatReadsOffset = 'h08;
+  localparam int unsigned StatFpReadsOffset = 'h10;
+  localparam int unsigned StatAdmStallOffset = 'h18;
+  localparam int unsigned StatCreditStallOffset = 'h20;
+  localparam int unsigned StatClearOffset = 'h28;
 
 endpackage

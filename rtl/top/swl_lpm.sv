@@ -153,6 +153,18 @@ module swl_lpm
   err_event_t read_resp_err;
   err_event_t window_err;
   err_event_t bad_tenant;
+  err_event_t update_err;
+
+  // Statistics and epoch switches
+  stat_event_t lookup_stat;
+  stat_event_t read_stat;
+  stat_event_t fp_read_stat;
+  logic [T-1:0] adm_stall;
+  logic [T-1:0] credit_stall;
+  logic epoch_req_valid;
+  tenant_t epoch_req_tenant;
+  logic epoch_rsp_valid;
+  update_status_e epoch_rsp_status;
 
   swl_reset_sync u_reset_sync (
       .clk_i (clk_i),
@@ -198,6 +210,16 @@ module swl_lpm
       .read_resp_err_i(read_resp_err),
       .window_err_i(window_err),
       .bad_tenant_i(bad_tenant),
+      .update_err_i(update_err),
+      .lookup_stat_i(lookup_stat),
+      .read_stat_i(read_stat),
+      .fp_read_stat_i(fp_read_stat),
+      .adm_stall_i(adm_stall),
+      .credit_stall_i(credit_stall),
+      .epoch_req_valid_i(epoch_req_valid),
+      .epoch_req_tenant_i(epoch_req_tenant),
+      .epoch_rsp_valid_o(epoch_rsp_valid),
+      .epoch_rsp_status_o(epoch_rsp_status),
       .irq_o(irq_o)
   );
 
@@ -221,7 +243,8 @@ module swl_lpm
       .shared_in_use_o(shared_in_use),
       .bank_busy_o(bank_busy),
       .idle_o(idle),
-      .bad_tenant_o(bad_tenant)
+      .bad_tenant_o(bad_tenant),
+      .adm_stall_o(adm_stall)
   );
 
   swl_hash #(
@@ -334,7 +357,8 @@ module swl_lpm
       .upd_data_valid_o(upd_data_valid),
       .upd_data_o(upd_data),
       .read_resp_err_o(read_resp_err),
-      .window_err_o(window_err)
+      .window_err_o(window_err),
+      .fp_read_o(fp_read_stat)
   );
 
   swl_completion #(
@@ -357,66 +381,69 @@ module swl_lpm
       .m_result_tdata_o(m_result_tdata_o),
       .sent_valid_o(sent_valid),
       .sent_ctx_o(sent_ctx),
-      .credit_overflow_o(credit_overflow)
+      .credit_overflow_o(credit_overflow),
+      .credit_stall_o(credit_stall)
   );
 
-  // Fixed AR attributes: one bucket per burst
+  // Fixed AR and AW attributes: one whole bucket per burst
   assign m_axi_arlen_o = 8'(Cfg.beats_per_bucket - 1);
   assign m_axi_arsize_o = 3'($clog2(StrbW));
   assign m_axi_arburst_o = 2'b01;
   assign m_axi_arcache_o = 4'b0011;
   assign m_axi_arprot_o = 3'b000;
-
-  // Update engine not built: its ports take and send nothing
-  assign s_update_tready_o = 1'b0;
-  assign m_update_tvalid_o = 1'b0;
-  assign m_update_tdata_o = '0;
-  assign fw_valid = 1'b0;
-  assign fw = '0;
-  assign upd_rd_valid = 1'b0;
-  assign upd_rd = '0;
-  assign m_axi_awvalid_o = 1'b0;
-  assign m_axi_awid_o = '0;
-  assign m_axi_awaddr_o = '0;
   assign m_axi_awlen_o = 8'(Cfg.beats_per_bucket - 1);
   assign m_axi_awsize_o = 3'($clog2(StrbW));
   assign m_axi_awburst_o = 2'b01;
   assign m_axi_awcache_o = 4'b0011;
   assign m_axi_awprot_o = 3'b000;
-  assign m_axi_wvalid_o = 1'b0;
-  assign m_axi_wdata_o = '0;
-  assign m_axi_wstrb_o = '0;
-  assign m_axi_wlast_o = 1'b0;
 
-  // BREADY rises with the other readies, one edge after the internal reset
-  logic bready_q;
+  // Statistics events of the lookup path
+  assign lookup_stat = '{valid: adm_valid, tenant: adm.tenant, count: 2'd1};
+  assign read_stat = '{valid: issue_valid, tenant: issue.tenant, count: 2'd1};
 
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      bready_q <= 1'b0;
-    end else begin
-      bready_q <= 1'b1;
-    end
-  end
-
-  assign m_axi_bready_o = bready_q;
-
-  // Inputs of the update path, unused until its engine is built
-  logic unused_update;
-
-  assign unused_update = ^{
-    s_update_tvalid_i,
-    s_update_tdata_i,
-    m_update_tready_i,
-    m_axi_awready_i,
-    m_axi_wready_i,
-    m_axi_bvalid_i,
-    m_axi_bid_i,
-    m_axi_bresp_i,
-    fw_ready,
-    upd_rd_ready,
-    upd_data_valid,
-    upd_data
-  };
+  swl_update #(
+      .Cfg(Cfg)
+  ) u_update (
+      .clk_i(clk_i),
+      .rst_ni(rst_n),
+      .s_update_tvalid_i(s_update_tvalid_i),
+      .s_update_tready_o(s_update_tready_o),
+      .s_update_tdata_i(s_update_tdata_i),
+      .m_update_tvalid_o(m_update_tvalid_o),
+      .m_update_tready_i(m_update_tready_i),
+      .m_update_tdata_o(m_update_tdata_o),
+      .tenant_cfg_i(tenant_cfg),
+      .bank_cfg_i(bank_cfg),
+      .upd_rd_valid_o(upd_rd_valid),
+      .upd_rd_ready_i(upd_rd_ready),
+      .upd_rd_o(upd_rd),
+      .upd_data_valid_i(upd_data_valid),
+      .upd_data_i(upd_data),
+      .fw_valid_o(fw_valid),
+      .fw_ready_i(fw_ready),
+      .fw_o(fw),
+      .adm_valid_i(adm_valid),
+      .adm_i(adm),
+      .decision_valid_i(decision_valid),
+      .decision_i(decision),
+      .epoch_req_valid_o(epoch_req_valid),
+      .epoch_req_tenant_o(epoch_req_tenant),
+      .epoch_rsp_valid_i(epoch_rsp_valid),
+      .epoch_rsp_status_i(epoch_rsp_status),
+      .m_axi_awvalid_o(m_axi_awvalid_o),
+      .m_axi_awready_i(m_axi_awready_i),
+      .m_axi_awid_o(m_axi_awid_o),
+      .m_axi_awaddr_o(m_axi_awaddr_o),
+      .m_axi_wvalid_o(m_axi_wvalid_o),
+      .m_axi_wready_i(m_axi_wready_i),
+      .m_axi_wdata_o(m_axi_wdata_o),
+      .m_axi_wstrb_o(m_axi_wstrb_o),
+      .m_axi_wlast_o(m_axi_wlast_o),
+      .m_axi_bvalid_i(m_axi_bvalid_i),
+      .m_axi_bready_o(m_axi_bready_o),
+      .m_axi_bid_i(m_axi_bid_i),
+      .m_axi_bresp_i(m_axi_bresp_i),
+      .update_err_o(update_err)
+  );
 
 endmodule

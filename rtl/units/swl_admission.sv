@@ -38,7 +38,10 @@ module swl_admission
     output quota_t shared_in_use_o,
     output logic [T-1:0][1:0] bank_busy_o,
     output logic idle_o,
-    output err_event_t bad_tenant_o
+    output err_event_t bad_tenant_o,
+
+    // Per tenant: a lookup is queued and no context can be charged
+    output logic [T-1:0] adm_stall_o
 );
 
   `include "swl_assert.svh"
@@ -441,6 +444,11 @@ module swl_admission
     `SWL_ASSERT(SharedInRange, shared_q[t] <= quota_t'(C))
     `SWL_ASSERT(BankCountInRange,
                 (bank_count_q[t][0] <= count_t'(C)) && (bank_count_q[t][1] <= count_t'(C)))
+  end
+
+  // Statistics: queued with no context to take
+  for (genvar t = 0; t < T; t++) begin : gen_stall
+    assign adm_stall_o[t] = queue_valid[t] && !(eligible[t] && ctx_valid);
   end
 
 endmodule

@@ -37,7 +37,10 @@ module swl_completion
     output logic sent_valid_o,
     output ctx_t sent_ctx_o,
 
-    output err_event_t credit_overflow_o
+    output err_event_t credit_overflow_o,
+
+    // Per tenant: the head result is decided and no credit is left
+    output logic [T-1:0] credit_stall_o
 );
 
   `include "swl_assert.svh"
@@ -531,6 +534,12 @@ module swl_completion
     `SWL_ASSERT(RefillHasNext,
                 refill_valid_q && refill_tenant_q == tenant_idx_t'(t) |-> next_valid_q[t])
     `SWL_ASSERT(ReservedCovered, credit_q[t] >= credit_t'(reserved_q[t]))
+  end
+
+  // Statistics: head decided with every credit taken
+  for (genvar t = 0; t < T; t++) begin : gen_stall
+    assign credit_stall_o[t] = head_valid_q[t] && head_done_q[t] &&
+        (credit_q[t] == credit_t'(reserved_q[t]));
   end
 
 endmodule

@@ -45,7 +45,10 @@ module swl_read_tracker
     output update_data_t upd_data_o,
 
     output err_event_t read_resp_err_o,
-    output err_event_t window_err_o
+    output err_event_t window_err_o,
+
+    // Reads of a candidate that resolved as a miss, one or two with its hop
+    output stat_event_t fp_read_o
 );
 
   `include "swl_assert.svh"
@@ -150,6 +153,7 @@ module swl_read_tracker
 
   logic outcome_valid_q;
   outcome_t outcome_q;
+  logic outcome_hopped_q;
   logic ovf_valid_q;
   overflow_req_t ovf_q;
   logic upd_valid_q;
@@ -457,6 +461,7 @@ module swl_read_tracker
     if (deliver) begin
       release_id_q <= s2_q.rid;
       err_tenant_q <= s2_q.tenant;
+      outcome_hopped_q <= s2_q.hop;
       outcome_q.ctx <= s2_q.ctx;
       outcome_q.tenant <= s2_q.tenant;
       outcome_q.slot <= s2_q.slot;
@@ -490,6 +495,11 @@ module swl_read_tracker
   assign upd_data_o = upd_q;
   assign read_resp_err_o = '{valid: resp_err_valid_q, tenant: err_tenant_q};
   assign window_err_o = '{valid: window_err_valid_q, tenant: err_tenant_q};
+  assign fp_read_o = '{
+          valid: outcome_valid_q && (outcome_q.kind == OutcomeMiss),
+          tenant: outcome_q.tenant,
+          count: outcome_hopped_q ? 2'd2 : 2'd1
+      };
 
   // Interface checks
   `SWL_ASSERT(RreadyAfterReset, $past(rst_ni) |-> m_axi_rready_o)

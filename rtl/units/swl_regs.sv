@@ -42,6 +42,20 @@ module swl_regs
     input err_event_t read_resp_err_i,
     input err_event_t window_err_i,
     input err_event_t bad_tenant_i,
+    input err_event_t update_err_i,
+
+    // Statistics events
+    input stat_event_t lookup_stat_i,
+    input stat_event_t read_stat_i,
+    input stat_event_t fp_read_stat_i,
+    input logic [T-1:0] adm_stall_i,
+    input logic [T-1:0] credit_stall_i,
+
+    // Epoch switches from the update engine
+    input logic epoch_req_valid_i,
+    input tenant_t epoch_req_tenant_i,
+    output logic epoch_rsp_valid_o,
+    output update_status_e epoch_rsp_status_o,
 
     output logic irq_o
 );
@@ -635,5 +649,22 @@ module swl_regs
     `SWL_ASSERT(WindowMaskDerived, window_mask_q[t] == window_mask(window_log2_q[t]))
   end
   `SWL_ASSERT(IrqFollowsStatus, irq_q == |(err_status_q & irq_mask_q))
+
+  // Statistics and epoch switches are not built yet
+  assign epoch_rsp_valid_o  = 1'b0;
+  assign epoch_rsp_status_o = UpdOk;
+
+  logic unused_pending;
+
+  assign unused_pending = ^{
+    update_err_i,
+    lookup_stat_i,
+    read_stat_i,
+    fp_read_stat_i,
+    adm_stall_i,
+    credit_stall_i,
+    epoch_req_valid_i,
+    epoch_req_tenant_i
+  };
 
 endmodule
