@@ -22,5 +22,9 @@ ${SWL_ROOT}/rtl/units/swl_completion.sv
 ${SWL_ROOT}/rtl/units/swl_regs_check.sv
 ${SWL_ROOT}/rtl/units/swl_regs_bank.sv
 ${SWL_ROOT}/rtl/units/swl_regs.sv
+${SWL_ROOT}/rtl/units/swl_update_check.sv
+${SWL_ROOT}/rtl/units/swl_update_fence.sv
+${SWL_ROOT}/rtl/units/swl_update_write.sv
+${SWL_ROOT}/rtl/units/swl_update_retire.sv
 ${SWL_ROOT}/rtl/units/swl_update.sv
 ${SWL_ROOT}/rtl/top/swl_lpm.sv
