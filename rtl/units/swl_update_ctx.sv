@@ -71,6 +71,8 @@ module swl_update_ctx
   localparam int unsigned EntryImageW = V6EntryBytes * 8;
   localparam int unsigned HeaderW = HeaderBytes * 8;
   localparam logic [1:0] AxiOkay = 2'b00;
+  localparam int unsigned V4LengthByte = 4;
+  localparam int unsigned V6LengthByte = 16;
 
   typedef logic [UIdxW-1:0] uidx_t;
   typedef logic [RingW-1:0] ring_idx_t;
@@ -200,6 +202,23 @@ module swl_update_ctx
     return (family == FamilyV4) ? EntryImageW'(v4) : v6;
   endfunction
 
+  // Every entry of a spare bucket but the first is written as unused
+  function automatic logic [BucketW-1:0] spare_rest(family_e family);
+    logic [BucketW-1:0] data;
+    data = '0;
+    for (int i = 1; i < V4Entries; i++) begin
+      if (family == FamilyV4) begin
+        data[(HeaderBytes+i*V4EntryBytes+V4LengthByte)*8+:LenW] = LenUnused;
+      end
+    end
+    for (int i = 1; i < V6Entries; i++) begin
+      if (family == FamilyV6) begin
+        data[(HeaderBytes+i*V6EntryBytes+V6LengthByte)*8+:LenW] = LenUnused;
+      end
+    end
+    return data;
+  endfunction
+
   function automatic entry_vec_t family_entries(family_e family);
     return (family == FamilyV4) ? entry_vec_t'(4'b1111) : entry_vec_t'(4'b0011);
   endfunction
@@ -237,10 +256,12 @@ module swl_update_ctx
   addr_t r0_window_mask;
   bucket_header_t r0_hdr;
   entry_vec_t r0_match;
+  entry_vec_t r0_unused;
   logic r_valid_q;
   uidx_t r_idx_q;
   logic r_error_q;
   entry_vec_t r_match_q;
+  entry_vec_t r_unused_q;
   logic r_in_window_q;
 
   // Read data, decision stage
@@ -369,18 +390,24 @@ module swl_update_ctx
     assign r0_v6[i] = v6_entry_t'(upd_data_i.data[(HeaderBytes+i*V6EntryBytes)*8+:V6EntryBytes*8]);
   end
 
+  // An entry is free only with its valid bit clear and its length at the
+  // unused code. A torn lookup read can pair a new valid bit with the old
+  // entry half, so that half must never hold a matchable entry.
   always_comb begin
-    r0_match = '0;
+    r0_match  = '0;
+    r0_unused = '0;
     for (int i = 0; i < V4Entries; i++) begin
       if (r0_rec.family == FamilyV4) begin
         r0_match[i] = (r0_v4[i].tenant == r0_rec.tenant) && (r0_v4[i].length == r0_rec.length) &&
             (r0_v4[i].prefix == r0_rec.prefix[KeyW-1-:32]);
+        r0_unused[i] = (r0_v4[i].length == LenUnused);
       end
     end
     for (int i = 0; i < V6Entries; i++) begin
       if (r0_rec.family == FamilyV6) begin
         r0_match[i] = (r0_v6[i].tenant == r0_rec.tenant) && (r0_v6[i].length == r0_rec.length) &&
             (r0_v6[i].prefix == r0_rec.prefix);
+        r0_unused[i] = (r0_v6[i].length == LenUnused);
       end
     end
   end
@@ -399,6 +426,7 @@ module swl_update_ctx
       r_error_q <= upd_data_i.error;
       r_hdr_q <= r0_hdr;
       r_match_q <= r0_match;
+      r_unused_q <= r0_unused;
       r_in_window_q <= (({r0_hdr.overflow_ptr, BucketShift'(0)} & ~r0_window_mask) ==
                         r0_window_base);
     end
@@ -420,7 +448,7 @@ module swl_update_ctx
     primary = (d_ctx.state == CtxPrimaryWait);
     valid = r_hdr_q.entry_valid & family_entries(d_rec.family);
     match = r_match_q & valid;
-    free = ~r_hdr_q.entry_valid & family_entries(d_rec.family);
+    free = ~r_hdr_q.entry_valid & r_unused_q;
     match_slot = lowest_entry(match);
     free_slot = lowest_entry(free);
     read_step = primary ? UpdStepPrimaryRead : UpdStepOverflowRead;
@@ -567,7 +595,7 @@ module swl_update_ctx
       WrSpare: begin
         header.entry_valid = 4'b0001;
         w_bucket = w_rec.spare_bucket;
-        w_data = place_entry(w_rec.family, '0, w_image);
+        w_data = place_entry(w_rec.family, '0, w_image) | spare_rest(w_rec.family);
         w_data[HeaderW-1:0] = header;
         w_strb = '1;
       end

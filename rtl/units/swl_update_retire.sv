@@ -110,6 +110,7 @@ module swl_update_retire
   logic head_is_epoch;
   logic needs_fw;
   logic rsp_ready;
+  logic [1:0] rsp_count;
   logic retire;
   logic epoch_done;
   update_rsp_t rsp;
@@ -129,8 +130,11 @@ module swl_update_retire
   assign head_is_epoch = (head.op == OpEpochSwitch);
   assign needs_fw = head.filter && (head_status == UpdOk);
 
-  // Turn: a DELETE first flips its tenant's generation and waits for the old one
-  assign flip_valid_o = head_valid && (head_state_q == HeadReady) && head_turn && head_is_delete;
+  // Turn: a DELETE waits until every earlier response has been sent, then
+  // flips its tenant's generation and waits for the old one to drain. A
+  // lookup admitted before an earlier command responded is then fenced.
+  assign flip_valid_o = head_valid && (head_state_q == HeadReady) && head_turn && head_is_delete &&
+      (rsp_count == '0);
   assign flip_tenant_o = head.tenant;
   assign go_valid_o = head_valid && head_turn &&
       (((head_state_q == HeadReady) && !head_is_delete) ||
@@ -167,9 +171,7 @@ module swl_update_retire
       .out_valid_o(m_update_tvalid_o),
       .out_ready_i(m_update_tready_i),
       .out_data_o(m_update_tdata_o),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count_o()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .count_o(rsp_count)
   );
 
   // Pointers and head state
