@@ -514,6 +514,282 @@ is then forwarded through a register, because the RAM returns unknown data
 in that case. The first half of an update bucket is stored by update
 context until the second half arrives.
 
+Update engine
+~~~~~~~~~~~~~
+
+The update engine (``swl_update``) takes commands in order and starts up to
+one per cycle. Each ADD or DELETE runs on its own update context, of which
+there are ``U`` (32 large, 16 small). A context reads its primary bucket,
+and the linked overflow bucket when it needs one, decides its writes from
+the returned data and issues them one at a time, each after the previous
+write's response. Every command also takes an entry in a retirement queue
+of ``2U`` entries. It leaves the queue in command order once it is done, and
+in that cycle its filter word goes to the Bloom unit and its response to the
+response queue. FILTER_WRITE, EPOCH_SWITCH and a command that fails a check
+take no context.
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - contents
+   * - ``swl_update.sv``
+     - intake skid buffer, check stage, start stage, instances
+   * - ``swl_update_check.sv``
+     - the checks of one command against its tenant's configuration
+   * - ``swl_update_ctx.sv``
+     - context records and states, read requests, bucket compare and
+       decision, write building, write responses
+   * - ``swl_update_write.sv``
+     - two-entry write queue and the AW and W driver
+   * - ``swl_update_retire.sv``
+     - retirement queue, turns, epoch switch request, filter write,
+       response queue
+   * - ``swl_update_fence.sv``
+     - undecided lookups per tenant and generation
+
+Intake and checks
+^^^^^^^^^^^^^^^^^
+
+A command enters a skid buffer, so ``s_update_tready_o`` comes from flops.
+It opens one edge after reset, together with BREADY. In the next cycle the
+check stage reads the tenant's live registers and both of its configuration
+banks and registers one status. A command that fails a check takes the
+first failing status in this order, with step ``UpdStepCheck``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - status
+     - commands
+     - condition
+   * - ``UpdErrOpcode``
+     - every
+     - op outside 1 to 4, or tenant ``T`` or above
+   * - ``UpdErrConfig``
+     - ADD, DELETE
+     - length above 32 (IPv4) or 128 (IPv6)
+   * - ``UpdErrWindow``
+     - ADD, DELETE
+     - byte address of the primary bucket (index x 64) outside the tenant's
+       window
+   * - ``UpdErrSpare``
+     - ADD with ``spare_valid``
+     - spare outside the window, or inside the table of a family that has a
+       valid slot in either bank, whether or not the spare would be used
+   * - ``UpdErrFilterRegion``
+     - FILTER_WRITE, ADD and DELETE with ``filter_valid``
+     - bank ``NB`` or above, word at or above the words per bank, or word
+       outside the region of the command's family in both banks
+
+A word is inside a region when it agrees with the region base on every bit
+above the region mask. FILTER_WRITE writes its filter word whatever
+``filter_valid`` says, EPOCH_SWITCH ignores the filter fields, and a DELETE
+ignores the spare. The check stage also clears the prefix bits below the
+length, so the entry compared and written is always well formed. The
+configuration is sampled at the check, and a later APB write to a shadow
+bank does not change the outcome of a command already past it.
+
+Start and bucket locks
+^^^^^^^^^^^^^^^^^^^^^^
+
+The start stage holds one command. An ADD or DELETE that passed its checks
+starts when a context is free, the retirement queue has room, and no context
+in flight holds the same primary bucket. The overflow bucket of a primary is
+only ever touched under its primary's lock, so the lock covers it too. The
+bucket is compared against all ``U`` context records while the command is in
+the check stage, and the vector of holders is registered with it. While the
+command waits, the vector only loses the contexts that finish, because the
+start stage is the only place a context is taken. The comparison also takes
+in the context being started in that cycle. Starts are in command order, so
+a command that waits for a lock holds up every later command, including
+those that need no context. Other commands start as soon as the queue has
+room. The lowest free context is taken.
+
+Reads and decisions
+^^^^^^^^^^^^^^^^^^^
+
+Contexts that want a read are served in round-robin order, one per cycle,
+into a register that is held until the probe scheduler takes it. The read
+tracker returns the whole bucket with the context number and an error flag.
+In the cycle it arrives we compare its entries against the context's
+tenant, length and prefix, note which entries carry the unused length code
+(255) and check the overflow pointer against the tenant's window. One cycle
+later the context's next step is decided:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bucket read
+     - found
+     - next step
+   * - primary or overflow
+     - read error
+     - done, ``UpdErrReadResp``, step of that read
+   * - primary or overflow
+     - valid entry with the command's tenant, length and prefix (lowest)
+     - ADD: write the next hop. DELETE: wait for the turn
+   * - primary
+     - no match, overflow linked
+     - read the overflow bucket, or ``UpdErrWindow`` with step
+       ``UpdStepOverflowRead`` when its pointer is outside the window
+   * - primary, no overflow
+     - no match
+     - DELETE: ``UpdErrNotFound``. ADD: the lowest free entry, else wait for
+       the turn to write the spare, else ``UpdErrFull``
+   * - overflow
+     - no match
+     - DELETE: ``UpdErrNotFound``. ADD: the lowest free entry of the
+       primary, else of the overflow bucket, else ``UpdErrFull``
+
+``UpdErrNotFound`` and ``UpdErrFull`` carry the step of the last read made.
+An ADD reads a linked overflow bucket even when the primary has a free
+entry, because the key may already be there.
+
+An entry is free only when its valid bit is clear and its length byte holds
+the unused code. A lookup read that is torn between the two 32-byte halves
+can pair a newly set valid bit with the old contents of the entry, so an
+entry that could be taken must never match anything. A zero-filled entry
+would match a /0 route of tenant 0, and an entry whose DELETE failed on the
+length write still holds its old key. Tables must therefore be filled with
+the unused code before use, and an all-zero table reads as full.
+
+Writes
+^^^^^^
+
+Each write is one whole-bucket burst with AWID the context number, and WSTRB
+selects the bytes that change. In the small build the bucket goes out as
+bytes 0 to 31 and then 32 to 63. The writes of each command kind, each
+issued after the previous one's response:
+
+.. list-table::
+   :header-rows: 1
+
+   * - command
+     - writes in order
+   * - ADD, key found
+     - next hop (three bytes of the entry)
+   * - ADD, free entry
+     - the whole entry with its valid bit still clear, then header byte 0
+       with the valid bit set
+   * - ADD, spare
+     - the spare bucket whole (header with entry 0 valid and no overflow,
+       the entry in slot 0, every other entry with length 255 and the rest
+       zero), then header bytes 0 to 4 of the primary with overflow valid
+       and the spare as pointer
+   * - DELETE
+     - header byte 0 with the valid bit cleared, then the length byte set
+       to 255, then, when the entry was in the overflow bucket and no valid
+       entry is left there, header byte 0 of the primary with overflow
+       valid cleared
+
+Header bytes are written from the copy taken at the context's own read,
+which the lock keeps current. An unlink leaves the stale pointer bits in
+place. A write response other than OKAY ends the command with
+``UpdErrWriteResp`` and the step of that write (``UpdStepEntryWrite`` for the
+entry and next hop, ``UpdStepHeaderWrite`` for any header byte,
+``UpdStepSpareWrite``, ``UpdStepLengthWrite``). Writes already acknowledged
+stay, and the filter word is not written. The context is freed at its last
+write response, or at its decision when it has nothing to write, and its
+lock goes with it.
+
+Contexts ask for writes in round-robin order. The granted context's record
+is formed into bytes and strobes in the grant cycle and pushed into a
+two-entry queue, whose head drives AW and W independently and leaves with
+its last beat.
+
+Retirement, turns and the DELETE fence
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The head of the retirement queue leaves when it is done and the response
+queue has room. When it succeeded and carries a filter word, the head also
+needs ``fw_ready`` and hands the word to the Bloom unit in the same cycle.
+Every bucket write of that command and of all earlier ones has its response
+by then. ``update_err_o`` pulses with the tenant one cycle after an error
+leaves. The response queue has two entries, and TREADY low fills it and then
+stops retirement only.
+
+A DELETE that found its entry and an ADD that needs its spare wait for
+their turn at the head of the queue. An ADD gets its turn at once. Every
+earlier command has then retired, so every earlier write has its response,
+which matters because an earlier DELETE may still be emptying the same
+bucket under another primary. A DELETE first waits until every earlier
+response has left the response queue. It then flips its tenant's generation
+in the fence, waits until no lookup of the old generation is undecided, and
+only then gets its turn. A DELETE that finds nothing retires without a
+fence.
+
+The fence keeps a record of tenant and generation for every lookup context
+(a ``swl_ram_1r1w``, written at admission and read at the decision) and two
+counters of undecided lookups per tenant. A lookup admitted in the cycle of
+the flip is counted in the old generation, and a decision is taken off one
+cycle late, so the wait errs on the safe side. The generation taken over by
+a flip is always empty, because the previous DELETE of that tenant waited
+for it to drain before it could retire.
+
+EPOCH_SWITCH at the head raises ``epoch_req_valid_o`` with its tenant one
+cycle later and holds it until ``epoch_rsp_valid_i``. The response status
+becomes the command's status, with step ``UpdStepSwitch`` when it is an
+error.
+
+Timing and storage
+^^^^^^^^^^^^^^^^^^
+
+With no queueing, counted in cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - from
+     - to
+     - cycles
+   * - command handshake
+     - ``upd_rd_valid``
+     - 4
+   * - ``upd_data_valid``
+     - AWVALID of the first write
+     - 3
+   * - write response
+     - AWVALID of the next write
+     - 3
+   * - last write response
+     - filter write and response TVALID
+     - 2 and 3
+
+An ADD into a free entry therefore takes one memory round trip for its
+read and two for its writes, plus about 20 cycles, of which the probe
+scheduler's stages are four. Any DRR wait before the read comes on top. The
+longest paths we expect are the write grant (round-robin pick, ``U``-way
+select of the context record and byte placement) and the decision stage,
+but timing has not been checked in synthesis.
+
+.. list-table::
+   :header-rows: 1
+
+   * - storage
+     - large
+     - small
+   * - context records (command, progress), flops
+     - 32 x 304
+     - 16 x 303
+   * - retirement queue, flops
+     - 64 x 121
+     - 32 x 121
+   * - fence records, ``swl_ram_1r1w``
+     - 512 x 5
+     - 256 x 3
+   * - fence counters and generations, flops
+     - 336
+     - 76
+   * - skid buffer, start stage, write and response queues, flops
+     - about 2,600
+     - about 2,600
+
+That is about 23,000 bits in the large build and 12,000 in the small build,
+counted from the RTL rather than from synthesis. The 128-bit prefix of each
+context is the largest single item. The fence records are below the size at
+which the RAM wrapper maps to macros, so they become flops too.
+
 Register file
 ~~~~~~~~~~~~~
 
