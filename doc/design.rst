@@ -523,7 +523,8 @@ there are ``U`` (32 large, 16 small). A context reads its primary bucket,
 and the linked overflow bucket when it needs one, decides its writes from
 the returned data and issues them one at a time, each after the previous
 write's response. Every command also takes an entry in a retirement queue
-of ``2U`` entries. It leaves the queue in command order once it is done, and
+of ``2U`` entries when it starts, so the queue bounds the commands in
+flight. A command leaves the queue in command order once it is done, and
 in that cycle its filter word goes to the Bloom unit and its response to the
 response queue. FILTER_WRITE, EPOCH_SWITCH and a command that fails a check
 take no context.
@@ -716,8 +717,13 @@ which matters because an earlier DELETE may still be emptying the same
 bucket under another primary. A DELETE first waits until every earlier
 response has left the response queue. It then flips its tenant's generation
 in the fence, waits until no lookup of the old generation is undecided, and
-only then gets its turn. A DELETE that finds nothing retires without a
-fence.
+only then gets its turn. The flip falls in the first cycle in which the
+DELETE is at the head, its read has found the entry and the response queue
+is empty. Every lookup admitted before the DELETE became the head is then
+counted, together with any admitted while it waited for its read, which is
+more than the ordering needs but never blocks on a lookup admitted after
+the flip. A DELETE that finds nothing retires without a flip, because a
+later flip of the same tenant needs the other generation drained.
 
 The fence keeps a record of tenant and generation for every lookup context
 (a ``swl_ram_1r1w``, written at admission and read at the decision) and two
