@@ -22,6 +22,7 @@ ${SWL_ROOT}/rtl/units/swl_completion.sv
 ${SWL_ROOT}/rtl/units/swl_regs_check.sv
 ${SWL_ROOT}/rtl/units/swl_regs_bank.sv
 ${SWL_ROOT}/rtl/units/swl_regs.sv
+${SWL_ROOT}/rtl/units/swl_update_arb.sv
 ${SWL_ROOT}/rtl/units/swl_update_check.sv
 ${SWL_ROOT}/rtl/units/swl_update_fence.sv
 ${SWL_ROOT}/rtl/units/swl_update_write.sv

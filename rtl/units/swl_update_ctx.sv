@@ -341,7 +341,7 @@ module swl_update_ctx
 
   assign rd_take = !rd_valid_q || upd_rd_ready_i;
 
-  swl_rr_arb #(
+  swl_update_arb #(
       .N(U)
   ) u_rd_arb (
       .clk_i(clk_i),
@@ -527,7 +527,7 @@ module swl_update_ctx
     assign wr_req[u] = (ctx_q[u].state == CtxWriteReq);
   end
 
-  swl_rr_arb #(
+  swl_update_arb #(
       .N(U)
   ) u_wr_arb (
       .clk_i(clk_i),
