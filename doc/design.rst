@@ -586,10 +586,10 @@ first failing status in this order, with step ``UpdStepCheck``:
 A word is inside a region when it agrees with the region base on every bit
 above the region mask. FILTER_WRITE writes its filter word whatever
 ``filter_valid`` says, EPOCH_SWITCH ignores the filter fields, and a DELETE
-ignores the spare. The check stage also clears the prefix bits below the
-length, so the entry compared and written is always well formed. The
-configuration is sampled at the check, and a later APB write to a shadow
-bank does not change the outcome of a command already past it.
+ignores the spare. The prefix is compared and written as given, with IPv4
+in bits 127:96, and bits below the length are not checked. The configuration
+is sampled at the check, and a later APB write to a shadow bank does not
+change the outcome of a command already past it.
 
 Start and bucket locks
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -643,7 +643,7 @@ later the context's next step is decided:
      - DELETE: ``UpdErrNotFound``. ADD: the lowest free entry of the
        primary, else of the overflow bucket, else ``UpdErrFull``
 
-``UpdErrNotFound`` and ``UpdErrFull`` carry the step of the last read made.
+``UpdErrNotFound`` and ``UpdErrFull`` carry step ``UpdStepCheck``.
 An ADD reads a linked overflow bucket even when the primary has a free
 entry, because the key may already be there.
 
@@ -686,7 +686,7 @@ issued after the previous one's response:
 
 Header bytes are written from the copy taken at the context's own read,
 which the lock keeps current. An unlink leaves the stale pointer bits in
-place. A write response other than OKAY ends the command with
+place. A write response of SLVERR or DECERR ends the command with
 ``UpdErrWriteResp`` and the step of that write (``UpdStepEntryWrite`` for the
 entry and next hop, ``UpdStepHeaderWrite`` for any header byte,
 ``UpdStepSpareWrite``, ``UpdStepLengthWrite``). Writes already acknowledged
@@ -715,14 +715,17 @@ their turn at the head of the queue. An ADD gets its turn at once. Every
 earlier command has then retired, so every earlier write has its response,
 which matters because an earlier DELETE may still be emptying the same
 bucket under another primary. A DELETE first waits until every earlier
-response has left the response queue. It then flips its tenant's generation
-in the fence, waits until no lookup of the old generation is undecided, and
-only then gets its turn. The flip falls in the first cycle in which the
-DELETE is at the head, its read has found the entry and the response queue
-is empty. Every lookup admitted before the DELETE became the head is then
-counted, together with any admitted while it waited for its read, which is
-more than the ordering needs but never blocks on a lookup admitted after
-the flip. A DELETE that finds nothing retires without a flip, because a
+response has left the response queue and until admission has had an empty
+cycle after the last filter write. It then flips its tenant's generation in
+the fence, waits until no lookup of the old generation is undecided, and
+only then gets its turn. The Bloom unit writes a filter word only in a cycle
+without a lookup at its RAM stage, which admission's bubble provides, so a
+lookup admitted between the filter handshake and the empty admission cycle
+can still test the old word and must be counted. The flip falls in the
+first cycle in which the DELETE is at the head, its read has found the
+entry, the response queue is empty and that empty cycle has passed. Every
+lookup admitted before then is counted, which is more than the ordering
+needs but never blocks on a lookup admitted after the flip. A DELETE that finds nothing retires without a flip, because a
 later flip of the same tenant needs the other generation drained.
 
 The fence keeps a record of tenant and generation for every lookup context

@@ -86,7 +86,6 @@ module swl_update
   logic [CmdW-1:0] c_bits;
   update_cmd_t c_cmd;
   update_status_e c_status;
-  key_t c_prefix;
   logic c_filter;
   logic [U-1:0] c_lock;
 
@@ -165,7 +164,6 @@ module swl_update
       .tenant_cfg_i(tenant_cfg_i),
       .bank_cfg_i(bank_cfg_i),
       .status_o(c_status),
-      .prefix_o(c_prefix),
       .filter_o(c_filter)
   );
 
@@ -194,7 +192,6 @@ module swl_update
   always_ff @(posedge clk_i) begin
     if (c_ready && c_valid) begin
       s_cmd_q <= c_cmd;
-      s_cmd_q.prefix <= c_prefix;
     end
   end
 
@@ -311,7 +308,8 @@ module swl_update
       .m_update_tvalid_o(m_update_tvalid_o),
       .m_update_tready_i(m_update_tready_i),
       .m_update_tdata_o(m_update_tdata_o),
-      .update_err_o(update_err_o)
+      .update_err_o(update_err_o),
+      .adm_valid_i(adm_valid_i)
   );
 
   swl_update_fence #(

@@ -18,7 +18,6 @@ module swl_update_check
     /* verilator lint_on UNUSEDSIGNAL */
 
     output update_status_e status_o,
-    output key_t prefix_o,
     output logic filter_o
 );
 
@@ -112,8 +111,6 @@ module swl_update_check
       status_o = UpdErrFilterRegion;
     end
   end
-
-  assign prefix_o = cmd_i.prefix & prefix_mask(cmd_i.length);
 
   `SWL_ASSERT_KNOWN(StatusKnown, cmd_valid_i ? status_o : UpdOk)
 

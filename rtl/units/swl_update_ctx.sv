@@ -70,7 +70,7 @@ module swl_update_ctx
   localparam int unsigned BucketShift = $clog2(BucketBytes);
   localparam int unsigned EntryImageW = V6EntryBytes * 8;
   localparam int unsigned HeaderW = HeaderBytes * 8;
-  localparam logic [1:0] AxiOkay = 2'b00;
+  localparam int unsigned RespErrBit = 1;
   localparam int unsigned V4LengthByte = 4;
   localparam int unsigned V6LengthByte = 16;
 
@@ -496,7 +496,7 @@ module swl_update_ctx
     end else if (d_rec.is_delete) begin
       dec_done   = 1'b1;
       dec_status = UpdErrNotFound;
-      dec_step   = read_step;
+      dec_step   = UpdStepCheck;
     end else if (!primary && d_ctx.primary_free) begin
       dec.state = CtxWriteReq;
       dec.kind = WrEntry;
@@ -514,7 +514,7 @@ module swl_update_ctx
     end else begin
       dec_done   = 1'b1;
       dec_status = UpdErrFull;
-      dec_step   = read_step;
+      dec_step   = UpdStepCheck;
     end
   end
 
@@ -635,7 +635,7 @@ module swl_update_ctx
   always_ff @(posedge clk_i) begin
     if (b_valid_i) begin
       b_idx_q   <= b_uctx_i[UIdxW-1:0];
-      b_error_q <= (b_resp_i != AxiOkay);
+      b_error_q <= b_resp_i[RespErrBit];
     end
   end
 

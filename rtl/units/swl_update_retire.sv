@@ -61,7 +61,10 @@ module swl_update_retire
     input logic m_update_tready_i,
     output update_rsp_t m_update_tdata_o,
 
-    output err_event_t update_err_o
+    output err_event_t update_err_o,
+
+    // Admission, for the empty cycle that lets a filter write land
+    input logic adm_valid_i
 );
 
   `include "swl_assert.svh"
@@ -111,6 +114,7 @@ module swl_update_retire
   logic needs_fw;
   logic rsp_ready;
   logic [1:0] rsp_count;
+  logic fw_landed_q;
   logic retire;
   logic epoch_done;
   update_rsp_t rsp;
@@ -130,11 +134,13 @@ module swl_update_retire
   assign head_is_epoch = (head.op == OpEpochSwitch);
   assign needs_fw = head.filter && (head_status == UpdOk);
 
-  // Turn: a DELETE waits until every earlier response has been sent, then
-  // flips its tenant's generation and waits for the old one to drain. A
-  // lookup admitted before an earlier command responded is then fenced.
+  // Turn: a DELETE waits until every earlier response has been sent and a
+  // cycle without an admission has followed the last filter write, then flips
+  // its tenant's generation and waits for the old one to drain. The Bloom
+  // unit writes a filter word only in an empty cycle, and a lookup admitted
+  // before that cycle can still test the old word, so it must be fenced.
   assign flip_valid_o = head_valid && (head_state_q == HeadReady) && head_turn && head_is_delete &&
-      (rsp_count == '0);
+      (rsp_count == '0) && fw_landed_q;
   assign flip_tenant_o = head.tenant;
   assign go_valid_o = head_valid && head_turn &&
       (((head_state_q == HeadReady) && !head_is_delete) ||
@@ -183,6 +189,7 @@ module swl_update_retire
       head_state_q <= HeadReady;
       epoch_req_q <= 1'b0;
       err_q <= '0;
+      fw_landed_q <= 1'b1;
     end else begin
       if (push) begin
         tail_q <= tail_q + IdxW'(1);
@@ -217,6 +224,12 @@ module swl_update_retire
         epoch_req_q <= 1'b0;
       end else if (head_valid && head_is_epoch && !head_done && !epoch_req_q) begin
         epoch_req_q <= 1'b1;
+      end
+
+      if (fw_valid_o && fw_ready_i) begin
+        fw_landed_q <= 1'b0;
+      end else if (!adm_valid_i) begin
+        fw_landed_q <= 1'b1;
       end
 
       err_q.valid  <= retire && (head_status != UpdOk);
