@@ -279,6 +279,9 @@ module swl_update_ctx
   logic [U-1:0] wr_gnt;
   uidx_t wr_gnt_idx;
   logic [U-1:0] wr_hit;
+  logic w_take;
+  logic w_valid_q;
+  uidx_t w_idx_q;
   bucket_idx_t w_bucket;
   logic [BucketW-1:0] w_data;
   logic [BucketBytes-1:0] w_strb;
@@ -533,15 +536,33 @@ module swl_update_ctx
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .req_i(wr_req),
-      .advance_i(wr_ready_i),
+      .advance_i(w_take),
       .gnt_valid_o(wr_gnt_valid),
       .gnt_o(wr_gnt),
       .gnt_idx_o(wr_gnt_idx)
   );
 
-  assign wr_hit = wr_ready_i ? wr_gnt : '0;
-  assign w_rec  = rec_q[wr_gnt_idx];
-  assign w_ctx  = ctx_q[wr_gnt_idx];
+  // The granted context is registered and its write built in the next cycle.
+  // Its record holds still meanwhile, because it waits for the response.
+  assign w_take = !w_valid_q || wr_ready_i;
+  assign wr_hit = w_take ? wr_gnt : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_valid_q <= 1'b0;
+    end else if (w_take) begin
+      w_valid_q <= wr_gnt_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (w_take && wr_gnt_valid) begin
+      w_idx_q <= wr_gnt_idx;
+    end
+  end
+
+  assign w_rec = rec_q[w_idx_q];
+  assign w_ctx = ctx_q[w_idx_q];
 
   always_comb begin
     bucket_header_t header;
@@ -617,8 +638,8 @@ module swl_update_ctx
     endcase
   end
 
-  assign wr_valid_o = wr_gnt_valid;
-  assign wr_uctx_o  = uctx_t'(wr_gnt_idx);
+  assign wr_valid_o = w_valid_q;
+  assign wr_uctx_o  = uctx_t'(w_idx_q);
   assign wr_addr_o  = {w_bucket, BucketShift'(0)};
   assign wr_data_o  = w_data;
   assign wr_strb_o  = w_strb;
@@ -715,18 +736,29 @@ module swl_update_ctx
                         start_hit[u], rd_hit[u], dec_hit[u], wr_hit[u], b_hit[u], go_hit[u]})
   end
 
-  // Finished commands and turns, to the retirement queue
-  assign done_valid_o  = {b_valid_q && b_done, r_valid_q && dec_done};
-  assign done_ring_o   = {rec_q[b_idx_q].ring, d_rec.ring};
-  assign done_status_o = {b_error_q ? UpdErrWriteResp : UpdOk, dec_status};
-  assign done_step_o   = {b_error_q ? b_step : UpdStepNone, dec_step};
-  assign turn_valid_o  = r_valid_q && dec_turn;
-  assign turn_ring_o   = d_rec.ring;
+  // Finished commands and turns, registered to the retirement queue
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_valid_o <= '0;
+      turn_valid_o <= 1'b0;
+    end else begin
+      done_valid_o <= {b_valid_q && b_done, r_valid_q && dec_done};
+      turn_valid_o <= r_valid_q && dec_turn;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    done_ring_o   <= {rec_q[b_idx_q].ring, d_rec.ring};
+    done_status_o <= {b_error_q ? UpdErrWriteResp : UpdOk, dec_status};
+    done_step_o   <= {b_error_q ? b_step : UpdStepNone, dec_step};
+    turn_ring_o   <= d_rec.ring;
+  end
 
   // Invariants
   `SWL_ASSERT(ReadDataForReader,
               upd_data_valid_i |-> ctx_q[r0_idx].state inside {CtxPrimaryWait, CtxOverflowWait})
   `SWL_ASSERT(WriteResponseForWriter, b_valid_q |-> ctx_q[b_idx_q].state == CtxWriteWait)
+  `SWL_ASSERT(BuiltForWriter, w_valid_q |-> ctx_q[w_idx_q].state == CtxWriteWait)
   `SWL_ASSERT(GoForWaiter, go_valid_i |-> ctx_q[go_uctx_i[UIdxW-1:0]].state == CtxTurn)
   `SWL_ASSERT(ReadIdInRange, upd_data_valid_i |-> 32'(upd_data_i.uctx) < U)
   `SWL_ASSERT(WriteIdInRange, b_valid_i |-> 32'(b_uctx_i) < U)
