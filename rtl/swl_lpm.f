@@ -21,6 +21,8 @@ ${SWL_ROOT}/rtl/units/swl_read_tracker.sv
 ${SWL_ROOT}/rtl/units/swl_completion.sv
 ${SWL_ROOT}/rtl/units/swl_regs_check.sv
 ${SWL_ROOT}/rtl/units/swl_regs_bank.sv
+${SWL_ROOT}/rtl/units/swl_regs_stats.sv
+${SWL_ROOT}/rtl/units/swl_regs_epoch.sv
 ${SWL_ROOT}/rtl/units/swl_regs.sv
 ${SWL_ROOT}/rtl/units/swl_update.sv
 ${SWL_ROOT}/rtl/top/swl_lpm.sv

@@ -1,7 +1,8 @@
-// APB register file. It holds the hash matrix, the live tenant registers and
-// both configuration banks of every tenant, and it gathers the error causes
-// into ERR_STATUS and the interrupt. Every access takes one wait state: we
-// decode the address in the setup cycle, read, check and commit a write in
+// APB register file. It holds the hash matrix, the live tenant registers,
+// both configuration banks and the statistics of every tenant, serves epoch
+// switches, and gathers the error causes into ERR_STATUS and the interrupt.
+// Every access takes one wait state: we decode the address and pick matrix
+// and statistics words in the setup cycle, read, check and commit a write in
 // the first access cycle, and answer from flops in the second.
 module swl_regs
   import swl_lpm_pkg::*;
@@ -86,11 +87,17 @@ module swl_regs
   localparam int unsigned MatrixBytes = MatrixRows * 8;
   localparam int unsigned TenantAreaBytes = T * TenantStride;
   localparam int unsigned BankAreaBytes = T * BankTenantStride;
+  localparam int unsigned StatsShift = $clog2(StatsStride);
+  localparam int unsigned StatsAreaBytes = T * StatsStride;
+  localparam int unsigned CounterShift = 3;
+  localparam int unsigned CounterIdxW = 3;
+  localparam int unsigned NumCounters = 5;
 
   typedef logic [GlobalShift-1:0] global_offset_t;
   typedef logic [TenantShift-1:0] tenant_offset_t;
   typedef logic [FamilyShift-1:0] fam_offset_t;
   typedef logic [TenantIdxW-1:0] tenant_idx_t;
+  typedef logic [StatsShift-1:0] stats_offset_t;
 
   localparam global_offset_t OffId = RegId[GlobalShift-1:0];
   localparam global_offset_t OffCtrl = RegCtrl[GlobalShift-1:0];
@@ -111,6 +118,8 @@ module swl_regs
   localparam tenant_offset_t OffWindowLog2 = tenant_offset_t'(TenantWindowLog2Offset);
   localparam tenant_offset_t OffCharged = tenant_offset_t'(TenantChargedOffset);
   localparam tenant_offset_t OffTenantStatus = tenant_offset_t'(TenantStatusOffset);
+  localparam stats_offset_t OffStatClear = stats_offset_t'(StatClearOffset);
+  localparam int unsigned StatClearBit = 0;
 
   // TENANT_CTRL and TENANT_STATUS bits
   localparam int unsigned CtrlEnableBit = 0;
@@ -122,7 +131,8 @@ module swl_regs
     AreaGlobal,
     AreaMatrix,
     AreaTenant,
-    AreaBank
+    AreaBank,
+    AreaStats
   } area_e;
 
   typedef struct packed {
@@ -155,7 +165,11 @@ module swl_regs
   logic [ApbAddrW-1:0] matrix_offset;
   logic [ApbAddrW-1:0] tenant_offset;
   logic [ApbAddrW-1:0] bank_offset;
+  logic [ApbAddrW-1:0] stats_offset;
   logic [BankShift-1:0] in_bank;
+  stats_offset_t in_stats;
+  logic [CounterIdxW-1:0] counter;
+  logic is_counter;
   logic fam_mapped;
   logic bank_reg_mapped;
   decode_t dec_d;
@@ -164,6 +178,10 @@ module swl_regs
   assign matrix_offset = paddr_i - RegMatrixBase;
   assign tenant_offset = paddr_i - RegTenantBase;
   assign bank_offset = paddr_i - RegBankBase;
+  assign stats_offset = paddr_i - RegStatsBase;
+  assign in_stats = stats_offset[StatsShift-1:0];
+  assign counter = in_stats[CounterShift+:CounterIdxW];
+  assign is_counter = (32'(counter) < NumCounters);
   assign in_bank = bank_offset[BankShift-1:0];
   assign fam_mapped = fam_reg_mapped(in_bank[FamilyShift-1:0]);
   assign bank_reg_mapped = (32'(in_bank) == BankBudgetOffset) ||
@@ -191,11 +209,45 @@ module swl_regs
         dec_d.area   = AreaBank;
         dec_d.tenant = bank_offset[BankTenantShift+:TenantIdxW];
         dec_d.bank   = bank_offset[BankShift];
+      end else if (paddr_i >= RegStatsBase && 32'(stats_offset) < StatsAreaBytes &&
+                   (is_counter || in_stats == OffStatClear)) begin
+        dec_d.area = AreaStats;
+        dec_d.tenant = stats_offset[StatsShift+:TenantIdxW];
+        dec_d.read_only = is_counter;
       end
     end
   end
 
+  // Matrix and statistics words are picked here, a cycle ahead of the other
+  // registers, to keep their wide selects out of the access cycle
+  matrix_t matrix_q;
+  logic [RowW-1:0] setup_row;
+  logic [HashW-1:0] setup_row_word;
+  logic [DataW-1:0] stats_word;
+  logic [DataW-1:0] early_word_d;
+
+  assign setup_row = matrix_offset[RowShift+:RowW];
+
+  always_comb begin
+    setup_row_word = '0;
+    for (int unsigned r = 0; r < MatrixRows; r++) begin
+      if (setup_row == RowW'(r)) begin
+        setup_row_word = matrix_q[r];
+      end
+    end
+  end
+
+  always_comb begin
+    unique case (dec_d.area)
+      AreaMatrix:
+      early_word_d = paddr_i[HalfBit] ? setup_row_word[HashW-1:32] : setup_row_word[31:0];
+      AreaStats: early_word_d = stats_word;
+      default: early_word_d = '0;
+    endcase
+  end
+
   decode_t dec_q;
+  logic [DataW-1:0] early_word_q;
   logic write_q;
   logic strobe_full_q;
   logic [DataW-1:0] wdata_q;
@@ -213,6 +265,7 @@ module swl_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dec_q <= '0;
+      early_word_q <= '0;
       write_q <= 1'b0;
       strobe_full_q <= 1'b0;
       wdata_q <= '0;
@@ -220,6 +273,7 @@ module swl_regs
     end else begin
       if (capture) begin
         dec_q <= dec_d;
+        early_word_q <= early_word_d;
         write_q <= pwrite_i;
         strobe_full_q <= (pstrb_i == 4'b1111);
         wdata_q <= pwdata_i;
@@ -264,7 +318,6 @@ module swl_regs
   logic [NumErr-1:0] irq_mask_q;
   tenant_t err_tenant_q;
   weight_t update_weight_q;
-  matrix_t matrix_q;
   logic irq_q;
 
   logic [T-1:0] tenant_enable_q;
@@ -281,10 +334,7 @@ module swl_regs
   logic [T-1:0][1:0][1:0][TableLog2W-1:0] table_log2;
   logic [T-1:0][1:0][DataW-1:0] bank_word;
 
-  // Drain state belongs to the update engine and reads as zero without it
   logic [T-1:0] drain_busy;
-
-  assign drain_busy = '0;
 
   // Access selects
 
@@ -295,6 +345,7 @@ module swl_regs
   logic is_matrix;
   logic is_tenant;
   logic is_bank;
+  logic is_stats;
 
   assign global_offset = dec_q.addr[GlobalShift-1:0];
   assign tenant_reg = dec_q.addr[TenantShift-1:0];
@@ -303,6 +354,7 @@ module swl_regs
   assign is_matrix = (dec_q.area == AreaMatrix);
   assign is_tenant = (dec_q.area == AreaTenant);
   assign is_bank = (dec_q.area == AreaBank);
+  assign is_stats = (dec_q.area == AreaStats);
 
   // Guarantee raise: the sum of max(guarantee, charged) with the new value
 
@@ -388,7 +440,6 @@ module swl_regs
 
   logic [DataW-1:0] global_word;
   logic [DataW-1:0] tenant_word;
-  logic [HashW-1:0] matrix_row;
 
   always_comb begin
     global_word = '0;
@@ -430,20 +481,10 @@ module swl_regs
     endcase
   end
 
-  // A loop rather than an index, so that row numbers past the matrix read as zero
-  always_comb begin
-    matrix_row = '0;
-    for (int unsigned r = 0; r < MatrixRows; r++) begin
-      if (dec_q.row == RowW'(r)) begin
-        matrix_row = matrix_q[r];
-      end
-    end
-  end
-
   always_comb begin
     unique case (dec_q.area)
       AreaGlobal: read_word = global_word;
-      AreaMatrix: read_word = dec_q.addr[HalfBit] ? matrix_row[HashW-1:32] : matrix_row[31:0];
+      AreaMatrix, AreaStats: read_word = early_word_q;
       AreaTenant: read_word = tenant_word;
       AreaBank: read_word = bank_word[tenant][dec_q.bank];
       default: read_word = '0;
@@ -458,6 +499,7 @@ module swl_regs
   logic [NumErr-1:0] err_status_d;
   logic [NumErr-1:0] irq_mask_d;
   tenant_t err_tenant_d;
+  err_event_t drain_done;
 
   assign global_write = commit && is_global;
 
@@ -466,6 +508,8 @@ module swl_regs
     err_set[ErrCreditOverflow] = credit_overflow_i.valid;
     err_set[ErrReadResp] = read_resp_err_i.valid;
     err_set[ErrOverflowWindow] = window_err_i.valid;
+    err_set[ErrDrainDone] = drain_done.valid;
+    err_set[ErrUpdate] = update_err_i.valid;
     err_set[ErrBadTenant] = bad_tenant_i.valid;
   end
 
@@ -477,6 +521,10 @@ module swl_regs
       err_tenant_d = read_resp_err_i.tenant;
     end else if (window_err_i.valid) begin
       err_tenant_d = window_err_i.tenant;
+    end else if (drain_done.valid) begin
+      err_tenant_d = drain_done.tenant;
+    end else if (update_err_i.valid) begin
+      err_tenant_d = update_err_i.tenant;
     end else if (bad_tenant_i.valid) begin
       err_tenant_d = bad_tenant_i.tenant;
     end else begin
@@ -530,6 +578,68 @@ module swl_regs
     end
   end
 
+  // Statistics
+
+  logic stats_capture;
+  logic stats_clear;
+
+  assign stats_capture = capture && !pwrite_i && (dec_d.area == AreaStats);
+  assign stats_clear = commit && is_stats &&
+                       (dec_q.addr[StatsShift-1:0] == OffStatClear) && wdata_q[StatClearBit];
+
+  swl_regs_stats #(
+      .Cfg(Cfg)
+  ) u_stats (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .lookup_stat_i(lookup_stat_i),
+      .read_stat_i(read_stat_i),
+      .fp_read_stat_i(fp_read_stat_i),
+      .adm_stall_i(adm_stall_i),
+      .credit_stall_i(credit_stall_i),
+      .rd_capture_i(stats_capture),
+      .rd_tenant_i(dec_d.tenant),
+      .rd_counter_i(counter),
+      .rd_high_i(paddr_i[HalfBit]),
+      .rd_data_o(stats_word),
+      .clear_valid_i(stats_clear),
+      .clear_tenant_i(tenant)
+  );
+
+  // Epoch switches, never decided in the first access cycle of an APB access
+
+  logic flip_valid;
+  tenant_idx_t flip_tenant;
+  logic [T-1:0][WindowBaseW-1:0] window_mask_base;
+
+  for (genvar t = 0; t < T; t++) begin : gen_window_mask
+    assign window_mask_base[t] = window_mask_q[t][AddrW-1:BucketShift];
+  end
+
+  swl_regs_epoch #(
+      .Cfg(Cfg)
+  ) u_epoch (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .req_valid_i(epoch_req_valid_i),
+      .req_tenant_i(epoch_req_tenant_i),
+      .rsp_valid_o(epoch_rsp_valid_o),
+      .rsp_status_o(epoch_rsp_status_o),
+      .hold_i(access_first),
+      .bank_cfg_i(bank_cfg),
+      .region_log2_i(region_log2),
+      .table_log2_i(table_log2),
+      .window_base_i(window_base_q),
+      .window_log2_i(window_log2_q),
+      .window_mask_i(window_mask_base),
+      .active_bank_i(active_bank_q),
+      .bank_busy_i(bank_busy_i),
+      .flip_valid_o(flip_valid),
+      .flip_tenant_o(flip_tenant),
+      .drain_busy_o(drain_busy),
+      .drain_done_o(drain_done)
+  );
+
   // Live tenant registers
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -542,25 +652,30 @@ module swl_regs
       window_base_q <= '0;
       window_log2_q <= '0;
       window_mask_q <= '0;
-    end else if (commit && is_tenant) begin
-      unique case (tenant_reg)
-        OffTenantCtrl: begin
-          tenant_enable_q[tenant] <= wdata_q[CtrlEnableBit];
-          active_bank_q[tenant]   <= wdata_q[CtrlBankBit];
-        end
-        OffWeight: weight_q[tenant] <= wdata_q[WeightW-1:0];
-        OffGuarantee: guarantee_q[tenant] <= wdata_q[QuotaW-1:0];
-        OffSharedMax: shared_max_q[tenant] <= wdata_q[QuotaW-1:0];
-        OffWindowLo: window_base_q[tenant][31-BucketShift:0] <= wdata_q[31:BucketShift];
-        OffWindowHi: begin
-          window_base_q[tenant][WindowBaseW-1:32-BucketShift] <= wdata_q[AddrW-33:0];
-        end
-        OffWindowLog2: begin
-          window_log2_q[tenant] <= wdata_q[WindowLog2W-1:0];
-          window_mask_q[tenant] <= window_mask(wdata_q[WindowLog2W-1:0]);
-        end
-        default: ;
-      endcase
+    end else begin
+      if (commit && is_tenant) begin
+        unique case (tenant_reg)
+          OffTenantCtrl: begin
+            tenant_enable_q[tenant] <= wdata_q[CtrlEnableBit];
+            active_bank_q[tenant]   <= wdata_q[CtrlBankBit];
+          end
+          OffWeight: weight_q[tenant] <= wdata_q[WeightW-1:0];
+          OffGuarantee: guarantee_q[tenant] <= wdata_q[QuotaW-1:0];
+          OffSharedMax: shared_max_q[tenant] <= wdata_q[QuotaW-1:0];
+          OffWindowLo: window_base_q[tenant][31-BucketShift:0] <= wdata_q[31:BucketShift];
+          OffWindowHi: begin
+            window_base_q[tenant][WindowBaseW-1:32-BucketShift] <= wdata_q[AddrW-33:0];
+          end
+          OffWindowLog2: begin
+            window_log2_q[tenant] <= wdata_q[WindowLog2W-1:0];
+            window_mask_q[tenant] <= window_mask(wdata_q[WindowLog2W-1:0]);
+          end
+          default: ;
+        endcase
+      end
+      if (flip_valid) begin
+        active_bank_q[flip_tenant] <= !active_bank_q[flip_tenant];
+      end
     end
   end
 
@@ -631,15 +746,24 @@ module swl_regs
   `SWL_ASSERT_KNOWN(ResponseKnown, pready_o ? {pslverr_o, prdata_o} : '0)
   `SWL_ASSERT_KNOWN(IrqKnown, irq_o)
   `SWL_ASSERT_KNOWN(CausesKnown, {credit_overflow_i.valid, read_resp_err_i.valid,
-                                  window_err_i.valid, bad_tenant_i.valid})
+                                  window_err_i.valid, drain_done.valid, update_err_i.valid,
+                                  bad_tenant_i.valid})
 
-  // Refused writes change nothing, and enabled tenants keep bank and window
+  // Refused writes change nothing, and enabled tenants keep their bank
+  // unless an epoch switch flips it
   `SWL_ASSERT(RefusedLeavesMatrix, pslverr_o |-> $stable(matrix_q))
   `SWL_ASSERT(RefusedLeavesTenants, pslverr_o |-> $stable(tenant_cfg_o))
   `SWL_ASSERT(RefusedLeavesBanks, pslverr_o |-> $stable(bank_cfg))
   `SWL_ASSERT(MatrixFrozenWhileEnabled, $past(engine_enable_q) |-> $stable(matrix_q))
   for (genvar t = 0; t < T; t++) begin : gen_tenant_check
-    `SWL_ASSERT(EnabledKeepsBank, tenant_enable_q[t] |=> $stable(active_bank_q[t]))
+`ifndef SYNTHESIS
+    logic flipped;
+
+    assign flipped = flip_valid && (flip_tenant == tenant_idx_t'(t));
+
+    `SWL_ASSERT(EnabledKeepsBank, tenant_enable_q[t] && !flipped |=> $stable(active_bank_q[t]))
+`endif
+    `SWL_ASSERT(DrainingKeepsBanks, drain_busy[t] |=> $stable(bank_cfg[t]))
     `SWL_ASSERT(EnabledKeepsWindow,
                 tenant_enable_q[t] |=> $stable(window_base_q[t]) && $stable(window_log2_q[t]))
     for (genvar b = 0; b < 2; b++) begin : gen_bank_check
@@ -648,23 +772,7 @@ module swl_regs
     end
     `SWL_ASSERT(WindowMaskDerived, window_mask_q[t] == window_mask(window_log2_q[t]))
   end
+  `SWL_ASSERT(NoFlipUnderApb, flip_valid |-> !access_first)
   `SWL_ASSERT(IrqFollowsStatus, irq_q == |(err_status_q & irq_mask_q))
-
-  // Statistics and epoch switches are not built yet
-  assign epoch_rsp_valid_o  = 1'b0;
-  assign epoch_rsp_status_o = UpdOk;
-
-  logic unused_pending;
-
-  assign unused_pending = ^{
-    update_err_i,
-    lookup_stat_i,
-    read_stat_i,
-    fp_read_stat_i,
-    adm_stall_i,
-    credit_stall_i,
-    epoch_req_valid_i,
-    epoch_req_tenant_i
-  };
 
 endmodule

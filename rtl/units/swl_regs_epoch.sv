@@ -1,0 +1,257 @@
+// Epoch switches requested by the update engine, and the drains they start.
+// We take the tenant of a held request into a flop, then decide in a later
+// cycle without an APB commit: drain busy, the configuration checks of the
+// shadow bank and the renumbering rule give the status, and a passing switch
+// flips ACTIVE_BANK at the end of that cycle and starts the drain. The
+// response follows one cycle later, and a drain ends when the old bank has
+// left use.
+module swl_regs_epoch
+  import swl_lpm_pkg::*;
+#(
+    parameter cfg_t Cfg = CfgLarge,
+    localparam int unsigned T = Cfg.num_tenants,
+    localparam int unsigned TenantIdxW = (T > 1) ? $clog2(T) : 1,
+    localparam int unsigned RegionLog2W = 4,
+    localparam int unsigned TableLog2W = 6,
+    localparam int unsigned WindowLog2W = 6,
+    localparam int unsigned WindowBaseW = AddrW - $clog2(BucketBytes)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Switch requests from the update engine
+    input logic req_valid_i,
+    input tenant_t req_tenant_i,
+    output logic rsp_valid_o,
+    output update_status_e rsp_status_o,
+
+    // APB access in its first access cycle
+    input logic hold_i,
+
+    // Tenant configuration
+    input bank_cfg_t [T-1:0][1:0] bank_cfg_i,
+    input logic [T-1:0][1:0][1:0][RegionLog2W-1:0] region_log2_i,
+    input logic [T-1:0][1:0][1:0][TableLog2W-1:0] table_log2_i,
+    input logic [T-1:0][WindowBaseW-1:0] window_base_i,
+    input logic [T-1:0][WindowLog2W-1:0] window_log2_i,
+    input logic [T-1:0][WindowBaseW-1:0] window_mask_i,
+    input logic [T-1:0] active_bank_i,
+    input logic [T-1:0][1:0] bank_busy_i,
+
+    // Bank flip
+    output logic flip_valid_o,
+    output logic [TenantIdxW-1:0] flip_tenant_o,
+
+    // Drains
+    output logic [T-1:0] drain_busy_o,
+    output err_event_t drain_done_o
+);
+
+  `include "swl_assert.svh"
+
+  localparam int unsigned NB = Cfg.num_banks;
+
+  // An admission in the flip cycle is stamped with the old bank and reaches
+  // bank_busy_i one cycle later and our registered copy two cycles later. We
+  // wait three cycles before looking at it, one more than needed.
+  localparam int unsigned DrainSettle = 3;
+  localparam int unsigned SettleW = $clog2(DrainSettle + 1);
+
+  typedef logic [TenantIdxW-1:0] tenant_idx_t;
+  typedef logic [SettleW-1:0] settle_t;
+
+  typedef enum logic [1:0] {
+    SwitchIdle,
+    SwitchDecide,
+    SwitchRespond
+  } switch_state_e;
+
+  // Request
+
+  switch_state_e state_q;
+  switch_state_e state_d;
+  tenant_idx_t tenant_q;
+  update_status_e status_q;
+  update_status_e status;
+  logic decide;
+
+  assign decide = (state_q == SwitchDecide) && !hold_i;
+
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      SwitchIdle: begin
+        if (req_valid_i) begin
+          state_d = SwitchDecide;
+        end
+      end
+      SwitchDecide: begin
+        if (decide) begin
+          state_d = SwitchRespond;
+        end
+      end
+      SwitchRespond: state_d = SwitchIdle;
+      default: state_d = SwitchIdle;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q  <= SwitchIdle;
+      tenant_q <= '0;
+      status_q <= UpdOk;
+    end else begin
+      state_q <= state_d;
+      if (state_q == SwitchIdle) begin
+        tenant_q <= req_tenant_i[TenantIdxW-1:0];
+      end
+      if (decide) begin
+        status_q <= status;
+      end
+    end
+  end
+
+  assign rsp_valid_o  = (state_q == SwitchRespond);
+  assign rsp_status_o = status_q;
+
+  // Shadow bank checks
+
+  logic active;
+  logic shadow;
+  bank_cfg_t new_cfg;
+  family_cfg_t [1:0] old_family;
+  logic check_pass;
+
+  assign active = active_bank_i[tenant_q];
+  assign shadow = !active;
+  assign new_cfg = bank_cfg_i[tenant_q][shadow];
+  assign old_family = bank_cfg_i[tenant_q][active].family;
+
+  swl_regs_check #(
+      .Cfg(Cfg)
+  ) u_check (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .bank_i(new_cfg),
+      .region_log2_i(region_log2_i[tenant_q][shadow]),
+      .table_log2_i(table_log2_i[tenant_q][shadow]),
+      .window_base_i(window_base_i[tenant_q]),
+      .window_log2_i(window_log2_i[tenant_q]),
+      .window_mask_i(window_mask_i[tenant_q]),
+      .pass_o(check_pass)
+  );
+
+  // Lengths may change only in a fresh region, since lookups of the old bank
+  // keep reading the region while they drain
+  logic [1:0] overlap;
+  logic [1:0] relength;
+  logic renumber_clash;
+
+  for (genvar f = 0; f < 2; f++) begin : gen_family
+    word_t span;
+
+    assign span = new_cfg.family[f].region_mask | old_family[f].region_mask;
+    assign overlap[f] = ((new_cfg.family[f].region_base ^ old_family[f].region_base) & ~span) == '0;
+    assign relength[f] = (new_cfg.family[f].lengths[NB-1:0] != old_family[f].lengths[NB-1:0]);
+  end
+
+  assign renumber_clash = |(overlap & relength);
+
+  // Decision
+
+  logic [T-1:0] drain_busy_q;
+
+  always_comb begin
+    if (drain_busy_q[tenant_q]) begin
+      status = UpdErrDrainBusy;
+    end else if (!check_pass || renumber_clash) begin
+      status = UpdErrConfig;
+    end else begin
+      status = UpdOk;
+    end
+  end
+
+  assign flip_valid_o  = decide && (status == UpdOk);
+  assign flip_tenant_o = tenant_q;
+
+  // Drains
+
+  logic [T-1:0][1:0] bank_busy_q;
+  logic [T-1:0] drain_bank_q;
+  settle_t [T-1:0] settle_q;
+  logic [T-1:0] drain_ready;
+  logic [T-1:0] drain_finish;
+  tenant_idx_t finish_tenant;
+  err_event_t drain_done_q;
+
+  for (genvar t = 0; t < T; t++) begin : gen_drain
+    logic old_busy;
+
+    assign old_busy = bank_busy_q[t][drain_bank_q[t]];
+    assign drain_ready[t] = drain_busy_q[t] && (settle_q[t] == '0) && !old_busy;
+  end
+
+  // One drain ends per cycle, the lowest tenant first, since ERR_TENANT names one
+  always_comb begin
+    drain_finish  = '0;
+    finish_tenant = '0;
+    for (int t = T - 1; t >= 0; t--) begin
+      if (drain_ready[t]) begin
+        drain_finish  = T'(1) << t;
+        finish_tenant = tenant_idx_t'(t);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_busy_q <= '0;
+      drain_busy_q <= '0;
+      drain_bank_q <= '0;
+      settle_q <= '0;
+      drain_done_q <= '0;
+    end else begin
+      bank_busy_q <= bank_busy_i;
+      for (int unsigned t = 0; t < T; t++) begin
+        if (flip_valid_o && (tenant_q == tenant_idx_t'(t))) begin
+          drain_busy_q[t] <= 1'b1;
+          drain_bank_q[t] <= active_bank_i[t];
+          settle_q[t] <= settle_t'(DrainSettle);
+        end else begin
+          if (drain_finish[t]) begin
+            drain_busy_q[t] <= 1'b0;
+          end
+          if (settle_q[t] != '0) begin
+            settle_q[t] <= settle_q[t] - settle_t'(1);
+          end
+        end
+      end
+      drain_done_q.valid  <= |drain_finish;
+      drain_done_q.tenant <= tenant_t'(finish_tenant);
+    end
+  end
+
+  assign drain_busy_o = drain_busy_q;
+  assign drain_done_o = drain_done_q;
+
+  // Request held until its response
+  `SWL_ASSERT_HANDSHAKE(RequestHeld, req_valid_i, rsp_valid_o, req_tenant_i)
+  `SWL_ASSERT_KNOWN(RequestKnown, req_valid_i)
+  `SWL_ASSERT_KNOWN(RequestTenantKnown, req_valid_i ? req_tenant_i : '0)
+  `SWL_ASSERT(RequestTenantInRange, req_valid_i |-> 32'(req_tenant_i) < T)
+  `SWL_ASSERT(ResponseWithRequest, rsp_valid_o |-> req_valid_i)
+  `SWL_ASSERT(DecideWithRequest, state_q == SwitchDecide |-> req_valid_i)
+  `SWL_ASSERT(ResponseOneCycle, rsp_valid_o |=> !rsp_valid_o)
+  `SWL_ASSERT(ResponseStatusKnown,
+              rsp_valid_o |-> rsp_status_o inside {UpdOk, UpdErrDrainBusy, UpdErrConfig})
+
+  // Flips and drains
+  `SWL_ASSERT(NoFlipUnderApb, flip_valid_o |-> !hold_i)
+  `SWL_ASSERT(NoFlipWhileDraining, flip_valid_o |-> !drain_busy_q[tenant_q])
+  `SWL_ASSERT(FlipStartsDrain, flip_valid_o |=> drain_busy_q[$past(tenant_q)])
+  `SWL_ASSERT_ONEHOT0(OneDrainEnds, drain_finish)
+  `SWL_ASSERT(DrainEndsOnce,
+              drain_done_q.valid |-> !drain_busy_q[drain_done_q.tenant[TenantIdxW-1:0]])
+  `SWL_ASSERT(DrainWaitsForBank, drain_finish != '0 |-> (drain_finish & ~drain_busy_q) == '0)
+
+endmodule
