@@ -520,12 +520,15 @@ Register file
 The register file (``swl_regs``) is an APB4 subordinate with one wait state
 on every access. We decode the address in the setup cycle, so the first
 access cycle starts from registered decode fields (region, tenant, bank,
-matrix row, read-only) and from the captured write data and strobes. In that
-cycle the read mux selects the addressed word, every refusal condition is
-evaluated, and an accepted write is committed. PRDATA, PSLVERR and PREADY
-are registered, so the second access cycle answers from flops. Because the
-check and the commit fall in the same cycle, a datapath input such as
-``bank_busy`` or ``idle`` cannot change between them.
+matrix row, read-only) and from the captured write data and strobes. The two
+widest read selects, the matrix (137 rows) and the statistics (five counters
+per tenant), are also made in the setup cycle and captured with the decode,
+so the access cycle only picks that word. In the first access cycle the read
+mux selects the addressed word, every refusal condition is evaluated, and an
+accepted write is committed. PRDATA, PSLVERR and PREADY are registered, so
+the second access cycle answers from flops. Because the check and the commit
+fall in the same cycle, a datapath input such as ``bank_busy`` or ``idle``
+cannot change between them.
 
 Each tenant bank is a ``swl_regs_bank`` instance, two per tenant. It keeps
 the written fields and, beside them, the derived values the datapath uses:
@@ -543,12 +546,61 @@ The guarantee check sums, over all tenants, the larger of the guarantee (the
 new value for the written tenant) and the charged count, plus the shared
 contexts in use.
 
-Error causes arrive as one-cycle pulses. Each sets its ``ERR_STATUS`` bit,
-and the tenant of the lowest set cause is recorded in ``ERR_TENANT``. A set
-and a write-1-to-clear in the same cycle leave the bit set. ``irq_o`` is
-registered from the next state of ``ERR_STATUS`` and ``IRQ_MASK``.
+Error causes arrive as one-cycle pulses, ``update_err`` from the update
+engine and the drain ends from the switch logic among them. Each sets its
+``ERR_STATUS`` bit, and the tenant of the lowest set cause is recorded in
+``ERR_TENANT``. A set and a write-1-to-clear in the same cycle leave the bit
+set. ``irq_o`` is registered from the next state of ``ERR_STATUS`` and
+``IRQ_MASK``.
 
-The large build holds about 41,000 flops here: 31,000 in the configuration
-banks, 8,800 in the hash matrix and 1,800 in the live tenant registers.
+The statistics (``swl_regs_stats``) register their five event inputs and add
+them in the next cycle, so the adders start from flops whatever the sending
+unit's timing. Lookup, read and false-positive events carry a tenant and a
+count of 1 or 2, and the stall inputs are one bit per tenant. Every counter
+is a 48-bit register with a small increment, which fits the cycle easily. A
+clear zeroes the adder's input rather than its output, so an event of the
+same cycle survives it. Each counter has a 16-bit holding register that its
+LO read loads from bits 47:32 in the setup cycle, at the same edge that
+captures bits 31:0 for PRDATA, so the pair is one snapshot. We chose one
+holding register per counter over one per tenant, so that two programs
+reading different counters of a tenant cannot tear each other's values.
+
+Epoch switches (``swl_regs_epoch``) come from the update engine as a
+request held until our one-cycle response. We register the tenant, then
+decide in the next cycle that is not the first access cycle of an APB
+access, which keeps every APB check and commit and every switch in separate
+cycles. The decision uses a second ``swl_regs_check`` instance on the shadow
+bank, plus the renumbering test, which compares the two banks' regions of
+each family with the same mask test as above and their length codes slot by
+slot. An accepted switch inverts ``ACTIVE_BANK`` at the end of the decision
+cycle and the response follows a cycle later, for example:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - what happens
+   * - 0
+     - request seen, tenant registered
+   * - 1
+     - an APB access is in its first access cycle, the switch waits
+   * - 2
+     - checks pass, ``ACTIVE_BANK`` and ``DRAIN_BUSY`` change at the end of the cycle
+   * - 3
+     - response to the update engine
+   * - 6 or later
+     - old bank seen idle, ``DRAIN_BUSY`` cleared and ``DRAIN_DONE`` raised at the end of the cycle
+
+The drain of a tenant remembers which bank it waits for and looks at a
+registered copy of ``bank_busy`` only after a settle count of three cycles.
+An admission in the flip cycle is stamped with the old bank, and it shows in
+``bank_busy`` one cycle later and in our copy two cycles later, so without
+the wait a drain could end under a lookup that still uses the old bank.
+Drains that become ready together end one per cycle, lowest tenant first,
+because ``ERR_TENANT`` can name only one.
+
+The large build holds about 47,000 flops here: 31,000 in the configuration
+banks, 8,800 in the hash matrix, 5,100 in the statistics (3,840 counter bits
+and 1,280 holding bits) and 1,800 in the live tenant registers.
 About 5,600 of them are the stored masks and slot valid bits, which could be
 replaced by decoders at a small timing cost to the consumers.

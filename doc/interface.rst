@@ -62,10 +62,19 @@ come from flops, so they rise on the third rising edge after ``rst_ni``
 rises. No port needs a longer initialization period; a partner simply waits
 for ready.
 
-A reset discards every lookup in flight, every result not yet sent, every
-credit and all configuration. The AXI4 memory subordinate and both stream
-partners must be reset together with the block, because reads outstanding at
-the memory would otherwise return to a block that no longer expects them.
+A reset in the middle of traffic discards everything the block holds:
+lookups in flight and queued, reads outstanding at the memory, results not
+yet sent, credits, update commands and their responses, epoch switch drains,
+statistics and all configuration. The AXI4 memory subordinate and the
+partners of the lookup, result, credit and update streams must be reset
+together with the block, because a response to a request from before the
+reset would otherwise reach a block that no longer expects it. After the
+reset the block is in the same state as after power-up.
+
+An update command that had no response may have written part of its
+buckets, always in the order of the update ordering rules, so every bucket
+still reads as the state before or after the command. Software sends such a
+command again, and a repeated DELETE may then answer ``UpdErrNotFound``.
 
 Ports
 -----
@@ -393,8 +402,7 @@ returned, and nothing changes, for the cases listed under each register and
 for:
 
 * any access to an address that is not listed, including addresses that are
-  not a multiple of four and the statistics space at 0x8000, which is
-  reserved for per-tenant counters (reads then return zero);
+  not a multiple of four (reads then return zero);
 * a write to a read-only register;
 * a write with a PSTRB other than 1111.
 
@@ -527,6 +535,9 @@ following writes return PSLVERR:
   the larger of the guarantee (the new value for this tenant) and
   ``CHARGED``, plus ``SHARED_IN_USE``, is at most ``C``.
 
+An epoch switch inverts ``ACTIVE_BANK`` also while ``ENABLE`` is set (see
+Epoch switches).
+
 Contexts are taken from the guarantee while ``CHARGED`` is below
 ``GUARANTEE``. Otherwise a context is taken from the shared pool while the
 tenant holds fewer shared contexts than ``SHARED_MAX`` and the pool is not
@@ -597,6 +608,105 @@ A bank and window pass when all of these hold:
   not checked;
 * the budget is 1 to ``B_MAX``.
 
+Statistics
+~~~~~~~~~~
+
+Tenant ``t`` has five 48-bit counters at ``0x8000 + 0x40 t``. Each counter
+has a LO word (bits 31:0) at its offset and a HI word (bits 47:32, in bits
+15:0) four bytes above it. Counters are zero after reset and wrap to zero
+after 2^48 - 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - counts
+   * - 0x00, 0x04
+     - ``LOOKUPS``
+     - RO
+     - lookups of the tenant admitted, disabled lookups included
+   * - 0x08, 0x0C
+     - ``READS``
+     - RO
+     - bucket reads of the tenant's lookups, primary and overflow, one per AR
+       handshake
+   * - 0x10, 0x14
+     - ``FP_READS``
+     - RO
+     - reads of candidates that resolved as MISS: one for a primary read, two
+       when an overflow read followed it
+   * - 0x18, 0x1C
+     - ``ADM_STALL``
+     - RO
+     - cycles in which the tenant had a lookup queued and no context could be
+       charged to it
+   * - 0x20, 0x24
+     - ``CREDIT_STALL``
+     - RO
+     - cycles in which the tenant's oldest lookup was decided and the tenant
+       had no credit
+   * - 0x28
+     - ``STAT_CLEAR``
+     - WO
+     - 0 ``CLEAR``: writing 1 clears the tenant's five counters. Reads return
+       zero
+
+A read of a LO word returns bits 31:0 and, in the same cycle, copies bits
+47:32 of that counter into the counter's own holding register. A read of the
+HI word returns the holding register. Software reads LO and then HI and gets
+one 48-bit value, even when the counter carries into bit 32 in between and
+when reads of other counters come between the two. A HI read returns bits
+47:32 as they were at the last LO read of the same counter, or zero when
+there was none since reset. For example, with the counter at
+0x0000_FFFF_FFFF, a LO read returns 0xFFFF_FFFF, and a HI read after any
+number of further events still returns 0x0000.
+
+A read returns the count as of the APB setup cycle, which includes every
+event up to two cycles before that cycle. A write of ``STAT_CLEAR`` with bit
+0 set takes effect at the end of its first access cycle. An event that
+reaches the counter in that same cycle is counted after the clear, so the
+counter then holds 1 (or 2 for ``FP_READS``). The holding registers are not
+cleared. Writes to the counter words return PSLVERR, as for every read-only
+register, and so do the unused offsets 0x2C to 0x3C.
+
+Epoch switches
+~~~~~~~~~~~~~~
+
+An ``EPOCH_SWITCH`` command asks to make the tenant's shadow bank, the one
+that ``ACTIVE_BANK`` does not name, the active bank. Its status is
+``UpdErrDrainBusy`` while the tenant's drain is busy. Otherwise it is
+``UpdErrConfig`` when either of these holds:
+
+* the shadow bank and the tenant's window fail the configuration checks;
+* for a family, the shadow bank's filter region overlaps the active bank's
+  region of the same family, and some slot ``j`` has different length codes
+  in the two banks (which includes a slot that is valid in one bank only).
+
+Otherwise the status is ``UpdOk``, and ``ACTIVE_BANK`` is inverted at the
+end of one cycle. Lookups admitted up to that cycle use the old bank, and
+later ones the new bank. A switch works the same way for a disabled tenant.
+Regions of the other family are not compared, so software must keep a new
+region clear of the other family's active region itself.
+
+An accepted switch sets the tenant's bit of ``DRAIN_BUSY`` (and
+``TENANT_STATUS`` bit 2) together with the flip. The bit is cleared once
+the old bank is no longer in use, and no earlier than four cycles after the
+flip, and its clearing sets ``ERR_STATUS.DRAIN_DONE`` with the tenant in
+``ERR_TENANT``. Drains that end together are cleared one per cycle, the
+lowest tenant first. While the bit is set, writes to either bank of the
+tenant return PSLVERR and a further switch of the tenant gets
+``UpdErrDrainBusy``. Note that a tenant whose lookups cannot complete, for
+example one out of credits, keeps its drain busy until they do.
+
+A switch is never decided in the first access cycle of an APB access, the
+cycle in which a write is checked and takes effect, and waits one cycle
+instead. An APB write and a switch that arrive together are therefore
+ordered with the write first, and the switch's checks see what the write
+changed. An APB access whose first access cycle comes after the flip sees the
+new ``ACTIVE_BANK`` and ``DRAIN_BUSY``.
+
 Errors and interrupt
 --------------------
 
@@ -627,9 +737,12 @@ Errors and interrupt
 
 Each cause sets its bit of ``ERR_STATUS`` and records the tenant in
 ``ERR_TENANT``. When several causes arrive in one cycle, the tenant of the
-lowest cause bit is recorded. ``READ_RESP`` and ``OVERFLOW_WINDOW`` are raised by every read
-concerned, including reads of a lookup that was already decided. ``irq_o`` is high while ``ERR_STATUS & IRQ_MASK`` is
-non-zero.
+lowest cause bit is recorded. ``READ_RESP`` and ``OVERFLOW_WINDOW`` are
+raised by every read concerned, including reads of a lookup that was already
+decided. ``UPDATE`` is raised once for every command that retires with an
+error status, and ``DRAIN_DONE`` once for every drain. A cause that arrives
+in the cycle of its write-1-to-clear stays set. ``irq_o`` is high while
+``ERR_STATUS & IRQ_MASK`` is non-zero.
 
 Updates
 -------

@@ -122,4 +122,24 @@
 #define SWL_LPM_DEFAULT_NEXTHOP_MASK 0xFFFFFFu
 #define SWL_LPM_BUDGET_MASK 0x3Fu
 
+/* Per-tenant statistics: 48-bit counters that wrap. Read LO, then HI, which
+ * returns bits 47:32 as they were at that LO read. */
+#define SWL_LPM_STATS_BASE 0x8000u
+#define SWL_LPM_STATS_STRIDE 0x40u
+#define SWL_LPM_STATS_REG(t, offset) \
+  (SWL_LPM_STATS_BASE + (t) * SWL_LPM_STATS_STRIDE + (offset))
+
+#define SWL_LPM_STAT_LOOKUPS 0x00u
+#define SWL_LPM_STAT_READS 0x08u
+#define SWL_LPM_STAT_FP_READS 0x10u
+#define SWL_LPM_STAT_ADM_STALL 0x18u
+#define SWL_LPM_STAT_CREDIT_STALL 0x20u
+#define SWL_LPM_STAT_CLEAR 0x28u
+#define SWL_LPM_STAT_LO(counter) (counter)
+#define SWL_LPM_STAT_HI(counter) ((counter) + 4u)
+
+#define SWL_LPM_STAT_WIDTH 48u
+#define SWL_LPM_STAT_HI_MASK 0xFFFFu
+#define SWL_LPM_STAT_CLEAR_ALL (1u << 0)
+
 #endif /* SWL_LPM_REGS_H */
