@@ -520,15 +520,12 @@ Register file
 The register file (``swl_regs``) is an APB4 subordinate with one wait state
 on every access. We decode the address in the setup cycle, so the first
 access cycle starts from registered decode fields (region, tenant, bank,
-matrix row, read-only) and from the captured write data and strobes. The two
-widest read selects, the matrix (137 rows) and the statistics (five counters
-per tenant), are also made in the setup cycle and captured with the decode,
-so the access cycle only picks that word. In the first access cycle the read
-mux selects the addressed word, every refusal condition is evaluated, and an
-accepted write is committed. PRDATA, PSLVERR and PREADY are registered, so
-the second access cycle answers from flops. Because the check and the commit
-fall in the same cycle, a datapath input such as ``bank_busy`` or ``idle``
-cannot change between them.
+matrix row, read-only) and from the captured write data and strobes. In the
+first access cycle the read mux selects the addressed word, every refusal
+condition is evaluated, and an accepted write is committed. PRDATA, PSLVERR
+and PREADY are registered, so the second access cycle answers from flops.
+Because the check and the commit fall in the same cycle, a datapath input
+such as ``bank_busy`` or ``idle`` cannot change between them.
 
 Each tenant bank is a ``swl_regs_bank`` instance, two per tenant. It keeps
 the written fields and, beside them, the derived values the datapath uses:
@@ -553,17 +550,28 @@ engine and the drain ends from the switch logic among them. Each sets its
 set. ``irq_o`` is registered from the next state of ``ERR_STATUS`` and
 ``IRQ_MASK``.
 
-The statistics (``swl_regs_stats``) register their five event inputs and add
-them in the next cycle, so the adders start from flops whatever the sending
-unit's timing. Lookup, read and false-positive events carry a tenant and a
-count of 1 or 2, and the stall inputs are one bit per tenant. Every counter
-is a 48-bit register with a small increment, which fits the cycle easily. A
-clear zeroes the adder's input rather than its output, so an event of the
-same cycle survives it. Each counter has a 16-bit holding register that its
-LO read loads from bits 47:32 in the setup cycle, at the same edge that
-captures bits 31:0 for PRDATA, so the pair is one snapshot. We chose one
-holding register per counter over one per tenant, so that two programs
-reading different counters of a tenant cannot tear each other's values.
+The statistics (``swl_regs_stats``) take lookup, read and false-positive
+events with a tenant and a count of 1 or 2, and stall inputs of one bit per
+tenant. We decode them into a step per counter on entry and register the
+steps, so the adders of the next cycle start from flops whatever the sending
+unit's timing. Each counter is split at bit 32. The lower 32 bits add the
+step, their carry out is registered, and the upper 16 bits add that carry a
+cycle later, so no adder spans all 48 bits and the count is always the upper
+half plus the pending carry, above the lower half. A clear loads the lower
+half with the cycle's step and zeroes the rest, so an event of the same
+cycle survives it.
+
+The statistics read mux is split over the two cycles. The setup cycle
+decodes the address into a one-hot select of the counter, registered with
+the decode, and the first access cycle only ORs the selected words. In that
+cycle a LO read also loads the counter's 16-bit holding register with the
+selected upper half plus its pending carry, through one shared incrementer,
+at the same edge that registers bits 31:0 for PRDATA, so the pair is one
+snapshot. We chose one holding register per counter over one per tenant, so
+that two programs reading different counters of a tenant cannot tear each
+other's values. The clear is decoded from the registered address and strobes
+alone, because ``commit`` carries the guarantee sum and would add it to the
+path into the counters.
 
 Epoch switches (``swl_regs_epoch``) come from the update engine as a
 request held until our one-cycle response. We register the tenant, then
@@ -600,7 +608,8 @@ Drains that become ready together end one per cycle, lowest tenant first,
 because ``ERR_TENANT`` can name only one.
 
 The large build holds about 47,000 flops here: 31,000 in the configuration
-banks, 8,800 in the hash matrix, 5,100 in the statistics (3,840 counter bits
-and 1,280 holding bits) and 1,800 in the live tenant registers.
-About 5,600 of them are the stored masks and slot valid bits, which could be
-replaced by decoders at a small timing cost to the consumers.
+banks, 8,800 in the hash matrix, 5,400 in the statistics (3,920 counter and
+carry bits, 1,280 holding bits, the steps and the read select) and 1,800 in
+the live tenant registers. About 5,600 of them are the stored masks and slot
+valid bits, which could be replaced by decoders at a small timing cost to
+the consumers.

@@ -663,7 +663,7 @@ there was none since reset. For example, with the counter at
 0x0000_FFFF_FFFF, a LO read returns 0xFFFF_FFFF, and a HI read after any
 number of further events still returns 0x0000.
 
-A read returns the count as of the APB setup cycle, which includes every
+A read returns the count as of its first access cycle, which includes every
 event up to two cycles before that cycle. A write of ``STAT_CLEAR`` with bit
 0 set takes effect at the end of its first access cycle. An event that
 reaches the counter in that same cycle is counted after the clear, so the

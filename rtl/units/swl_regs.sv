@@ -1,9 +1,9 @@
 // APB register file. It holds the hash matrix, the live tenant registers,
 // both configuration banks and the statistics of every tenant, serves epoch
 // switches, and gathers the error causes into ERR_STATUS and the interrupt.
-// Every access takes one wait state: we decode the address and pick matrix
-// and statistics words in the setup cycle, read, check and commit a write in
-// the first access cycle, and answer from flops in the second.
+// Every access takes one wait state: we decode the address in the setup
+// cycle, read, check and commit a write in the first access cycle, and answer
+// from flops in the second.
 module swl_regs
   import swl_lpm_pkg::*;
 #(
@@ -218,36 +218,7 @@ module swl_regs
     end
   end
 
-  // Matrix and statistics words are picked here, a cycle ahead of the other
-  // registers, to keep their wide selects out of the access cycle
-  matrix_t matrix_q;
-  logic [RowW-1:0] setup_row;
-  logic [HashW-1:0] setup_row_word;
-  logic [DataW-1:0] stats_word;
-  logic [DataW-1:0] early_word_d;
-
-  assign setup_row = matrix_offset[RowShift+:RowW];
-
-  always_comb begin
-    setup_row_word = '0;
-    for (int unsigned r = 0; r < MatrixRows; r++) begin
-      if (setup_row == RowW'(r)) begin
-        setup_row_word = matrix_q[r];
-      end
-    end
-  end
-
-  always_comb begin
-    unique case (dec_d.area)
-      AreaMatrix:
-      early_word_d = paddr_i[HalfBit] ? setup_row_word[HashW-1:32] : setup_row_word[31:0];
-      AreaStats: early_word_d = stats_word;
-      default: early_word_d = '0;
-    endcase
-  end
-
   decode_t dec_q;
-  logic [DataW-1:0] early_word_q;
   logic write_q;
   logic strobe_full_q;
   logic [DataW-1:0] wdata_q;
@@ -265,7 +236,6 @@ module swl_regs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dec_q <= '0;
-      early_word_q <= '0;
       write_q <= 1'b0;
       strobe_full_q <= 1'b0;
       wdata_q <= '0;
@@ -273,7 +243,6 @@ module swl_regs
     end else begin
       if (capture) begin
         dec_q <= dec_d;
-        early_word_q <= early_word_d;
         write_q <= pwrite_i;
         strobe_full_q <= (pstrb_i == 4'b1111);
         wdata_q <= pwdata_i;
@@ -318,6 +287,7 @@ module swl_regs
   logic [NumErr-1:0] irq_mask_q;
   tenant_t err_tenant_q;
   weight_t update_weight_q;
+  matrix_t matrix_q;
   logic irq_q;
 
   logic [T-1:0] tenant_enable_q;
@@ -440,6 +410,8 @@ module swl_regs
 
   logic [DataW-1:0] global_word;
   logic [DataW-1:0] tenant_word;
+  logic [HashW-1:0] matrix_row;
+  logic [DataW-1:0] stats_word;
 
   always_comb begin
     global_word = '0;
@@ -481,10 +453,21 @@ module swl_regs
     endcase
   end
 
+  // A loop rather than an index, so that row numbers past the matrix read as zero
+  always_comb begin
+    matrix_row = '0;
+    for (int unsigned r = 0; r < MatrixRows; r++) begin
+      if (dec_q.row == RowW'(r)) begin
+        matrix_row = matrix_q[r];
+      end
+    end
+  end
+
   always_comb begin
     unique case (dec_q.area)
       AreaGlobal: read_word = global_word;
-      AreaMatrix, AreaStats: read_word = early_word_q;
+      AreaMatrix: read_word = dec_q.addr[HalfBit] ? matrix_row[HashW-1:32] : matrix_row[31:0];
+      AreaStats: read_word = stats_word;
       AreaTenant: read_word = tenant_word;
       AreaBank: read_word = bank_word[tenant][dec_q.bank];
       default: read_word = '0;
@@ -580,11 +563,16 @@ module swl_regs
 
   // Statistics
 
-  logic stats_capture;
+  logic stats_setup;
+  logic stats_read;
   logic stats_clear;
 
-  assign stats_capture = capture && !pwrite_i && (dec_d.area == AreaStats);
-  assign stats_clear = commit && is_stats &&
+  // The clear is taken from the decode rather than from commit, which would
+  // bring the guarantee sum into the counters' path. A write of the clear
+  // word is refused only for its strobes.
+  assign stats_setup = capture && (dec_d.area == AreaStats);
+  assign stats_read = access_first && !write_q && is_stats;
+  assign stats_clear = access_first && write_q && strobe_full_q && is_stats &&
                        (dec_q.addr[StatsShift-1:0] == OffStatClear) && wdata_q[StatClearBit];
 
   swl_regs_stats #(
@@ -597,10 +585,11 @@ module swl_regs
       .fp_read_stat_i(fp_read_stat_i),
       .adm_stall_i(adm_stall_i),
       .credit_stall_i(credit_stall_i),
-      .rd_capture_i(stats_capture),
+      .rd_setup_i(stats_setup),
       .rd_tenant_i(dec_d.tenant),
       .rd_counter_i(counter),
       .rd_high_i(paddr_i[HalfBit]),
+      .rd_access_i(stats_read),
       .rd_data_o(stats_word),
       .clear_valid_i(stats_clear),
       .clear_tenant_i(tenant)
@@ -773,6 +762,7 @@ module swl_regs
     `SWL_ASSERT(WindowMaskDerived, window_mask_q[t] == window_mask(window_log2_q[t]))
   end
   `SWL_ASSERT(NoFlipUnderApb, flip_valid |-> !access_first)
+  `SWL_ASSERT(ClearIsCommitted, stats_clear |-> commit)
   `SWL_ASSERT(IrqFollowsStatus, irq_q == |(err_status_q & irq_mask_q))
 
 endmodule

@@ -102,7 +102,7 @@ module swl_regs_epoch
       status_q <= UpdOk;
     end else begin
       state_q <= state_d;
-      if (state_q == SwitchIdle) begin
+      if (state_q == SwitchIdle && req_valid_i) begin
         tenant_q <= req_tenant_i[TenantIdxW-1:0];
       end
       if (decide) begin
@@ -182,7 +182,6 @@ module swl_regs_epoch
   logic [T-1:0] drain_ready;
   logic [T-1:0] drain_finish;
   tenant_idx_t finish_tenant;
-  err_event_t drain_done_q;
 
   for (genvar t = 0; t < T; t++) begin : gen_drain
     logic old_busy;
@@ -209,7 +208,6 @@ module swl_regs_epoch
       drain_busy_q <= '0;
       drain_bank_q <= '0;
       settle_q <= '0;
-      drain_done_q <= '0;
     end else begin
       bank_busy_q <= bank_busy_i;
       for (int unsigned t = 0; t < T; t++) begin
@@ -226,13 +224,12 @@ module swl_regs_epoch
           end
         end
       end
-      drain_done_q.valid  <= |drain_finish;
-      drain_done_q.tenant <= tenant_t'(finish_tenant);
     end
   end
 
   assign drain_busy_o = drain_busy_q;
-  assign drain_done_o = drain_done_q;
+  assign drain_done_o.valid = |drain_finish;
+  assign drain_done_o.tenant = tenant_t'(finish_tenant);
 
   // Request held until its response
   `SWL_ASSERT_HANDSHAKE(RequestHeld, req_valid_i, rsp_valid_o, req_tenant_i)
@@ -250,8 +247,7 @@ module swl_regs_epoch
   `SWL_ASSERT(NoFlipWhileDraining, flip_valid_o |-> !drain_busy_q[tenant_q])
   `SWL_ASSERT(FlipStartsDrain, flip_valid_o |=> drain_busy_q[$past(tenant_q)])
   `SWL_ASSERT_ONEHOT0(OneDrainEnds, drain_finish)
-  `SWL_ASSERT(DrainEndsOnce,
-              drain_done_q.valid |-> !drain_busy_q[drain_done_q.tenant[TenantIdxW-1:0]])
+  `SWL_ASSERT(DrainEndsOnce, drain_done_o.valid |=> !drain_busy_q[$past(finish_tenant)])
   `SWL_ASSERT(DrainWaitsForBank, drain_finish != '0 |-> (drain_finish & ~drain_busy_q) == '0)
 
 endmodule

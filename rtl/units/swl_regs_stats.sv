@@ -1,9 +1,9 @@
 // Per-tenant statistics counters of the register file. Events from the
 // datapath are registered on entry and counted a cycle later into 48-bit
-// counters that wrap. A read selects its word in the APB setup cycle, and a
-// read of a LO word copies bits 47:32 of the same counter into that counter's
-// holding register, which the HI word returns, so software never sees a torn
-// value.
+// counters that wrap. A read decodes its counter in the APB setup cycle and
+// selects the word in the first access cycle, where a LO read also copies
+// bits 47:32 of the same counter into that counter's holding register. The HI
+// word returns the holding register, so software never sees a torn value.
 module swl_regs_stats
   import swl_lpm_pkg::*;
 #(
@@ -22,11 +22,12 @@ module swl_regs_stats
     input logic [T-1:0] adm_stall_i,
     input logic [T-1:0] credit_stall_i,
 
-    // Read selection in the setup cycle
-    input logic rd_capture_i,
+    // Read: decode in the setup cycle, select in the first access cycle
+    input logic rd_setup_i,
     input logic [TenantIdxW-1:0] rd_tenant_i,
     input logic [CounterIdxW-1:0] rd_counter_i,
     input logic rd_high_i,
+    input logic rd_access_i,
     output logic [31:0] rd_data_o,
 
     // Write-1 clear of one tenant's counters
@@ -38,7 +39,8 @@ module swl_regs_stats
 
   localparam int unsigned CounterBytes = 8;
   localparam int unsigned NumCounters = 5;
-  localparam int unsigned HighW = StatW - 32;
+  localparam int unsigned LowW = 32;
+  localparam int unsigned HighW = StatW - LowW;
   localparam int unsigned StepW = 2;
 
   localparam int unsigned CntLookups = StatLookupsOffset / CounterBytes;
@@ -47,94 +49,136 @@ module swl_regs_stats
   localparam int unsigned CntAdmStall = StatAdmStallOffset / CounterBytes;
   localparam int unsigned CntCreditStall = StatCreditStallOffset / CounterBytes;
 
-  typedef logic [StatW-1:0] stat_t;
+  typedef logic [LowW-1:0] stat_low_t;
   typedef logic [HighW-1:0] stat_high_t;
   typedef logic [StepW-1:0] step_t;
 
-  // Registered events
-
-  stat_event_t lookup_q;
-  stat_event_t read_q;
-  stat_event_t fp_read_q;
-  logic [T-1:0] adm_stall_q;
-  logic [T-1:0] credit_stall_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lookup_q <= '0;
-      read_q <= '0;
-      fp_read_q <= '0;
-      adm_stall_q <= '0;
-      credit_stall_q <= '0;
-    end else begin
-      lookup_q <= lookup_stat_i;
-      read_q <= read_stat_i;
-      fp_read_q <= fp_read_stat_i;
-      adm_stall_q <= adm_stall_i;
-      credit_stall_q <= credit_stall_i;
-    end
-  end
+  // Events, decoded per tenant and registered, so the adders start from flops
 
   function automatic step_t event_step(stat_event_t stat_event, tenant_t tenant);
     return (stat_event.valid && (stat_event.tenant == tenant)) ? stat_event.count : '0;
   endfunction
 
-  // Counters
+  step_t [T-1:0][NumCounters-1:0] step_d;
+  step_t [T-1:0][NumCounters-1:0] step_q;
 
-  stat_t [T-1:0][NumCounters-1:0] count_q;
+  always_comb begin
+    for (int unsigned t = 0; t < T; t++) begin
+      step_d[t][CntLookups] = event_step(lookup_stat_i, tenant_t'(t));
+      step_d[t][CntReads] = event_step(read_stat_i, tenant_t'(t));
+      step_d[t][CntFpReads] = event_step(fp_read_stat_i, tenant_t'(t));
+      step_d[t][CntAdmStall] = step_t'(adm_stall_i[t]);
+      step_d[t][CntCreditStall] = step_t'(credit_stall_i[t]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q <= '0;
+    end else begin
+      step_q <= step_d;
+    end
+  end
+
+  // Counters. The carry out of bit 31 is registered and added to the upper
+  // half a cycle later, so no adder spans all 48 bits. The count is then
+  // {upper + carry, lower} at every cycle.
+
+  stat_low_t [T-1:0][NumCounters-1:0] low_q;
+  stat_high_t [T-1:0][NumCounters-1:0] high_q;
+  logic [T-1:0][NumCounters-1:0] carry_q;
   stat_high_t [T-1:0][NumCounters-1:0] held_q;
 
   for (genvar t = 0; t < T; t++) begin : gen_tenant
-    step_t [NumCounters-1:0] step;
     logic clear;
 
-    assign step[CntLookups] = event_step(lookup_q, tenant_t'(t));
-    assign step[CntReads] = event_step(read_q, tenant_t'(t));
-    assign step[CntFpReads] = event_step(fp_read_q, tenant_t'(t));
-    assign step[CntAdmStall] = step_t'(adm_stall_q[t]);
-    assign step[CntCreditStall] = step_t'(credit_stall_q[t]);
     assign clear = clear_valid_i && (clear_tenant_i == TenantIdxW'(t));
 
-    // The clear goes ahead of the add, so an event of the clear's own cycle is kept
+    // A clear replaces the sum by this cycle's step, so that event still counts
     for (genvar k = 0; k < NumCounters; k++) begin : gen_counter
-      stat_t base;
+      logic [LowW:0] low_sum;
 
-      assign base = clear ? '0 : count_q[t][k];
+      assign low_sum = {1'b0, low_q[t][k]} + (LowW + 1)'(step_q[t][k]);
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
-          count_q[t][k] <= '0;
+          low_q[t][k]   <= '0;
+          high_q[t][k]  <= '0;
+          carry_q[t][k] <= 1'b0;
+        end else if (clear) begin
+          low_q[t][k]   <= stat_low_t'(step_q[t][k]);
+          high_q[t][k]  <= '0;
+          carry_q[t][k] <= 1'b0;
         end else begin
-          count_q[t][k] <= base + stat_t'(step[k]);
+          low_q[t][k]   <= low_sum[LowW-1:0];
+          high_q[t][k]  <= high_q[t][k] + stat_high_t'(carry_q[t][k]);
+          carry_q[t][k] <= low_sum[LowW];
         end
       end
     end
   end
 
-  // Read word and holding registers
+  // Read select, one-hot over the counters
 
-  logic [T-1:0][NumCounters-1:0] selected;
+  logic [T-1:0][NumCounters-1:0] select_d;
+  logic [T-1:0][NumCounters-1:0] select_q;
+  logic read_high_q;
 
   always_comb begin
-    rd_data_o = '0;
     for (int unsigned t = 0; t < T; t++) begin
       for (int unsigned k = 0; k < NumCounters; k++) begin
-        selected[t][k] = (rd_tenant_i == TenantIdxW'(t)) && (rd_counter_i == CounterIdxW'(k));
-        if (selected[t][k]) begin
-          rd_data_o = rd_high_i ? 32'(held_q[t][k]) : count_q[t][k][31:0];
-        end
+        select_d[t][k] = (rd_tenant_i == TenantIdxW'(t)) && (rd_counter_i == CounterIdxW'(k));
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      select_q <= '0;
+      read_high_q <= 1'b0;
+    end else if (rd_setup_i) begin
+      select_q <= select_d;
+      read_high_q <= rd_high_i;
+    end
+  end
+
+  // Read word and holding registers
+
+  stat_low_t low_word;
+  stat_high_t upper_word;
+  logic upper_carry;
+  stat_high_t held_word;
+
+  always_comb begin
+    low_word = '0;
+    upper_word = '0;
+    upper_carry = 1'b0;
+    held_word = '0;
+    for (int unsigned t = 0; t < T; t++) begin
+      for (int unsigned k = 0; k < NumCounters; k++) begin
+        low_word |= {LowW{select_q[t][k]}} & low_q[t][k];
+        upper_word |= {HighW{select_q[t][k]}} & high_q[t][k];
+        upper_carry |= select_q[t][k] & carry_q[t][k];
+        held_word |= {HighW{select_q[t][k]}} & held_q[t][k];
+      end
+    end
+  end
+
+  assign rd_data_o = read_high_q ? 32'(held_word) : low_word;
+
+  // One incrementer after the select settles the pending carry of the read counter
+  stat_high_t upper_now;
+
+  assign upper_now = upper_word + stat_high_t'(upper_carry);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       held_q <= '0;
-    end else if (rd_capture_i && !rd_high_i) begin
+    end else if (rd_access_i && !read_high_q) begin
       for (int unsigned t = 0; t < T; t++) begin
         for (int unsigned k = 0; k < NumCounters; k++) begin
-          if (selected[t][k]) begin
-            held_q[t][k] <= count_q[t][k][StatW-1:32];
+          if (select_q[t][k]) begin
+            held_q[t][k] <= upper_now;
           end
         end
       end
@@ -157,8 +201,9 @@ module swl_regs_stats
               fp_read_stat_i.valid |-> fp_read_stat_i.count inside {2'd1, 2'd2})
 
   // Select and clear
-  `SWL_ASSERT_ONEHOT0(OneCounterSelected, selected)
-  `SWL_ASSERT_KNOWN(CaptureKnown, rd_capture_i)
+  `SWL_ASSERT_ONEHOT0(OneCounterSelected, select_q)
+  `SWL_ASSERT_KNOWN(SetupKnown, rd_setup_i)
+  `SWL_ASSERT_KNOWN(AccessKnown, rd_access_i)
   `SWL_ASSERT_KNOWN(ClearKnown, clear_valid_i)
   `SWL_ASSERT(ClearTenantInRange, clear_valid_i |-> 32'(clear_tenant_i) < T)
 
