@@ -1,10 +1,9 @@
 // Epoch switches requested by the update engine, and the drains they start.
-// We take the tenant of a held request into a flop, then decide in a later
-// cycle without an APB commit: drain busy, the configuration checks of the
-// shadow bank and the renumbering rule give the status, and a passing switch
-// flips ACTIVE_BANK at the end of that cycle and starts the drain. The
-// response follows one cycle later, and a drain ends when the old bank has
-// left use.
+// We register the tenant of a held request and decide in a later cycle that
+// is not the first access cycle of an APB access. Drain busy, the checks of
+// the shadow bank and the renumbering rule give the status, and a passing
+// switch flips ACTIVE_BANK at the end of that cycle and starts the drain,
+// which ends once the old bank has left use.
 module swl_regs_epoch
   import swl_lpm_pkg::*;
 #(

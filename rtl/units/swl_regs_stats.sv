@@ -43,11 +43,11 @@ module swl_regs_stats
   localparam int unsigned HighW = StatW - LowW;
   localparam int unsigned StepW = 2;
 
-  localparam int unsigned CntLookups = StatLookupsOffset / CounterBytes;
-  localparam int unsigned CntReads = StatReadsOffset / CounterBytes;
-  localparam int unsigned CntFpReads = StatFpReadsOffset / CounterBytes;
-  localparam int unsigned CntAdmStall = StatAdmStallOffset / CounterBytes;
-  localparam int unsigned CntCreditStall = StatCreditStallOffset / CounterBytes;
+  localparam int unsigned CounterLookups = StatLookupsOffset / CounterBytes;
+  localparam int unsigned CounterReads = StatReadsOffset / CounterBytes;
+  localparam int unsigned CounterFpReads = StatFpReadsOffset / CounterBytes;
+  localparam int unsigned CounterAdmStall = StatAdmStallOffset / CounterBytes;
+  localparam int unsigned CounterCreditStall = StatCreditStallOffset / CounterBytes;
 
   typedef logic [LowW-1:0] stat_low_t;
   typedef logic [HighW-1:0] stat_high_t;
@@ -64,11 +64,11 @@ module swl_regs_stats
 
   always_comb begin
     for (int unsigned t = 0; t < T; t++) begin
-      step_d[t][CntLookups] = event_step(lookup_stat_i, tenant_t'(t));
-      step_d[t][CntReads] = event_step(read_stat_i, tenant_t'(t));
-      step_d[t][CntFpReads] = event_step(fp_read_stat_i, tenant_t'(t));
-      step_d[t][CntAdmStall] = step_t'(adm_stall_i[t]);
-      step_d[t][CntCreditStall] = step_t'(credit_stall_i[t]);
+      step_d[t][CounterLookups] = event_step(lookup_stat_i, tenant_t'(t));
+      step_d[t][CounterReads] = event_step(read_stat_i, tenant_t'(t));
+      step_d[t][CounterFpReads] = event_step(fp_read_stat_i, tenant_t'(t));
+      step_d[t][CounterAdmStall] = step_t'(adm_stall_i[t]);
+      step_d[t][CounterCreditStall] = step_t'(credit_stall_i[t]);
     end
   end
 
