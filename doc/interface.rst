@@ -669,7 +669,7 @@ event up to two cycles before that cycle. A write of ``STAT_CLEAR`` with bit
 reaches the counter in that same cycle is counted after the clear, so the
 counter then holds 1 (or 2 for ``FP_READS``). The holding registers are not
 cleared. Writes to the counter words return PSLVERR, as for every read-only
-register, and so do the unused offsets 0x2C to 0x3C.
+register.
 
 Epoch switches
 ~~~~~~~~~~~~~~
