@@ -71,6 +71,11 @@ together with the block, because a response to a request from before the
 reset would otherwise reach a block that no longer expects it. After the
 reset the block is in the same state as after power-up.
 
+The APB requester need not be reset with the block. An access whose PSEL is
+high when the internal reset ends is taken up in the first cycle after the
+reset as if that were its setup cycle, so PREADY rises two cycles later and
+a write in it takes effect after the reset.
+
 An update command that had no response may have written part of its
 buckets, always in the order of the update ordering rules, so every bucket
 still reads as the state before or after the command. Software sends such a
