@@ -418,6 +418,7 @@ void test_read_counts() {
     check(p.reads.size() == 5 && p.rounds == rounds && p.result.status == Status::Default,
           "five false positives, budget " + std::to_string(budget),
           std::to_string(p.reads.size()) + " reads, " + std::to_string(p.rounds) + " rounds");
+    check(false_positive_reads(p) == 5, "every read of an all-false lookup is a false positive");
   }
 
   // Hit on the longest slot still makes every read of its round
@@ -441,6 +442,8 @@ void test_read_counts() {
     const Prediction p = predict(config, builder.filters(), builder.memory(), request);
     check(p.reads.size() == 4 && p.rounds == 2 && p.result.length == 16, "hit in round two of budget 2",
           std::to_string(p.reads.size()) + " reads");
+    check(false_positive_reads(p) == 3, "three missed candidates before and beside the hit",
+          std::to_string(false_positive_reads(p)));
     check(p.reads[0].slot == 0 && p.reads[1].slot == 1 && p.reads[2].slot == 2 && p.reads[3].slot == 3 &&
               p.reads[2].round == 1,
           "reads in slot order by round");
@@ -463,6 +466,7 @@ void test_read_counts() {
           "one overflow read, no second hop", std::to_string(p.reads.size()) + " reads");
     check(p.reads.back().overflow && p.reads.back().address == spare && p.reads.back().slot == 1,
           "overflow read follows the round's primaries");
+    check(false_positive_reads(p) == 3, "a missed candidate with its overflow read counts twice");
 
     // Pointer outside the window
     builder.link(primary, uint64_t{3} << 32);
@@ -470,6 +474,7 @@ void test_read_counts() {
     check(p.reads.size() == 2 && count_overflow(p) == 0 && p.result.status == Status::Error &&
               p.err_causes == kErrOverflowWindow && p.decisive_err_causes == kErrOverflowWindow,
           "overflow pointer outside the window resolves as ERROR without a read");
+    check(false_positive_reads(p) == 1, "an ERROR candidate is no false positive");
   }
 
   // Full primary: route in the overflow bucket, then a second hop is refused
@@ -643,7 +648,28 @@ void test_registers() {
     ApbResponse r = regs.read(0x0024);
     check(r.slverr && r.rdata == 0, "unmapped read");
     check(regs.write(0x0024, 1).slverr, "unmapped write");
-    check(regs.write(0x8000, 1).slverr, "statistics space unmapped");
+    check(!regs.write(reg::stat(0, reg::kStatClear), 1).slverr, "statistics clear");
+    check(regs.write(reg::stat(0, reg::kStatLookups), 1).slverr &&
+              regs.write(reg::stat(0, reg::kStatLookups + 4), 1).slverr,
+          "statistics counters are read-only");
+    check(regs.write(reg::stat(0, 0x2C), 1).slverr && regs.read(reg::stat(0, 0x3C)).slverr,
+          "statistics gap unmapped");
+    check(RegisterModel(Build::Small).read(reg::stat(4, reg::kStatLookups)).slverr,
+          "statistics of tenant 4 of the small build");
+    regs.status().statistics[3][static_cast<unsigned>(Stat::Reads)] = 0x123456789ABCull;
+    check(regs.read(reg::stat(3, reg::kStatReads + 4)).rdata == 0, "HI word before any LO read");
+    check(regs.read(reg::stat(3, reg::kStatReads)).rdata == 0x56789ABC, "statistics LO word");
+    regs.status().statistics[3][static_cast<unsigned>(Stat::Reads)] = 0xFFFF00000000ull;
+    check(regs.read(reg::stat(3, reg::kStatReads + 4)).rdata == 0x1234, "HI word captured by the LO read");
+    check(regs.read(reg::stat(3, reg::kStatReads)).rdata == 0 &&
+              regs.read(reg::stat(3, reg::kStatReads + 4)).rdata == 0xFFFF,
+          "HI word of the next LO read");
+    check(!regs.write(reg::stat(3, reg::kStatClear), 0).slverr &&
+              regs.status().statistics[3][static_cast<unsigned>(Stat::Reads)] != 0,
+          "clear written with 0 changes nothing");
+    check(!regs.write(reg::stat(3, reg::kStatClear), 1).slverr &&
+              regs.status().statistics[3][static_cast<unsigned>(Stat::Reads)] == 0,
+          "clear written with 1");
     check(regs.write(reg::tenant(0, 0x24), 1).slverr, "tenant gap unmapped");
     check(regs.write(reg::kMatrixBase + 8 * 137, 0).slverr, "past the matrix unmapped");
     check(RegisterModel(Build::Small).write(reg::tenant(4, reg::kWeight), 1).slverr, "tenant 4 of the small build");
@@ -778,6 +804,11 @@ void test_scoreboard() {
   board.expect(dropped);
   check(board.pending() == 3 && board.expected_reads(0) == 1 && board.expected_reads() == 3,
         "scoreboard queues and read totals");
+  check(board.statistics(0).lookups == 2 && board.statistics(0).reads == 1 &&
+            board.statistics(2).lookups == 0,
+        "statistics of admitted lookups");
+  board.clear_statistics(0);
+  check(board.statistics(0).lookups == 0 && board.expected_reads(0) == 1, "statistics clear");
   check(board.check(make(1, 2, Status::Miss).result.pack()).empty(), "tenants in any order");
   check(!board.check(make(0, 3, Status::Default).result.pack()).empty(), "order within a tenant");
   check(board.check(make(0, 3, Status::Default).result.pack()).empty(), "queue moves on after a mismatch");

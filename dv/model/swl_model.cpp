@@ -3,6 +3,7 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <set>
 #include <sstream>
 
 namespace swl {
@@ -605,6 +606,16 @@ Prediction predict(const Config& config, const FilterArrays& filters, const Memo
   return predict(config, filters, memory, request, admission_of(config, request.tenant));
 }
 
+unsigned false_positive_reads(const Prediction& prediction) {
+  std::set<unsigned> missed;
+  for (const Candidate& candidate : prediction.candidates) {
+    if (candidate.probed && candidate.outcome == Outcome::Miss) missed.insert(candidate.slot);
+  }
+  unsigned count = 0;
+  for (const BucketRead& read : prediction.reads) count += missed.count(read.slot) ? 1 : 0;
+  return count;
+}
+
 std::string check_against_trie(const Config& config, const TrieSet& tries,
                                const LookupRequest& request, const Admission& admission,
                                const Prediction& prediction) {
@@ -642,13 +653,18 @@ std::string check_against_trie(const Config& config, const TrieSet& tries,
 
 // Scoreboard
 
-Scoreboard::Scoreboard(unsigned tenants) : queues_(tenants), heads_(tenants, 0), reads_(tenants, 0) {}
+Scoreboard::Scoreboard(unsigned tenants)
+    : queues_(tenants), heads_(tenants, 0), reads_(tenants, 0), statistics_(tenants) {}
 
 void Scoreboard::expect(const Prediction& prediction) {
   if (prediction.dropped) return;
   const unsigned tenant = prediction.result.tenant;
   queues_.at(tenant).push_back(prediction.result);
   reads_.at(tenant) += prediction.reads.size();
+  TenantStatistics& statistics = statistics_.at(tenant);
+  statistics.lookups++;
+  statistics.reads += prediction.reads.size();
+  statistics.fp_reads += false_positive_reads(prediction);
 }
 
 std::string Scoreboard::check(uint64_t result_word) {

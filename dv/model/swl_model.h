@@ -168,13 +168,30 @@ constexpr uint16_t kSaltLo = 0x30;
 constexpr uint16_t kSaltHi = 0x34;
 constexpr uint16_t kDefault = 0x38;
 constexpr uint16_t kBudget = 0x100;
+constexpr uint16_t kStatsBase = 0x8000;
+constexpr uint16_t kStatsStride = 0x40;
+constexpr uint16_t kStatLookups = 0x00;
+constexpr uint16_t kStatReads = 0x08;
+constexpr uint16_t kStatFpReads = 0x10;
+constexpr uint16_t kStatAdmissionStalls = 0x18;
+constexpr uint16_t kStatCreditStalls = 0x20;
+constexpr uint16_t kStatClear = 0x28;
 
 uint16_t matrix_lo(unsigned row);
 uint16_t matrix_hi(unsigned row);
 uint16_t tenant(unsigned tenant, uint16_t offset);
 uint16_t family(unsigned tenant, unsigned bank, unsigned family, uint16_t offset);
 uint16_t budget(unsigned tenant, unsigned bank);
+// LO word of a statistics counter; its HI word is four bytes above
+uint16_t stat(unsigned tenant, uint16_t offset);
 }  // namespace reg
+
+// Per-tenant statistics counters, in register order
+enum class Stat : unsigned { Lookups, Reads, FpReads, AdmissionStalls, CreditStalls };
+constexpr unsigned kStatCount = 5;
+constexpr unsigned kStatWidth = 48;
+uint16_t stat_offset(Stat stat);
+const char* to_string(Stat stat);
 
 // ERR_STATUS bits
 enum ErrCause : uint32_t {
@@ -213,6 +230,8 @@ struct RegisterStatus {
   uint32_t shared_in_use = 0;                      // SHARED_IN_USE
   uint32_t err_status = 0;                         // ERR_STATUS
   uint32_t err_tenant = 0;                         // ERR_TENANT
+  // Statistics counters per tenant, indexed by Stat
+  std::vector<std::array<uint64_t, kStatCount>> statistics;
 };
 
 struct ApbResponse {
@@ -248,6 +267,8 @@ class RegisterModel {
   Config config_;
   RegisterStatus status_;
   std::string last_error_;
+  // Bits 47:32 captured by the last read of each counter's LO word
+  mutable std::vector<std::array<uint32_t, kStatCount>> captured_high_;
 };
 
 // ---------------------------------------------------------------------------
@@ -542,6 +563,10 @@ struct Prediction {
   uint32_t decisive_err_causes = 0;    // from the candidates up to the decision
 };
 
+// Reads of candidates that resolved as MISS: the primary, and the overflow
+// read when one followed
+unsigned false_positive_reads(const Prediction& prediction);
+
 // Tenant whose window holds the address, or -1. Windows of random_config are
 // disjoint; with overlapping windows the lowest tenant is returned.
 int tenant_of_address(const Config& config, uint64_t address);
@@ -564,6 +589,13 @@ std::string check_against_trie(const Config& config, const TrieSet& tries,
 // ---------------------------------------------------------------------------
 // Scoreboard
 
+// Statistics counters that follow from the admitted lookups alone
+struct TenantStatistics {
+  uint64_t lookups = 0;
+  uint64_t reads = 0;
+  uint64_t fp_reads = 0;
+};
+
 // Expected results per tenant in request order, and read totals per tenant
 class Scoreboard {
  public:
@@ -581,11 +613,15 @@ class Scoreboard {
   uint64_t expected_reads() const;
   uint64_t checked() const { return checked_; }
   uint64_t errors() const { return errors_; }
+  // Counters since reset or since the tenant's last statistics clear
+  const TenantStatistics& statistics(unsigned tenant) const { return statistics_.at(tenant); }
+  void clear_statistics(unsigned tenant) { statistics_.at(tenant) = TenantStatistics{}; }
 
  private:
   std::vector<std::vector<Result>> queues_;
   std::vector<size_t> heads_;
   std::vector<uint64_t> reads_;
+  std::vector<TenantStatistics> statistics_;
   uint64_t checked_ = 0;
   uint64_t errors_ = 0;
 };

@@ -24,7 +24,24 @@ uint16_t budget(unsigned tenant, unsigned bank) {
                                kBudget);
 }
 
+uint16_t stat(unsigned tenant, uint16_t offset) {
+  return static_cast<uint16_t>(kStatsBase + kStatsStride * tenant + offset);
+}
+
 }  // namespace reg
+
+uint16_t stat_offset(Stat stat) { return static_cast<uint16_t>(8 * static_cast<unsigned>(stat)); }
+
+const char* to_string(Stat stat) {
+  switch (stat) {
+    case Stat::Lookups: return "lookups";
+    case Stat::Reads: return "reads";
+    case Stat::FpReads: return "false-positive reads";
+    case Stat::AdmissionStalls: return "admission stall cycles";
+    case Stat::CreditStalls: return "credit stall cycles";
+  }
+  return "?";
+}
 
 namespace {
 
@@ -34,12 +51,13 @@ enum class Kind {
   MatrixLo, MatrixHi,
   TenantCtrl, Weight, Guarantee, SharedMax, WindowLo, WindowHi, WindowLog2, Charged, TenantStatus,
   Lengths, Region, TableLo, TableHi, TableLog2, SaltLo, SaltHi, Default, Budget,
+  StatLo, StatHi, StatClear,
 };
 
 // Decoded register address
 struct Decoded {
   Kind kind = Kind::Unmapped;
-  unsigned index = 0;   // matrix row or LENGTHS word
+  unsigned index = 0;   // matrix row, LENGTHS word or statistics counter
   unsigned tenant = 0;
   unsigned bank = 0;
   unsigned family = 0;
@@ -119,6 +137,20 @@ Decoded decode(const BuildParams& p, uint16_t address) {
       case reg::kDefault: d.kind = Kind::Default; break;
       default: break;
     }
+    return d;
+  }
+
+  // Statistics
+  if (address >= reg::kStatsBase && address < reg::kStatsBase + reg::kStatsStride * p.tenants) {
+    const unsigned offset = address - reg::kStatsBase;
+    d.tenant = offset / reg::kStatsStride;
+    const unsigned field = offset % reg::kStatsStride;
+    if (field < 8 * kStatCount) {
+      d.index = field / 8;
+      d.kind = (field & 4) ? Kind::StatHi : Kind::StatLo;
+    } else if (field == reg::kStatClear) {
+      d.kind = Kind::StatClear;
+    }
   }
   return d;
 }
@@ -132,6 +164,8 @@ bool read_only(Kind kind) {
     case Kind::SharedInUse:
     case Kind::Charged:
     case Kind::TenantStatus:
+    case Kind::StatLo:
+    case Kind::StatHi:
       return true;
     default:
       return false;
@@ -329,6 +363,8 @@ RegisterModel::RegisterModel(Build build) : config_(build) {
   status_.bank_in_use.assign(tenants, {false, false});
   status_.drain_busy.assign(tenants, false);
   status_.charged.assign(tenants, 0);
+  status_.statistics.assign(tenants, {});
+  captured_high_.assign(tenants, {});
 }
 
 bool RegisterModel::mapped(uint16_t address) const {
@@ -367,6 +403,14 @@ ApbResponse RegisterModel::write(uint16_t address, uint32_t data, uint8_t strb) 
   switch (d.kind) {
     case Kind::ErrStatus:
       status_.err_status &= ~(data & 0x3F);
+      last_error_.clear();
+      return {};
+
+    case Kind::StatClear:
+      if (data & 1) {
+        status_.statistics[d.tenant] = {};
+        captured_high_[d.tenant] = {};
+      }
       last_error_.clear();
       return {};
 
@@ -444,6 +488,14 @@ ApbResponse RegisterModel::read(uint16_t address) const {
       for (unsigned t = 0; t < p.tenants; ++t) response.rdata |= (status_.drain_busy[t] ? 1u : 0u) << t;
       break;
     case Kind::SharedInUse: response.rdata = status_.shared_in_use & 0x3FF; break;
+    case Kind::StatLo: {
+      const uint64_t value = status_.statistics[d.tenant][d.index];
+      captured_high_[d.tenant][d.index] = static_cast<uint32_t>(value >> 32) & 0xFFFF;
+      response.rdata = static_cast<uint32_t>(value);
+      break;
+    }
+    case Kind::StatHi: response.rdata = captured_high_[d.tenant][d.index]; break;
+    case Kind::StatClear: response.rdata = 0; break;
     case Kind::Charged: response.rdata = status_.charged[d.tenant] & 0x3FF; break;
     case Kind::TenantStatus:
       response.rdata = (status_.bank_in_use[d.tenant][0] ? 1u : 0u) |
