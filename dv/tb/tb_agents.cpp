@@ -324,7 +324,7 @@ void AxiMemory::sample(const Pins& pins) {
     peak_outstanding = std::max(peak_outstanding, reads_.size());
     ar_count++;
     env_.progress();
-    if (on_ar) on_ar({now, read.id, read.address});
+    if (on_ar) on_ar({now, read.id, read.address, read.due - now});
   } else {
     ar_pending_ = pins.arvalid && open;
     pending_id_ = pins.arid;
@@ -343,6 +343,12 @@ void AxiMemory::sample(const Pins& pins) {
     if (last) reads_.erase(reads_.begin() + presenting_);
     presenting_ = -1;
   }
+}
+
+size_t AxiMemory::waiting() const {
+  uint64_t now = env_.cycle();
+  return static_cast<size_t>(
+      std::count_if(reads_.begin(), reads_.end(), [now](const Read& read) { return read.due <= now; }));
 }
 
 void AxiMemory::reset() {

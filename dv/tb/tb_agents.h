@@ -147,6 +147,9 @@ struct ArRecord {
   uint64_t cycle;
   unsigned id;
   uint64_t address;
+  // Cycles from the AR handshake to the first cycle the data may be sent
+  // (the latency drawn for the read, plus one)
+  uint64_t latency = 0;
 };
 
 class AxiMemory : public Agent {
@@ -158,6 +161,8 @@ class AxiMemory : public Agent {
 
   void attach(const swl::MemoryImage* image) { image_ = image; }
   size_t outstanding() const { return reads_.size(); }
+  // Reads whose data is due and still waits for the R channel
+  size_t waiting() const;
   bool idle() const { return reads_.empty(); }
 
   MemoryOptions options;

@@ -276,6 +276,35 @@ void Bench::check_read_totals() {
   }
 }
 
+uint64_t Bench::read_counter(unsigned tenant, swl::Stat stat, const std::string& what) {
+  uint16_t address = swl::reg::stat(tenant, swl::stat_offset(stat));
+  std::string name = what.empty() ? std::string(swl::to_string(stat)) : what;
+  uint32_t low = read(address, {}, false, name + " LO");
+  uint32_t high = read(static_cast<uint16_t>(address + 4), {}, false, name + " HI");
+  checks.check(high <= 0xFFFF, "tenant %u %s: HI word 0x%08x has bits above 47 set", tenant, name.c_str(),
+               high);
+  return (static_cast<uint64_t>(high & 0xFFFF) << 32) | low;
+}
+
+void Bench::check_statistics() {
+  for (unsigned t = 0; t < params.tenants; t++) {
+    const swl::TenantStatistics& want = scoreboard->statistics(t);
+    const std::pair<swl::Stat, uint64_t> counters[] = {{swl::Stat::Lookups, want.lookups},
+                                                       {swl::Stat::Reads, want.reads},
+                                                       {swl::Stat::FpReads, want.fp_reads}};
+    for (const auto& [stat, expected] : counters) {
+      uint64_t value = read_counter(t, stat);
+      checks.check(value == expected, "tenant %u %s counter %llu, expected %llu", t, swl::to_string(stat),
+                   static_cast<unsigned long long>(value), static_cast<unsigned long long>(expected));
+    }
+  }
+}
+
+void Bench::clear_statistics(unsigned tenant) {
+  write(swl::reg::stat(tenant, swl::reg::kStatClear), 1, false, "statistics clear");
+  scoreboard->clear_statistics(tenant);
+}
+
 void Bench::check_err_status(uint32_t irq_mask) {
   uint32_t expected = expected_errors;
   if (credits.overflowed) expected |= swl::kErrCreditOverflow;

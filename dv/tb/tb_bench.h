@@ -47,6 +47,12 @@ class Bench {
   std::optional<LookupRecord> serial(const swl::LookupRequest& request, bool check_reads = true);
 
   void check_read_totals();
+  // A 48-bit counter read as its LO word, then its HI word
+  uint64_t read_counter(unsigned tenant, swl::Stat stat, const std::string& what = "");
+  // Lookups, reads and false-positive reads of every tenant against the
+  // model; only valid once the traffic has drained
+  void check_statistics();
+  void clear_statistics(unsigned tenant);
   // Reads ERR_STATUS, compares it with the causes the traffic must have
   // raised, checks irq_o against IRQ_MASK and clears it
   void check_err_status(uint32_t irq_mask = 0);

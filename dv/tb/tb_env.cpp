@@ -1,5 +1,6 @@
 #include "tb_env.h"
 
+#include <algorithm>
 #include <cstdio>
 
 static constexpr uint64_t kPrintLimit = 25;
@@ -46,6 +47,10 @@ void Checks::note(const char* format, ...) {
 }
 
 Env::Env(Dut& dut, Checks& checks, uint64_t seed) : dut_(dut), checks_(checks), rng_(seed) {}
+
+void Env::remove(Agent* agent) {
+  agents_.erase(std::remove(agents_.begin(), agents_.end(), agent), agents_.end());
+}
 
 void Env::step() {
   checks_.cycle = cycle_;

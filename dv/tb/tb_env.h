@@ -51,6 +51,7 @@ class Env {
   Env(Dut& dut, Checks& checks, uint64_t seed);
 
   void add(Agent* agent) { agents_.push_back(agent); }
+  void remove(Agent* agent);
   void step();
   void run(uint64_t cycles);
   // Runs until done() holds. Fails and returns false when no transfer has

@@ -4,6 +4,7 @@
 #include <cmath>
 #include <cstdio>
 #include <map>
+#include <memory>
 #include <set>
 
 using swl::Key;
@@ -189,7 +190,7 @@ void start(Bench& b, const swl::Config& config) {
 }
 
 // Random traffic with backpressure everywhere, checking results and read totals
-void random_traffic(Bench& b, unsigned count, bool every_filter_word) {
+void random_traffic(Bench& b, unsigned count, bool every_filter_word, bool statistics) {
   std::mt19937_64 rng(b.env.rng()());
   start(b, swl::random_config(b.build, rng(), default_options()));
   RouteSet routes = add_routes(b, 24, rng);
@@ -232,6 +233,7 @@ void random_traffic(Bench& b, unsigned count, bool every_filter_word) {
   send_all(b, requests);
   finish_traffic(b);
   b.check_err_status();
+  if (statistics) b.check_statistics();
   uint64_t stress_lookups = b.lookups.accepted;
   size_t stress_peak = b.memory.peak_outstanding;
 
@@ -248,6 +250,7 @@ void random_traffic(Bench& b, unsigned count, bool every_filter_word) {
   send_all(b, requests);
   finish_traffic(b);
   b.check_err_status();
+  if (statistics) b.check_statistics();
   b.checks.note("%zu routes, %llu lookups at short latency (peak %zu reads outstanding), %llu at "
                 "200 to 400 cycles (peak %zu), %llu reads",
                 routes.size, static_cast<unsigned long long>(stress_lookups), stress_peak,
@@ -257,9 +260,9 @@ void random_traffic(Bench& b, unsigned count, bool every_filter_word) {
 
 // Tests
 
-void test_random(Bench& b) { random_traffic(b, b.build == swl::Build::Large ? 8000 : 6000, false); }
+void test_random(Bench& b) { random_traffic(b, b.build == swl::Build::Large ? 8000 : 6000, false, true); }
 
-void test_random_init(Bench& b) { random_traffic(b, 2000, true); }
+void test_random_init(Bench& b) { random_traffic(b, 2000, true, false); }
 
 void test_false_positive(Bench& b) {
   std::mt19937_64 rng(b.env.rng()());
@@ -326,6 +329,7 @@ void test_false_positive(Bench& b) {
   send_all(b, requests);
   finish_traffic(b);
   b.check_err_status();
+  b.check_statistics();
   b.checks.note("%u serial lookups with every candidate false, %u of them to a default route", serial,
                 defaults);
 }
@@ -1257,6 +1261,237 @@ void test_reset_mid_traffic(Bench& b) {
   b.check_err_status();
 }
 
+// Every counter of every tenant reads zero
+void expect_zero_statistics(Bench& b, const char* when) {
+  for (unsigned t = 0; t < b.tenants(); t++) {
+    for (unsigned counter = 0; counter < swl::kStatCount; counter++) {
+      swl::Stat stat = static_cast<swl::Stat>(counter);
+      uint64_t value = b.read_counter(t, stat);
+      b.checks.check(value == 0, "tenant %u %s counter %llu %s, expected 0", t, swl::to_string(stat),
+                     static_cast<unsigned long long>(value), when);
+    }
+  }
+}
+
+// A counter's LO word with the cycle after its access; the HI word follows
+uint64_t timed_counter(Bench& b, unsigned tenant, swl::Stat stat, uint64_t& cycle) {
+  uint16_t address = swl::reg::stat(tenant, swl::stat_offset(stat));
+  uint32_t low = b.read(address, {}, false, swl::to_string(stat));
+  cycle = b.env.cycle();
+  uint32_t high = b.read(static_cast<uint16_t>(address + 4), {}, false, swl::to_string(stat));
+  return (static_cast<uint64_t>(high & 0xFFFF) << 32) | low;
+}
+
+// Per-tenant statistics: lookups, reads and false-positive reads against the
+// model, the clear, LO and HI words read under traffic, the stall counters
+// by bounds the testbench can see, and a reset in mid-traffic
+void test_statistics(Bench& b) {
+  std::mt19937_64 rng(b.env.rng()());
+  const unsigned tenants = b.tenants();
+  swl::Config config = swl::random_config(b.build, rng(), default_options());
+  // Tenant 0 holds at most eight contexts
+  const unsigned quota = 8;
+  config.tenant[0].guarantee = quota / 2;
+  config.tenant[0].shared_max = quota / 2;
+  start(b, config);
+  RouteSet routes = add_routes(b, 16, rng);
+  add_false_positives(b, 3, rng);
+  std::vector<uint64_t> addresses;
+  for (const auto& [address, bucket] : b.tables->memory().buckets()) addresses.push_back(address);
+  for (size_t i = 0; i < addresses.size(); i += 41) b.tables->mark_error(addresses[i]);
+  // The run starts from a random state, so every filter word is loaded
+  b.program(true);
+  expect_zero_statistics(b, "from reset");
+
+  // Exact counts after random traffic
+  stress_memory(b);
+  b.lookups.gap = 0.2;
+  b.results.ready_rate = 0.8;
+  credits_follow(b, 0.4);
+  std::vector<LookupRequest> requests;
+  for (unsigned i = 0; i < 800; i++) requests.push_back(random_request(b, routes, rng, 0.6));
+  send_all(b, requests);
+  finish_traffic(b);
+  b.check_err_status();
+  b.check_statistics();
+  for (unsigned t = 0; t < tenants; t++) {
+    for (swl::Stat stat : {swl::Stat::AdmissionStalls, swl::Stat::CreditStalls}) {
+      uint64_t value = b.read_counter(t, stat);
+      b.checks.check(value <= b.env.edges_since_reset(), "tenant %u %s %llu, more than the %llu cycles since reset",
+                     t, swl::to_string(stat), static_cast<unsigned long long>(value),
+                     static_cast<unsigned long long>(b.env.edges_since_reset()));
+    }
+  }
+
+  // Clear: written with 1 it zeroes the tenant's counters, written with 0 it
+  // changes nothing
+  b.clear_statistics(1);
+  b.write(swl::reg::stat(2, swl::reg::kStatClear), 0, false, "statistics clear written with 0");
+  for (swl::Stat stat : {swl::Stat::AdmissionStalls, swl::Stat::CreditStalls}) {
+    uint64_t value = b.read_counter(1, stat);
+    b.checks.check(value == 0, "tenant 1 %s %llu after its clear", swl::to_string(stat),
+                   static_cast<unsigned long long>(value));
+  }
+  b.check_statistics();
+  for (unsigned t = 0; t < tenants; t++) b.clear_statistics(t);
+  expect_zero_statistics(b, "after the clear");
+
+  // Stall counters. Tenant 0 never gets a credit; the others always hold
+  // plenty and never run out of contexts, so they never stall.
+  b.env.tick = nullptr;
+  zero_latency_memory(b);
+  b.memory.options.latency_max = 20;
+  b.lookups.gap = 0.0;
+  b.results.ready_rate = 1.0;
+  b.lookups.respect_space = true;
+  for (unsigned t = 1; t < tenants; t++) b.credits.grant(t, 4000);
+  b.env.wait_until([&b] { return b.credits.idle(); }, 10000, "credit transfers");
+  b.env.tick = [&] {
+    if (b.lookups.queued() == 0 && b.env.uniform() < 0.3) {
+      LookupRequest request = random_request(b, routes, rng, 0.6);
+      if (request.tenant == 0) request.tenant = 1 + static_cast<unsigned>(rng() % (tenants - 1));
+      b.send(request);
+    }
+  };
+
+  // One lookup of tenant 0 with at most one read: once it is decided, every
+  // cycle is a credit stall
+  LookupRequest first = random_request(b, routes, rng, 0.6, 1);
+  for (unsigned attempt = 0; attempt < 1000; attempt++) {
+    if (swl::predict(b.config, b.tables->filters(), b.tables->memory(), first).reads.size() <= 1) break;
+    first = random_request(b, routes, rng, 0.6, 1);
+  }
+  uint64_t first_accept = 0;
+  b.send(first);
+  b.env.wait_until([&b] { return b.scoreboard->statistics(0).lookups == 1; }, 2000, "first lookup of tenant 0");
+  first_accept = b.env.cycle();
+  b.env.run(300);
+  uint64_t cycle_a = 0;
+  uint64_t cycle_b = 0;
+  uint64_t credit_a = timed_counter(b, 0, swl::Stat::CreditStalls, cycle_a);
+  uint64_t since = cycle_a - first_accept;
+  b.checks.check(credit_a <= since && credit_a + 120 >= since,
+                 "tenant 0 credit stalls %llu, %llu cycles after its only lookup was accepted",
+                 static_cast<unsigned long long>(credit_a), static_cast<unsigned long long>(since));
+  uint64_t admission_a = b.read_counter(0, swl::Stat::AdmissionStalls);
+  b.checks.check(admission_a == 0, "tenant 0 admission stalls %llu with one lookup in flight",
+                 static_cast<unsigned long long>(admission_a));
+
+  // Its whole quota, then three more that wait in its ingress queue
+  for (unsigned i = 0; i < quota + 2; i++) b.send(random_request(b, routes, rng, 0.6, 1));
+  b.env.wait_until([&b] { return b.scoreboard->statistics(0).lookups == quota + 3; }, 20000,
+                   "tenant 0 past its quota");
+  b.env.run(400);
+  admission_a = timed_counter(b, 0, swl::Stat::AdmissionStalls, cycle_a);
+  credit_a = timed_counter(b, 0, swl::Stat::CreditStalls, cycle_b);
+  uint64_t credit_cycle_a = cycle_b;
+  b.env.run(1000);
+  uint64_t admission_b = timed_counter(b, 0, swl::Stat::AdmissionStalls, cycle_b);
+  b.checks.check(admission_a > 0 && admission_b - admission_a == cycle_b - cycle_a,
+                 "tenant 0 admission stalls rose by %llu in %llu cycles with its quota held and lookups queued",
+                 static_cast<unsigned long long>(admission_b - admission_a),
+                 static_cast<unsigned long long>(cycle_b - cycle_a));
+  uint64_t credit_b = timed_counter(b, 0, swl::Stat::CreditStalls, cycle_b);
+  b.checks.check(credit_b - credit_a == cycle_b - credit_cycle_a,
+                 "tenant 0 credit stalls rose by %llu in %llu cycles without a credit",
+                 static_cast<unsigned long long>(credit_b - credit_a),
+                 static_cast<unsigned long long>(cycle_b - credit_cycle_a));
+  b.checks.check(b.scoreboard->pending(0) == quota + 3, "tenant 0 holds %zu lookups, expected %u",
+                 b.scoreboard->pending(0), quota + 3);
+
+  // Credits at last; afterwards nothing stalls
+  b.env.tick = nullptr;
+  b.credits.grant(0, quota + 3);
+  finish_traffic(b);
+  admission_a = timed_counter(b, 0, swl::Stat::AdmissionStalls, cycle_a);
+  credit_a = timed_counter(b, 0, swl::Stat::CreditStalls, cycle_a);
+  b.env.run(200);
+  b.checks.check(b.read_counter(0, swl::Stat::AdmissionStalls) == admission_a &&
+                     b.read_counter(0, swl::Stat::CreditStalls) == credit_a,
+                 "tenant 0 stall counters moved while it was idle");
+  for (unsigned t = 1; t < tenants; t++) {
+    for (swl::Stat stat : {swl::Stat::AdmissionStalls, swl::Stat::CreditStalls}) {
+      uint64_t value = b.read_counter(t, stat);
+      b.checks.check(value == 0, "tenant %u never waited and has %llu %s", t,
+                     static_cast<unsigned long long>(value), swl::to_string(stat));
+    }
+  }
+  b.check_statistics();
+  b.lookups.respect_space = false;
+
+  // LO and HI words read back to back under traffic. Each value must lie
+  // between what the testbench has seen and never fall; the counters cannot
+  // reach bit 32 here, so every HI word must return the zero its LO read
+  // captured, even with another counter's LO read in between.
+  for (unsigned t = 0; t < tenants; t++) b.clear_statistics(t);
+  std::vector<uint64_t> reads_base = b.reads_seen;
+  stress_memory(b);
+  b.lookups.gap = 0.1;
+  b.results.ready_rate = 0.8;
+  credits_follow(b, 0.5);
+  auto credit_tick = b.env.tick;
+  std::vector<uint64_t> last_lookups(tenants, 0);
+  std::vector<uint64_t> last_reads(tenants, 0);
+  unsigned samples = 0;
+  b.env.tick = [&] {
+    credit_tick();
+    if (!b.apb.idle()) return;
+    unsigned t = static_cast<unsigned>(b.env.range(0, tenants - 1));
+    uint64_t results_before = b.scoreboard->statistics(t).lookups - b.scoreboard->pending(t);
+    uint64_t reads_before = b.reads_seen[t] - reads_base[t];
+    auto words = std::make_shared<std::array<uint32_t, 4>>();
+    const uint16_t lookups_lo = swl::reg::stat(t, swl::reg::kStatLookups);
+    const uint16_t reads_lo = swl::reg::stat(t, swl::reg::kStatReads);
+    const uint16_t order[4] = {lookups_lo, reads_lo, static_cast<uint16_t>(lookups_lo + 4),
+                               static_cast<uint16_t>(reads_lo + 4)};
+    for (unsigned i = 0; i < 4; i++) {
+      ApbOp op;
+      op.address = order[i];
+      op.expect_error = false;
+      op.what = "statistics under traffic";
+      op.done = [&, t, i, words, results_before, reads_before](bool, uint32_t data) {
+        (*words)[i] = data;
+        if (i < 3) return;
+        samples++;
+        uint64_t lookups = (static_cast<uint64_t>((*words)[2]) << 32) | (*words)[0];
+        uint64_t reads = (static_cast<uint64_t>((*words)[3]) << 32) | (*words)[1];
+        uint64_t accepted = b.scoreboard->statistics(t).lookups;
+        uint64_t reads_now = b.reads_seen[t] - reads_base[t];
+        b.checks.check((*words)[2] == 0 && (*words)[3] == 0, "tenant %u HI words 0x%x 0x%x under traffic", t,
+                       (*words)[2], (*words)[3]);
+        b.checks.check(lookups >= results_before && lookups <= accepted && lookups >= last_lookups[t],
+                       "tenant %u lookups counter %llu: %llu results sent before, %llu accepted, %llu read last",
+                       t, static_cast<unsigned long long>(lookups), static_cast<unsigned long long>(results_before),
+                       static_cast<unsigned long long>(accepted), static_cast<unsigned long long>(last_lookups[t]));
+        b.checks.check(reads + 8 >= reads_before && reads <= reads_now && reads >= last_reads[t],
+                       "tenant %u reads counter %llu: %llu ARs before, %llu after, %llu read last", t,
+                       static_cast<unsigned long long>(reads), static_cast<unsigned long long>(reads_before),
+                       static_cast<unsigned long long>(reads_now), static_cast<unsigned long long>(last_reads[t]));
+        last_lookups[t] = lookups;
+        last_reads[t] = reads;
+      };
+      b.apb.push(op);
+    }
+  };
+  requests.clear();
+  for (unsigned i = 0; i < 1500; i++) requests.push_back(random_request(b, routes, rng, 0.6));
+  send_all(b, requests);
+  finish_traffic(b);
+  b.check_err_status();
+  b.check_statistics();
+  b.checks.check(samples >= 100, "only %u counter pairs read under traffic", samples);
+
+  // Reset in mid-traffic clears every counter
+  credits_follow(b, 0.4);
+  for (unsigned i = 0; i < 400; i++) b.send(random_request(b, routes, rng, 0.6));
+  b.env.run(600);
+  b.env.tick = nullptr;
+  b.reset(4);
+  b.config = swl::Config(b.build);
+  expect_zero_statistics(b, "after a reset in mid-traffic");
+  b.checks.note("%u counter pairs read under traffic", samples);
+}
+
 // Register map against the register model, and every PSLVERR case
 void test_registers(Bench& b) {
   std::mt19937_64 rng(b.env.rng()());
@@ -1298,6 +1533,11 @@ void test_registers(Bench& b) {
         }
         addresses.push_back(swl::reg::budget(t, bank));
       }
+      for (unsigned counter = 0; counter < swl::kStatCount; counter++) {
+        uint16_t offset = swl::stat_offset(static_cast<swl::Stat>(counter));
+        addresses.push_back(swl::reg::stat(t, offset));
+        addresses.push_back(swl::reg::stat(t, static_cast<uint16_t>(offset + 4)));
+      }
     }
     for (uint16_t address : addresses) access(false, address, 0, 0, what);
   };
@@ -1311,10 +1551,14 @@ void test_registers(Bench& b) {
                                     swl::reg::family(0, 0, 0, 0x3C), swl::reg::family(0, 1, 1, 0x7C),
                                     static_cast<uint16_t>(swl::reg::budget(0, 0) + 4),
                                     static_cast<uint16_t>(swl::reg::budget(0, 1) + 0xFC),
-                                    0x8000, 0x8040, 0xC000, 0xFFFC};
+                                    swl::reg::stat(0, 0x2C), swl::reg::stat(1, 0x3C),
+                                    static_cast<uint16_t>(swl::reg::stat(0, swl::reg::kStatLookups) + 2),
+                                    0xC000, 0xFFFC};
   if (p.tenants < 16) {
     unlisted.push_back(swl::reg::tenant(p.tenants, 0));
     unlisted.push_back(swl::reg::budget(p.tenants, 0));
+    unlisted.push_back(swl::reg::stat(p.tenants, swl::reg::kStatLookups));
+    unlisted.push_back(swl::reg::stat(p.tenants, swl::reg::kStatClear));
     unlisted.push_back(swl::reg::family(0, 0, 0, 0x10));
     unlisted.push_back(swl::reg::family(0, 0, 1, 0x1C));
   }
@@ -1328,8 +1572,17 @@ void test_registers(Bench& b) {
   const uint16_t read_only[] = {swl::reg::kId, swl::reg::kStatus, swl::reg::kErrTenant,
                                 swl::reg::kDrainBusy, swl::reg::kSharedInUse,
                                 swl::reg::tenant(0, swl::reg::kCharged),
-                                swl::reg::tenant(p.tenants - 1, swl::reg::kTenantStatus)};
+                                swl::reg::tenant(p.tenants - 1, swl::reg::kTenantStatus),
+                                swl::reg::stat(0, swl::reg::kStatLookups),
+                                swl::reg::stat(p.tenants - 1, swl::reg::kStatCreditStalls + 4),
+                                swl::reg::stat(1, swl::reg::kStatFpReads)};
   for (uint16_t address : read_only) access(true, address, 0xFFFFFFFF, 0xF, "read-only");
+
+  // Statistics clear, with every strobe pattern
+  for (unsigned t = 0; t < p.tenants; t++) {
+    access(true, swl::reg::stat(t, swl::reg::kStatClear), t % 2 ? 1u : 0u, 0xF, "statistics clear");
+  }
+  access(true, swl::reg::stat(0, swl::reg::kStatClear), 1, 0x1, "partial PSTRB");
 
   // Partial strobes
   for (unsigned strb : {0x0u, 0x1u, 0x7u, 0xEu, 0x8u}) {
@@ -1453,14 +1706,18 @@ void test_registers(Bench& b) {
   // Random accesses
   for (unsigned i = 0; i < 2000; i++) {
     uint16_t address;
-    switch (rng() % 4) {
+    switch (rng() % 5) {
       case 0: address = static_cast<uint16_t>(rng() % 0x40) & ~3u; break;
       case 1: address = swl::reg::tenant(rng() % 16, (rng() % 16) * 4); break;
       case 2: address = swl::reg::family(rng() % 16, rng() % 2, rng() % 2, (rng() % 32) * 4); break;
+      case 3: address = swl::reg::stat(rng() % 16, (rng() % 16) * 4); break;
       default: address = static_cast<uint16_t>(0x400 + (rng() % 0x120) * 4); break;
     }
     if (address == swl::reg::kErrStatus) continue;
     bool write = rng() % 2;
+    // What a read of the statistics clear word returns is not specified
+    bool clear_word = address >= swl::reg::kStatsBase && address % swl::reg::kStatsStride == swl::reg::kStatClear;
+    if (clear_word && !write) continue;
     unsigned strb = rng() % 8 == 0 ? rng() % 16 : 0xF;
     uint32_t data = static_cast<uint32_t>(rng());
     if (rng() % 2) data &= 0xFF;
@@ -1509,6 +1766,20 @@ void test_registers(Bench& b) {
 
 // Performance measurements
 
+// Running maximum and mean of a per-cycle count
+struct Occupancy {
+  uint64_t samples = 0;
+  uint64_t sum = 0;
+  uint64_t peak = 0;
+
+  void add(uint64_t value) {
+    samples++;
+    sum += value;
+    peak = std::max(peak, value);
+  }
+  double mean() const { return samples ? static_cast<double>(sum) / static_cast<double>(samples) : 0.0; }
+};
+
 // Keeps chosen tenants backlogged at 200 to 400 cycles of memory latency and
 // counts lookups, reads and results inside a measurement window
 class Backlog {
@@ -1536,6 +1807,7 @@ class Backlog {
 
   uint64_t total(uint64_t Counts::*field, bool backlogged_only = true) const;
   double weight_share(unsigned tenant) const;
+  void note_occupancy(const char* name) const;
 
   Bench& b;
   std::mt19937_64 rng;
@@ -1548,6 +1820,10 @@ class Backlog {
   std::vector<Counts> counts;
   uint64_t window_start = 0;
   uint64_t window_end = 0;
+  // Reads between AR and their last R beat, and reads whose data is due but
+  // waits for the R channel, sampled every cycle of the window
+  Occupancy reads_outstanding;
+  Occupancy r_queue;
 
   // Hooks of the measurement that owns the run
   std::function<void()> on_tick;
@@ -1712,6 +1988,10 @@ Backlog::Backlog(Bench& bench, std::vector<uint32_t> weights_in, int heavy, int 
         if (b.credits.counter(t) < 2000) b.credits.grant(t, 4000);
       }
     }
+    if (in_window(b.env.cycle())) {
+      reads_outstanding.add(b.memory.outstanding());
+      r_queue.add(b.memory.waiting());
+    }
     if (on_tick) on_tick();
   };
 }
@@ -1759,6 +2039,14 @@ uint64_t Backlog::total(uint64_t Counts::*field, bool backlogged_only) const {
     if (backlogged[t] || !backlogged_only) sum += counts[t].*field;
   }
   return sum;
+}
+
+void Backlog::note_occupancy(const char* name) const {
+  b.checks.note("%s: reads outstanding at the ports %.1f on average, %llu at most, of %u slots", name,
+                reads_outstanding.mean(), static_cast<unsigned long long>(reads_outstanding.peak),
+                b.params.reads);
+  b.checks.note("%s: reads due and waiting for the R channel %.1f on average, %llu at most", name,
+                r_queue.mean(), static_cast<unsigned long long>(r_queue.peak));
 }
 
 double Backlog::weight_share(unsigned tenant) const {
@@ -1832,6 +2120,7 @@ void fairness_run(Bench& b, const char* name, const std::vector<uint32_t>& weigh
   b.checks.check(all_reads > 0, "%s: no reads in the measurement window", name);
   b.checks.note("%s: worst beat share over weight share %.3f, target 0.95 to 1.05", name, worst);
   b.checks.note("%s: ratio by tenant%s", name, shares.c_str());
+  backlog.note_occupancy(name);
 
   // Read mix and reads in flight per tenant
   for (unsigned t = 0; t < b.tenants(); t++) {
@@ -1842,6 +2131,25 @@ void fairness_run(Bench& b, const char* name, const std::vector<uint32_t>& weigh
                   "reads per lookup, %.1f reads outstanding on average",
                   name, t, static_cast<unsigned long long>(c.lookups), c.predicted_reads / lookups,
                   c.miss_reads / lookups, c.overflow_reads / lookups, c.read_cycles / window);
+  }
+
+  // The loaded tenant must see four times the false positives of the others
+  if (heavy >= 0) {
+    uint64_t other_misses = 0;
+    uint64_t other_lookups = 0;
+    for (unsigned t = 0; t < b.tenants(); t++) {
+      if (static_cast<int>(t) == heavy) continue;
+      other_misses += backlog.counts[t].miss_reads;
+      other_lookups += backlog.counts[t].lookups;
+    }
+    const Backlog::Counts& c = backlog.counts[heavy];
+    double loaded = c.lookups ? static_cast<double>(c.miss_reads) / static_cast<double>(c.lookups) : 0.0;
+    double others = other_lookups ? static_cast<double>(other_misses) / static_cast<double>(other_lookups) : 0.0;
+    double factor = others > 0 ? loaded / others : 0.0;
+    b.checks.check(factor >= 4.0, "%s: tenant %d has %.2f false positives per lookup, %.2f times the "
+                   "others' %.2f, expected at least 4", name, heavy, loaded, factor, others);
+    b.checks.note("%s: tenant %d has %.2f false positives per lookup, %.2f times the others' %.2f", name,
+                  heavy, loaded, factor, others);
   }
   backlog.finish();
 }
@@ -1860,15 +2168,19 @@ void test_perf_fairness(Bench& b) {
   fairness_run(b, "false positives", std::vector<uint32_t>(tenants, 1), 0);
 }
 
-// A sparse tenant with one single-read lookup at a time among backlogged ones
+// A sparse tenant with one single-read lookup at a time among backlogged ones.
+// Its memory latency is the latency the memory drew for the read plus one
+// cycle a beat, so any wait for the R channel counts against the block.
 void test_perf_latency(Bench& b) {
   const unsigned light = b.tenants() - 1;
+  const unsigned beats = b.params.beats_per_bucket;
   Backlog backlog(b, {}, -1, static_cast<int>(light));
 
   struct Sample {
     uint64_t accept = 0;
     uint64_t ar = 0;
     uint64_t r = 0;
+    uint64_t memory_latency = 0;
     unsigned id = 0;
   };
   Sample current;
@@ -1877,6 +2189,7 @@ void test_perf_latency(Bench& b) {
   std::vector<uint64_t> excess;
   std::vector<uint64_t> to_request;
   std::vector<uint64_t> to_result;
+  std::vector<uint64_t> port_wait;
   int64_t worst_excess = 0;
 
   backlog.on_tick = [&] {
@@ -1899,6 +2212,7 @@ void test_perf_latency(Bench& b) {
     if (tenant != static_cast<int>(light)) return;
     current.ar = record.cycle;
     current.id = record.id;
+    current.memory_latency = record.latency - 1 + beats;
   };
   backlog.on_beat = [&](unsigned id, bool last, uint64_t cycle) {
     if (last && in_flight && current.ar && id == current.id) current.r = cycle;
@@ -1909,14 +2223,17 @@ void test_perf_latency(Bench& b) {
     next_send = cycle + b.env.range(20, 200);
     if (!backlog.in_window(current.accept) || !current.ar || !current.r) return;
     uint64_t valid = b.results.first_valid_cycle;
-    int64_t over = static_cast<int64_t>(valid - current.accept) - static_cast<int64_t>(current.r - current.ar);
+    int64_t over = static_cast<int64_t>(valid - current.accept) - static_cast<int64_t>(current.memory_latency);
     worst_excess = excess.empty() ? over : std::max(worst_excess, over);
     excess.push_back(static_cast<uint64_t>(std::max<int64_t>(over, 0)));
     to_request.push_back(current.ar - current.accept);
     to_result.push_back(valid - current.r);
+    port_wait.push_back(current.r - current.ar - current.memory_latency);
     b.checks.check(over <= 24, "tenant %u lookup accepted at cycle %llu: %lld cycles over its memory "
-                   "latency of %llu, limit 24", light, static_cast<unsigned long long>(current.accept),
-                   static_cast<long long>(over), static_cast<unsigned long long>(current.r - current.ar));
+                   "latency of %llu (AR to last beat %llu), limit 24", light,
+                   static_cast<unsigned long long>(current.accept), static_cast<long long>(over),
+                   static_cast<unsigned long long>(current.memory_latency),
+                   static_cast<unsigned long long>(current.r - current.ar));
   };
 
   backlog.run(4000, 100000);
@@ -1924,24 +2241,24 @@ void test_perf_latency(Bench& b) {
   double rate = static_cast<double>(backlog.total(&Backlog::Counts::results)) / window;
   backlog.finish();
 
+  auto distribution = [](const std::vector<uint64_t>& values) {
+    char text[96];
+    std::snprintf(text, sizeof text, "50%% %llu, 90%% %llu, 99%% %llu, worst %llu cycles",
+                  static_cast<unsigned long long>(percentile(values, 0.5)),
+                  static_cast<unsigned long long>(percentile(values, 0.9)),
+                  static_cast<unsigned long long>(percentile(values, 0.99)),
+                  static_cast<unsigned long long>(percentile(values, 1.0)));
+    return std::string(text);
+  };
   b.checks.check(excess.size() >= 50, "only %zu lookups of tenant %u measured", excess.size(), light);
   b.checks.note("%lld cycles over the memory latency at worst, target 24, over %zu lookups",
                 static_cast<long long>(worst_excess), excess.size());
-  b.checks.note("over the memory latency: 50%% %llu, 90%% %llu, 99%% %llu cycles",
-                static_cast<unsigned long long>(percentile(excess, 0.5)),
-                static_cast<unsigned long long>(percentile(excess, 0.9)),
-                static_cast<unsigned long long>(percentile(excess, 0.99)));
-  b.checks.note("result TVALID after the last R beat: 50%% %llu, 90%% %llu, 99%% %llu, worst %llu cycles",
-                static_cast<unsigned long long>(percentile(to_result, 0.5)),
-                static_cast<unsigned long long>(percentile(to_result, 0.9)),
-                static_cast<unsigned long long>(percentile(to_result, 0.99)),
-                static_cast<unsigned long long>(percentile(to_result, 1.0)));
-  b.checks.note("request to AR: 50%% %llu, 90%% %llu, 99%% %llu, worst %llu cycles; %u tenants "
-                "backlogged at %.3f lookups per cycle",
-                static_cast<unsigned long long>(percentile(to_request, 0.5)),
-                static_cast<unsigned long long>(percentile(to_request, 0.9)),
-                static_cast<unsigned long long>(percentile(to_request, 0.99)),
-                static_cast<unsigned long long>(percentile(to_request, 1.0)), b.tenants() - 1, rate);
+  b.checks.note("over the memory latency: %s", distribution(excess).c_str());
+  b.checks.note("request to AR: %s", distribution(to_request).c_str());
+  b.checks.note("R channel wait past the drawn latency: %s", distribution(port_wait).c_str());
+  b.checks.note("last R beat to result TVALID: %s", distribution(to_result).c_str());
+  b.checks.note("%u tenants backlogged at %.3f lookups per cycle", b.tenants() - 1, rate);
+  backlog.note_occupancy("latency");
 }
 
 const std::vector<TestCase> kTests = {
@@ -1964,6 +2281,7 @@ const std::vector<TestCase> kTests = {
     {"reset_mid_traffic", test_reset_mid_traffic},
     {"random_init", test_random_init, true},
     {"registers", test_registers},
+    {"statistics", test_statistics, true},
     {"perf_throughput", test_perf_throughput},
     {"perf_fairness", test_perf_fairness},
     {"perf_latency", test_perf_latency},
