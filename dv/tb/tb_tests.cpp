@@ -1098,6 +1098,31 @@ void test_credit_quota(Bench& b) {
   b.read(swl::reg::kStatus, 2u, false, "STATUS with lookups held");
   b.checks.check(!(b.env.pins().ingress_space & 1), "tenant 0 ingress_space high with a full queue");
 
+  // The other tenants keep being admitted and answered, and tenant 0 admits
+  // nothing more
+  const uint64_t held_alone = b.scoreboard->pending(0);
+  const unsigned other_count = 400;
+  for (unsigned t = 1; t < b.tenants(); t++) b.credits.grant(t, other_count);
+  for (unsigned i = 0; i < other_count; i++) {
+    LookupRequest request = random_request(b, routes, rng, 0.6);
+    if (request.tenant == 0) request.tenant = 1 + static_cast<unsigned>(rng() % (b.tenants() - 1));
+    b.send(request);
+  }
+  auto others_done = [&b] {
+    uint64_t accepted = 0;
+    for (unsigned t = 1; t < b.tenants(); t++) {
+      if (b.scoreboard->pending(t)) return false;
+      accepted += b.scoreboard->statistics(t).lookups;
+    }
+    return accepted == other_count;
+  };
+  b.env.wait_until(others_done, 200000, "other tenants beside a tenant holding its quota without credits");
+  b.checks.check(b.scoreboard->pending(0) == held_alone && b.scoreboard->statistics(0).lookups == held_alone,
+                 "tenant 0 went from %llu to %zu lookups held, %llu accepted, while the others ran",
+                 static_cast<unsigned long long>(held_alone), b.scoreboard->pending(0),
+                 static_cast<unsigned long long>(b.scoreboard->statistics(0).lookups));
+  b.read(swl::reg::tenant(0, swl::reg::kCharged), tc0.guarantee, false, "CHARGED of tenant 0 after the others");
+
   // Guarantee raises are checked against the shared contexts in use
   uint32_t others = guarantee_sum - tc0.guarantee - b.config.tenant[1].guarantee;
   uint32_t room = contexts - shared - tc0.guarantee - others;
@@ -1119,15 +1144,45 @@ void test_credit_quota(Bench& b) {
   b.read(swl::reg::kSharedInUse, 0u, false, "SHARED_IN_USE when idle");
   b.read(swl::reg::tenant(0, swl::reg::kCharged), 0u, false, "CHARGED when idle");
 
-  // Credit counter saturation
-  b.credits.grant(2, 65535);
-  b.credits.push(2, 200);
+  // Credit counter saturation. Tenant 2's counter is brought to 65,535
+  // exactly, which is no overflow, and a transfer of one in the cycle of a
+  // result handshake keeps it there.
+  b.env.tick = nullptr;
+  const unsigned full = 2;
+  b.credits.grant(full, 65535 - b.credits.counter(full));
+  b.env.wait_until([&b] { return b.credits.idle(); }, 2000, "credit transfers");
+  b.checks.check(!b.credits.overflowed && b.credits.counter(full) == 65535, "bench counter of tenant %u at %u",
+                 full, b.credits.counter(full));
+  b.results.hold_low = true;
+  b.send(b.request(full, 0, swl::random_key(0, rng)));
+  b.env.wait_until([&b] { return b.env.pins().result_valid; }, 4000, "result held by TREADY");
+  b.results.hold_low = false;
+  b.credits.push(full, 1);
+  b.env.step();
+  b.checks.check(b.credits.transfers && b.results.received && b.credits.counter(full) == 65535,
+                 "credit transfer and result handshake in one cycle, bench counter %u", b.credits.counter(full));
+  b.drain(20000);
+  b.check_err_status();
+
+  // A transfer past 65,535 saturates: 250 more results must leave, where a
+  // counter that wrapped would hold 199
+  b.credits.push(full, 200);
   b.env.wait_until([&b] { return b.credits.idle(); }, 2000, "credit transfers");
   b.checks.check(b.credits.overflowed, "bench saw no credit saturation");
-  b.read(swl::reg::kErrTenant, 2u, false, "ERR_TENANT after credit overflow");
+  b.read(swl::reg::kErrTenant, full, false, "ERR_TENANT after credit overflow");
   b.write(swl::reg::kIrqMask, swl::kErrCreditOverflow, false, "IRQ_MASK");
   b.check_err_status(swl::kErrCreditOverflow);
   b.checks.check(!b.env.pins().irq, "irq_o high after ERR_STATUS was cleared");
+  uint64_t before = b.results.received;
+  for (unsigned i = 0; i < 250; i++) {
+    const std::vector<Route>* list = routes.find(full, i % 2);
+    Key key = list && i % 4 < 2 ? swl::random_key_under((*list)[rng() % list->size()], rng)
+                                : swl::random_key(i % 2, rng);
+    b.send(b.request(full, i % 2, key));
+  }
+  finish_traffic(b);
+  b.checks.check(b.results.received == before + 250, "%llu results after the saturation, expected 250",
+                 static_cast<unsigned long long>(b.results.received - before));
 }
 
 // Transfers on every port in the first cycles after reset
