@@ -2223,6 +2223,141 @@ void test_perf_fairness(Bench& b) {
   fairness_run(b, "false positives", std::vector<uint32_t>(tenants, 1), 0);
 }
 
+// Quotas and weights rewritten while lookups run. A tenant without credits
+// shows each new quota in the contexts it holds; under a full backlog a new
+// weight with its guarantee moves the tenant's share of the read beats.
+void test_quota_changes(Bench& b) {
+  std::mt19937_64 rng(b.env.rng()());
+  const unsigned tenants = b.tenants();
+  swl::Config config = swl::random_config(b.build, rng(), default_options());
+  config.tenant[0].guarantee = 8;
+  config.tenant[0].shared_max = 0;
+  start(b, config);
+  RouteSet routes = add_routes(b, 16, rng);
+  b.program();
+  zero_latency_memory(b);
+  b.memory.options.latency_max = 30;
+  b.memory.options.reorder = true;
+  b.lookups.respect_space = true;
+  for (unsigned t = 1; t < tenants; t++) b.credits.grant(t, 3000);
+  b.env.wait_until([&b] { return b.credits.idle(); }, 20000, "credit transfers");
+
+  // Light traffic of the other tenants throughout, far below their guarantees
+  uint64_t others_sent = 0;
+  auto others_accepted = [&b, tenants] {
+    uint64_t accepted = 0;
+    for (unsigned t = 1; t < tenants; t++) accepted += b.scoreboard->statistics(t).lookups;
+    return accepted;
+  };
+  b.env.tick = [&] {
+    if (others_sent - others_accepted() < 2 && b.env.uniform() < 0.15) {
+      LookupRequest request = random_request(b, routes, rng, 0.6);
+      if (request.tenant == 0) request.tenant = 1 + static_cast<unsigned>(rng() % (tenants - 1));
+      b.send(request);
+      others_sent++;
+    }
+  };
+
+  // Tenant 0 offers more lookups than any of its quotas and has no credit
+  for (unsigned i = 0; i < 80; i++) b.send(random_request(b, routes, rng, 0.6, 1));
+  auto expect_held = [&](unsigned held, unsigned charged, unsigned shared, const std::string& step) {
+    b.env.run(600);
+    size_t pending = b.scoreboard->pending(0);
+    b.checks.check(pending >= held + 3 && pending <= held + 4,
+                   "%s: tenant 0 has %zu lookups in the block, expected %u held and 3 or 4 queued",
+                   step.c_str(), pending, held);
+    b.read(swl::reg::tenant(0, swl::reg::kCharged), charged, false, step + ": CHARGED of tenant 0");
+    b.read(swl::reg::kSharedInUse, shared, false, step + ": SHARED_IN_USE");
+  };
+  auto set_quota = [&](uint16_t offset, uint32_t value, const char* what) {
+    uint32_t& field = offset == swl::reg::kGuarantee ? b.config.tenant[0].guarantee : b.config.tenant[0].shared_max;
+    field = value;
+    b.write(swl::reg::tenant(0, offset), value, false, what);
+  };
+
+  // Lookups 1 to 8 take the guarantee, 9 to 14 the shared pool and 15 to 18
+  // the raised guarantee. Lowered quotas take nothing back.
+  expect_held(8, 8, 0, "guarantee 8");
+  set_quota(swl::reg::kSharedMax, 6, "SHARED_MAX raised under traffic");
+  expect_held(14, 8, 6, "shared maximum 6");
+  set_quota(swl::reg::kGuarantee, 12, "GUARANTEE raised under traffic");
+  expect_held(18, 12, 6, "guarantee 12");
+  set_quota(swl::reg::kSharedMax, 2, "SHARED_MAX lowered under traffic");
+  set_quota(swl::reg::kGuarantee, 4, "GUARANTEE lowered under traffic");
+  expect_held(18, 12, 6, "guarantee 4 and shared maximum 2");
+
+  // Six results free guaranteed contexts; the tenant stays above both quotas.
+  // Eight more free the last two guaranteed and all six shared contexts, and
+  // two new lookups take the shared pool back up to its maximum.
+  b.credits.grant(0, 6);
+  expect_held(12, 6, 6, "six results");
+  b.credits.grant(0, 8);
+  expect_held(6, 4, 2, "fourteen results");
+  b.checks.check(b.results.received > 0, "no result left during the quota changes");
+
+  b.credits.grant(0, 80);
+  finish_traffic(b);
+  b.read(swl::reg::tenant(0, swl::reg::kCharged), 0u, false, "CHARGED when idle");
+  b.read(swl::reg::kSharedInUse, 0u, false, "SHARED_IN_USE when idle");
+  b.lookups.respect_space = false;
+  b.env.tick = nullptr;
+
+  // Every tenant backlogged at equal weights, then tenant 0 gets weight 8
+  // with a guarantee to match, written while the backlog runs
+  Backlog backlog(b, std::vector<uint32_t>(tenants, 1));
+  auto share_ratio = [&](double weight_share) {
+    uint64_t all = backlog.total(&Backlog::Counts::reads);
+    double share = all ? static_cast<double>(backlog.counts[0].reads) / static_cast<double>(all) : 0.0;
+    return std::make_pair(share, share / weight_share);
+  };
+  backlog.run(4000, 20000);
+  auto [share_before, ratio_before] = share_ratio(1.0 / tenants);
+
+  const unsigned heavy_weight = 8;
+  const uint32_t sum = heavy_weight + tenants - 1;
+  const uint32_t light_guarantee = b.params.contexts / sum;
+  const uint32_t heavy_guarantee = b.params.contexts - light_guarantee * (tenants - 1);
+  b.config.tenant[0].weight = heavy_weight;
+  b.write(swl::reg::tenant(0, swl::reg::kWeight), heavy_weight, false, "WEIGHT under a backlog");
+  for (unsigned t = 1; t < tenants; t++) {
+    b.config.tenant[t].guarantee = light_guarantee;
+    b.write(swl::reg::tenant(t, swl::reg::kGuarantee), light_guarantee, false, "GUARANTEE lowered under a backlog");
+  }
+  // The raise is refused until the lowered tenants have released what they
+  // hold above their new guarantees
+  auto try_raise = [&] {
+    ApbOp op;
+    op.write = true;
+    op.address = swl::reg::tenant(0, swl::reg::kGuarantee);
+    op.data = heavy_guarantee;
+    op.what = "GUARANTEE raised under a backlog";
+    bool refused = false;
+    op.done = [&refused](bool error, uint32_t) { refused = error; };
+    b.apb.push(op);
+    b.apb_wait();
+    return !refused;
+  };
+  unsigned refusals = 0;
+  while (refusals < 40 && !try_raise()) {
+    refusals++;
+    b.env.run(200);
+  }
+  b.checks.check(refusals < 40, "GUARANTEE raise to %u refused %u times", heavy_guarantee, refusals);
+  b.config.tenant[0].guarantee = heavy_guarantee;
+  backlog.counts.assign(tenants, Backlog::Counts{});
+  backlog.run(4000, 20000);
+  double heavy_share = static_cast<double>(heavy_weight) / sum;
+  auto [share_after, ratio_after] = share_ratio(heavy_share);
+  backlog.finish();
+
+  b.checks.check(ratio_after >= 0.95 && ratio_after <= 1.05,
+                 "tenant 0 at weight %u has %.4f of the read beats, weight share %.4f (ratio %.3f)", heavy_weight,
+                 share_after, heavy_share, ratio_after);
+  b.checks.note("tenant 0 read-beat share %.4f at weight 1 (ratio %.3f), %.4f at weight %u (ratio %.3f); "
+                "the guarantee raise was refused %u times first",
+                share_before, ratio_before, share_after, heavy_weight, ratio_after, refusals);
+}
+
 // A sparse tenant with one single-read lookup at a time among backlogged ones.
 // Its memory latency is the latency the memory drew for the read plus one
 // cycle a beat, so any wait for the R channel counts against the block.
@@ -2337,6 +2472,7 @@ const std::vector<TestCase> kTests = {
     {"random_init", test_random_init, true},
     {"registers", test_registers},
     {"statistics", test_statistics, true},
+    {"quota_changes", test_quota_changes},
     {"perf_throughput", test_perf_throughput},
     {"perf_fairness", test_perf_fairness},
     {"perf_latency", test_perf_latency},
