@@ -407,10 +407,8 @@ ApbResponse RegisterModel::write(uint16_t address, uint32_t data, uint8_t strb) 
       return {};
 
     case Kind::StatClear:
-      if (data & 1) {
-        status_.statistics[d.tenant] = {};
-        captured_high_[d.tenant] = {};
-      }
+      // The HI holding registers keep their values
+      if (data & 1) status_.statistics[d.tenant] = {};
       last_error_.clear();
       return {};
 

@@ -1388,6 +1388,12 @@ void test_statistics(Bench& b) {
                    static_cast<unsigned long long>(value));
   }
   b.check_statistics();
+
+  // Tenant 0 uses up the credits it has left, then every tenant is cleared
+  b.env.tick = nullptr;
+  for (unsigned i = b.credits.counter(0); i > 0; i--) b.send(random_request(b, routes, rng, 0.6, 1));
+  finish_traffic(b);
+  b.checks.check(b.credits.counter(0) == 0, "tenant 0 still has %u credits", b.credits.counter(0));
   for (unsigned t = 0; t < tenants; t++) b.clear_statistics(t);
   expect_zero_statistics(b, "after the clear");
 
@@ -1423,11 +1429,11 @@ void test_statistics(Bench& b) {
   b.env.run(300);
   uint64_t cycle_a = 0;
   uint64_t cycle_b = 0;
-  uint64_t credit_a = timed_counter(b, 0, swl::Stat::CreditStalls, cycle_a);
-  uint64_t since = cycle_a - first_accept;
-  b.checks.check(credit_a <= since && credit_a + 120 >= since,
+  const uint64_t credit_first = timed_counter(b, 0, swl::Stat::CreditStalls, cycle_a);
+  const uint64_t since = cycle_a - first_accept;
+  b.checks.check(credit_first <= since && credit_first + 120 >= since,
                  "tenant 0 credit stalls %llu, %llu cycles after its only lookup was accepted",
-                 static_cast<unsigned long long>(credit_a), static_cast<unsigned long long>(since));
+                 static_cast<unsigned long long>(credit_first), static_cast<unsigned long long>(since));
   uint64_t admission_a = b.read_counter(0, swl::Stat::AdmissionStalls);
   b.checks.check(admission_a == 0, "tenant 0 admission stalls %llu with one lookup in flight",
                  static_cast<unsigned long long>(admission_a));
@@ -1438,7 +1444,7 @@ void test_statistics(Bench& b) {
                    "tenant 0 past its quota");
   b.env.run(400);
   admission_a = timed_counter(b, 0, swl::Stat::AdmissionStalls, cycle_a);
-  credit_a = timed_counter(b, 0, swl::Stat::CreditStalls, cycle_b);
+  uint64_t credit_a = timed_counter(b, 0, swl::Stat::CreditStalls, cycle_b);
   uint64_t credit_cycle_a = cycle_b;
   b.env.run(1000);
   uint64_t admission_b = timed_counter(b, 0, swl::Stat::AdmissionStalls, cycle_b);
@@ -1453,6 +1459,11 @@ void test_statistics(Bench& b) {
                  static_cast<unsigned long long>(cycle_b - credit_cycle_a));
   b.checks.check(b.scoreboard->pending(0) == quota + 3, "tenant 0 holds %zu lookups, expected %u",
                  b.scoreboard->pending(0), quota + 3);
+  b.checks.note("tenant 0 without credits: %llu credit stalls %llu cycles after its first lookup, admission "
+                "stalls up by %llu and credit stalls by %llu between two reads of each, 1,000 cycles apart",
+                static_cast<unsigned long long>(credit_first), static_cast<unsigned long long>(since),
+                static_cast<unsigned long long>(admission_b - admission_a),
+                static_cast<unsigned long long>(credit_b - credit_a));
 
   // Credits at last; afterwards nothing stalls
   b.env.tick = nullptr;
@@ -1770,9 +1781,6 @@ void test_registers(Bench& b) {
     }
     if (address == swl::reg::kErrStatus) continue;
     bool write = rng() % 2;
-    // What a read of the statistics clear word returns is not specified
-    bool clear_word = address >= swl::reg::kStatsBase && address % swl::reg::kStatsStride == swl::reg::kStatClear;
-    if (clear_word && !write) continue;
     unsigned strb = rng() % 8 == 0 ? rng() % 16 : 0xF;
     uint32_t data = static_cast<uint32_t>(rng());
     if (rng() % 2) data &= 0xFF;
