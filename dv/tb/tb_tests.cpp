@@ -1185,6 +1185,161 @@ void test_credit_quota(Bench& b) {
                  static_cast<unsigned long long>(b.results.received - before));
 }
 
+// An update command offered from the first cycle after reset and held until
+// it is taken or the next reset. The command has no valid opcode, so an
+// update engine answers it with an error and changes nothing.
+class UpdateOffer : public Agent {
+ public:
+  explicit UpdateOffer(Env& env) : env_(env) {}
+  void drive(Pins& pins) override {
+    if (!offering) return;
+    pins.update_valid = true;
+    pins.update_data.fill(0);
+    pins.update_data[0] = 0x5A5Au << 4;
+  }
+  void sample(const Pins& pins) override {
+    if (!offering || !ports_open(env_) || !pins.update_ready) return;
+    offering = false;
+    accepted_edge = env_.edges_since_reset();
+  }
+  void reset() override { offering = false; }
+
+  bool offering = false;
+  uint64_t accepted_edge = 0;
+
+ private:
+  Env& env_;
+};
+
+// Credits, an APB read, lookups of one tenant and an update command, offered
+// at the release of rst_ni or in the first cycle the ports may accept. Each
+// must complete in its first possible cycle.
+void first_transfers(Bench& b, UpdateOffer& update, std::mt19937_64& rng, unsigned tenant, unsigned credits,
+                     bool at_release, const std::string& what) {
+  if (!at_release) {
+    while (b.env.edges_since_reset() < 3) b.env.step();
+  }
+  uint64_t offer_edge = b.env.edges_since_reset();
+  b.credits.push(tenant, credits);
+  ApbOp op;
+  op.address = swl::reg::kId;
+  op.expect_data = id_value(b.params);
+  op.expect_error = false;
+  op.exact_wait = !at_release;
+  op.early = true;
+  op.what = what + ": ID read";
+  uint64_t apb_edge = 0;
+  op.done = [&b, &apb_edge](bool, uint32_t) { apb_edge = b.env.edges_since_reset(); };
+  b.apb.push(op);
+  uint64_t accept_edge = 0;
+  auto accept = b.lookups.on_accept;
+  b.lookups.on_accept = [&](const LookupRequest& request, uint64_t cycle) {
+    if (accept_edge == 0) accept_edge = b.env.edges_since_reset();
+    accept(request, cycle);
+  };
+  // The ingress queue holds four; no context is granted before GUARANTEE
+  // or SHARED_MAX is written
+  for (unsigned i = 0; i < 4; i++) b.send(b.request(tenant, i % 2, swl::random_key(i % 2, rng)));
+  update.offering = true;
+  update.accepted_edge = 0;
+
+  b.env.wait_until([&b] { return b.apb.idle() && b.lookups.idle() && b.credits.idle(); }, 200,
+                   "first transfers");
+  b.lookups.on_accept = accept;
+  b.env.run(8);
+  b.checks.check(b.credits.first_transfer_edge == 3, "%s: credit transfer at edge %llu after reset, expected 3",
+                 what.c_str(), static_cast<unsigned long long>(b.credits.first_transfer_edge));
+  b.checks.check(accept_edge == 3, "%s: first lookup accepted at edge %llu, expected 3", what.c_str(),
+                 static_cast<unsigned long long>(accept_edge));
+  if (!at_release) {
+    b.checks.check(apb_edge == offer_edge + 2, "%s: APB access done at edge %llu, expected %llu", what.c_str(),
+                   static_cast<unsigned long long>(apb_edge), static_cast<unsigned long long>(offer_edge + 2));
+  }
+  // Without an update engine the command port stays not ready; with one it
+  // takes the command in its first open cycle like every other port
+  if (!update.offering) {
+    b.checks.check(update.accepted_edge == 3, "%s: update command accepted at edge %llu, expected 3",
+                   what.c_str(), static_cast<unsigned long long>(update.accepted_edge));
+    b.expected_errors |= swl::kErrUpdate;
+  }
+}
+
+// Lookups that read memory from the first cycles after reset, while the
+// block may still be filling its free lists, and for long after. Only the
+// registers that tenant 1 needs are written, with the matrix left at zero.
+void reads_from_reset(Bench& b, std::mt19937_64& rng) {
+  b.reset(4);
+  swl::Config config(b.build);
+  swl::TenantConfig& tc = config.tenant[1];
+  tc.window_base = uint64_t{1} << 32;
+  tc.window_log2 = 32;
+  tc.guarantee = b.params.contexts / 2;
+  swl::FamilyConfig& v4 = tc.bank[0].family[0];
+  v4.lengths[0] = 32;
+  v4.lengths[1] = 24;
+  v4.table_base = tc.window_base;
+  v4.table_log2 = 2;
+  v4.salt = rng();
+  tc.bank[0].budget = 1;
+  tc.enable = true;
+  config.enable = true;
+  b.use_config(config);
+  RouteSet routes;
+  for (unsigned i = 0; i < 3; i++) {
+    Route route = swl::random_route(b.config, 1, 0, rng);
+    if (placed(b.tables->add(route))) routes.add(route);
+  }
+  b.load_filters(false);
+
+  const std::vector<swl::ApbWrite> writes = {
+      {swl::reg::tenant(1, swl::reg::kWindowHi), 1},
+      {swl::reg::tenant(1, swl::reg::kWindowLog2), 32},
+      {swl::reg::family(1, 0, 0, swl::reg::kLengths), 0xFFFF1820u},
+      {swl::reg::family(1, 0, 0, swl::reg::kTableHi), 1},
+      {swl::reg::family(1, 0, 0, swl::reg::kTableLog2), 2},
+      {swl::reg::family(1, 0, 0, swl::reg::kSaltLo), static_cast<uint32_t>(v4.salt)},
+      {swl::reg::family(1, 0, 0, swl::reg::kSaltHi), static_cast<uint32_t>(v4.salt >> 32)},
+      {swl::reg::budget(1, 0), 1},
+      {swl::reg::tenant(1, swl::reg::kGuarantee), tc.guarantee},
+      {swl::reg::tenant(1, swl::reg::kTenantCtrl), 1},
+      {swl::reg::kCtrl, 1},
+  };
+  for (const swl::ApbWrite& write : writes) {
+    ApbOp op;
+    op.write = true;
+    op.address = write.address;
+    op.data = write.data;
+    op.expect_error = false;
+    op.what = "programming from reset";
+    b.apb.push(op);
+  }
+  b.credits.grant(1, 2000);
+  b.apb_wait();
+  const uint64_t first_edge = b.env.edges_since_reset();
+  uint64_t first_ar_edge = 0;
+  auto on_ar = b.memory.on_ar;
+  b.memory.on_ar = [&](const ArRecord& record) {
+    if (!first_ar_edge) first_ar_edge = b.env.edges_since_reset();
+    on_ar(record);
+  };
+  std::vector<LookupRequest> requests;
+  const std::vector<Route>* list = routes.find(1, 0);
+  for (unsigned i = 0; i < 1500; i++) {
+    Key key = list && i % 3 != 0 ? swl::random_key_under((*list)[rng() % list->size()], rng)
+                                 : swl::random_key(0, rng);
+    requests.push_back(b.request(1, 0, key));
+  }
+  send_all(b, requests);
+  finish_traffic(b);
+  b.memory.on_ar = on_ar;
+  b.checks.check(first_ar_edge > 0 && first_ar_edge < 64, "first read at edge %llu after reset",
+                 static_cast<unsigned long long>(first_ar_edge));
+  b.checks.note("lookups from edge %llu after reset, first read at edge %llu, %llu reads up to edge %llu",
+                static_cast<unsigned long long>(first_edge), static_cast<unsigned long long>(first_ar_edge),
+                static_cast<unsigned long long>(b.memory.ar_count),
+                static_cast<unsigned long long>(b.env.edges_since_reset()));
+}
+
 // Transfers on every port in the first cycles after reset
 void test_reset_first_cycle(Bench& b) {
   std::mt19937_64 rng(b.env.rng()());
@@ -1192,7 +1347,8 @@ void test_reset_first_cycle(Bench& b) {
   b.results.ready_rate = 1.0;
   zero_latency_memory(b);
   b.ports.check_bready = true;
-  const swl::BuildParams& p = b.params;
+  UpdateOffer update(b.env);
+  b.env.add(&update);
 
   for (unsigned round = 0; round < 2; round++) {
     b.reset(4);
@@ -1200,44 +1356,7 @@ void test_reset_first_cycle(Bench& b) {
     // Round 0 offers everything from the first cycle with rst_ni high and
     // holds it until accepted; round 1 offers it in the first cycle the
     // ports may accept
-    if (round == 1) {
-      while (b.env.edges_since_reset() < 3) b.env.step();
-    }
-    uint64_t offer_edge = b.env.edges_since_reset();
-    b.credits.push(0, 3);
-    ApbOp op;
-    op.address = swl::reg::kId;
-    op.expect_data = id_value(p);
-    op.expect_error = false;
-    op.exact_wait = round == 1;
-    op.early = true;
-    op.what = round == 0 ? "ID read started during reset" : "ID read in the first open cycle";
-    uint64_t apb_edge = 0;
-    op.done = [&b, &apb_edge](bool, uint32_t) { apb_edge = b.env.edges_since_reset(); };
-    b.apb.push(op);
-    uint64_t accept_edge = 0;
-    auto accept = b.lookups.on_accept;
-    b.lookups.on_accept = [&](const LookupRequest& request, uint64_t cycle) {
-      if (accept_edge == 0) accept_edge = b.env.edges_since_reset();
-      accept(request, cycle);
-    };
-    // The ingress queue holds four; no context is granted before GUARANTEE
-    // or SHARED_MAX is written
-    for (unsigned i = 0; i < 4; i++) b.send(b.request(0, i % 2, swl::random_key(i % 2, rng)));
-
-    b.env.wait_until([&b] { return b.apb.idle() && b.lookups.idle() && b.credits.idle(); }, 200,
-                     "first transfers");
-    b.lookups.on_accept = accept;
-    b.checks.check(b.credits.first_transfer_edge == 3,
-                   "round %u: credit transfer at edge %llu after reset, expected 3", round,
-                   static_cast<unsigned long long>(b.credits.first_transfer_edge));
-    b.checks.check(accept_edge == 3, "round %u: first lookup accepted at edge %llu, expected 3",
-                   round, static_cast<unsigned long long>(accept_edge));
-    if (round == 1) {
-      b.checks.check(apb_edge == offer_edge + 2, "round %u: APB access done at edge %llu, expected %llu",
-                     round, static_cast<unsigned long long>(apb_edge),
-                     static_cast<unsigned long long>(offer_edge + 2));
-    }
+    first_transfers(b, update, rng, 0, 3, round == 0, "round " + std::to_string(round));
 
     // Tenant 0 stays disabled: ERROR results, three for the first credits,
     // then two more once two further credits arrive
@@ -1254,8 +1373,13 @@ void test_reset_first_cycle(Bench& b) {
     b.results.received = 0;
   }
 
+  // Reads from the first cycles after reset, through the end of any
+  // free-list initialization
+  reads_from_reset(b, rng);
+
   // Normal operation afterwards
   start(b, swl::random_config(b.build, rng(), default_options()));
+  b.env.remove(&update);
   RouteSet routes = add_routes(b, 16, rng);
   b.program();
   stress_memory(b);
@@ -1269,6 +1393,8 @@ void test_reset_first_cycle(Bench& b) {
 // Reset in the middle of traffic, then the same block is used again
 void test_reset_mid_traffic(Bench& b) {
   std::mt19937_64 rng(b.env.rng()());
+  UpdateOffer update(b.env);
+  b.env.add(&update);
   swl::Config config = swl::random_config(b.build, rng(), default_options());
   start(b, config);
   RouteSet routes = add_routes(b, 20, rng);
@@ -1287,17 +1413,17 @@ void test_reset_mid_traffic(Bench& b) {
                   b.memory.outstanding(), b.scoreboard->pending());
     b.env.tick = nullptr;
 
-    // Everything in flight is discarded, configuration included
+    // Everything in flight is discarded, configuration included. The
+    // memory and the stream partners are reset with the block.
     b.reset(3 + round);
     swl::Config saved = b.config;
     b.config = swl::Config(b.build);
-    // Lookups see the reset configuration: the tenant is disabled and has
-    // no context until GUARANTEE is written
-    b.credits.push(1, 2);
+    // Every port is used in its first possible cycle. Lookups see the reset
+    // configuration: the tenant is disabled and has no context until
+    // GUARANTEE is written.
+    first_transfers(b, update, rng, 1, 4, round % 2 == 0, "reset " + std::to_string(round));
     b.config.tenant[1].guarantee = 2;
     b.write(swl::reg::tenant(1, swl::reg::kGuarantee), 2, false, "GUARANTEE after reset");
-    b.send(b.request(1, 0, swl::random_key(0, rng)));
-    b.send(b.request(1, 1, swl::random_key(1, rng)));
     b.drain(5000);
     b.read(swl::reg::kCtrl, 0u, false, "CTRL after reset");
     b.read(swl::reg::tenant(1, swl::reg::kTenantCtrl), 0u, false, "TENANT_CTRL after reset");
@@ -1314,6 +1440,7 @@ void test_reset_mid_traffic(Bench& b) {
   send_all(b, requests);
   finish_traffic(b);
   b.check_err_status();
+  b.env.remove(&update);
 }
 
 // Every counter of every tenant reads zero
