@@ -2493,25 +2493,35 @@ void test_quota_changes(Bench& b) {
                 share_before, ratio_before, share_after, heavy_weight, ratio_after, refusals);
 }
 
-// A sparse tenant with one single-read lookup at a time among backlogged ones.
-// Its memory latency is the latency the memory drew for the read plus one
-// cycle a beat, so any wait for the R channel counts against the block.
+// A sparse tenant with one lookup at a time among backlogged ones, each
+// lookup with at least one read and no overflow read. Its memory latency is
+// that of its last needed read: the latency the memory drew for the read
+// plus one cycle a beat, so a wait for the R channel counts against the
+// block. The needed reads are the primaries of every candidate up to the
+// one that decides, and the last of them is the one an idle memory would
+// return last.
 void test_perf_latency(Bench& b) {
   const unsigned light = b.tenants() - 1;
   const unsigned beats = b.params.beats_per_bucket;
   Backlog backlog(b, {}, -1, static_cast<int>(light));
 
+  struct Read {
+    uint64_t address = 0;
+    unsigned id = 0;
+    uint64_t ar = 0;
+    uint64_t memory_latency = 0;
+    uint64_t last_beat = 0;
+  };
   struct Sample {
     uint64_t accept = 0;
-    uint64_t ar = 0;
-    uint64_t r = 0;
-    uint64_t memory_latency = 0;
-    unsigned id = 0;
+    std::multiset<uint64_t> needed;
+    std::vector<Read> reads;
   };
   Sample current;
   bool in_flight = false;
   uint64_t next_send = 0;
   std::vector<uint64_t> excess;
+  std::vector<uint64_t> single_excess;
   std::vector<uint64_t> to_request;
   std::vector<uint64_t> to_result;
   std::vector<uint64_t> port_wait;
@@ -2523,9 +2533,16 @@ void test_perf_latency(Bench& b) {
       LookupRequest request = backlog.next_request(light);
       swl::Prediction prediction =
           swl::predict(b.config, b.tables->filters(), b.tables->memory(), request);
-      if (prediction.reads.size() != 1 || prediction.reads[0].overflow) continue;
-      b.send(request);
+      bool overflow = std::any_of(prediction.reads.begin(), prediction.reads.end(),
+                                  [](const swl::BucketRead& read) { return read.overflow; });
+      if (prediction.reads.empty() || overflow) continue;
       current = Sample{};
+      for (const swl::Candidate& candidate : prediction.candidates) {
+        if (!candidate.probed) break;
+        current.needed.insert(candidate.address);
+        if (candidate.outcome != swl::Outcome::Miss) break;
+      }
+      b.send(request);
       in_flight = true;
       return;
     }
@@ -2535,30 +2552,54 @@ void test_perf_latency(Bench& b) {
   };
   backlog.on_ar = [&](const ArRecord& record, int tenant) {
     if (tenant != static_cast<int>(light)) return;
-    current.ar = record.cycle;
-    current.id = record.id;
-    current.memory_latency = record.latency - 1 + beats;
+    Read read;
+    read.address = record.address;
+    read.id = record.id;
+    read.ar = record.cycle;
+    read.memory_latency = record.latency - 1 + beats;
+    current.reads.push_back(read);
   };
   backlog.on_beat = [&](unsigned id, bool last, uint64_t cycle) {
-    if (last && in_flight && current.ar && id == current.id) current.r = cycle;
+    if (!last || !in_flight) return;
+    for (Read& read : current.reads) {
+      if (read.id == id && !read.last_beat) read.last_beat = cycle;
+    }
   };
   backlog.on_result = [&](uint64_t word, uint64_t cycle) {
     if (((word >> 16) & 0xF) != light) return;
     in_flight = false;
     next_send = cycle + b.env.range(20, 200);
-    if (!backlog.in_window(current.accept) || !current.ar || !current.r) return;
+    if (!backlog.in_window(current.accept)) return;
+
+    // The last needed read at an idle memory
+    std::multiset<uint64_t> unmatched = current.needed;
+    const Read* last = nullptr;
+    uint64_t last_arrival = 0;
+    for (const Read& read : current.reads) {
+      auto it = unmatched.find(read.address);
+      if (it == unmatched.end()) continue;
+      unmatched.erase(it);
+      if (!last || read.ar + read.memory_latency > last->ar + last->memory_latency) last = &read;
+      last_arrival = std::max(last_arrival, read.last_beat);
+    }
+    if (!b.checks.check(unmatched.empty() && last && last->last_beat,
+                        "tenant %u lookup accepted at cycle %llu: %zu of its needed reads not seen", light,
+                        static_cast<unsigned long long>(current.accept), unmatched.size())) {
+      return;
+    }
     uint64_t valid = b.results.first_valid_cycle;
-    int64_t over = static_cast<int64_t>(valid - current.accept) - static_cast<int64_t>(current.memory_latency);
+    int64_t over = static_cast<int64_t>(valid - current.accept) - static_cast<int64_t>(last->memory_latency);
     worst_excess = excess.empty() ? over : std::max(worst_excess, over);
     excess.push_back(static_cast<uint64_t>(std::max<int64_t>(over, 0)));
-    to_request.push_back(current.ar - current.accept);
-    to_result.push_back(valid - current.r);
-    port_wait.push_back(current.r - current.ar - current.memory_latency);
-    b.checks.check(over <= 24, "tenant %u lookup accepted at cycle %llu: %lld cycles over its memory "
-                   "latency of %llu (AR to last beat %llu), limit 24", light,
-                   static_cast<unsigned long long>(current.accept), static_cast<long long>(over),
-                   static_cast<unsigned long long>(current.memory_latency),
-                   static_cast<unsigned long long>(current.r - current.ar));
+    if (current.reads.size() == 1) single_excess.push_back(excess.back());
+    to_request.push_back(last->ar - current.accept);
+    to_result.push_back(valid - last_arrival);
+    port_wait.push_back(last->last_beat - last->ar - last->memory_latency);
+    b.checks.check(over <= 24, "tenant %u lookup accepted at cycle %llu with %zu reads: %lld cycles over the "
+                   "memory latency of %llu of its last needed read (AR to last beat %llu), limit 24", light,
+                   static_cast<unsigned long long>(current.accept), current.reads.size(),
+                   static_cast<long long>(over), static_cast<unsigned long long>(last->memory_latency),
+                   static_cast<unsigned long long>(last->last_beat - last->ar));
   };
 
   backlog.run(4000, 100000);
@@ -2576,12 +2617,13 @@ void test_perf_latency(Bench& b) {
     return std::string(text);
   };
   b.checks.check(excess.size() >= 50, "only %zu lookups of tenant %u measured", excess.size(), light);
-  b.checks.note("%lld cycles over the memory latency at worst, target 24, over %zu lookups",
-                static_cast<long long>(worst_excess), excess.size());
+  b.checks.note("%lld cycles over the memory latency at worst, target 24, over %zu lookups (%zu with one read)",
+                static_cast<long long>(worst_excess), excess.size(), single_excess.size());
   b.checks.note("over the memory latency: %s", distribution(excess).c_str());
-  b.checks.note("request to AR: %s", distribution(to_request).c_str());
+  b.checks.note("over the memory latency, lookups with one read: %s", distribution(single_excess).c_str());
+  b.checks.note("request to the AR of the last needed read: %s", distribution(to_request).c_str());
   b.checks.note("R channel wait past the drawn latency: %s", distribution(port_wait).c_str());
-  b.checks.note("last R beat to result TVALID: %s", distribution(to_result).c_str());
+  b.checks.note("last R beat of the needed reads to result TVALID: %s", distribution(to_result).c_str());
   b.checks.note("%u tenants backlogged at %.3f lookups per cycle", b.tenants() - 1, rate);
   backlog.note_occupancy("latency");
 }
