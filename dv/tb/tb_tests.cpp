@@ -2285,6 +2285,7 @@ void test_perf_throughput(Bench& b) {
                 mean_reads, read_rate, b.tenants(), cycles);
   b.checks.note("%.0f cycles from request to result on average, %.0f lookups in flight", in_flight,
                 in_flight * rate);
+  backlog.note_occupancy("throughput");
 }
 
 // Beat shares of every backlogged tenant against its weight share
