@@ -19,9 +19,11 @@ Top-level tests
    * - ``random``
      - random tables and traffic with random latency, reordering, split
        32-byte halves, interleaved beats (small build) and backpressure on
-       every port, per-tenant read totals
+       every port, ``WEIGHT`` and ``SHARED_MAX`` rewritten under traffic,
+       per-tenant read totals and statistics
    * - ``false_positive``
-     - every candidate a false positive, so lookups fall to the default route
+     - every candidate a false positive, so lookups fall to the default
+       route, and the false-positive read counters
    * - ``prefix_lengths``
      - /0, /32 and /128 prefixes
    * - ``zero_candidates``, ``disabled_tenant``
@@ -42,23 +44,129 @@ Top-level tests
      - ARREADY held low while decided lookups have queued reads
    * - ``slot_exhaustion``
      - every bucket linked with the read slot pool used up
-   * - ``credit_backpressure``, ``credit_quota``
-     - a tenant without credits holding its quota, guarantee checks,
-       credit saturation
-   * - ``reset_first_cycle``, ``reset_mid_traffic``, ``random_init``
-     - an access on every port in the first cycle after reset, reset under
-       traffic, and a random start state
+   * - ``credit_backpressure``
+     - a tenant without credits, first with one result and then with its
+       whole quota, while the other tenants' results keep leaving
+   * - ``credit_quota``
+     - a tenant without credits holding its whole quota admits nothing more
+       while 400 lookups of the other tenants are admitted and answered,
+       guarantee checks, a credit counter brought to 65,535 exactly, a
+       transfer in the cycle of a result handshake, and saturation with
+       ``CREDIT_OVERFLOW``
+   * - ``quota_changes``
+     - ``SHARED_MAX`` and ``GUARANTEE`` raised and lowered under traffic
+       against the contexts a tenant without credits holds, then ``WEIGHT``
+       and ``GUARANTEE`` rewritten under a full backlog against the
+       tenant's share of the read beats
+   * - ``reset_first_cycle``
+     - a lookup, a credit, an APB access and an update command offered at
+       the release of ``rst_ni`` and in the first open cycle, and lookups
+       that read memory from the first cycles after reset until long after
+       any free-list initialization
+   * - ``reset_mid_traffic``
+     - four resets under traffic with reads outstanding, the memory model
+       and the stream partners reset with the block, every port used in its
+       first possible cycle afterwards
+   * - ``random_init``
+     - random traffic from a random start state
    * - ``registers``
-     - programming from reset, every register and every PSLVERR case
+     - programming from reset, every register, the statistics space and
+       every PSLVERR case
+   * - ``statistics``
+     - the per-tenant counters from a random start state, listed below
    * - ``perf_throughput``
-     - lookups per cycle against the memory bound, 16 tenants backlogged,
-       memory latency 200 to 400 cycles
+     - lookups per cycle against the memory bound, listed below
    * - ``perf_fairness``
-     - read-beat shares over 100,000 cycles with equal and unequal weights,
-       and with one tenant's filters loaded and its buckets linked
+     - read-beat shares against the weights, listed below
    * - ``perf_latency``
-     - a tenant under its share against 15 backlogged ones, cycles past its
-       memory latency
+     - a tenant under its share against the memory latency, listed below
+
+Statistics
+----------
+
+After the traffic of ``random``, ``false_positive`` and ``statistics`` has
+drained, the testbench reads every tenant's lookup, read and false-positive
+read counters and compares them with the reference model, which counts
+each admitted lookup's predicted reads and the reads of its candidates that
+resolved as MISS. The ``statistics`` test adds these checks:
+
+* every counter reads zero after reset, after a clear and after a reset in
+  mid-traffic, and a clear written with 0 changes nothing;
+* a tenant that is never given a credit has no credit stall before its
+  first result is decided and one every cycle after it, and once its quota
+  is held with lookups queued, one admission stall every cycle. Two reads
+  of a counter 1,000 cycles apart must differ by exactly the cycles between
+  them;
+* tenants that always hold credits and never run out of contexts have no
+  stall of either kind;
+* LO and HI words are read back to back under traffic, with the other
+  counter's LO read between a LO read and its HI read. Every lookup count
+  must lie between the results already sent and the lookups accepted,
+  every read count between the ARs seen eight cycles before the read and
+  those seen after it, and neither may fall.
+
+Note that no counter can reach bit 32 in simulation, so the HI word under
+traffic is only shown to return the zero that its LO read captured.
+
+Performance targets
+-------------------
+
+Each target is measured on a fixed seed in both builds, printed beside its
+target, and fails its test when missed. Every tenant that is backlogged
+keeps two requests waiting at the source, has credits to spare, and holds a
+guarantee in proportion to its weight with nothing shared. The memory draws
+each read's latency uniformly from 200 to 400 cycles and serves the reads
+that are due in random order, one beat a cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - measured
+     - target
+   * - ``perf_throughput``
+     - results per cycle over 50,000 cycles, all tenants backlogged
+     - 90% of the memory bound: 1 / (mean reads per lookup), capped at 1
+       (large), and 1 / (2 x mean reads per lookup), capped at 0.5 (small),
+       with the mean taken from the model's prediction of every lookup
+       admitted in the window
+   * - ``perf_fairness``
+     - each tenant's share of the read beats over 100,000 cycles, with equal
+       weights, with weights 16, 4 and 1 and 2 for the rest, and with equal
+       weights and one tenant loaded with four times the false positives
+       per lookup of the others and every bucket linked
+     - between 0.95 and 1.05 of its weight share. The loaded tenant must
+       show at least four times the others' false positives per lookup
+   * - ``perf_latency``
+     - the last tenant sends one lookup at a time, each with at least one
+       read and no overflow read, while every other tenant is backlogged.
+       Its time from request handshake to result TVALID is compared with the
+       memory latency of its last needed read: the latency the memory drew
+       for that read plus one cycle a beat. A wait for the R channel
+       therefore counts against the block
+     - at most 24 cycles over the memory latency
+
+The needed reads of a lookup are the primaries of every candidate up to
+the one that decides it, and the last of them is the one that an idle
+memory would return last. ``perf_latency`` prints the distribution of the
+excess and its parts (request to AR, R channel wait, last beat to result),
+and every performance test prints the reads outstanding between AR and last
+R beat, which is the occupancy of the read slot pool seen at the ports, and
+the reads that are due and wait for the R channel, each as mean and
+maximum.
+
+Known failures
+--------------
+
+A test that fails because of a design fault stays in the list and is named,
+with its reason, in ``dv/tb/known_failures.txt``. At the time of writing
+these are ``perf_latency`` in both builds, where reads wait for the R
+channel behind the block's own reads, ``perf_fairness`` and
+``quota_changes`` in the small build, and the statistics checks of
+``random``, ``false_positive``, ``registers`` and ``statistics``, which
+need the per-tenant counters of the register file. The tests above were
+run with the first simulator only, and the second simulator's build of the
+harness was not run on them.
 
 Unit testbenches
 ----------------
