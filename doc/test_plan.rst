@@ -164,9 +164,13 @@ these are ``perf_latency`` in both builds, where reads wait for the R
 channel behind the block's own reads, ``perf_fairness`` and
 ``quota_changes`` in the small build, and the statistics checks of
 ``random``, ``false_positive``, ``registers`` and ``statistics``, which
-need the per-tenant counters of the register file. The tests above were
-run with the first simulator only, and the second simulator's build of the
-harness was not run on them.
+need the per-tenant counters of the register file. With the register
+file's counters added, ``random``, ``false_positive``, ``registers`` and
+``statistics`` passed in both builds. The second simulator ran
+``credit_quota``, ``quota_changes``, ``reset_first_cycle`` and
+``reset_mid_traffic`` in both builds and ``perf_latency`` in the large
+build, with the same results as the first; the other tests were run with
+the first simulator only.
 
 Unit testbenches
 ----------------

@@ -1332,8 +1332,11 @@ void reads_from_reset(Bench& b, std::mt19937_64& rng) {
   send_all(b, requests);
   finish_traffic(b);
   b.memory.on_ar = on_ar;
-  b.checks.check(first_ar_edge > 0 && first_ar_edge < 64, "first read at edge %llu after reset",
-                 static_cast<unsigned long long>(first_ar_edge));
+  // With the matrix at zero every key is a candidate, so the first lookup
+  // reads within the 12 cycles of an empty pipeline
+  b.checks.check(first_ar_edge > 0 && first_ar_edge <= first_edge + 12,
+                 "first read at edge %llu after reset, first lookup offered at edge %llu",
+                 static_cast<unsigned long long>(first_ar_edge), static_cast<unsigned long long>(first_edge));
   b.checks.note("lookups from edge %llu after reset, first read at edge %llu, %llu reads up to edge %llu",
                 static_cast<unsigned long long>(first_edge), static_cast<unsigned long long>(first_ar_edge),
                 static_cast<unsigned long long>(b.memory.ar_count),
