@@ -1484,6 +1484,19 @@ void test_statistics(Bench& b) {
   std::vector<uint64_t> addresses;
   for (const auto& [address, bucket] : b.tables->memory().buckets()) addresses.push_back(address);
   for (size_t i = 0; i < addresses.size(); i += 41) b.tables->mark_error(addresses[i]);
+  // Tenant 1's buckets all link to an empty overflow bucket, so each of its
+  // false positives costs two reads
+  const swl::TenantConfig& linked = b.config.tenant[1];
+  uint64_t spare = linked.window_base + (uint64_t{1} << (linked.window_log2 - 1));
+  for (unsigned f = 0; f < 2; f++) {
+    const swl::FamilyConfig& fc = linked.bank[linked.active_bank].family[f];
+    for (uint64_t i = 0; i < (uint64_t{1} << fc.table_log2); i++) {
+      uint64_t address = fc.table_base + 64 * i;
+      if (swl::get_header(b.tables->memory().read(address)).overflow_valid) continue;
+      b.tables->link(address, spare);
+      spare += 64;
+    }
+  }
   // The run starts from a random state, so every filter word is loaded
   b.program(true);
   expect_zero_statistics(b, "from reset");
@@ -1677,6 +1690,9 @@ void test_statistics(Bench& b) {
   b.check_statistics();
   b.checks.check(samples >= 100, "only %u counter pairs read under traffic", samples);
 
+  const uint64_t linked_fp = b.scoreboard->statistics(1).fp_reads;
+  const uint64_t linked_reads = b.scoreboard->statistics(1).reads;
+
   // Reset in mid-traffic clears every counter
   credits_follow(b, 0.4);
   for (unsigned i = 0; i < 400; i++) b.send(random_request(b, routes, rng, 0.6));
@@ -1686,6 +1702,8 @@ void test_statistics(Bench& b) {
   b.config = swl::Config(b.build);
   expect_zero_statistics(b, "after a reset in mid-traffic");
   b.checks.note("%u counter pairs read under traffic", samples);
+  b.checks.note("tenant 1 had %llu false-positive reads in %llu reads before the reset",
+                static_cast<unsigned long long>(linked_fp), static_cast<unsigned long long>(linked_reads));
 }
 
 // Register map against the register model, and every PSLVERR case
