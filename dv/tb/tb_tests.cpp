@@ -1558,24 +1558,38 @@ void test_statistics(Bench& b) {
     }
   };
 
-  // One lookup of tenant 0 with at most one read: once it is decided, every
-  // cycle is a credit stall
+  // One lookup of tenant 0 with one read. It is decided after the read's
+  // last beat and within the 8 cycles of the fixed path, and from then on
+  // every cycle is a credit stall.
   LookupRequest first = random_request(b, routes, rng, 0.6, 1);
   for (unsigned attempt = 0; attempt < 1000; attempt++) {
-    if (swl::predict(b.config, b.tables->filters(), b.tables->memory(), first).reads.size() <= 1) break;
+    if (swl::predict(b.config, b.tables->filters(), b.tables->memory(), first).reads.size() == 1) break;
     first = random_request(b, routes, rng, 0.6, 1);
   }
-  uint64_t first_accept = 0;
+  int first_id = -1;
+  uint64_t first_beat = 0;
+  auto on_ar = b.memory.on_ar;
+  auto on_beat = b.memory.on_beat;
+  b.memory.on_ar = [&](const ArRecord& record) {
+    if (b.tenant_of(record.address) == 0) first_id = static_cast<int>(record.id);
+    on_ar(record);
+  };
+  b.memory.on_beat = [&](unsigned id, uint64_t address, bool last, uint64_t cycle) {
+    if (last && static_cast<int>(id) == first_id && !first_beat) first_beat = cycle;
+    if (on_beat) on_beat(id, address, last, cycle);
+  };
   b.send(first);
-  b.env.wait_until([&b] { return b.scoreboard->statistics(0).lookups == 1; }, 2000, "first lookup of tenant 0");
-  first_accept = b.env.cycle();
   b.env.run(300);
+  b.memory.on_ar = on_ar;
+  b.memory.on_beat = on_beat;
   uint64_t cycle_a = 0;
   uint64_t cycle_b = 0;
   const uint64_t credit_first = timed_counter(b, 0, swl::Stat::CreditStalls, cycle_a);
-  const uint64_t since = cycle_a - first_accept;
-  b.checks.check(credit_first <= since && credit_first + 120 >= since,
-                 "tenant 0 credit stalls %llu, %llu cycles after its only lookup was accepted",
+  const uint64_t since = first_beat ? cycle_a - first_beat : 0;
+  // A counter read returns the count as of two cycles before its setup
+  // cycle, which is three cycles before cycle_a
+  b.checks.check(first_beat && credit_first + 3 <= since && credit_first + 8 + 6 >= since,
+                 "tenant 0 credit stalls %llu, %llu cycles after the last beat of its only read",
                  static_cast<unsigned long long>(credit_first), static_cast<unsigned long long>(since));
   uint64_t admission_a = b.read_counter(0, swl::Stat::AdmissionStalls);
   b.checks.check(admission_a == 0, "tenant 0 admission stalls %llu with one lookup in flight",
@@ -1602,7 +1616,7 @@ void test_statistics(Bench& b) {
                  static_cast<unsigned long long>(cycle_b - credit_cycle_a));
   b.checks.check(b.scoreboard->pending(0) == quota + 3, "tenant 0 holds %zu lookups, expected %u",
                  b.scoreboard->pending(0), quota + 3);
-  b.checks.note("tenant 0 without credits: %llu credit stalls %llu cycles after its first lookup, admission "
+  b.checks.note("tenant 0 without credits: %llu credit stalls %llu cycles after its first read returned, admission "
                 "stalls up by %llu and credit stalls by %llu between two reads of each, 1,000 cycles apart",
                 static_cast<unsigned long long>(credit_first), static_cast<unsigned long long>(since),
                 static_cast<unsigned long long>(admission_b - admission_a),
