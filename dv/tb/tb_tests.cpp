@@ -1586,8 +1586,8 @@ void test_statistics(Bench& b) {
   uint64_t cycle_b = 0;
   const uint64_t credit_first = timed_counter(b, 0, swl::Stat::CreditStalls, cycle_a);
   const uint64_t since = first_beat ? cycle_a - first_beat : 0;
-  // A counter read returns the count as of two cycles before its setup
-  // cycle, which is three cycles before cycle_a
+  // The count a read returns stops two cycles before its setup cycle, and
+  // cycle_a comes three cycles after that setup cycle
   b.checks.check(first_beat && credit_first + 3 <= since && credit_first + 8 + 6 >= since,
                  "tenant 0 credit stalls %llu, %llu cycles after the last beat of its only read",
                  static_cast<unsigned long long>(credit_first), static_cast<unsigned long long>(since));
