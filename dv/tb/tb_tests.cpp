@@ -2020,8 +2020,8 @@ class Backlog {
     uint64_t lookup_cycles = 0;
   };
 
-  // Weights of zero act as one; heavy names a tenant with four times the
-  // false-positive keys and every bucket linked to an overflow bucket
+  // Weights of zero act as one; heavy names a tenant with at least four
+  // times the false positives and every bucket linked to an overflow bucket
   Backlog(Bench& b, std::vector<uint32_t> weights, int heavy = -1, int light = -1);
   ~Backlog();
 
@@ -2114,9 +2114,11 @@ Backlog::Backlog(Bench& bench, std::vector<uint32_t> weights_in, int heavy, int 
   }
 
   // Heavy tenant: every primary bucket of its tables points to an empty
-  // overflow bucket in the upper half of its window
+  // overflow bucket in the upper half of its window. Its share of all-false
+  // keys is five times the others', because four times left it short of
+  // four times their false positives in some runs.
   if (heavy >= 0) {
-    false_share[heavy] = 0.2;
+    false_share[heavy] = 0.25;
     const swl::TenantConfig& tc = b.config.tenant[heavy];
     uint64_t spare = tc.window_base + (uint64_t{1} << (tc.window_log2 - 1));
     for (unsigned f = 0; f < 2; f++) {
