@@ -2563,6 +2563,7 @@ void test_perf_latency(Bench& b) {
   std::vector<uint64_t> to_request;
   std::vector<uint64_t> to_result;
   std::vector<uint64_t> port_wait;
+  std::vector<uint64_t> observed_excess;
   int64_t worst_excess = 0;
 
   backlog.on_tick = [&] {
@@ -2612,13 +2613,13 @@ void test_perf_latency(Bench& b) {
     // The last needed read at an idle memory
     std::multiset<uint64_t> unmatched = current.needed;
     const Read* last = nullptr;
-    uint64_t last_arrival = 0;
+    const Read* arrived_last = nullptr;
     for (const Read& read : current.reads) {
       auto it = unmatched.find(read.address);
       if (it == unmatched.end()) continue;
       unmatched.erase(it);
       if (!last || read.ar + read.memory_latency > last->ar + last->memory_latency) last = &read;
-      last_arrival = std::max(last_arrival, read.last_beat);
+      if (!arrived_last || read.last_beat > arrived_last->last_beat) arrived_last = &read;
     }
     if (!b.checks.check(unmatched.empty() && last && last->last_beat,
                         "tenant %u lookup accepted at cycle %llu: %zu of its needed reads not seen", light,
@@ -2631,8 +2632,11 @@ void test_perf_latency(Bench& b) {
     excess.push_back(static_cast<uint64_t>(std::max<int64_t>(over, 0)));
     if (current.reads.size() == 1) single_excess.push_back(excess.back());
     to_request.push_back(last->ar - current.accept);
-    to_result.push_back(valid - last_arrival);
+    to_result.push_back(valid - arrived_last->last_beat);
     port_wait.push_back(last->last_beat - last->ar - last->memory_latency);
+    int64_t over_observed = static_cast<int64_t>(valid - current.accept) -
+                            static_cast<int64_t>(arrived_last->last_beat - arrived_last->ar);
+    observed_excess.push_back(static_cast<uint64_t>(std::max<int64_t>(over_observed, 0)));
     b.checks.check(over <= 24, "tenant %u lookup accepted at cycle %llu with %zu reads: %lld cycles over the "
                    "memory latency of %llu of its last needed read (AR to last beat %llu), limit 24", light,
                    static_cast<unsigned long long>(current.accept), current.reads.size(),
@@ -2661,6 +2665,8 @@ void test_perf_latency(Bench& b) {
   b.checks.note("over the memory latency, lookups with one read: %s", distribution(single_excess).c_str());
   b.checks.note("request to the AR of the last needed read: %s", distribution(to_request).c_str());
   b.checks.note("R channel wait past the drawn latency: %s", distribution(port_wait).c_str());
+  b.checks.note("over the AR to last beat time of the needed read that arrived last, seen at the ports: %s",
+                distribution(observed_excess).c_str());
   b.checks.note("last R beat of the needed reads to result TVALID: %s", distribution(to_result).c_str());
   b.checks.note("%u tenants backlogged at %.3f lookups per cycle", b.tenants() - 1, rate);
   backlog.note_occupancy("latency");
