@@ -133,8 +133,8 @@ that are due in random order, one beat a cycle.
    * - ``perf_fairness``
      - each tenant's share of the read beats over 100,000 cycles, with equal
        weights, with weights 16, 4 and 1 and 2 for the rest, and with equal
-       weights and one tenant loaded with four times the false positives
-       per lookup of the others and every bucket linked
+       weights and one tenant whose every bucket is linked and which draws
+       five times the others' share of keys that are false at every length
      - between 0.95 and 1.05 of its weight share. The loaded tenant must
        show at least four times the others' false positives per lookup
    * - ``perf_latency``
@@ -164,9 +164,8 @@ these are ``perf_latency`` in both builds, where reads wait for the R
 channel behind the block's own reads, ``perf_fairness`` and
 ``quota_changes`` in the small build, and the statistics checks of
 ``random``, ``false_positive``, ``registers`` and ``statistics``, which
-need the per-tenant counters of the register file. With the register
-file's counters added, ``random``, ``false_positive``, ``registers`` and
-``statistics`` passed in both builds. The second simulator ran
+need the per-tenant counters of the register file. Run against a register
+file that has the counters, these four passed in both builds. The second simulator ran
 ``credit_quota``, ``quota_changes``, ``reset_first_cycle`` and
 ``reset_mid_traffic`` in both builds and ``perf_latency`` in the large
 build, with the same results as the first; the other tests were run with
