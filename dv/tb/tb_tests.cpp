@@ -1313,9 +1313,21 @@ void reads_from_reset(Bench& b, std::mt19937_64& rng) {
     op.what = "programming from reset";
     b.apb.push(op);
   }
-  b.credits.grant(1, 2000);
   b.apb_wait();
   const uint64_t first_edge = b.env.edges_since_reset();
+
+  // Credit transfers and APB reads keep going beside the lookups
+  credits_follow(b, 1.0, 4);
+  auto credit_tick = b.env.tick;
+  b.env.tick = [&b, credit_tick] {
+    credit_tick();
+    if (!b.apb.idle()) return;
+    ApbOp op;
+    op.address = swl::reg::tenant(1, swl::reg::kCharged);
+    op.expect_error = false;
+    op.what = "CHARGED beside lookups from reset";
+    b.apb.push(op);
+  };
   uint64_t first_ar_edge = 0;
   auto on_ar = b.memory.on_ar;
   b.memory.on_ar = [&](const ArRecord& record) {
