@@ -7,7 +7,8 @@ SWL_MODEL_HDRS := $(SWL_MODEL_DIR)/swl_model.h
 SWL_MODEL_SRCS := \
 	$(SWL_MODEL_DIR)/swl_model.cpp \
 	$(SWL_MODEL_DIR)/swl_model_regs.cpp \
-	$(SWL_MODEL_DIR)/swl_model_tables.cpp
+	$(SWL_MODEL_DIR)/swl_model_tables.cpp \
+	$(SWL_MODEL_DIR)/swl_model_update.cpp
 SWL_MODEL_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -I$(SWL_MODEL_DIR)
 SWL_MODEL_CXX ?= g++
 

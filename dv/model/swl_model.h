@@ -3,12 +3,14 @@
 
 #include <array>
 #include <cstdint>
+#include <deque>
 #include <map>
 #include <memory>
 #include <optional>
 #include <random>
 #include <set>
 #include <string>
+#include <tuple>
 #include <vector>
 
 namespace swl {
@@ -613,5 +615,262 @@ Route random_route(const Config& config, unsigned tenant, unsigned family, std::
 // Key that falls under the route
 Key random_key_under(const Route& route, std::mt19937_64& rng);
 Key random_key(unsigned family, std::mt19937_64& rng);
+
+
+// ---------------------------------------------------------------------------
+// Table updates
+
+enum class UpdateOp : unsigned { Add = 1, Delete = 2, FilterWrite = 3, EpochSwitch = 4 };
+
+enum class UpdateStatus : unsigned {
+  Ok = 0,
+  Window = 1,
+  FilterRegion = 2,
+  Spare = 3,
+  Full = 4,
+  NotFound = 5,
+  DrainBusy = 6,
+  Config = 7,
+  Opcode = 8,
+  ReadResp = 9,
+  WriteResp = 10,
+};
+
+enum class UpdateStep : unsigned {
+  None = 0,
+  Check = 1,
+  PrimaryRead = 2,
+  OverflowRead = 3,
+  SpareWrite = 4,
+  EntryWrite = 5,
+  HeaderWrite = 6,
+  LengthWrite = 7,
+  Switch = 8,
+};
+
+const char* to_string(UpdateStatus status);
+const char* to_string(UpdateStep step);
+
+struct UpdateCommand {
+  unsigned op = 0;               // UpdateOp, or any 4-bit code
+  uint16_t tag = 0;
+  unsigned tenant = 0;
+  unsigned family = 0;
+  Key prefix;                    // IPv4 prefix in bits 127:96, as a lookup key
+  unsigned length = 0;
+  uint32_t nexthop = 0;
+  uint64_t bucket = 0;           // primary bucket index
+  uint64_t spare_bucket = 0;
+  bool spare_valid = false;
+  uint64_t filter_data = 0;
+  unsigned filter_word = 0;
+  unsigned filter_bank = 0;
+  bool filter_valid = false;
+
+  Route route() const;
+};
+
+// 384-bit command TDATA as 32-bit words, word 0 holding bits 31:0
+void pack_update(const UpdateCommand& command, uint32_t words[12]);
+std::string to_string(const UpdateCommand& command);
+
+struct UpdateResponse {
+  uint16_t tag = 0;
+  unsigned tenant = 0;
+  UpdateStatus status = UpdateStatus::Ok;
+  UpdateStep step = UpdateStep::None;
+  unsigned reserved = 0;
+
+  static UpdateResponse unpack(uint32_t word);
+};
+
+std::string to_string(const UpdateResponse& response);
+
+// One AXI write of a command: bytes of the bucket under a byte mask
+struct BucketWrite {
+  uint64_t address = 0;
+  Bucket data{};
+  uint64_t strobe = 0;           // bit n enables byte n
+  UpdateStep step = UpdateStep::None;
+};
+
+void apply_write(Bucket& bucket, const BucketWrite& write);
+
+// What one command does, worked out from the tables as they stand before it
+struct UpdatePlan {
+  UpdateStatus status = UpdateStatus::Ok;
+  // Step named in the response. Unset where the specification leaves it
+  // open (full bucket, entry not found, overflow pointer outside the window)
+  std::optional<UpdateStep> step = UpdateStep::None;
+  std::vector<uint64_t> reads;   // bucket addresses read, in order
+  std::vector<BucketWrite> writes;
+  size_t writes_done = 0;        // writes that take effect, all but a failing one
+  bool filter = false;           // the filter word is written
+  bool flip = false;             // the active bank flips
+};
+
+// Timing-dependent inputs of one command, given by the testbench
+struct UpdateContext {
+  int drain_busy = 0;            // the tenant's drain at the switch: 0 idle, 1 busy, -1 either
+  int failing_write = -1;        // index of the write that gets SLVERR
+};
+
+// Update model: the tables as a sequence of commands leaves them. It owns the
+// memory image and the filter arrays, keeps a trie and a route map, and flips
+// the active bank of the configuration it references.
+class UpdateModel {
+ public:
+  explicit UpdateModel(Config& config);
+
+  // Takes over tables built by the table builder
+  void load(const TableBuilder& tables);
+
+  UpdatePlan plan(const UpdateCommand& command, const UpdateContext& context = {}) const;
+  // Applies a plan made for the command just before
+  void apply(const UpdateCommand& command, const UpdatePlan& plan);
+  UpdatePlan execute(const UpdateCommand& command, const UpdateContext& context = {}) {
+    UpdatePlan result = plan(command, context);
+    apply(command, result);
+    return result;
+  }
+
+  // Entry of the route in its primary bucket or the linked overflow bucket:
+  // bucket address and index, or nullopt
+  std::optional<std::pair<uint64_t, unsigned>> locate(const Route& route, uint64_t primary) const;
+  // The configuration check of a switch of the tenant to its other bank
+  std::vector<std::string> switch_check(unsigned tenant) const;
+  bool spare_allowed(unsigned tenant, uint64_t address) const;
+  bool filter_word_allowed(unsigned tenant, unsigned family, unsigned bank, unsigned word) const;
+
+  // Next hop of exactly this route, or nullopt
+  std::optional<uint32_t> route(unsigned tenant, unsigned family, unsigned length,
+                                const Key& prefix) const;
+
+  Config& config() { return config_; }
+  const Config& config() const { return config_; }
+  MemoryImage& memory() { return memory_; }
+  const MemoryImage& memory() const { return memory_; }
+  FilterArrays& filters() { return filters_; }
+  const FilterArrays& filters() const { return filters_; }
+  const TrieSet& tries() const { return tries_; }
+  size_t routes() const { return routes_.size(); }
+  // Differences between a memory and the model's image, in the fields a
+  // lookup or a later command can see
+  std::vector<std::string> compare(const MemoryImage& other) const;
+
+ private:
+  using RouteKey = std::tuple<unsigned, unsigned, unsigned, Key>;
+  Config& config_;
+  MemoryImage memory_;
+  FilterArrays filters_;
+  TrieSet tries_;
+  std::map<RouteKey, uint32_t> routes_;
+  std::map<uint64_t, unsigned> family_of_;
+};
+
+// Lookups checked beside updates. A lookup overlaps an update when it is
+// accepted before the update's response and its result leaves after the
+// update's command was accepted. A lookup that overlaps nothing must give
+// exactly the transaction model's prediction with its reads. Otherwise, for
+// every overlapping update independently, the route of each active length
+// may be the one from before or after that update, and the result must be
+// the longest match of one such choice in either bank when a switch of the
+// tenant overlaps.
+class UpdateScoreboard {
+ public:
+  explicit UpdateScoreboard(UpdateModel& model);
+
+  void lookup_accepted(const LookupRequest& request);
+  // Returns an empty string when the result is allowed
+  std::string result(uint64_t word);
+  void update_accepted(const UpdateCommand& command);
+  // Applies the oldest outstanding command with the context and compares
+  // the response with the plan. Returns the messages of every mismatch.
+  std::vector<std::string> update_response(uint32_t word, const UpdateContext& context = {});
+
+  size_t pending_lookups() const;
+  size_t pending_lookups(unsigned tenant) const { return lookups_.at(tenant).size(); }
+  size_t pending_updates() const { return updates_.size() - responded_; }
+  uint64_t responses() const { return responded_; }
+
+  // Reads per tenant: lookups that overlap nothing and update commands
+  // exactly, overlapping lookups between the bounds
+  uint64_t exact_reads(unsigned tenant) const { return exact_reads_.at(tenant); }
+  uint64_t low_reads(unsigned tenant) const { return low_reads_.at(tenant); }
+  uint64_t high_reads(unsigned tenant) const { return high_reads_.at(tenant); }
+  uint64_t overlapped() const { return overlapped_; }
+  uint64_t exact() const { return exact_; }
+  // Status of every responded command, by tag order of acceptance
+  const std::vector<UpdatePlan>& plans() const { return plans_; }
+  std::vector<UpdateContext> contexts;   // per accepted command, by sequence, filled by tests
+
+ private:
+  struct LookupState {
+    LookupRequest request;
+    Admission admission;
+    Prediction before;
+    uint64_t first_update;               // responses when accepted
+    // Route of each active length of both banks when accepted
+    std::map<unsigned, std::optional<uint32_t>> routes;
+  };
+  struct UpdateRecord {
+    UpdateCommand command;
+  };
+
+  UpdateModel& model_;
+  std::vector<std::deque<LookupState>> lookups_;
+  std::vector<UpdateRecord> updates_;
+  uint64_t responded_ = 0;
+  std::vector<UpdatePlan> plans_;
+  std::vector<uint64_t> exact_reads_;
+  std::vector<uint64_t> low_reads_;
+  std::vector<uint64_t> high_reads_;
+  uint64_t overlapped_ = 0;
+  uint64_t exact_ = 0;
+};
+
+// Software's side: builds commands for routes against the update model's
+// tables, keeps counting filters for the bank it targets and hands out spare
+// overflow buckets from the tenant's window outside every table.
+class UpdateSoftware {
+ public:
+  explicit UpdateSoftware(UpdateModel& model);
+
+  // Counts the filter bits of every route already in the tables of the bank
+  void count_existing(const std::vector<Route>& routes, unsigned bank);
+
+  // Primary bucket index of the route in the bank
+  uint64_t bucket_index(const Route& route, unsigned bank) const;
+  // Filter bank, word and bit mask of the route in the bank; false when the
+  // length is not a slot of the bank
+  bool filter_position(const Route& route, unsigned bank, unsigned& slot, unsigned& word,
+                       uint64_t& mask) const;
+
+  // ADD with its filter word and, when the model's primary bucket is full and
+  // unlinked, a spare bucket
+  UpdateCommand add(const Route& route, int bank = -1);
+  UpdateCommand remove(const Route& route, int bank = -1);
+  UpdateCommand filter_write(unsigned tenant, unsigned family, unsigned slot, unsigned word,
+                             uint64_t data);
+  UpdateCommand epoch_switch(unsigned tenant);
+  // Takes back the filter count of a command that failed
+  void undo(const UpdateCommand& command);
+  std::optional<uint64_t> allocate_spare(unsigned tenant);
+  // FILTER_WRITE of every word of the family's region in the bank that the
+  // counts set, to fill a fresh region before a switch
+  std::vector<UpdateCommand> fill_region(unsigned tenant, unsigned family, unsigned bank);
+
+  uint16_t next_tag = 0;
+
+ private:
+  unsigned bank_of(unsigned tenant, int bank) const;
+  UpdateModel& model_;
+  std::map<std::pair<unsigned, unsigned>, std::array<uint32_t, 64>> counts_;
+  std::map<std::pair<unsigned, unsigned>, uint64_t> words_;
+  std::map<unsigned, uint64_t> cursor_;
+  std::set<uint64_t> handed_out_;
+  // Filter change of each command by tag: slot, word and count delta per bit
+  std::map<uint16_t, std::tuple<unsigned, unsigned, uint64_t, int>> changes_;
+};
 
 }  // namespace swl
