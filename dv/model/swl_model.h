@@ -775,7 +775,8 @@ class UpdateModel {
 // every overlapping update independently, the route of each active length
 // may be the one from before or after that update, and the result must be
 // the longest match of one such choice in either bank when a switch of the
-// tenant overlaps.
+// tenant overlaps. A lookup that sees a DELETE also sees every command before
+// it.
 class UpdateScoreboard {
  public:
   explicit UpdateScoreboard(UpdateModel& model);
@@ -788,6 +789,9 @@ class UpdateScoreboard {
   // the response with the plan. Returns the messages of every mismatch.
   std::vector<std::string> update_response(uint32_t word, const UpdateContext& context = {});
 
+  // Marks the tenant's lookups in flight as admitted with their bank, for a
+  // test that has seen every one of them take a context
+  void mark_admitted(unsigned tenant);
   size_t pending_lookups() const;
   size_t pending_lookups(unsigned tenant) const { return lookups_.at(tenant).size(); }
   size_t pending_updates() const { return updates_.size() - responded_; }
@@ -810,6 +814,7 @@ class UpdateScoreboard {
     Admission admission;
     Prediction before;
     uint64_t first_update;               // responses when accepted
+    bool admitted = false;               // known to hold its bank already
     // Route of each active length of both banks when accepted
     std::map<unsigned, std::optional<uint32_t>> routes;
   };

@@ -558,10 +558,15 @@ std::string UpdateScoreboard::result(uint64_t word) {
   }
   overlapped_++;
 
-  // Route changes of the overlapping updates
+  // Route changes of the overlapping updates that cover the key
+  struct Change {
+    unsigned length;
+    std::optional<uint32_t> nexthop;
+    bool remove;
+  };
   bool switched = false;
   unsigned same_tenant = 0;
-  std::map<unsigned, std::vector<std::optional<uint32_t>>> changes;
+  std::vector<Change> changes;
   for (uint64_t i = state.first_update; i < last_update; ++i) {
     const UpdateCommand& c = updates_[i].command;
     if (c.tenant != tenant) continue;
@@ -570,49 +575,66 @@ std::string UpdateScoreboard::result(uint64_t word) {
     if (op == UpdateOp::EpochSwitch) switched = true;
     if ((op != UpdateOp::Add && op != UpdateOp::Delete) || (c.family & 1) != family) continue;
     if (c.length > 128 || state.request.key.masked(c.length) != c.prefix.masked(c.length)) continue;
-    changes[c.length].push_back(op == UpdateOp::Add ? std::optional<uint32_t>(c.nexthop & 0xFFFFFF)
-                                                    : std::nullopt);
+    const bool remove = op == UpdateOp::Delete;
+    changes.push_back({c.length, remove ? std::nullopt : std::optional<uint32_t>(c.nexthop & 0xFFFFFF), remove});
+  }
+
+  // Each change may or may not be seen, except that a lookup that sees a
+  // DELETE also sees every change before it, since a DELETE waits for its
+  // retirement turn and for the lookups admitted before it
+  std::vector<std::map<unsigned, std::optional<uint32_t>>> states;
+  if (changes.size() <= 12) {
+    for (uint32_t mask = 0; mask < (1u << changes.size()); ++mask) {
+      bool closed = true;
+      for (size_t d = 0; d < changes.size() && closed; ++d) {
+        if (!changes[d].remove || !((mask >> d) & 1)) continue;
+        closed = (mask & ((1u << d) - 1)) == ((1u << d) - 1);
+      }
+      if (!closed) continue;
+      std::map<unsigned, std::optional<uint32_t>> routes = state.routes;
+      for (size_t i = 0; i < changes.size(); ++i) {
+        if ((mask >> i) & 1) routes[changes[i].length] = changes[i].nexthop;
+      }
+      states.push_back(routes);
+    }
+  } else {
+    // Too many to enumerate: every length takes any of its values alone
+    states.push_back(state.routes);
+    for (const Change& change : changes) {
+      for (size_t i = 0, n = states.size(); i < n; ++i) {
+        std::map<unsigned, std::optional<uint32_t>> routes = states[i];
+        routes[change.length] = change.nexthop;
+        states.push_back(routes);
+      }
+      if (states.size() > 4096) break;
+    }
   }
 
   // Results allowed in each bank the lookup may have been stamped with
   std::vector<Result> allowed;
   std::vector<unsigned> banks{state.admission.bank};
-  if (switched) banks.push_back(state.admission.bank ^ 1);
+  if (switched && !state.admitted) banks.push_back(state.admission.bank ^ 1);
   if (!state.admission.enabled) {
-    Result error = state.before.result;
-    allowed.push_back(error);
+    allowed.push_back(state.before.result);
   } else {
     for (unsigned bank : banks) {
       const FamilyConfig& fc = config.tenant[tenant].bank[bank].family[family];
-      bool all_absent = true;
-      for (unsigned slot = 0; slot < config.p().banks && all_absent; ++slot) {
-        const unsigned length = fc.lengths[slot];
-        if (length == kLenUnused) continue;
-        std::vector<std::optional<uint32_t>> options;
-        auto known = state.routes.find(length);
-        options.push_back(known == state.routes.end() ? std::nullopt : known->second);
-        auto changed = changes.find(length);
-        if (changed != changes.end()) options.insert(options.end(), changed->second.begin(), changed->second.end());
-        bool may_be_absent = false;
-        for (const auto& option : options) {
-          if (!option) {
-            may_be_absent = true;
-            continue;
-          }
-          Result hit = got;
-          hit.status = Status::Hit;
-          hit.length = length;
-          hit.nexthop = *option;
-          allowed.push_back(hit);
+      for (const auto& routes : states) {
+        Result option = got;
+        option.status = fc.default_valid ? Status::Default : Status::Miss;
+        option.length = 0;
+        option.nexthop = fc.default_valid ? fc.default_nexthop & 0xFFFFFF : 0;
+        for (unsigned slot = 0; slot < config.p().banks; ++slot) {
+          const unsigned length = fc.lengths[slot];
+          if (length == kLenUnused) continue;
+          auto known = routes.find(length);
+          if (known == routes.end() || !known->second) continue;
+          option.status = Status::Hit;
+          option.length = length;
+          option.nexthop = *known->second;
+          break;
         }
-        all_absent = may_be_absent;
-      }
-      if (all_absent) {
-        Result miss = got;
-        miss.status = fc.default_valid ? Status::Default : Status::Miss;
-        miss.length = 0;
-        miss.nexthop = fc.default_valid ? fc.default_nexthop & 0xFFFFFF : 0;
-        allowed.push_back(miss);
+        allowed.push_back(option);
       }
     }
   }
@@ -692,6 +714,10 @@ std::vector<std::string> UpdateScoreboard::update_response(uint32_t word, const 
   }
   if (got.reserved != 0) messages.push_back("response reserved bits set: " + to_string(got));
   return messages;
+}
+
+void UpdateScoreboard::mark_admitted(unsigned tenant) {
+  for (LookupState& state : lookups_.at(tenant)) state.admitted = true;
 }
 
 size_t UpdateScoreboard::pending_lookups() const {

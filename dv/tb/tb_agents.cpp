@@ -316,6 +316,7 @@ void AxiMemory::sample(const Pins& pins) {
     if (read.due > now + 1 && read.sample_at[0] == read.sample_at[1]) {
       read.sample_at[1] = read.sample_at[0] == read.due ? read.due - 1 : read.sample_at[0] + 1;
     }
+    if (plan_halves) plan_halves(read.address, now, read.due, read.sample_at);
     read.sampled = {false, false};
     read.error_beats = image_ ? image_->error_beats(read.address) & ((1u << beats) - 1) : 0;
     read.next_beat = 0;
@@ -354,6 +355,7 @@ void AxiMemory::reset() {
 // Idle ports and reset behaviour
 
 void PortMonitor::drive(Pins& pins) {
+  if (update_agents) return;
   pins.update_valid = false;
   pins.update_rsp_ready = true;
   pins.awready = true;
@@ -376,9 +378,242 @@ void PortMonitor::sample(const Pins& pins) {
                  pins.result_valid, pins.update_rsp_valid, pins.arvalid, pins.awvalid, pins.wvalid);
     return;
   }
-  if (pins.update_ready || pins.update_rsp_valid || pins.awvalid || pins.wvalid) {
+  if (!update_agents && (pins.update_ready || pins.update_rsp_valid || pins.awvalid || pins.wvalid)) {
     checks.fail("update port or write channel active: update_ready %d update_rsp_valid %d awvalid "
                 "%d wvalid %d",
                 pins.update_ready, pins.update_rsp_valid, pins.awvalid, pins.wvalid);
   }
+}
+
+// Update commands
+
+void UpdateDriver::drive(Pins& pins) {
+  if (!offering_ && !queue_.empty() && !(gap > 0 && env_.uniform() < gap)) {
+    current_ = queue_.front();
+    queue_.pop_front();
+    offering_ = true;
+  }
+  pins.update_valid = offering_;
+  if (offering_) swl::pack_update(current_, pins.update_data.data());
+}
+
+void UpdateDriver::sample(const Pins& pins) {
+  if (!offering_) return;
+  if (!ports_open(env_)) {
+    if (pins.update_ready) env_.checks().fail("update TREADY high during reset");
+    return;
+  }
+  if (pins.update_ready) {
+    accepted++;
+    offering_ = false;
+    env_.progress();
+    if (on_accept) on_accept(current_, env_.cycle());
+  }
+}
+
+void UpdateDriver::reset() {
+  queue_.clear();
+  offering_ = false;
+}
+
+// Update responses
+
+void UpdateResponseMonitor::drive(Pins& pins) {
+  pins.update_rsp_ready = !hold_low && (ready_rate >= 1.0 || env_.uniform() < ready_rate);
+}
+
+void UpdateResponseMonitor::sample(const Pins& pins) {
+  Checks& checks = env_.checks();
+  if (was_valid_ && !was_taken_ && !env_.in_reset()) {
+    if (!pins.update_rsp_valid) {
+      checks.fail("update response TVALID dropped before TREADY");
+    } else if (pins.update_rsp != last_word_) {
+      checks.fail("update response TDATA changed before TREADY: 0x%08x to 0x%08x", last_word_,
+                  pins.update_rsp);
+    }
+  }
+  bool valid = pins.update_rsp_valid && ports_open(env_);
+  if (valid && pins.update_rsp_ready) {
+    received++;
+    env_.progress();
+    if (on_response) on_response(pins.update_rsp, env_.cycle());
+  }
+  was_valid_ = valid;
+  was_taken_ = valid && pins.update_rsp_ready;
+  last_word_ = pins.update_rsp;
+}
+
+void UpdateResponseMonitor::reset() {
+  was_valid_ = false;
+  was_taken_ = false;
+}
+
+// Memory writes
+
+void AxiWriteMemory::take_beat(Write& write, const Beat& beat) {
+  Checks& checks = env_.checks();
+  unsigned beats = params_.beats_per_bucket;
+  unsigned beat_bytes = swl::kBucketBytes / beats;
+  if (write.beats >= beats) {
+    checks.fail("W beat beyond AWLEN of the write to 0x%010llx",
+                static_cast<unsigned long long>(write.record.address));
+    return;
+  }
+  unsigned base = write.beats * beat_bytes;
+  for (unsigned n = 0; n < beat_bytes; n++) {
+    if (!((beat.strobe >> n) & 1)) continue;
+    write.record.data[base + n] = static_cast<uint8_t>(beat.data[n / 4] >> (8 * (n % 4)));
+    write.record.strobe |= uint64_t{1} << (base + n);
+  }
+  write.beats++;
+  bool last = write.beats == beats;
+  checks.check(beat.last == last, "WLAST %d on beat %u of %u (write to 0x%010llx)", beat.last,
+               write.beats, beats, static_cast<unsigned long long>(write.record.address));
+  if (!last) return;
+
+  uint64_t now = env_.cycle();
+  write.data_done = true;
+  write.record.cycle = now;
+  write.record.number = writes++;
+  write.record.error = fail && fail(write.record);
+  if (write.record.error) errors++;
+  write.due = now + env_.range(options.latency_min, options.latency_max);
+  for (unsigned half = 0; half < 2; half++) write.visible_at[half] = env_.range(now, write.due);
+  if (on_write) on_write(write.record);
+}
+
+void AxiWriteMemory::publish_halves() {
+  uint64_t now = env_.cycle();
+  for (Write& write : writes_) {
+    if (!write.data_done) continue;
+    for (unsigned half = 0; half < 2; half++) {
+      if (write.visible[half] || now < write.visible_at[half]) continue;
+      write.visible[half] = true;
+      if (write.record.error || !image_) continue;
+      swl::Bucket& bucket = image_->at(write.record.address);
+      for (unsigned n = 32 * half; n < 32 * (half + 1); n++) {
+        if ((write.record.strobe >> n) & 1) bucket[n] = write.record.data[n];
+      }
+    }
+  }
+}
+
+// Oldest complete write of a random AWID; writes of one AWID answer in order
+int AxiWriteMemory::choose_response() {
+  uint64_t now = env_.cycle();
+  std::vector<int> ready;
+  std::vector<unsigned> ids_seen;
+  for (size_t i = 0; i < writes_.size(); i++) {
+    const Write& write = writes_[i];
+    if (!write.address_seen) break;
+    bool first_of_id = std::find(ids_seen.begin(), ids_seen.end(), write.record.id) == ids_seen.end();
+    ids_seen.push_back(write.record.id);
+    if (!first_of_id || !write.data_done || write.due > now || !write.visible[0] || !write.visible[1]) continue;
+    ready.push_back(static_cast<int>(i));
+    if (!options.reorder) break;
+  }
+  if (ready.empty()) return -1;
+  return ready[env_.range(0, ready.size() - 1)];
+}
+
+void AxiWriteMemory::drive(Pins& pins) {
+  publish_halves();
+  awready_ = !hold_awready && (options.awready_rate >= 1.0 || env_.uniform() < options.awready_rate);
+  wready_ = !hold_wready && (options.wready_rate >= 1.0 || env_.uniform() < options.wready_rate);
+  pins.awready = awready_;
+  pins.wready = wready_;
+  if (responding_ < 0 && !hold_bvalid && !(options.bvalid_gap > 0 && env_.uniform() < options.bvalid_gap)) {
+    responding_ = choose_response();
+  }
+  pins.bvalid = responding_ >= 0;
+  if (responding_ >= 0) {
+    pins.bid = writes_[responding_].record.id;
+    pins.bresp = writes_[responding_].record.error ? 2 : 0;
+  }
+}
+
+void AxiWriteMemory::sample(const Pins& pins) {
+  Checks& checks = env_.checks();
+  bool open = ports_open(env_);
+  if (!open) return;
+  unsigned beats = params_.beats_per_bucket;
+  unsigned beat_bytes = swl::kBucketBytes / beats;
+  unsigned words = beat_bytes / 4;
+
+  // Stability while waiting for ready
+  if (aw_pending_ && (!pins.awvalid || pins.awid != pending_awid_ || pins.awaddr != pending_awaddr_)) {
+    checks.fail("AW changed before AWREADY: AWID %u addr 0x%010llx", pending_awid_,
+                static_cast<unsigned long long>(pending_awaddr_));
+  }
+  if (w_pending_) {
+    bool same = pins.wvalid && pins.wstrb == pending_wstrb_ &&
+                std::equal(pending_wdata_.begin(), pending_wdata_.begin() + words, pins.wdata.begin());
+    if (!same) checks.fail("W changed before WREADY");
+  }
+
+  // AW
+  if (pins.awvalid && awready_) {
+    aw_pending_ = false;
+    unsigned size = params_.data_width == 512 ? 6 : 5;
+    checks.check(pins.awlen == beats - 1 && pins.awsize == size && pins.awburst == 1,
+                 "AW attributes: AWLEN %u AWSIZE %u AWBURST %u", pins.awlen, pins.awsize, pins.awburst);
+    checks.check((pins.awaddr & 63) == 0, "AWADDR 0x%010llx not 64-byte aligned",
+                 static_cast<unsigned long long>(pins.awaddr));
+    Write write;
+    write.address_seen = true;
+    write.record.id = pins.awid;
+    write.record.address = pins.awaddr & ~uint64_t{63};
+    writes_.push_back(write);
+    while (!early_beats_.empty() && !writes_.back().data_done) {
+      take_beat(writes_.back(), early_beats_.front());
+      early_beats_.pop_front();
+    }
+    env_.progress();
+  } else {
+    aw_pending_ = pins.awvalid;
+    pending_awid_ = pins.awid;
+    pending_awaddr_ = pins.awaddr;
+  }
+
+  // W, in AW order
+  if (pins.wvalid && wready_) {
+    w_pending_ = false;
+    Beat beat{pins.wdata, pins.wstrb & (beats == 1 ? ~uint64_t{0} : 0xFFFFFFFFull), pins.wlast};
+    Write* target = nullptr;
+    for (Write& write : writes_) {
+      if (!write.data_done) {
+        target = &write;
+        break;
+      }
+    }
+    if (target && early_beats_.empty()) {
+      take_beat(*target, beat);
+    } else {
+      early_beats_.push_back(beat);
+      checks.check(early_beats_.size() <= 64, "more than 64 W beats ahead of their AW");
+    }
+    env_.progress();
+  } else {
+    w_pending_ = pins.wvalid;
+    pending_wdata_ = pins.wdata;
+    pending_wstrb_ = pins.wstrb;
+  }
+
+  // B
+  if (!pins.bready) checks.fail("BREADY low %llu edges after reset", static_cast<unsigned long long>(env_.edges_since_reset()));
+  if (responding_ >= 0 && pins.bready) {
+    WriteRecord record = writes_[responding_].record;
+    writes_.erase(writes_.begin() + responding_);
+    responding_ = -1;
+    env_.progress();
+    if (on_response) on_response(record);
+  }
+}
+
+void AxiWriteMemory::reset() {
+  writes_.clear();
+  early_beats_.clear();
+  responding_ = -1;
+  aw_pending_ = false;
+  w_pending_ = false;
 }

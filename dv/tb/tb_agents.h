@@ -164,6 +164,10 @@ class AxiMemory : public Agent {
   bool hold_arready = false;
   // Fixed latency for reads of one bucket, to force an order of return
   std::map<uint64_t, unsigned> latency_override;
+  // May move the cycles at which the two 32-byte halves of a read are taken
+  // from the image, between the AR handshake and the due cycle
+  std::function<void(uint64_t address, uint64_t issue, uint64_t due, std::array<uint64_t, 2>& sample_at)>
+      plan_halves;
   std::function<void(const ArRecord&)> on_ar;
   std::function<void(unsigned id, uint64_t address, bool last, uint64_t cycle)> on_beat;
   uint64_t ar_count = 0;
@@ -197,12 +201,136 @@ class AxiMemory : public Agent {
   bool arready_ = false;
 };
 
+// Update command source
+class UpdateDriver : public Agent {
+ public:
+  explicit UpdateDriver(Env& env) : env_(env) {}
+  void drive(Pins& pins) override;
+  void sample(const Pins& pins) override;
+  void reset() override;
+
+  void push(const swl::UpdateCommand& command) { queue_.push_back(command); }
+  size_t queued() const { return queue_.size() + (offering_ ? 1 : 0); }
+  bool idle() const { return queue_.empty() && !offering_; }
+
+  double gap = 0.0;  // chance of an idle cycle between commands
+  std::function<void(const swl::UpdateCommand&, uint64_t cycle)> on_accept;
+  uint64_t accepted = 0;
+
+ private:
+  Env& env_;
+  std::deque<swl::UpdateCommand> queue_;
+  swl::UpdateCommand current_;
+  bool offering_ = false;
+};
+
+// Update response sink
+class UpdateResponseMonitor : public Agent {
+ public:
+  explicit UpdateResponseMonitor(Env& env) : env_(env) {}
+  void drive(Pins& pins) override;
+  void sample(const Pins& pins) override;
+  void reset() override;
+
+  double ready_rate = 1.0;
+  bool hold_low = false;
+  std::function<void(uint32_t word, uint64_t cycle)> on_response;
+  uint64_t received = 0;
+
+ private:
+  Env& env_;
+  bool was_valid_ = false;
+  bool was_taken_ = false;
+  uint32_t last_word_ = 0;
+};
+
+// AXI4 write subordinate. Each 32-byte half of a write reaches the image at
+// its own cycle between the last W beat and BVALID, under WSTRB byte by byte.
+struct WriteOptions {
+  unsigned latency_min = 20;
+  unsigned latency_max = 120;
+  double awready_rate = 1.0;
+  double wready_rate = 1.0;
+  double bvalid_gap = 0.0;
+  bool reorder = true;  // B of different AWIDs in any order
+};
+
+struct WriteRecord {
+  uint64_t cycle = 0;
+  unsigned id = 0;
+  uint64_t address = 0;
+  uint64_t strobe = 0;
+  swl::Bucket data{};
+  bool error = false;
+  uint64_t number = 0;  // writes counted from reset
+};
+
+class AxiWriteMemory : public Agent {
+ public:
+  AxiWriteMemory(Env& env, const swl::BuildParams& params) : env_(env), params_(params) {}
+  void drive(Pins& pins) override;
+  void sample(const Pins& pins) override;
+  void reset() override;
+
+  void attach(swl::MemoryImage* image) { image_ = image; }
+  size_t outstanding() const { return writes_.size(); }
+  bool idle() const { return writes_.empty() && early_beats_.empty(); }
+
+  WriteOptions options;
+  bool hold_awready = false;
+  bool hold_wready = false;
+  bool hold_bvalid = false;
+  // Decides at the last W beat whether the write answers SLVERR; such a
+  // write leaves the image unchanged
+  std::function<bool(const WriteRecord&)> fail;
+  std::function<void(const WriteRecord&)> on_write;     // last W beat
+  std::function<void(const WriteRecord&)> on_response;  // B handshake
+  uint64_t writes = 0;
+  uint64_t errors = 0;
+
+ private:
+  struct Write {
+    WriteRecord record;
+    bool address_seen = false;
+    unsigned beats = 0;
+    bool data_done = false;
+    uint64_t due = 0;
+    std::array<uint64_t, 2> visible_at{};
+    std::array<bool, 2> visible{};
+  };
+  struct Beat {
+    std::array<uint32_t, 16> data;
+    uint64_t strobe;
+    bool last;
+  };
+  void take_beat(Write& write, const Beat& beat);
+  void publish_halves();
+  int choose_response();
+
+  Env& env_;
+  const swl::BuildParams& params_;
+  swl::MemoryImage* image_ = nullptr;
+  std::deque<Write> writes_;
+  std::deque<Beat> early_beats_;
+  int responding_ = -1;
+  bool awready_ = false;
+  bool wready_ = false;
+  bool aw_pending_ = false;
+  unsigned pending_awid_ = 0;
+  uint64_t pending_awaddr_ = 0;
+  bool w_pending_ = false;
+  std::array<uint32_t, 16> pending_wdata_{};
+  uint64_t pending_wstrb_ = 0;
+};
+
 // Ports with nothing to do yet, and the reset behaviour of every port
 class PortMonitor : public Agent {
  public:
   explicit PortMonitor(Env& env) : env_(env) {}
   void drive(Pins& pins) override;
   void sample(const Pins& pins) override;
+  // The update agents drive the update ports and write channels instead
+  bool update_agents = false;
   // BREADY belongs to the write channels, which have nothing to do yet;
   // only the reset test holds it to the timing of the other readies
   bool check_bready = false;

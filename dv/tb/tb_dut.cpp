@@ -109,7 +109,17 @@ void Dut::settle(Pins& p) {
   p.arprot = t.m_axi_arprot_o;
   p.rready = t.m_axi_rready_o;
   p.awvalid = t.m_axi_awvalid_o;
+  p.awid = t.m_axi_awid_o;
+  p.awaddr = t.m_axi_awaddr_o;
+  p.awlen = t.m_axi_awlen_o;
+  p.awsize = t.m_axi_awsize_o;
+  p.awburst = t.m_axi_awburst_o;
+  p.awcache = t.m_axi_awcache_o;
+  p.awprot = t.m_axi_awprot_o;
   p.wvalid = t.m_axi_wvalid_o;
+  get_words(t.m_axi_wdata_o, p.wdata.data(), 16);
+  p.wstrb = t.m_axi_wstrb_o;
+  p.wlast = t.m_axi_wlast_o;
   p.bready = t.m_axi_bready_o;
   p.prdata = t.prdata_o;
   p.pready = t.pready_o;

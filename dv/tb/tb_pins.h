@@ -54,7 +54,17 @@ struct Pins {
   unsigned arprot = 0;
   bool rready = false;
   bool awvalid = false;
+  unsigned awid = 0;
+  uint64_t awaddr = 0;
+  unsigned awlen = 0;
+  unsigned awsize = 0;
+  unsigned awburst = 0;
+  unsigned awcache = 0;
+  unsigned awprot = 0;
   bool wvalid = false;
+  std::array<uint32_t, 16> wdata{};
+  uint64_t wstrb = 0;
+  bool wlast = false;
   bool bready = false;
   uint32_t prdata = 0;
   bool pready = false;

@@ -1,4 +1,5 @@
 #include "tb_tests.h"
+#include "tb_update_tests.h"
 
 #include <algorithm>
 #include <cmath>
@@ -1967,6 +1968,19 @@ const std::vector<TestCase> kTests = {
     {"perf_throughput", test_perf_throughput},
     {"perf_fairness", test_perf_fairness},
     {"perf_latency", test_perf_latency},
+    {"update_random", test_update_random},
+    {"update_bucket_race", test_update_bucket_race},
+    {"update_torn_slot", test_update_torn_slot},
+    {"update_overflow", test_update_overflow},
+    {"update_longer_add", test_update_longer_add},
+    {"update_spare_reuse", test_update_spare_reuse},
+    {"update_epoch_renumber", test_update_epoch_renumber},
+    {"update_epoch_credits", test_update_epoch_credits},
+    {"update_epoch_refused", test_update_epoch_refused},
+    {"update_errors", test_update_errors},
+    {"update_write_errors", test_update_write_errors},
+    {"update_rsp_backpressure", test_update_rsp_backpressure},
+    {"perf_update", test_perf_update},
 };
 
 }  // namespace

@@ -1,0 +1,1433 @@
+#include "tb_update_tests.h"
+
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <memory>
+
+using swl::Key;
+using swl::LookupRequest;
+using swl::Route;
+using swl::UpdateCommand;
+using swl::UpdateContext;
+using swl::UpdateOp;
+using swl::UpdateResponse;
+using swl::UpdateStatus;
+using swl::UpdateStep;
+
+namespace {
+
+// Update agents, the update model and the checks that join them to a bench
+class Updates {
+ public:
+  explicit Updates(Bench& bench);
+  ~Updates();
+
+  // Reset and a configuration with empty tables; routes go in through
+  // b.tables before take_tables
+  void start(const swl::Config& config);
+  // Programs the block, loads the filters and hands the tables to the model
+  void take_tables();
+
+  void send(const UpdateCommand& command, const UpdateContext& context = {});
+  // One command with nothing else in flight; returns its response
+  std::optional<UpdateResponse> run(const UpdateCommand& command, const UpdateContext& context = {});
+  bool wait_responses(uint64_t limit = 400000);
+  // One lookup with nothing else in flight, its result and read count exact
+  void lookup(unsigned tenant, unsigned family, const Key& key, const char* what);
+  bool drain(uint64_t limit = 800000);
+  // Drains, then compares the memory with the model, read totals with their
+  // bounds and the update bits of ERR_STATUS
+  void finish();
+
+  UpdateCommand add(const Route& route, int bank = -1) { return software->add(route, bank); }
+  UpdateCommand remove(const Route& route, int bank = -1) { return software->remove(route, bank); }
+  LookupRequest request(unsigned tenant, unsigned family, const Key& key) { return b.request(tenant, family, key); }
+  uint64_t primary(const Route& route) const { return software->bucket_index(route, b.config.tenant[route.tenant].active_bank); }
+  // Routes of one tenant and family whose primary bucket is the given one
+  std::vector<Route> routes_for_bucket(unsigned tenant, unsigned family, uint64_t bucket, unsigned count,
+                                       int length = -1);
+  bool expect(const UpdateResponse& response, UpdateStatus status, std::optional<UpdateStep> step,
+              const char* what);
+
+  Bench& b;
+  std::mt19937_64 rng;
+  UpdateDriver driver;
+  UpdateResponseMonitor responses;
+  AxiWriteMemory writes;
+  swl::MemoryImage memory;
+  std::unique_ptr<swl::UpdateModel> model;
+  std::unique_ptr<swl::UpdateScoreboard> board;
+  std::unique_ptr<swl::UpdateSoftware> software;
+
+  std::vector<UpdateCommand> sent;
+  std::vector<UpdateResponse> received;
+  std::vector<uint64_t> reads_seen;
+  std::vector<bool> starved;        // tenants that get no credits from the top-up
+  uint64_t lookups_accepted = 0;
+  uint64_t results = 0;
+  uint32_t expected_errors = 0;
+  bool drain_done_expected = false;
+  std::function<void()> on_tick;
+  std::function<void(uint64_t word, uint64_t cycle)> on_result;
+  std::function<void(const UpdateResponse&, const UpdateCommand&)> on_response;
+  std::function<void(const LookupRequest&, uint64_t cycle)> on_accept;
+
+ private:
+  std::function<void(const LookupRequest&, uint64_t)> saved_accept_;
+  std::function<void(uint64_t, uint64_t)> saved_result_;
+  std::function<void(const ArRecord&)> saved_ar_;
+};
+
+Updates::Updates(Bench& bench)
+    : b(bench), rng(bench.env.rng()()), driver(bench.env), responses(bench.env), writes(bench.env, bench.params) {
+  b.env.add(&driver);
+  b.env.add(&responses);
+  b.env.add(&writes);
+  b.ports.update_agents = true;
+  b.env.watchdog = 20000;
+  saved_accept_ = b.lookups.on_accept;
+  saved_result_ = b.results.on_result;
+  saved_ar_ = b.memory.on_ar;
+
+  b.lookups.on_accept = [this](const LookupRequest& request, uint64_t cycle) {
+    lookups_accepted++;
+    if (board) board->lookup_accepted(request);
+    if (on_accept) on_accept(request, cycle);
+  };
+  b.results.on_result = [this](uint64_t word, uint64_t cycle) {
+    results++;
+    if (board) {
+      std::string message = board->result(word);
+      b.checks.check(message.empty(), "%s", message.c_str());
+    }
+    if (on_result) on_result(word, cycle);
+  };
+  b.memory.on_ar = [this](const ArRecord& record) {
+    int tenant = swl::tenant_of_address(b.config, record.address);
+    if (tenant < 0) {
+      b.checks.fail("read of 0x%010llx outside every tenant window", static_cast<unsigned long long>(record.address));
+    } else {
+      reads_seen[tenant]++;
+    }
+  };
+  driver.on_accept = [this](const UpdateCommand& command, uint64_t) {
+    if (board) board->update_accepted(command);
+  };
+  responses.on_response = [this](uint32_t word, uint64_t) {
+    UpdateResponse response = UpdateResponse::unpack(word);
+    if (!board || board->responses() >= sent.size()) {
+      b.checks.fail("update response with no command: %s", swl::to_string(response).c_str());
+      return;
+    }
+    const UpdateCommand command = sent[board->responses()];
+    for (const std::string& message : board->update_response(word)) b.checks.fail("%s", message.c_str());
+    received.push_back(response);
+    if (response.status != UpdateStatus::Ok) {
+      expected_errors |= swl::kErrUpdate;
+      software->undo(command);
+    } else if (command.op == static_cast<unsigned>(UpdateOp::EpochSwitch)) {
+      drain_done_expected = true;
+    }
+    if (on_response) on_response(response, command);
+  };
+}
+
+Updates::~Updates() {
+  b.env.tick = nullptr;
+  b.lookups.on_accept = saved_accept_;
+  b.results.on_result = saved_result_;
+  b.memory.on_ar = saved_ar_;
+}
+
+void Updates::start(const swl::Config& config) {
+  b.reset();
+  b.use_config(config);
+  board.reset();
+  model.reset();
+  software.reset();
+  sent.clear();
+  received.clear();
+  reads_seen.assign(b.tenants(), 0);
+  starved.assign(b.tenants(), false);
+  expected_errors = 0;
+  drain_done_expected = false;
+  writes.fail = nullptr;
+  b.memory.plan_halves = nullptr;
+}
+
+void Updates::take_tables() {
+  b.program();
+  model.reset(new swl::UpdateModel(b.config));
+  model->load(*b.tables);
+  memory = b.tables->memory();
+  b.memory.attach(&memory);
+  writes.attach(&memory);
+  board.reset(new swl::UpdateScoreboard(*model));
+  software.reset(new swl::UpdateSoftware(*model));
+  software->count_existing(b.tables->routes(), 0);
+  software->next_tag = 0x100;
+
+  for (unsigned t = 0; t < b.tenants(); t++) {
+    if (!starved[t]) b.credits.grant(t, 4000);
+  }
+  b.env.tick = [this] {
+    if (b.credits.idle()) {
+      for (unsigned t = 0; t < b.tenants(); t++) {
+        if (!starved[t] && b.credits.counter(t) < 2000) b.credits.grant(t, 4000);
+      }
+    }
+    if (on_tick) on_tick();
+  };
+  b.env.wait_until([this] { return b.credits.idle(); }, 20000, "credit transfers");
+}
+
+void Updates::send(const UpdateCommand& command, const UpdateContext& context) {
+  if (board->contexts.size() < sent.size()) board->contexts.resize(sent.size());
+  board->contexts.push_back(context);
+  sent.push_back(command);
+  driver.push(command);
+}
+
+bool Updates::wait_responses(uint64_t limit) {
+  return b.env.wait_until([this] { return board->responses() == sent.size() && driver.idle(); }, limit,
+                          "update responses");
+}
+
+std::optional<UpdateResponse> Updates::run(const UpdateCommand& command, const UpdateContext& context) {
+  size_t before = received.size();
+  send(command, context);
+  if (!wait_responses() || received.size() != before + 1) return std::nullopt;
+  b.env.run(8);
+  return received.back();
+}
+
+bool Updates::expect(const UpdateResponse& response, UpdateStatus status, std::optional<UpdateStep> step,
+                     const char* what) {
+  bool ok = b.checks.check(response.status == status, "%s: status %s, expected %s", what,
+                           swl::to_string(response.status), swl::to_string(status));
+  if (step) {
+    ok &= b.checks.check(response.step == *step, "%s: step %s, expected %s", what, swl::to_string(response.step),
+                         swl::to_string(*step));
+  }
+  return ok;
+}
+
+void Updates::lookup(unsigned tenant, unsigned family, const Key& key, const char* what) {
+  LookupRequest request = b.request(tenant, family, key);
+  swl::Prediction prediction = swl::predict(b.config, model->filters(), model->memory(), request);
+  uint64_t reads_before = b.memory.ar_count;
+  uint64_t results_before = results;
+  b.send(request);
+  bool done = b.env.wait_until([&] { return results == results_before + 1 && b.memory.idle(); }, 20000, what);
+  b.env.run(16);
+  if (!done) return;
+  uint64_t reads = b.memory.ar_count - reads_before;
+  b.checks.check(reads == prediction.reads.size(), "%s: key %s made %llu reads, expected %zu (%s)", what,
+                 swl::to_string(key, family).c_str(), static_cast<unsigned long long>(reads),
+                 prediction.reads.size(), swl::to_string(prediction.result).c_str());
+}
+
+bool Updates::drain(uint64_t limit) {
+  for (unsigned t = 0; t < b.tenants(); t++) starved[t] = false;
+  b.results.hold_low = false;
+  b.memory.hold_arready = false;
+  responses.hold_low = false;
+  writes.hold_awready = false;
+  writes.hold_wready = false;
+  writes.hold_bvalid = false;
+  bool done = b.env.wait_until(
+      [this] {
+        return b.lookups.idle() && driver.idle() && board->pending_lookups() == 0 &&
+               board->pending_updates() == 0 && b.memory.idle() && writes.idle();
+      },
+      limit, "lookups and updates to finish");
+  if (!done) {
+    b.checks.note("%zu lookups, %zu updates outstanding, %zu reads and %zu writes at the memory",
+                  board->pending_lookups(), board->pending_updates(), b.memory.outstanding(), writes.outstanding());
+    return false;
+  }
+  b.env.run(64);
+  return true;
+}
+
+void Updates::finish() {
+  if (!drain()) return;
+  b.checks.check(!b.env.pins().arvalid && !b.env.pins().awvalid && !b.env.pins().wvalid,
+                 "memory traffic with nothing in flight");
+
+  // Memory against the model
+  std::vector<std::string> differences = model->compare(memory);
+  for (size_t i = 0; i < differences.size() && i < 12; i++) b.checks.fail("%s", differences[i].c_str());
+  if (differences.size() > 12) b.checks.note("%zu differences in all", differences.size());
+  b.checks.check(differences.empty(), "memory matches the model in %zu buckets", memory.buckets().size());
+
+  // Read totals
+  for (unsigned t = 0; t < b.tenants(); t++) {
+    uint64_t low = board->exact_reads(t) + board->low_reads(t);
+    uint64_t high = board->exact_reads(t) + board->high_reads(t);
+    b.checks.check(reads_seen[t] >= low && reads_seen[t] <= high, "tenant %u: %llu reads, expected %llu to %llu", t,
+                   static_cast<unsigned long long>(reads_seen[t]), static_cast<unsigned long long>(low),
+                   static_cast<unsigned long long>(high));
+  }
+
+  // Update and drain causes; lookup causes are checked by the lookup tests
+  if (drain_done_expected) {
+    b.env.wait_until([this] { return b.apb.idle(); }, 1000, "APB");
+    uint32_t busy = b.read(swl::reg::kDrainBusy, 0u, false, "DRAIN_BUSY when idle");
+    (void)busy;
+    expected_errors |= swl::kErrDrainDone;
+  }
+  const uint32_t mask = swl::kErrUpdate | swl::kErrDrainDone;
+  uint32_t status = b.read(swl::reg::kErrStatus, {}, false, "ERR_STATUS");
+  b.checks.check((status & mask) == expected_errors, "ERR_STATUS 0x%x, expected update and drain bits 0x%x", status,
+                 expected_errors);
+  if (status) b.write(swl::reg::kErrStatus, status, false, "clear ERR_STATUS");
+  b.checks.note("%llu lookups (%llu exact, %llu beside updates), %zu update commands, %zu routes",
+                static_cast<unsigned long long>(lookups_accepted), static_cast<unsigned long long>(board->exact()),
+                static_cast<unsigned long long>(board->overlapped()), sent.size(), model->routes());
+}
+
+std::vector<Route> Updates::routes_for_bucket(unsigned tenant, unsigned family, uint64_t bucket, unsigned count,
+                                              int length) {
+  std::vector<Route> found;
+  for (unsigned attempt = 0; attempt < 400000 && found.size() < count; attempt++) {
+    Route route = swl::random_route(b.config, tenant, family, rng);
+    if (length >= 0) {
+      route.length = static_cast<unsigned>(length);
+      route.prefix = swl::random_key(family, rng).masked(route.length);
+    }
+    if (primary(route) != bucket) continue;
+    bool duplicate = false;
+    for (const Route& other : found) duplicate |= other.length == route.length && other.prefix == route.prefix;
+    if (model->route(tenant, family, route.length, route.prefix)) duplicate = true;
+    if (!duplicate) found.push_back(route);
+  }
+  if (found.size() < count) b.checks.fail("found %zu of %u routes for bucket 0x%llx", found.size(), count,
+                                          static_cast<unsigned long long>(bucket));
+  return found;
+}
+
+// Stimulus
+
+void stress_memory(Bench& b) {
+  b.memory.options.latency_min = 8;
+  b.memory.options.latency_max = 90;
+  b.memory.options.arready_rate = 0.7;
+  b.memory.options.rvalid_gap = 0.15;
+  b.memory.options.reorder = true;
+  b.memory.options.interleave = true;
+}
+
+void stress_writes(Updates& u) {
+  u.writes.options.latency_min = 4;
+  u.writes.options.latency_max = 150;
+  u.writes.options.awready_rate = 0.6;
+  u.writes.options.wready_rate = 0.6;
+  u.writes.options.bvalid_gap = 0.2;
+  u.writes.options.reorder = true;
+}
+
+void measure_memory(Bench& b) {
+  b.memory.options.latency_min = 200;
+  b.memory.options.latency_max = 400;
+  b.memory.options.arready_rate = 1.0;
+  b.memory.options.rvalid_gap = 0.0;
+}
+
+// Single-round budgets keep the read count of a lookup within three reads of
+// its prediction for each command beside it
+swl::RandomConfigOptions update_options(const Bench& b, unsigned table_log2) {
+  swl::RandomConfigOptions options;
+  options.v4_slots = 8;
+  options.v6_slots = 8;
+  options.table_log2 = table_log2;
+  options.budget = b.params.budget_max;
+  return options;
+}
+
+void add_initial_routes(Bench& b, unsigned per_family, std::mt19937_64& rng, unsigned tenants = 0) {
+  for (unsigned t = 0; t < (tenants ? tenants : b.tenants()); t++) {
+    for (unsigned f = 0; f < 2; f++) {
+      for (unsigned i = 0; i < per_family; i++) b.tables->add(swl::random_route(b.config, t, f, rng));
+    }
+  }
+}
+
+LookupRequest lookup_near(Updates& u, const std::vector<Route>& routes, unsigned tenant_limit = 0) {
+  Bench& b = u.b;
+  if (!routes.empty() && u.rng() % 10 < 8) {
+    const Route& route = routes[u.rng() % routes.size()];
+    if (!tenant_limit || route.tenant < tenant_limit) {
+      return b.request(route.tenant, route.family, swl::random_key_under(route, u.rng));
+    }
+  }
+  unsigned tenant = u.rng() % (tenant_limit ? tenant_limit : b.tenants());
+  unsigned family = u.rng() % 2;
+  return b.request(tenant, family, swl::random_key(family, u.rng));
+}
+
+// A random ADD or DELETE over the live routes: new routes, next-hop changes,
+// deletes of present routes and of absent ones
+UpdateCommand random_update(Updates& u, std::vector<Route>& live, unsigned tenant_limit = 0) {
+  Bench& b = u.b;
+  unsigned pick = u.rng() % 100;
+  unsigned tenant = u.rng() % (tenant_limit ? tenant_limit : b.tenants());
+  unsigned family = u.rng() % 2;
+  if (pick < 45 || live.empty()) {
+    Route route = swl::random_route(b.config, tenant, family, u.rng);
+    live.push_back(route);
+    return u.add(route);
+  }
+  size_t index = u.rng() % live.size();
+  Route route = live[index];
+  if (pick < 65) {
+    route.nexthop = u.rng() & 0xFFFFFF;
+    live[index] = route;
+    return u.add(route);
+  }
+  if (pick < 95) {
+    live.erase(live.begin() + static_cast<long>(index));
+    return u.remove(route);
+  }
+  Route absent = swl::random_route(b.config, tenant, family, u.rng);
+  return u.remove(absent);
+}
+
+// Tests
+
+}  // namespace
+
+// Random ADD and DELETE streams beside random lookups with backpressure on
+// every port
+void test_update_random(Bench& b) {
+  Updates u(b);
+  u.start(swl::random_config(b.build, u.rng(), update_options(b, 4)));
+  add_initial_routes(b, 24, u.rng);
+  u.take_tables();
+  std::vector<Route> live = b.tables->routes();
+
+  stress_memory(b);
+  stress_writes(u);
+  b.lookups.gap = 0.2;
+  b.results.ready_rate = 0.8;
+  u.responses.ready_rate = 0.6;
+  u.driver.gap = 0.6;
+
+  const unsigned lookups = b.build == swl::Build::Large ? 8000 : 5000;
+  const unsigned updates = lookups / 12;
+  for (unsigned i = 0; i < updates; i++) u.send(random_update(u, live));
+  for (unsigned i = 0; i < lookups; i++) b.send(lookup_near(u, live));
+  b.env.wait_until([&] { return b.lookups.idle() && u.driver.idle(); }, 4000000, "traffic accepted");
+  u.finish();
+
+  unsigned counts[11] = {};
+  for (const UpdateResponse& response : u.received) counts[static_cast<unsigned>(response.status) % 11]++;
+  b.checks.note("responses: %u OK, %u full, %u not found, %u other errors", counts[0], counts[4], counts[5],
+                static_cast<unsigned>(u.received.size()) - counts[0] - counts[4] - counts[5]);
+  b.checks.check(u.board->overlapped() > lookups / 4, "only %llu lookups overlapped an update",
+                 static_cast<unsigned long long>(u.board->overlapped()));
+}
+
+namespace {
+
+// Keys under every route of a list
+std::vector<LookupRequest> keys_under(Updates& u, const std::vector<Route>& routes, unsigned per_route) {
+  std::vector<LookupRequest> requests;
+  for (const Route& route : routes) {
+    for (unsigned i = 0; i < per_route; i++) {
+      requests.push_back(u.request(route.tenant, route.family, swl::random_key_under(route, u.rng)));
+    }
+  }
+  return requests;
+}
+
+void send_shuffled(Updates& u, std::vector<LookupRequest> requests) {
+  std::shuffle(requests.begin(), requests.end(), u.rng);
+  for (LookupRequest& request : requests) {
+    request.tag = u.b.next_tag++;
+    u.b.send(request);
+  }
+}
+
+// Live routes of a tenant and family whose primary bucket is the given one
+std::vector<Route> live_in_bucket(Updates& u, const std::vector<Route>& live, unsigned tenant, unsigned family,
+                                  uint64_t bucket) {
+  std::vector<Route> found;
+  for (const Route& route : live) {
+    if (route.tenant == tenant && route.family == family && u.primary(route) == bucket) found.push_back(route);
+  }
+  return found;
+}
+
+}  // namespace
+
+// Updates to the buckets that lookups are reading: next-hop changes, inserts
+// and deletes in one IPv4 and one IPv6 bucket under a steady stream of
+// lookups for keys of those buckets
+void test_update_bucket_race(Bench& b) {
+  Updates u(b);
+  u.start(swl::random_config(b.build, u.rng(), update_options(b, 2)));
+  add_initial_routes(b, 4, u.rng);
+  u.take_tables();
+  std::vector<Route> live = b.tables->routes();
+  b.memory.options.latency_min = 60;
+  b.memory.options.latency_max = 240;
+  b.memory.options.reorder = true;
+  u.writes.options.latency_min = 2;
+  u.writes.options.latency_max = 40;
+  b.lookups.gap = 0.5;
+
+  unsigned rounds = 30;
+  for (unsigned round = 0; round < rounds; round++) {
+    for (unsigned family = 0; family < 2; family++) {
+      std::vector<Route> in_table;
+      for (const Route& route : live) {
+        if (route.tenant == 0 && route.family == family) in_table.push_back(route);
+      }
+      if (in_table.empty()) continue;
+      const Route& anchor = in_table[u.rng() % in_table.size()];
+      uint64_t bucket = u.primary(anchor);
+      std::vector<Route> neighbours = live_in_bucket(u, live, 0, family, bucket);
+
+      // One command on the bucket: next hop, insert or delete
+      unsigned pick = round % 3;
+      if (pick == 0) {
+        Route changed = anchor;
+        changed.nexthop = u.rng() & 0xFFFFFF;
+        for (Route& route : live) {
+          if (route.tenant == 0 && route.family == family && route.length == changed.length &&
+              route.prefix == changed.prefix) {
+            route = changed;
+          }
+        }
+        u.send(u.add(changed));
+      } else if (pick == 1) {
+        std::vector<Route> fresh = u.routes_for_bucket(0, family, bucket, 1);
+        if (!fresh.empty()) {
+          live.push_back(fresh[0]);
+          neighbours.push_back(fresh[0]);
+          u.send(u.add(fresh[0]));
+        }
+      } else {
+        const Route victim = neighbours[u.rng() % neighbours.size()];
+        live.erase(std::remove_if(live.begin(), live.end(),
+                                  [&](const Route& route) {
+                                    return route.tenant == victim.tenant && route.family == victim.family &&
+                                           route.length == victim.length && route.prefix == victim.prefix;
+                                  }),
+                   live.end());
+        u.send(u.remove(victim));
+      }
+      send_shuffled(u, keys_under(u, neighbours, 6));
+    }
+    b.env.wait_until([&] { return b.lookups.queued() < 8; }, 200000, "lookups of the round");
+  }
+  u.finish();
+  b.checks.check(u.board->overlapped() > 200, "only %llu lookups overlapped an update",
+                 static_cast<unsigned long long>(u.board->overlapped()));
+}
+
+// DELETE X and then ADD Y into the same entry while lookups for X run with
+// the entry half of their reads taken at the AR and the header half at the
+// end, so that a read spans the ADD. A lookup that starts after the DELETE's
+// response must never find X.
+void test_update_torn_slot(Bench& b) {
+  Updates u(b);
+  u.start(swl::random_config(b.build, u.rng(), update_options(b, 2)));
+  add_initial_routes(b, 2, u.rng);
+  u.take_tables();
+  b.memory.options.latency_min = 150;
+  b.memory.options.latency_max = 300;
+  u.writes.options.latency_min = 2;
+  u.writes.options.latency_max = 12;
+  b.lookups.gap = 0.6;
+
+  for (unsigned family = 0; family < 2; family++) {
+    const swl::FamilyConfig& fc = b.config.tenant[1].bank[0].family[family];
+    const unsigned length = fc.lengths[0];
+    const uint64_t bucket = (fc.table_base >> 6) + 1;
+    const unsigned entries = swl::entries_per_bucket(family);
+
+    // Fill the bucket so that X sits in an entry of the upper 32 bytes
+    std::vector<Route> routes = u.routes_for_bucket(1, family, bucket, entries + 1, static_cast<int>(length));
+    if (routes.size() < entries + 1) return;
+    uint8_t used = swl::get_header(u.model->memory().read(bucket << 6)).entry_valid;
+    unsigned upper = family == swl::kFamilyV4 ? 2 : 1;
+    size_t next = 0;
+    for (unsigned index = 0; index < upper; index++) {
+      if ((used >> index) & 1) continue;
+      auto response = u.run(u.add(routes[next++]));
+      if (response) u.expect(*response, UpdateStatus::Ok, UpdateStep::None, "fill below the torn entry");
+    }
+    Route x = routes[next++];
+    Route y = routes[next++];
+    auto response = u.run(u.add(x));
+    if (response) u.expect(*response, UpdateStatus::Ok, UpdateStep::None, "ADD X");
+    auto where = u.model->locate(x, bucket << 6);
+    b.checks.check(where && where->first == (bucket << 6) && where->second >= upper,
+                   "X is not in the upper half of its bucket");
+
+    // Entry half early, header half late, for reads of this bucket
+    const uint64_t address = bucket << 6;
+    b.memory.plan_halves = [address](uint64_t read_address, uint64_t issue, uint64_t due,
+                                     std::array<uint64_t, 2>& sample_at) {
+      if (read_address != address) return;
+      sample_at[1] = issue + 1;
+      sample_at[0] = due;
+    };
+    for (unsigned round = 0; round < 12; round++) {
+      response = u.run(u.remove(x));
+      if (response) u.expect(*response, UpdateStatus::Ok, UpdateStep::None, "DELETE X");
+      u.send(u.add(y));
+      for (unsigned i = 0; i < 40; i++) {
+        b.send(u.request(1, family, swl::random_key_under(i % 2 ? y : x, u.rng)));
+      }
+      u.drain();
+      std::swap(x, y);
+    }
+    b.memory.plan_halves = nullptr;
+  }
+  u.finish();
+}
+
+// Full bucket, spare use, inserts into the overflow bucket, a full overflow
+// bucket, and the overflow bucket emptied and unlinked, one command at a time
+void test_update_overflow(Bench& b) {
+  Updates u(b);
+  u.start(swl::random_config(b.build, u.rng(), update_options(b, 4)));
+  add_initial_routes(b, 3, u.rng);
+  u.take_tables();
+  stress_writes(u);
+  const unsigned tenant = 0;
+
+  for (unsigned family = 0; family < 2; family++) {
+    const swl::FamilyConfig& fc = b.config.tenant[tenant].bank[0].family[family];
+    const uint64_t bucket = (fc.table_base >> 6) + 5 + family;
+    const unsigned n = swl::entries_per_bucket(family);
+    const uint8_t used = swl::get_header(u.model->memory().read(bucket << 6)).entry_valid;
+    const unsigned free_entries = n - static_cast<unsigned>(__builtin_popcount(used));
+    std::vector<Route> routes = u.routes_for_bucket(tenant, family, bucket, free_entries + n + 1);
+    if (routes.size() < free_entries + n + 1) return;
+    auto check_all = [&](const char* what) {
+      for (const Route& route : routes) u.lookup(tenant, family, swl::random_key_under(route, u.rng), what);
+    };
+    auto step = [&](UpdateCommand command, UpdateStatus status, std::optional<UpdateStep> expected_step,
+                    const char* what) {
+      auto response = u.run(command);
+      if (response) u.expect(*response, status, expected_step, what);
+      check_all(what);
+    };
+
+    // Fill the primary bucket
+    size_t next = 0;
+    for (unsigned i = 0; i < free_entries; i++) step(u.add(routes[next++]), UpdateStatus::Ok, UpdateStep::None, "fill");
+
+    // Full without a spare, then with one
+    UpdateCommand no_spare = u.add(routes[next]);
+    no_spare.spare_valid = false;
+    step(no_spare, UpdateStatus::Full, std::nullopt, "full bucket without a spare");
+    UpdateCommand with_spare = u.add(routes[next]);
+    b.checks.check(with_spare.spare_valid, "software gave no spare for a full bucket");
+    step(with_spare, UpdateStatus::Ok, UpdateStep::None, "spare linked");
+    const uint64_t overflow = with_spare.spare_bucket;
+    next++;
+
+    // Inserts into the overflow bucket until it is full
+    for (unsigned i = 1; i < n; i++) step(u.add(routes[next++]), UpdateStatus::Ok, UpdateStep::None, "overflow insert");
+    UpdateCommand spare_again = u.add(routes[next]);
+    auto spare = u.software->allocate_spare(tenant);
+    spare_again.spare_valid = spare.has_value();
+    spare_again.spare_bucket = spare ? *spare >> 6 : 0;
+    step(spare_again, UpdateStatus::Full, std::nullopt, "bucket and overflow full");
+
+    // Next hop in the overflow bucket
+    Route changed = routes[free_entries + 1];
+    changed.nexthop ^= 0x5A5A5A;
+    routes[free_entries + 1] = changed;
+    step(u.add(changed), UpdateStatus::Ok, UpdateStep::None, "next hop in the overflow bucket");
+
+    // Empty the overflow bucket; the last DELETE unlinks it
+    for (unsigned i = 0; i < n; i++) {
+      step(u.remove(routes[free_entries + i]), UpdateStatus::Ok, UpdateStep::None, "overflow delete");
+    }
+    b.checks.check(!swl::get_header(u.memory.read(bucket << 6)).overflow_valid,
+                   "overflow bucket 0x%llx still linked after its last entry went",
+                   static_cast<unsigned long long>(overflow));
+    step(u.remove(routes[free_entries]), UpdateStatus::NotFound, std::nullopt, "DELETE of a deleted route");
+
+    // A new spare links again
+    step(u.add(routes[next]), UpdateStatus::Ok, UpdateStep::None, "second spare linked");
+  }
+  u.finish();
+}
+
+// ADD of a longer prefix and DELETE of a shorter one that covers the same
+// keys, sent back to back, with lookups filtered in between: a lookup must
+// find the shorter or the longer route, never the default
+void test_update_longer_add(Bench& b) {
+  Updates u(b);
+  swl::Config config = swl::random_config(b.build, u.rng(), update_options(b, 6));
+  for (unsigned f = 0; f < 2; f++) {
+    config.tenant[0].bank[0].family[f].default_valid = true;
+    config.tenant[0].bank[0].family[f].default_nexthop = 0xDEF000 + f;
+    config.tenant[0].bank[1] = config.tenant[0].bank[0];
+  }
+  u.start(config);
+  add_initial_routes(b, 8, u.rng);
+  u.take_tables();
+  measure_memory(b);
+  u.writes.options.latency_min = 50;
+  u.writes.options.latency_max = 300;
+  b.lookups.gap = 0.5;
+
+  unsigned defaults = 0;
+  u.on_result = [&](uint64_t word, uint64_t) {
+    swl::Result result = swl::Result::unpack(word);
+    if (result.tenant == 0 && result.status != swl::Status::Hit) defaults++;
+  };
+  for (unsigned family = 0; family < 2; family++) {
+    const swl::FamilyConfig& fc = b.config.tenant[0].bank[0].family[family];
+    const unsigned longer = fc.lengths[0];
+    const unsigned shorter = fc.lengths[fc.valid_slots() - 1];
+    for (unsigned round = 0; round < 6; round++) {
+      Key key = swl::random_key(family, u.rng);
+      Route short_route{0, family, key.masked(shorter), shorter, static_cast<uint32_t>(u.rng() & 0xFFFFFF)};
+      Route long_route{0, family, key.masked(longer), longer, static_cast<uint32_t>(u.rng() & 0xFFFFFF)};
+      auto response = u.run(u.add(short_route));
+      if (response) u.expect(*response, UpdateStatus::Ok, UpdateStep::None, "shorter route");
+
+      // Longer in, shorter out; then shorter in, longer out
+      u.send(u.add(long_route));
+      u.send(u.remove(short_route));
+      u.send(u.add(short_route));
+      u.send(u.remove(long_route));
+      for (unsigned i = 0; i < 120; i++) {
+        b.send(u.request(0, family, swl::random_key_under(long_route, u.rng)));
+      }
+      u.drain();
+      response = u.run(u.remove(short_route));
+    }
+  }
+  b.checks.check(defaults == 0, "%u lookups under a covered key got no route", defaults);
+  u.finish();
+}
+
+// A DELETE empties an overflow bucket and unlinks it, and the next command,
+// an ADD under another primary, takes the same bucket as its spare. The
+// spare write must wait for the DELETE's writes, or the new route is lost.
+void test_update_spare_reuse(Bench& b) {
+  Updates u(b);
+  u.start(swl::random_config(b.build, u.rng(), update_options(b, 4)));
+  add_initial_routes(b, 2, u.rng, 1);
+  u.take_tables();
+  u.writes.options.latency_min = 20;
+  u.writes.options.latency_max = 400;
+  u.writes.options.reorder = true;
+  b.lookups.gap = 0.7;
+
+  for (unsigned family = 0; family < 2; family++) {
+    const swl::FamilyConfig& fc = b.config.tenant[2].bank[0].family[family];
+    const uint64_t bucket_a = (fc.table_base >> 6) + 3;
+    const uint64_t bucket_b = (fc.table_base >> 6) + 9;
+    const unsigned n = swl::entries_per_bucket(family);
+    std::vector<Route> in_a = u.routes_for_bucket(2, family, bucket_a, n + 8);
+    std::vector<Route> in_b = u.routes_for_bucket(2, family, bucket_b, n + 8);
+    if (in_a.size() < n + 8 || in_b.size() < n + 8) return;
+
+    // Both primaries full; A links a spare X holding one route
+    for (unsigned i = 0; i < n; i++) {
+      u.run(u.add(in_a[i]));
+      u.run(u.add(in_b[i]));
+    }
+    UpdateCommand first = u.add(in_a[n]);
+    auto response = u.run(first);
+    if (response) u.expect(*response, UpdateStatus::Ok, UpdateStep::None, "spare X under A");
+    uint64_t spare = first.spare_bucket;
+
+    // X moves between the primaries, one route at a time
+    Route held = in_a[n];
+    for (unsigned round = 0; round < 8; round++) {
+      bool to_b = round % 2 == 0;
+      Route next = to_b ? in_b[n + round] : in_a[n + round];
+      UpdateCommand take = u.add(next);
+      take.spare_valid = true;
+      take.spare_bucket = spare;
+      u.send(u.remove(held));
+      u.send(take);
+      for (unsigned i = 0; i < 30; i++) {
+        b.send(u.request(2, family, swl::random_key_under(i % 2 ? next : held, u.rng)));
+      }
+      u.drain();
+      if (u.received.size() >= 2) {
+        u.expect(u.received[u.received.size() - 2], UpdateStatus::Ok, UpdateStep::None, "DELETE emptying X");
+        u.expect(u.received.back(), UpdateStatus::Ok, UpdateStep::None, "ADD taking X as its spare");
+      }
+      u.lookup(2, family, swl::random_key_under(next, u.rng), "route in the reused spare");
+      held = next;
+    }
+  }
+  u.finish();
+}
+
+namespace {
+
+// Regions of half the usual size, so that the upper half of every bank is
+// free for a fresh region; no guarantees, so one tenant can hold nearly
+// every context
+swl::Config epoch_config(Bench& b, std::mt19937_64& rng) {
+  swl::Config config = swl::random_config(b.build, rng(), update_options(b, 6));
+  unsigned log2 = config.tenant[0].bank[0].family[0].region_log2 - 1;
+  for (unsigned t = 0; t < b.tenants(); t++) {
+    config.tenant[t].guarantee = 0;
+    config.tenant[t].shared_max = b.params.contexts;
+    for (unsigned bank = 0; bank < 2; bank++) {
+      for (unsigned f = 0; f < 2; f++) {
+        swl::FamilyConfig& fc = config.tenant[t].bank[bank].family[f];
+        fc.region_log2 = log2;
+        fc.region_base = (2 * t + f) << log2;
+      }
+    }
+  }
+  return config;
+}
+
+// IPv4 lengths of tenant 0 with one length added in the middle, in a fresh
+// region of the upper half
+void renumber(Bench& b, swl::Config& config, unsigned tenant, unsigned bank, bool fresh_region,
+              unsigned& added) {
+  swl::FamilyConfig& fc = config.tenant[tenant].bank[bank].family[0];
+  std::vector<unsigned> lengths;
+  for (unsigned slot = 0; slot < b.params.banks; slot++) {
+    if (fc.lengths[slot] != swl::kLenUnused) lengths.push_back(fc.lengths[slot]);
+  }
+  added = 0;
+  for (size_t i = 0; i + 1 < lengths.size() && !added; i++) {
+    if (lengths[i] - lengths[i + 1] >= 2) added = lengths[i] - 1;
+  }
+  if (!added) return;
+  lengths.push_back(added);
+  std::sort(lengths.rbegin(), lengths.rend());
+  if (lengths.size() > b.params.banks) lengths.pop_back();
+  fc.lengths.fill(swl::kLenUnused);
+  for (size_t i = 0; i < lengths.size(); i++) fc.lengths[i] = static_cast<uint8_t>(lengths[i]);
+  if (fresh_region) fc.region_base = (2 * b.tenants() + 2 * tenant) << fc.region_log2;
+}
+
+void write_bank(Bench& b, unsigned tenant, unsigned bank, const char* what) {
+  for (const swl::ApbWrite& write : swl::bank_writes(b.config, tenant, bank)) {
+    b.write(write.address, write.data, false, what);
+  }
+}
+
+}  // namespace
+
+// An epoch switch that adds an active length in the middle of tenant 0's
+// IPv4 lengths, so every shorter slot moves to another filter bank, with up
+// to 500 lookups in flight. Software fills a fresh region and adds the new
+// length's entries, then switches. Lookups admitted before the switch must
+// keep the old lengths and those after it must use the new ones.
+void test_update_epoch_renumber(Bench& b) {
+  Updates u(b);
+  swl::Config config = epoch_config(b, u.rng);
+  unsigned added = 0;
+  renumber(b, config, 0, 1, true, added);
+  u.start(config);
+  b.checks.check(added != 0, "no room for a new length");
+  std::vector<Route> old_routes;
+  for (unsigned i = 0; i < 60; i++) {
+    Route route = swl::random_route(b.config, 0, 0, u.rng);
+    if (b.tables->add(route) != swl::AddStatus::LengthInactive) old_routes.push_back(route);
+  }
+  add_initial_routes(b, 6, u.rng);
+  u.take_tables();
+  measure_memory(b);
+
+  // New length below existing routes, in the shadow bank's table and region
+  u.software->count_existing(old_routes, 1);
+  std::vector<Route> new_routes;
+  for (const Route& route : old_routes) {
+    if (route.length <= added || new_routes.size() >= 24) continue;
+    Route deeper = route;
+    deeper.length = added;
+    deeper.prefix = route.prefix.masked(added);
+    deeper.nexthop = u.rng() & 0xFFFFFF;
+    bool duplicate = false;
+    for (const Route& other : new_routes) duplicate |= other.prefix == deeper.prefix;
+    if (!duplicate) new_routes.push_back(deeper);
+  }
+  for (unsigned i = 0; i < 12; i++) {
+    Route route = swl::random_route(b.config, 0, 0, u.rng, 1);
+    route.length = added;
+    route.prefix = route.prefix.masked(added);
+    new_routes.push_back(route);
+  }
+  for (const Route& route : new_routes) u.send(u.add(route, 1));
+  for (const UpdateCommand& command : u.software->fill_region(0, 0, 1)) u.send(command);
+  u.wait_responses();
+  for (const UpdateResponse& response : u.received) {
+    u.expect(response, UpdateStatus::Ok, UpdateStep::None, "filling the shadow bank");
+  }
+
+  // Lookups held in flight by result backpressure
+  const unsigned in_flight = std::min(500u, b.params.contexts - 8);
+  std::vector<Route> keys = old_routes;
+  keys.insert(keys.end(), new_routes.begin(), new_routes.end());
+  b.results.hold_low = true;
+  for (unsigned i = 0; i < in_flight; i++) {
+    const Route& route = keys[u.rng() % keys.size()];
+    b.send(u.request(0, 0, swl::random_key_under(route, u.rng)));
+  }
+  b.env.wait_until([&] { return b.lookups.idle(); }, 400000, "lookups in flight");
+  uint32_t holding = 0;
+  for (unsigned attempt = 0; attempt < 200 && holding != in_flight; attempt++) {
+    holding = b.read(swl::reg::kSharedInUse, {}, false, "SHARED_IN_USE");
+    b.env.run(100);
+  }
+  b.checks.check(holding == in_flight, "%u of %u lookups hold a context", holding, in_flight);
+  u.board->mark_admitted(0);
+  b.checks.note("%u lookups of tenant 0 in flight at the switch", in_flight);
+
+  auto response = u.run(u.software->epoch_switch(0));
+  if (response) u.expect(*response, UpdateStatus::Ok, UpdateStep::None, "switch with renumbered lengths");
+  b.read(swl::reg::kDrainBusy, 1u, false, "DRAIN_BUSY while the old bank drains");
+  b.read(swl::reg::tenant(0, swl::reg::kTenantStatus), 1u | 4u, false, "TENANT_STATUS while draining");
+  b.read(swl::reg::tenant(0, swl::reg::kTenantCtrl), 3u, false, "TENANT_CTRL after the switch");
+
+  // Results go, then lookups with the new lengths
+  b.results.hold_low = false;
+  for (unsigned i = 0; i < 400; i++) {
+    const Route& route = keys[u.rng() % keys.size()];
+    b.send(u.request(0, 0, swl::random_key_under(route, u.rng)));
+  }
+  u.drain();
+  b.read(swl::reg::kDrainBusy, 0u, false, "DRAIN_BUSY after the drain");
+  for (const Route& route : new_routes) u.lookup(0, 0, swl::random_key_under(route, u.rng), "new length after the switch");
+  u.finish();
+}
+
+// A switch of a tenant that has no credits, so its old bank cannot drain,
+// while other tenants' updates and lookups go on and complete; a second
+// switch during the drain is refused, and one after the drain succeeds
+void test_update_epoch_credits(Bench& b) {
+  Updates u(b);
+  u.start(swl::random_config(b.build, u.rng(), update_options(b, 6)));
+  add_initial_routes(b, 12, u.rng);
+  const unsigned held = 1;
+  u.starved[held] = true;
+  u.take_tables();
+  stress_memory(b);
+  stress_writes(u);
+  std::vector<Route> live = b.tables->routes();
+
+  for (unsigned i = 0; i < 40; i++) {
+    const Route& route = live[u.rng() % live.size()];
+    b.send(u.request(held, route.family, swl::random_key(route.family, u.rng)));
+  }
+  b.env.wait_until([&] { return b.lookups.idle(); }, 100000, "lookups of the tenant without credits");
+  b.env.run(2000);
+  auto response = u.run(u.software->epoch_switch(held));
+  if (response) u.expect(*response, UpdateStatus::Ok, UpdateStep::None, "switch without credits");
+  b.read(swl::reg::kDrainBusy, 1u << held, false, "DRAIN_BUSY without credits");
+
+  // Everyone else: updates and lookups finish
+  std::vector<Route> others;
+  for (const Route& route : live) {
+    if (route.tenant != held) others.push_back(route);
+  }
+  size_t before = u.received.size();
+  for (unsigned i = 0; i < 120; i++) {
+    UpdateCommand command = random_update(u, others);
+    if (command.tenant == held) continue;
+    u.send(command);
+  }
+  for (unsigned i = 0; i < 1500; i++) {
+    LookupRequest request = lookup_near(u, others);
+    if (request.tenant == held) continue;
+    b.send(request);
+  }
+  bool done = b.env.wait_until(
+      [&] {
+        bool others_done = true;
+        for (unsigned t = 0; t < b.tenants(); t++) {
+          if (t != held && u.board->pending_lookups(t)) others_done = false;
+        }
+        return others_done && b.lookups.idle() && u.board->pending_updates() == 0;
+      },
+      2000000, "other tenants while one drains without credits");
+  b.checks.check(done && u.received.size() > before + 100, "%zu of the other tenants' updates answered",
+                 u.received.size() - before);
+  b.read(swl::reg::kDrainBusy, 1u << held, false, "DRAIN_BUSY still without credits");
+
+  // A second switch while draining
+  UpdateContext busy;
+  busy.drain_busy = 1;
+  response = u.run(u.software->epoch_switch(held), busy);
+  if (response) u.expect(*response, UpdateStatus::DrainBusy, UpdateStep::Switch, "second switch during the drain");
+
+  // Credits end the drain, and a switch back succeeds
+  u.starved[held] = false;
+  b.credits.grant(held, 4000);
+  b.env.wait_until([&] { return u.board->pending_lookups(held) == 0; }, 400000, "results after credits");
+  b.env.run(200);
+  b.read(swl::reg::kDrainBusy, 0u, false, "DRAIN_BUSY after the drain");
+  response = u.run(u.software->epoch_switch(held));
+  if (response) u.expect(*response, UpdateStatus::Ok, UpdateStep::None, "switch after the drain");
+  u.finish();
+}
+
+// A second switch during a drain, a switch that renumbers lengths in the
+// active region and a switch to a bank that fails its checks are refused;
+// lookups keep the active bank
+void test_update_epoch_refused(Bench& b) {
+  Updates u(b);
+  u.start(epoch_config(b, u.rng));
+  add_initial_routes(b, 10, u.rng);
+  u.starved[0] = true;
+  u.take_tables();
+  stress_memory(b);
+  std::vector<Route> live = b.tables->routes();
+
+  // Switch with results held, then again
+  for (unsigned i = 0; i < 30; i++) b.send(lookup_near(u, live, 1));
+  b.env.wait_until([&] { return b.lookups.idle(); }, 100000, "held lookups");
+  b.env.run(1000);
+  auto response = u.run(u.software->epoch_switch(0));
+  if (response) u.expect(*response, UpdateStatus::Ok, UpdateStep::None, "first switch");
+  UpdateContext busy;
+  busy.drain_busy = 1;
+  response = u.run(u.software->epoch_switch(0), busy);
+  if (response) u.expect(*response, UpdateStatus::DrainBusy, UpdateStep::Switch, "switch during the drain");
+  b.write(swl::reg::family(0, 0, 0, swl::reg::kDefault), 0, true, "shadow write while draining");
+  u.starved[0] = false;
+  u.drain();
+
+  // Renumbered lengths in the region of the active bank
+  unsigned shadow = b.config.tenant[0].active_bank ^ 1;
+  unsigned added = 0;
+  renumber(b, b.config, 0, shadow, false, added);
+  write_bank(b, 0, shadow, "renumbered shadow bank");
+  response = u.run(u.software->epoch_switch(0));
+  if (response) u.expect(*response, UpdateStatus::Config, UpdateStep::Switch, "renumbered in the active region");
+
+  // A bank that fails its checks
+  b.config.tenant[0].bank[shadow] = b.config.tenant[0].bank[shadow ^ 1];
+  b.config.tenant[0].bank[shadow].budget = 0;
+  write_bank(b, 0, shadow, "shadow bank with budget 0");
+  response = u.run(u.software->epoch_switch(0));
+  if (response) u.expect(*response, UpdateStatus::Config, UpdateStep::Switch, "shadow bank failing its checks");
+
+  for (unsigned i = 0; i < 300; i++) b.send(lookup_near(u, live, 1));
+  u.finish();
+  b.read(swl::reg::tenant(0, swl::reg::kTenantCtrl), 1u | (b.config.tenant[0].active_bank << 1), false,
+         "TENANT_CTRL after refused switches");
+}
+
+// Every check that refuses a command, one command at a time: opcode,
+// windows, spares, filter words, full buckets, missing entries, drain busy,
+// configuration and read error responses. Each changes nothing.
+void test_update_errors(Bench& b) {
+  Updates u(b);
+  u.start(swl::random_config(b.build, u.rng(), update_options(b, 4)));
+  add_initial_routes(b, 4, u.rng);
+  u.take_tables();
+  const unsigned tenant = 1;
+  const swl::TenantConfig& tc = b.config.tenant[tenant];
+  const uint64_t window_end = tc.window_base + (uint64_t{1} << tc.window_log2);
+
+  auto refused = [&](UpdateCommand command, UpdateStatus status, std::optional<UpdateStep> step, const char* what,
+                     const UpdateContext& context = {}) {
+    auto response = u.run(command, context);
+    if (response) u.expect(*response, status, step, what);
+  };
+  auto route_at = [&](unsigned family) {
+    Route route = swl::random_route(b.config, tenant, family, u.rng);
+    return route;
+  };
+
+  // Opcodes and tenants
+  for (unsigned op : {0u, 5u, 9u, 15u}) {
+    UpdateCommand command = u.add(route_at(0));
+    command.op = op;
+    refused(command, UpdateStatus::Opcode, UpdateStep::Check, "bad opcode");
+  }
+  b.read(swl::reg::kErrTenant, tenant, false, "ERR_TENANT after a refused command");
+  if (b.tenants() < 16) {
+    UpdateCommand command = u.software->epoch_switch(0);
+    command.tenant = b.tenants() + 1;
+    refused(command, UpdateStatus::Opcode, UpdateStep::Check, "tenant above T");
+  }
+
+  // Buckets outside the window
+  for (unsigned op : {1u, 2u}) {
+    UpdateCommand command = u.add(route_at(op - 1));
+    command.op = op;
+    command.spare_valid = false;
+    command.bucket = window_end >> 6;
+    refused(command, UpdateStatus::Window, UpdateStep::Check, "bucket above the window");
+    command.bucket = (tc.window_base >> 6) - 1;
+    refused(command, UpdateStatus::Window, UpdateStep::Check, "bucket below the window");
+  }
+
+  // Spares outside the window or inside a table
+  for (unsigned family = 0; family < 2; family++) {
+    Route route = route_at(family);
+    UpdateCommand command = u.add(route);
+    command.spare_valid = true;
+    command.spare_bucket = window_end >> 6;
+    refused(command, UpdateStatus::Spare, UpdateStep::Check, "spare outside the window");
+    for (unsigned table = 0; table < 2; table++) {
+      const swl::FamilyConfig& fc = tc.bank[0].family[table];
+      command.spare_bucket = (fc.table_base >> 6) + (u.rng() % (1u << fc.table_log2));
+      refused(command, UpdateStatus::Spare, UpdateStep::Check, "spare inside a table");
+    }
+  }
+
+  // Filter words outside the regions
+  {
+    Route route = route_at(0);
+    UpdateCommand command = u.add(route);
+    const swl::FamilyConfig& fc = tc.bank[0].family[0];
+    command.filter_word = (fc.region_base + (1u << fc.region_log2)) % b.params.bank_words;
+    refused(command, UpdateStatus::FilterRegion, UpdateStep::Check, "ADD with a filter word of another region");
+    command = u.software->filter_write(tenant, 1, 0, tc.bank[0].family[0].region_base, 0);
+    refused(command, UpdateStatus::FilterRegion, UpdateStep::Check, "FILTER_WRITE into the other family's region");
+    if (b.params.banks < 32) {
+      command = u.software->filter_write(tenant, 0, b.params.banks, fc.region_base, 0);
+      refused(command, UpdateStatus::FilterRegion, UpdateStep::Check, "FILTER_WRITE to a bank above NB");
+    }
+  }
+
+  // Lengths beyond the family
+  for (unsigned family = 0; family < 2; family++) {
+    UpdateCommand command = u.add(route_at(family));
+    command.length = family == swl::kFamilyV4 ? 33 : 129;
+    refused(command, UpdateStatus::Config, UpdateStep::Check, "length beyond the family");
+  }
+
+  // Full buckets, with and without a linked overflow bucket
+  for (unsigned family = 0; family < 2; family++) {
+    const swl::FamilyConfig& fc = tc.bank[0].family[family];
+    uint64_t bucket = (fc.table_base >> 6) + 2;
+    while (swl::get_header(u.model->memory().read(bucket << 6)).overflow_valid) bucket++;
+    const unsigned n = swl::entries_per_bucket(family);
+    const unsigned used = static_cast<unsigned>(
+        __builtin_popcount(swl::get_header(u.model->memory().read(bucket << 6)).entry_valid));
+    std::vector<Route> routes = u.routes_for_bucket(tenant, family, bucket, 2 * n + 2);
+    if (routes.size() < 2 * n + 2) return;
+    size_t next = 0;
+    for (unsigned i = used; i < n; i++) u.run(u.add(routes[next++]));
+    UpdateCommand command = u.add(routes[next]);
+    command.spare_valid = false;
+    refused(command, UpdateStatus::Full, std::nullopt, "full bucket, no overflow and no spare");
+    u.run(u.add(routes[next++]));
+    for (unsigned i = 1; i < n; i++) u.run(u.add(routes[next++]));
+    command = u.add(routes[next]);
+    auto spare = u.software->allocate_spare(tenant);
+    command.spare_valid = true;
+    command.spare_bucket = spare ? *spare >> 6 : 0;
+    refused(command, UpdateStatus::Full, std::nullopt, "bucket and overflow bucket full");
+    u.lookup(tenant, family, swl::random_key_under(routes[next], u.rng), "route refused as full");
+
+    // Entry not found, in the primary and with the overflow read
+    refused(u.remove(routes[next]), UpdateStatus::NotFound, std::nullopt, "DELETE of an absent route");
+    Route other = routes[0];
+    other.tenant = (tenant + 1) % b.tenants();
+    UpdateCommand foreign = u.remove(routes[0]);
+    foreign.tenant = other.tenant;
+    foreign.bucket = u.software->bucket_index(other, 0);
+    foreign.filter_valid = false;
+    refused(foreign, UpdateStatus::NotFound, std::nullopt, "DELETE of another tenant's route");
+  }
+
+  // Linked overflow pointer outside the window
+  {
+    const swl::FamilyConfig& fc = tc.bank[0].family[0];
+    const uint64_t bucket = (fc.table_base >> 6) + 7;
+    swl::Bucket& primary = u.memory.at(bucket << 6);
+    swl::BucketHeader header = swl::get_header(primary);
+    header.overflow_valid = true;
+    header.overflow_ptr = window_end >> 6;
+    swl::set_header(primary, header);
+    swl::set_header(u.model->memory().at(bucket << 6), header);
+    std::vector<Route> routes = u.routes_for_bucket(tenant, 0, bucket, 2);
+    if (routes.size() == 2) {
+      refused(u.add(routes[0]), UpdateStatus::Window, std::nullopt, "ADD with an overflow pointer outside the window");
+      refused(u.remove(routes[1]), UpdateStatus::Window, std::nullopt,
+              "DELETE with an overflow pointer outside the window");
+    }
+  }
+
+  // Read error responses on the primary and on the overflow bucket
+  for (unsigned family = 0; family < 2; family++) {
+    const swl::FamilyConfig& fc = tc.bank[0].family[family];
+    const uint64_t bucket = (fc.table_base >> 6) + 11;
+    std::vector<Route> routes = u.routes_for_bucket(tenant, family, bucket, 1);
+    if (routes.empty()) continue;
+    for (unsigned beat = 0; beat < b.params.beats_per_bucket; beat++) {
+      u.memory.mark_error(bucket << 6, 1u << beat);
+      u.model->memory().mark_error(bucket << 6, 1u << beat);
+      refused(u.add(routes[0]), UpdateStatus::ReadResp, UpdateStep::PrimaryRead, "primary read error");
+      u.memory.clear_error(bucket << 6);
+      u.model->memory().clear_error(bucket << 6);
+    }
+    uint64_t linked = (fc.table_base >> 6) + 2;
+    while (!swl::get_header(u.model->memory().read(linked << 6)).overflow_valid && linked < (fc.table_base >> 6) + 15) {
+      linked++;
+    }
+    const uint64_t overflow = swl::get_header(u.model->memory().read(linked << 6)).overflow_ptr;
+    std::vector<Route> behind = u.routes_for_bucket(tenant, family, linked, 1);
+    if (behind.empty()) continue;
+    u.memory.mark_error(overflow << 6);
+    u.model->memory().mark_error(overflow << 6);
+    refused(u.remove(behind[0]), UpdateStatus::ReadResp, UpdateStep::OverflowRead, "overflow read error");
+    u.memory.clear_error(overflow << 6);
+    u.model->memory().clear_error(overflow << 6);
+  }
+
+  // Drain busy and a failed configuration check on switches
+  {
+    const unsigned held = 2 % b.tenants();
+    u.starved[held] = true;
+    for (unsigned i = 0; i < 20; i++) b.send(u.request(held, 0, swl::random_key(0, u.rng)));
+    b.env.wait_until([&] { return b.lookups.idle(); }, 100000, "held lookups");
+    b.env.run(1500);
+    refused(u.software->epoch_switch(held), UpdateStatus::Ok, UpdateStep::None, "switch with results held");
+    UpdateContext busy;
+    busy.drain_busy = 1;
+    refused(u.software->epoch_switch(held), UpdateStatus::DrainBusy, UpdateStep::Switch, "switch during a drain");
+    u.starved[held] = false;
+    u.drain();
+    unsigned shadow = b.config.tenant[held].active_bank ^ 1;
+    b.config.tenant[held].bank[shadow].family[1].table_log2 = 35;
+    write_bank(b, held, shadow, "shadow bank with a bad table size");
+    refused(u.software->epoch_switch(held), UpdateStatus::Config, UpdateStep::Switch, "switch failing its checks");
+  }
+  u.finish();
+}
+
+// Write error responses at every write of ADD and DELETE: the command stops
+// at the failed write, later writes and the filter word are skipped, and a
+// retry succeeds
+void test_update_write_errors(Bench& b) {
+  Updates u(b);
+  u.start(swl::random_config(b.build, u.rng(), update_options(b, 4)));
+  add_initial_routes(b, 3, u.rng);
+  u.take_tables();
+  const unsigned tenant = 3 % b.tenants();
+  uint64_t failing = ~uint64_t{0};
+  uint64_t failed_address = 0;
+  u.writes.fail = [&](const WriteRecord& record) {
+    if (record.number != failing) return false;
+    failed_address = record.address;
+    return true;
+  };
+
+  // Runs a command whose k-th write fails, checks the step and the address,
+  // then the keys, then a retry
+  auto fail_at = [&](UpdateCommand command, unsigned k, const Route& route, const char* what) {
+    UpdateContext context;
+    context.failing_write = static_cast<int>(k);
+    swl::UpdatePlan plan = u.model->plan(command, context);
+    if (!b.checks.check(plan.status == UpdateStatus::WriteResp, "%s: the command makes only %zu writes", what,
+                        plan.writes.size())) {
+      return;
+    }
+    failing = u.writes.writes + k;
+    auto response = u.run(command, context);
+    failing = ~uint64_t{0};
+    if (response) u.expect(*response, UpdateStatus::WriteResp, plan.step, what);
+    b.checks.check(failed_address == plan.writes[k].address, "%s: write %u went to 0x%010llx, expected 0x%010llx",
+                   what, k, static_cast<unsigned long long>(failed_address),
+                   static_cast<unsigned long long>(plan.writes[k].address));
+    u.lookup(route.tenant, route.family, swl::random_key_under(route, u.rng), what);
+  };
+
+  for (unsigned family = 0; family < 2; family++) {
+    const swl::FamilyConfig& fc = b.config.tenant[tenant].bank[0].family[family];
+    const uint64_t bucket = (fc.table_base >> 6) + 6;
+    const unsigned n = swl::entries_per_bucket(family);
+    const unsigned used = static_cast<unsigned>(
+        __builtin_popcount(swl::get_header(u.model->memory().read(bucket << 6)).entry_valid));
+    std::vector<Route> routes = u.routes_for_bucket(tenant, family, bucket, n + 2);
+    if (routes.size() < n + 2) return;
+
+    // New entry: entry write, then header write
+    Route first = routes[0];
+    fail_at(u.add(first), 0, first, "ADD, entry write fails");
+    fail_at(u.add(first), 1, first, "ADD, header write fails");
+    auto response = u.run(u.add(first));
+    if (response) u.expect(*response, UpdateStatus::Ok, UpdateStep::None, "ADD retried");
+
+    // Next hop
+    Route changed = first;
+    changed.nexthop ^= 0x00FF00;
+    fail_at(u.add(changed), 0, changed, "next hop write fails");
+    u.run(u.add(changed));
+
+    // Spare bucket and its link
+    size_t next = 1;
+    for (unsigned i = used + 1; i < n; i++) u.run(u.add(routes[next++]));
+    Route spilled = routes[next];
+    fail_at(u.add(spilled), 0, spilled, "spare write fails");
+    fail_at(u.add(spilled), 1, spilled, "link write fails");
+    response = u.run(u.add(spilled));
+    if (response) u.expect(*response, UpdateStatus::Ok, UpdateStep::None, "spare retried");
+
+    // DELETE: valid bit, deleted length, unlink
+    fail_at(u.remove(first), 0, first, "DELETE, valid bit write fails");
+    fail_at(u.remove(first), 1, first, "DELETE, length write fails");
+    fail_at(u.remove(spilled), 2, spilled, "DELETE, unlink write fails");
+    response = u.run(u.remove(spilled));
+    if (response) u.expect(*response, UpdateStatus::NotFound, std::nullopt, "DELETE after a failed unlink");
+  }
+  u.finish();
+}
+
+// Update response TREADY held low: updates stop, lookups go on
+void test_update_rsp_backpressure(Bench& b) {
+  Updates u(b);
+  u.start(swl::random_config(b.build, u.rng(), update_options(b, 6)));
+  add_initial_routes(b, 16, u.rng);
+  u.take_tables();
+  stress_memory(b);
+  std::vector<Route> live = b.tables->routes();
+  b.lookups.gap = 0.3;
+  u.on_tick = [&] {
+    if (b.lookups.queued() < 4) b.send(lookup_near(u, live));
+  };
+
+  // Reference window with responses flowing
+  for (unsigned i = 0; i < 40; i++) u.send(random_update(u, live));
+  uint64_t start_results = u.results;
+  b.env.run(4000);
+  uint64_t free_results = u.results - start_results;
+
+  // Responses held
+  u.responses.hold_low = true;
+  for (unsigned i = 0; i < 400; i++) u.send(random_update(u, live));
+  uint64_t held_responses = u.received.size();
+  start_results = u.results;
+  b.env.run(4000);
+  uint64_t accepted_mid = u.driver.accepted;
+  b.env.run(4000);
+  uint64_t held_results = (u.results - start_results) / 2;
+  b.checks.check(u.received.size() == held_responses, "%zu responses while TREADY was low",
+                 u.received.size() - held_responses);
+  b.checks.check(u.driver.accepted == accepted_mid, "commands still accepted after 4,000 cycles of response "
+                 "backpressure (%llu more)", static_cast<unsigned long long>(u.driver.accepted - accepted_mid));
+  b.checks.check(held_results * 10 >= free_results * 9,
+                 "%llu results per 4,000 cycles with update responses held, %llu without",
+                 static_cast<unsigned long long>(held_results), static_cast<unsigned long long>(free_results));
+  b.checks.note("%llu results per 4,000 cycles with responses held, %llu without; %llu commands taken",
+                static_cast<unsigned long long>(held_results), static_cast<unsigned long long>(free_results),
+                static_cast<unsigned long long>(u.driver.accepted));
+
+  u.on_tick = nullptr;
+  u.responses.hold_low = false;
+  u.finish();
+}
+
+// The update target: 16 tenants backlogged at memory latency 200 to 400
+// cycles, lookup throughput without updates and then with one update per 64
+// lookups, a quarter of the buckets linked to overflow buckets. The fall may
+// be at most the update engine's share of the read arbitration,
+// UPDATE_WEIGHT over UPDATE_WEIGHT plus the sum of the tenant weights.
+void test_perf_update(Bench& b) {
+  Updates u(b);
+  const unsigned tenants = b.tenants();
+  swl::Config config = swl::random_config(b.build, u.rng(), update_options(b, 10));
+  for (unsigned t = 0; t < tenants; t++) {
+    config.tenant[t].weight = 1;
+    config.tenant[t].guarantee = b.params.contexts / tenants;
+    config.tenant[t].shared_max = 0;
+  }
+  u.start(config);
+  add_initial_routes(b, 64, u.rng);
+  std::vector<Route> live = b.tables->routes();
+  std::vector<uint64_t> cursor(tenants);
+  for (unsigned t = 0; t < tenants; t++) {
+    const swl::TenantConfig& tc = b.config.tenant[t];
+    cursor[t] = tc.window_base + (uint64_t{1} << (tc.window_log2 - 1));
+  }
+  for (size_t i = 0; i < live.size(); i += 4) {
+    uint64_t primary = b.tables->primary_address(live[i]);
+    if (swl::get_header(b.tables->memory().read(primary)).overflow_valid) continue;
+    b.tables->link(primary, cursor[live[i].tenant]);
+    b.tables->memory().at(cursor[live[i].tenant]);
+    cursor[live[i].tenant] += 64;
+  }
+  u.take_tables();
+  measure_memory(b);
+  b.lookups.respect_space = true;
+
+  // Two requests wait at the source for every tenant
+  std::vector<unsigned> queued(tenants, 0);
+  u.on_accept = [&](const LookupRequest& request, uint64_t) {
+    if (request.tenant < tenants && queued[request.tenant] > 0) queued[request.tenant]--;
+  };
+  bool updating = false;
+  uint64_t since_update = 0;
+  uint64_t updates_sent = 0;
+  auto source = u.on_accept;
+  u.on_accept = [&, source](const LookupRequest& request, uint64_t cycle) {
+    source(request, cycle);
+    if (updating && ++since_update >= 64) {
+      since_update = 0;
+      u.send(random_update(u, live));
+      updates_sent++;
+    }
+  };
+  u.on_tick = [&] {
+    for (unsigned t = 0; t < tenants; t++) {
+      while (queued[t] < 2) {
+        LookupRequest request = lookup_near(u, live);
+        request.tenant = t;
+        request.key = swl::random_key(request.family, u.rng);
+        const Route& route = live[u.rng() % live.size()];
+        if (route.tenant == t && u.rng() % 10 < 9) {
+          request.family = route.family;
+          request.key = swl::random_key_under(route, u.rng);
+        }
+        b.send(request);
+        queued[t]++;
+      }
+    }
+  };
+  uint64_t window_start = 0;
+  uint64_t window_end = 0;
+  uint64_t counted = 0;
+  u.on_result = [&](uint64_t, uint64_t cycle) {
+    if (cycle >= window_start && cycle < window_end) counted++;
+  };
+  auto measure = [&](uint64_t warmup, uint64_t cycles) {
+    window_start = b.env.cycle() + warmup;
+    window_end = window_start + cycles;
+    counted = 0;
+    b.env.run(warmup + cycles);
+    return static_cast<double>(counted) / static_cast<double>(cycles);
+  };
+
+  const uint64_t window = 40000;
+  double without = measure(4000, window);
+  updating = true;
+  uint64_t responses_before = u.received.size();
+  double with = measure(4000, window);
+  uint64_t answered = u.received.size() - responses_before;
+  updating = false;
+  u.on_tick = nullptr;
+
+  const double weight_sum = tenants;
+  const double update_weight = b.config.update_weight ? b.config.update_weight : 1;
+  const double share = update_weight / (update_weight + weight_sum);
+  const double fall = without > 0 ? 1.0 - with / without : 1.0;
+  b.checks.check(without > 0 && fall <= share,
+                 "lookup throughput falls by %.1f%% with updates, more than the update share %.1f%%", 100 * fall,
+                 100 * share);
+  b.checks.note("%.4f lookups per cycle without updates, %.4f with one update per 64 lookups", without, with);
+  b.checks.note("fall %.2f%%, target at most %.2f%% (UPDATE_WEIGHT %.0f over %.0f)", 100 * fall, 100 * share,
+                update_weight, update_weight + weight_sum);
+  b.checks.note("%llu updates sent, %llu answered during the measurement",
+                static_cast<unsigned long long>(updates_sent), static_cast<unsigned long long>(answered));
+  u.finish();
+}

@@ -1,0 +1,18 @@
+// Top-level tests of table updates
+#pragma once
+
+#include "tb_bench.h"
+
+void test_update_random(Bench& b);
+void test_update_bucket_race(Bench& b);
+void test_update_torn_slot(Bench& b);
+void test_update_overflow(Bench& b);
+void test_update_longer_add(Bench& b);
+void test_update_spare_reuse(Bench& b);
+void test_update_epoch_renumber(Bench& b);
+void test_update_epoch_credits(Bench& b);
+void test_update_epoch_refused(Bench& b);
+void test_update_errors(Bench& b);
+void test_update_write_errors(Bench& b);
+void test_update_rsp_backpressure(Bench& b);
+void test_perf_update(Bench& b);
