@@ -722,7 +722,8 @@ class UpdateModel {
  public:
   explicit UpdateModel(Config& config);
 
-  // Takes over tables built by the table builder
+  // Takes over tables built by the table builder, with the unused code in
+  // the length of every free entry of the tables and overflow buckets
   void load(const TableBuilder& tables);
 
   UpdatePlan plan(const UpdateCommand& command, const UpdateContext& context = {}) const;

@@ -96,10 +96,15 @@ int find_in(const Bucket& bucket, const Route& route) {
   return -1;
 }
 
+unsigned length_byte(unsigned family) { return family == kFamilyV4 ? 4 : 16; }
+
+// An entry is free when its valid bit is clear and its length is the unused
+// code; a cleared entry with any other length is left alone
 int free_in(const Bucket& bucket, unsigned family) {
   const BucketHeader header = get_header(bucket);
   for (unsigned index = 0; index < entries_per_bucket(family); ++index) {
-    if (!((header.entry_valid >> index) & 1)) return static_cast<int>(index);
+    const bool unused = bucket[entry_offset(family, index) + length_byte(family)] == kLenUnused;
+    if (!((header.entry_valid >> index) & 1) && unused) return static_cast<int>(index);
   }
   return -1;
 }
@@ -109,7 +114,6 @@ uint64_t byte_range(unsigned first, unsigned count) {
 }
 
 unsigned entry_bytes(unsigned family) { return family == kFamilyV4 ? 12 : 24; }
-unsigned length_byte(unsigned family) { return family == kFamilyV4 ? 4 : 16; }
 unsigned nexthop_byte(unsigned family) { return family == kFamilyV4 ? 9 : 21; }
 
 Entry entry_of(const Route& route) {
@@ -201,6 +205,28 @@ void UpdateModel::load(const TableBuilder& tables) {
       family_of_[primary] = route.family;
       const auto where = locate(route, primary);
       if (where) family_of_[where->first] = route.family;
+    }
+  }
+
+  // Software writes the unused code into every free entry of the tables and
+  // overflow buckets before the tenant is enabled
+  const unsigned slots = config_.p().banks;
+  for (const TenantConfig& tc : config_.tenant) {
+    for (const BankConfig& bank : tc.bank) {
+      for (unsigned f = 0; f < 2; ++f) {
+        const FamilyConfig& fc = bank.family[f];
+        if (!has_slot(fc, slots) || fc.table_log2 > 20) continue;
+        for (uint64_t index = 0; index < (uint64_t{1} << fc.table_log2); ++index) {
+          family_of_[fc.table_base + 64 * index] = f;
+        }
+      }
+    }
+  }
+  for (const auto& [address, family] : family_of_) {
+    Bucket& bucket = memory_.at(address);
+    const BucketHeader header = get_header(bucket);
+    for (unsigned index = 0; index < entries_per_bucket(family); ++index) {
+      if (!((header.entry_valid >> index) & 1)) bucket[entry_offset(family, index) + length_byte(family)] = kLenUnused;
     }
   }
 }
@@ -388,6 +414,9 @@ UpdatePlan UpdateModel::plan(const UpdateCommand& command, const UpdateContext& 
         // Whole spare bucket, then the link in the primary header
         const uint64_t spare = command.spare_bucket << 6;
         Bucket bucket{};
+        for (unsigned index = 1; index < entries_per_bucket(family); ++index) {
+          bucket[entry_offset(family, index) + length_byte(family)] = kLenUnused;
+        }
         set_entry(bucket, family, 0, entry_of(route));
         BucketHeader value;
         value.entry_valid = 1;
@@ -789,7 +818,8 @@ UpdateCommand UpdateSoftware::add(const Route& input, int bank_select) {
   const BucketHeader header = get_header(primary);
   unsigned free_entries = 0;
   for (unsigned index = 0; index < entries_per_bucket(route.family); ++index) {
-    free_entries += !((header.entry_valid >> index) & 1);
+    const bool unused = primary[entry_offset(route.family, index) + length_byte(route.family)] == kLenUnused;
+    free_entries += !((header.entry_valid >> index) & 1) && unused;
   }
   if (!header.overflow_valid && free_entries <= 1) {
     const auto spare = allocate_spare(route.tenant);

@@ -160,7 +160,7 @@ void Updates::take_tables() {
   b.program();
   model.reset(new swl::UpdateModel(b.config));
   model->load(*b.tables);
-  memory = b.tables->memory();
+  memory = model->memory();
   b.memory.attach(&memory);
   writes.attach(&memory);
   board.reset(new swl::UpdateScoreboard(*model));
@@ -576,12 +576,17 @@ void test_update_torn_slot(Bench& b) {
       sample_at[1] = issue + 1;
       sample_at[0] = due;
     };
-    for (unsigned round = 0; round < 12; round++) {
-      response = u.run(u.remove(x));
+    for (unsigned round = 0; round < 16; round++) {
+      // X's filter bits stay set, as when another prefix shares them, so
+      // lookups for X keep reading the bucket
+      UpdateCommand remove = u.remove(x);
+      u.software->undo(remove);
+      remove.filter_valid = false;
+      response = u.run(remove);
       if (response) u.expect(*response, UpdateStatus::Ok, UpdateStep::None, "DELETE X");
       u.send(u.add(y));
-      for (unsigned i = 0; i < 40; i++) {
-        b.send(u.request(1, family, swl::random_key_under(i % 2 ? y : x, u.rng)));
+      for (unsigned i = 0; i < 60; i++) {
+        b.send(u.request(1, family, swl::random_key_under(i % 3 ? x : y, u.rng)));
       }
       u.drain();
       std::swap(x, y);
@@ -721,10 +726,22 @@ void test_update_spare_reuse(Bench& b) {
   u.start(swl::random_config(b.build, u.rng(), update_options(b, 4)));
   add_initial_routes(b, 2, u.rng, 1);
   u.take_tables();
-  u.writes.options.latency_min = 20;
-  u.writes.options.latency_max = 400;
+  u.writes.options.latency_min = 200;
+  u.writes.options.latency_max = 200;
   u.writes.options.reorder = true;
   b.lookups.gap = 0.7;
+
+  // Last B of the emptying DELETE's unlink and the spare write's data
+  uint64_t unlink_response = 0;
+  uint64_t spare_data = 0;
+  uint64_t unlink_address = 0;
+  uint64_t spare_address = 0;
+  u.writes.on_response = [&](const WriteRecord& record) {
+    if (record.address == unlink_address && (record.strobe & 1)) unlink_response = b.env.cycle();
+  };
+  u.writes.on_write = [&](const WriteRecord& record) {
+    if (record.address == spare_address && record.strobe == ~uint64_t{0}) spare_data = record.cycle;
+  };
 
   for (unsigned family = 0; family < 2; family++) {
     const swl::FamilyConfig& fc = b.config.tenant[2].bank[0].family[family];
@@ -753,6 +770,10 @@ void test_update_spare_reuse(Bench& b) {
       UpdateCommand take = u.add(next);
       take.spare_valid = true;
       take.spare_bucket = spare;
+      unlink_address = (to_b ? bucket_a : bucket_b) << 6;
+      spare_address = spare << 6;
+      unlink_response = 0;
+      spare_data = 0;
       u.send(u.remove(held));
       u.send(take);
       for (unsigned i = 0; i < 30; i++) {
@@ -763,6 +784,9 @@ void test_update_spare_reuse(Bench& b) {
         u.expect(u.received[u.received.size() - 2], UpdateStatus::Ok, UpdateStep::None, "DELETE emptying X");
         u.expect(u.received.back(), UpdateStatus::Ok, UpdateStep::None, "ADD taking X as its spare");
       }
+      b.checks.check(unlink_response && spare_data >= unlink_response,
+                     "spare bucket written at cycle %llu, the unlink's write response came at %llu",
+                     static_cast<unsigned long long>(spare_data), static_cast<unsigned long long>(unlink_response));
       u.lookup(2, family, swl::random_key_under(next, u.rng), "route in the reused spare");
       held = next;
     }
@@ -1429,5 +1453,241 @@ void test_perf_update(Bench& b) {
                 update_weight, update_weight + weight_sum);
   b.checks.note("%llu updates sent, %llu answered during the measurement",
                 static_cast<unsigned long long>(updates_sent), static_cast<unsigned long long>(answered));
+  u.finish();
+}
+
+namespace {
+
+// Tenant 0 with the given IPv4 and IPv6 lengths in both banks
+swl::Config lengths_config(Bench& b, std::mt19937_64& rng, const std::vector<unsigned>& v4,
+                           const std::vector<unsigned>& v6, unsigned budget, unsigned table_log2) {
+  swl::Config config = swl::random_config(b.build, rng(), update_options(b, table_log2));
+  for (unsigned f = 0; f < 2; f++) {
+    swl::FamilyConfig& fc = config.tenant[0].bank[0].family[f];
+    const std::vector<unsigned>& lengths = f == swl::kFamilyV4 ? v4 : v6;
+    fc.lengths.fill(swl::kLenUnused);
+    for (size_t i = 0; i < lengths.size(); i++) fc.lengths[i] = static_cast<uint8_t>(lengths[i]);
+  }
+  config.tenant[0].bank[0].budget = budget;
+  config.tenant[0].bank[1] = config.tenant[0].bank[0];
+  return config;
+}
+
+// Reads of one bucket serve the upper 32 bytes at the AR and the header half
+// at the due cycle
+void tear_reads(Bench& b, uint64_t address) {
+  b.memory.plan_halves = [address](uint64_t read_address, uint64_t issue, uint64_t due,
+                                   std::array<uint64_t, 2>& sample_at) {
+    if (read_address != address) return;
+    sample_at[1] = issue + 1;
+    sample_at[0] = due;
+  };
+}
+
+// Entry index of the bucket holding a route, or -1
+int entry_index(Updates& u, const Route& route) {
+  auto where = u.model->locate(route, u.primary(route) << 6);
+  return where ? static_cast<int>(where->second) : -1;
+}
+
+}  // namespace
+
+// DELETE fence with the longer route taking over: IPv4 lengths /24 and /16,
+// budget 2, Y the /16 route of key K in entry 2 of its bucket. ADD X (/24 of
+// K) and DELETE Y go in back to back with the ADD's write responses held for
+// 300 cycles, while lookups of K run every cycle. Every result must be Y or
+// X, never the default or a miss.
+void test_update_delete_fence(Bench& b) {
+  Updates u(b);
+  swl::Config config = lengths_config(b, u.rng, {24, 16}, {64, 48}, 2, 4);
+  config.tenant[0].bank[0].family[0].default_valid = true;
+  config.tenant[0].bank[0].family[0].default_nexthop = 0xDEF;
+  config.tenant[0].bank[1] = config.tenant[0].bank[0];
+  u.start(config);
+  add_initial_routes(b, 4, u.rng);
+  u.take_tables();
+  measure_memory(b);
+
+  unsigned wrong = 0;
+  u.on_result = [&](uint64_t word, uint64_t) {
+    swl::Result result = swl::Result::unpack(word);
+    if (result.tenant == 0 && result.family == 0 && result.status != swl::Status::Hit) wrong++;
+  };
+  for (unsigned round = 0; round < 4; round++) {
+    // Y in entry 2 of its bucket
+    Key key = swl::random_key(0, u.rng);
+    Route y{0, 0, key.masked(16), 16, static_cast<uint32_t>(0x100000 + round)};
+    Route x{0, 0, key.masked(24), 24, static_cast<uint32_t>(0x200000 + round)};
+    const uint64_t bucket = u.primary(y);
+    unsigned used = static_cast<unsigned>(__builtin_popcount(swl::get_header(u.model->memory().read(bucket << 6)).entry_valid));
+    if (used < 2) {
+      std::vector<Route> fill = u.routes_for_bucket(0, 0, bucket, 2 - used, 16);
+      for (const Route& route : fill) u.run(u.add(route));
+    }
+    auto response = u.run(u.add(y));
+    if (response) u.expect(*response, UpdateStatus::Ok, UpdateStep::None, "ADD Y");
+    b.checks.check(entry_index(u, y) >= 2, "Y is in entry %d, not 2", entry_index(u, y));
+
+    b.lookups.gap = 0.0;
+    u.on_tick = [&] {
+      if (b.lookups.queued() < 2) b.send(u.request(0, 0, swl::random_key_under(x, u.rng)));
+    };
+    u.writes.options.latency_min = 300;
+    u.writes.options.latency_max = 300;
+    u.send(u.add(x));
+    u.send(u.remove(y));
+    u.wait_responses();
+    b.env.run(600);
+    u.on_tick = nullptr;
+    u.writes.options.latency_min = 20;
+    u.writes.options.latency_max = 120;
+    u.drain();
+    size_t count = u.received.size();
+    if (count >= 2) {
+      u.expect(u.received[count - 2], UpdateStatus::Ok, UpdateStep::None, "ADD X");
+      u.expect(u.received[count - 1], UpdateStatus::Ok, UpdateStep::None, "DELETE Y");
+    }
+    response = u.run(u.remove(x));
+  }
+  b.checks.check(wrong == 0, "%u lookups of K got no route while X or Y was present", wrong);
+  u.finish();
+}
+
+// Spare with unused entries: tenant 0, IPv6 lengths with /0, the /0 bucket
+// full and unlinked. ADD W with a spare S must leave entry 1 of S with the
+// unused length; then the /0 route goes into entry 1 of S while torn
+// lookups run. No lookup may get /0 with next hop 0.
+void test_update_spare_unused(Bench& b) {
+  Updates u(b);
+  u.start(lengths_config(b, u.rng, {32, 24, 16}, {64, 48, 32, 0}, b.params.budget_max, 4));
+  add_initial_routes(b, 2, u.rng);
+  u.take_tables();
+  b.memory.options.latency_min = 100;
+  b.memory.options.latency_max = 200;
+  u.writes.options.latency_min = 2;
+  u.writes.options.latency_max = 20;
+
+  Route zero{0, 1, Key{}, 0, 0x5A5A5A};
+  const uint64_t bucket = u.primary(zero);
+  std::vector<Route> fill;
+  for (const Route& route : u.routes_for_bucket(0, 1, bucket, 8)) {
+    if (route.length != 0) fill.push_back(route);
+  }
+  if (!b.checks.check(fill.size() >= 3, "too few routes for the /0 bucket")) return;
+  const uint8_t valid = swl::get_header(u.model->memory().read(bucket << 6)).entry_valid;
+  size_t next = 0;
+  for (unsigned index = 0; index < 2; index++) {
+    if (!((valid >> index) & 1)) u.run(u.add(fill[next++]));
+  }
+  UpdateCommand add_w = u.add(fill[next]);
+  auto response = u.run(add_w);
+  if (response) u.expect(*response, UpdateStatus::Ok, UpdateStep::None, "ADD W with a spare");
+  b.checks.check(add_w.spare_valid, "no spare for the full /0 bucket");
+  const uint64_t spare = add_w.spare_bucket << 6;
+  swl::Bucket written = u.memory.read(spare);
+  b.checks.check(swl::get_header(written).entry_valid == 1 && !swl::get_header(written).overflow_valid,
+                 "spare header 0x%02x", written[0]);
+  b.checks.check(written[swl::entry_offset(1, 1) + 16] == swl::kLenUnused, "spare entry 1 length %u, expected 255",
+                 written[swl::entry_offset(1, 1) + 16]);
+
+  // The /0 route under torn reads of the spare
+  tear_reads(b, spare);
+  b.lookups.gap = 0.3;
+  for (unsigned i = 0; i < 20; i++) b.send(u.request(0, 1, swl::random_key(1, u.rng)));
+  u.send(u.add(zero));
+  for (unsigned i = 0; i < 200; i++) b.send(u.request(0, 1, swl::random_key(1, u.rng)));
+  u.drain();
+  if (!u.received.empty()) u.expect(u.received.back(), UpdateStatus::Ok, UpdateStep::None, "ADD /0");
+  b.checks.check(entry_index(u, zero) == 1, "/0 route in entry %d of its bucket, expected 1 of the spare",
+                 entry_index(u, zero));
+  b.memory.plan_halves = nullptr;
+  u.finish();
+}
+
+// An entry that was never written (all zero) is not free: ADD without a
+// spare into a bucket with entry 0 valid and entry 1 zero is refused as full
+// and writes nothing. With the unused length in entry 1 it succeeds.
+void test_update_unwritten_entry(Bench& b) {
+  Updates u(b);
+  u.start(swl::random_config(b.build, u.rng(), update_options(b, 4)));
+  add_initial_routes(b, 1, u.rng);
+  u.take_tables();
+
+  const swl::FamilyConfig& fc = b.config.tenant[1].bank[0].family[1];
+  uint64_t bucket = fc.table_base >> 6;
+  while (swl::get_header(u.model->memory().read(bucket << 6)).entry_valid != 0) bucket++;
+  std::vector<Route> routes = u.routes_for_bucket(1, 1, bucket, 3);
+  if (routes.size() < 3) return;
+  auto response = u.run(u.add(routes[0]));
+  if (response) u.expect(*response, UpdateStatus::Ok, UpdateStep::None, "entry 0");
+
+  // Entry 1 zero in the memory and the model
+  const unsigned offset = swl::entry_offset(1, 1);
+  for (swl::MemoryImage* image : {&u.memory, &u.model->memory()}) {
+    swl::Bucket& data = image->at(bucket << 6);
+    std::fill(data.begin() + offset, data.begin() + offset + 24, 0);
+  }
+  uint64_t writes_before = u.writes.writes;
+  UpdateCommand command = u.add(routes[1]);
+  command.spare_valid = false;
+  response = u.run(command);
+  if (response) u.expect(*response, UpdateStatus::Full, std::nullopt, "ADD into a never-written entry");
+  b.checks.check(u.writes.writes == writes_before, "%llu writes for a refused ADD",
+                 static_cast<unsigned long long>(u.writes.writes - writes_before));
+  u.lookup(1, 1, swl::random_key_under(routes[1], u.rng), "route refused as full");
+
+  // Unused length: free
+  for (swl::MemoryImage* image : {&u.memory, &u.model->memory()}) image->at(bucket << 6)[offset + 16] = swl::kLenUnused;
+  command = u.add(routes[2]);
+  command.spare_valid = false;
+  response = u.run(command);
+  if (response) u.expect(*response, UpdateStatus::Ok, UpdateStep::None, "ADD into an entry with the unused length");
+  b.checks.check(entry_index(u, routes[2]) == 1, "route in entry %d, expected 1", entry_index(u, routes[2]));
+  u.lookup(1, 1, swl::random_key_under(routes[2], u.rng), "route in entry 1");
+  u.finish();
+}
+
+// A DELETE whose length write gets SLVERR: the valid bit is clear but the
+// entry keeps its length, so it is not free. A later ADD into the bucket is
+// refused as full, and torn lookups of the deleted key never find it.
+void test_update_length_write_error(Bench& b) {
+  Updates u(b);
+  u.start(swl::random_config(b.build, u.rng(), update_options(b, 4)));
+  add_initial_routes(b, 1, u.rng);
+  u.take_tables();
+  b.memory.options.latency_min = 100;
+  b.memory.options.latency_max = 200;
+
+  const swl::FamilyConfig& fc = b.config.tenant[2 % b.tenants()].bank[0].family[1];
+  const unsigned tenant = 2 % b.tenants();
+  uint64_t bucket = fc.table_base >> 6;
+  while (swl::get_header(u.model->memory().read(bucket << 6)).entry_valid != 0) bucket++;
+  std::vector<Route> routes = u.routes_for_bucket(tenant, 1, bucket, 3);
+  if (routes.size() < 3) return;
+  const Route& o = routes[0];
+  const Route& x = routes[1];
+  u.run(u.add(o));
+  u.run(u.add(x));
+  b.checks.check(entry_index(u, x) == 1, "X in entry %d, expected 1", entry_index(u, x));
+
+  // Second write of the DELETE fails
+  uint64_t failing = u.writes.writes + 1;
+  u.writes.fail = [&failing](const WriteRecord& record) { return record.number == failing; };
+  UpdateCommand remove = u.remove(x);
+  UpdateContext context;
+  context.failing_write = 1;
+  auto response = u.run(remove, context);
+  u.writes.fail = nullptr;
+  if (response) u.expect(*response, UpdateStatus::WriteResp, UpdateStep::LengthWrite, "DELETE X, length write fails");
+
+  tear_reads(b, bucket << 6);
+  for (unsigned i = 0; i < 60; i++) b.send(u.request(tenant, 1, swl::random_key_under(x, u.rng)));
+  UpdateCommand add = u.add(routes[2]);
+  add.spare_valid = false;
+  u.send(add);
+  u.drain();
+  if (!u.received.empty()) u.expect(u.received.back(), UpdateStatus::Full, std::nullopt, "ADD after the failed DELETE");
+  b.memory.plan_halves = nullptr;
+  u.lookup(tenant, 1, swl::random_key_under(x, u.rng), "deleted key");
   u.finish();
 }
