@@ -60,6 +60,119 @@ Top-level tests
      - a tenant under its share against 15 backlogged ones, cycles past its
        memory latency
 
+Updates
+-------
+
+The update tests drive the command stream with the update agents of
+``dv/tb/tb_agents.cpp`` beside the lookup traffic. The memory model takes
+AW, W and B with random ready, random latency and B responses reordered
+across AWIDs (in order within one AWID). WSTRB is applied byte by byte, and
+each 32-byte half of a write reaches the memory at its own cycle between the
+last W beat and BVALID. Each half of a read is taken from the memory at its
+own cycle between AR and the data, so a read can be torn between halves
+around a write. A test can pick those cycles for one bucket (upper half at
+the AR, header half last), and it can answer any chosen write with SLVERR,
+which then changes nothing.
+
+The update model (``dv/model/swl_model_update.cpp``) applies each command
+when its response arrives, in command order, to its own memory image, the
+filter words, the trie and the active bank. It gives the expected status
+and step of every command. After a test the memory must match the model in
+every header bit, every valid entry and the length of every free entry.
+
+A lookup *overlaps* a command when it is accepted before the command's
+response and its result leaves after the command was accepted. A lookup
+that overlaps nothing must give exactly the transaction model's result and
+read count. Otherwise the result must be the longest match over some set of
+the overlapping commands that cover its key, where a DELETE in the set
+brings every earlier command with it, since a DELETE waits for its
+retirement turn and for the lookups admitted before it. When an
+EPOCH_SWITCH of the tenant overlaps, either bank is allowed, unless the test
+has seen the lookup take a context before the switch. Read counts of
+overlapping lookups cannot be exact, so each tenant's reads are checked
+against a range: exact for the lookups that overlap nothing and for the
+commands' own bucket reads, and for each overlapping lookup between the
+smaller and the larger prediction from the tables at its acceptance and at
+its result, widened by three reads for every overlapping command of its
+tenant. The update tests use budgets of ``B_MAX``, so one round covers every
+candidate and the widening holds.
+
+Where the specification is silent, the tests assume the following:
+
+* the command's prefix has the layout of a lookup key, so an IPv4 prefix is
+  in bits 127:96;
+* a refused switch reports step ``UpdStepSwitch``, and drain busy is judged
+  before the configuration check;
+* the switch check refuses a family whose slot lengths change while its new
+  region overlaps its active region;
+* the step of ``UpdErrFull``, ``UpdErrNotFound`` and of an overflow pointer
+  outside the window is not checked;
+* the update target is met when the lookup rate with updates is at least the
+  rate without them times ``1 - UPDATE_WEIGHT / (UPDATE_WEIGHT + sum of the
+  tenant weights)``, which is 1/17 with 16 tenants of weight 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - ``update_random``
+     - ADD, next-hop change and DELETE streams beside random lookups, with
+       backpressure and random latency on every port
+   * - ``update_bucket_race``
+     - commands on the buckets that a steady stream of lookups is reading
+   * - ``update_torn_slot``
+     - DELETE X then ADD Y into the same entry, lookups of X with the entry
+       half read before the header half; X is never found once the DELETE
+       has answered
+   * - ``update_overflow``
+     - full bucket with and without a spare, spare linked, overflow inserts,
+       full overflow, next hop in the overflow bucket, overflow emptied and
+       unlinked, relinked
+   * - ``update_longer_add``, ``update_delete_fence``
+     - ADD of a longer prefix and DELETE of the shorter one back to back,
+       the second with the ADD's write responses held for 300 cycles; no
+       lookup under the key falls to the default route
+   * - ``update_spare_reuse``
+     - a DELETE that empties and unlinks an overflow bucket, then an ADD
+       that takes it as its spare under another primary; the spare is
+       written after the unlink's write response and the route survives
+   * - ``update_spare_unused``
+     - the free entries of a new spare carry length 255, and a /0 route
+       added there is never seen with next hop 0 by torn reads
+   * - ``update_unwritten_entry``
+     - an all-zero entry is not free (``UpdErrFull``, nothing written), one
+       with length 255 is
+   * - ``update_length_write_error``
+     - a DELETE whose length write fails leaves an entry that is not free,
+       and the deleted key is never found
+   * - ``update_epoch_renumber``
+     - fresh region and buckets for a new length, then a switch with up to
+       500 lookups in flight (``C`` - 8 in the small build); lookups keep
+       the bank they were admitted with
+   * - ``update_epoch_credits``
+     - a switch of a tenant without credits while other tenants' commands
+       and lookups complete, a second switch refused as drain busy, a
+       switch after the drain
+   * - ``update_epoch_refused``
+     - a switch during a drain, a switch that renumbers lengths in the
+       active region, a switch to a bank failing its checks
+   * - ``update_errors``
+     - every refusal: opcode, tenant, bucket and overflow pointer outside
+       the window, spare outside the window or in a table, filter word
+       outside the regions, length, full buckets, entry not found, drain
+       busy, configuration check, read error responses
+   * - ``update_write_errors``
+     - SLVERR on every write of ADD, spare and DELETE: status, step, later
+       writes and the filter word skipped, then a retry
+   * - ``update_rsp_backpressure``
+     - update response TREADY held low: no response, commands stop being
+       taken, lookups keep completing
+   * - ``perf_update``
+     - the update target, 16 tenants backlogged at memory latency 200 to
+       400 cycles, one command per 64 lookups, a quarter of the buckets
+       linked
+
 Unit testbenches
 ----------------
 
