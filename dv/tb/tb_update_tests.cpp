@@ -1326,6 +1326,7 @@ void test_update_rsp_backpressure(Bench& b) {
   uint64_t start_results = u.results;
   b.env.run(4000);
   uint64_t free_results = u.results - start_results;
+  b.checks.check(!u.received.empty(), "no update response before the hold");
 
   // Responses held
   u.responses.hold_low = true;
@@ -1445,6 +1446,9 @@ void test_perf_update(Bench& b) {
   const double update_weight = b.config.update_weight ? b.config.update_weight : 1;
   const double share = update_weight / (update_weight + weight_sum);
   const double fall = without > 0 ? 1.0 - with / without : 1.0;
+  b.checks.check(answered > 0 && answered + b.params.update_contexts + 8 >= updates_sent,
+                 "%llu of %llu updates answered, the rate with updates is not measured",
+                 static_cast<unsigned long long>(answered), static_cast<unsigned long long>(updates_sent));
   b.checks.check(without > 0 && fall <= share,
                  "lookup throughput falls by %.1f%% with updates, more than the update share %.1f%%", 100 * fall,
                  100 * share);
