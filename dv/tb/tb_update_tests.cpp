@@ -4,6 +4,7 @@
 #include <cmath>
 #include <cstdio>
 #include <memory>
+#include <set>
 
 using swl::Key;
 using swl::LookupRequest;
@@ -419,7 +420,13 @@ void test_update_random(Bench& b) {
   for (unsigned i = 0; i < updates; i++) u.send(random_update(u, live));
   for (unsigned i = 0; i < lookups; i++) b.send(lookup_near(u, live));
   b.env.wait_until([&] { return b.lookups.idle() && u.driver.idle(); }, 4000000, "traffic accepted");
+  u.drain();
+
+  // The tables as the commands left them, lookups alone
+  uint64_t exact_before = u.board->exact();
+  for (unsigned i = 0; i < lookups / 4; i++) b.send(lookup_near(u, live));
   u.finish();
+  b.checks.check(u.board->exact() >= exact_before + lookups / 4, "lookups after the commands were not exact");
 
   unsigned counts[11] = {};
   for (const UpdateResponse& response : u.received) counts[static_cast<unsigned>(response.status) % 11]++;
@@ -1693,5 +1700,164 @@ void test_update_length_write_error(Bench& b) {
   if (!u.received.empty()) u.expect(u.received.back(), UpdateStatus::Full, std::nullopt, "ADD after the failed DELETE");
   b.memory.plan_halves = nullptr;
   u.lookup(tenant, 1, swl::random_key_under(x, u.rng), "deleted key");
+  u.finish();
+}
+
+// Two ADDs of one key with different next hops in consecutive cycles on one
+// bucket: the second command reads the bucket only after the first's last
+// write response, and the bucket ends with one entry carrying the second
+// next hop
+void test_update_same_bucket(Bench& b) {
+  Updates u(b);
+  u.start(swl::random_config(b.build, u.rng(), update_options(b, 4)));
+  add_initial_routes(b, 2, u.rng);
+  u.take_tables();
+  b.memory.options.latency_min = 4;
+  b.memory.options.latency_max = 12;
+  u.writes.options.latency_min = 4;
+  u.writes.options.latency_max = 60;
+
+  // Reads of the bucket counted against the first command's write responses
+  uint64_t watched = 0;
+  size_t first_writes = 0;
+  size_t first_responses = 0;
+  unsigned reads = 0;
+  uint64_t early_reads = 0;
+  std::set<uint64_t> first_addresses;
+  u.writes.on_response = [&](const WriteRecord& record) {
+    if (first_addresses.count(record.address)) first_responses++;
+  };
+  b.memory.on_ar = [&, saved = b.memory.on_ar](const ArRecord& record) {
+    saved(record);
+    if (record.address != watched) return;
+    if (++reads >= 2 && first_responses < first_writes) early_reads++;
+  };
+
+  for (unsigned round = 0; round < 8; round++) {
+    unsigned family = round % 2;
+    Route route = swl::random_route(b.config, 0, family, u.rng);
+    UpdateCommand first = u.add(route);
+    route.nexthop ^= 0x123456;
+    UpdateCommand second = u.add(route);
+    swl::UpdatePlan plan = u.model->plan(first);
+    watched = first.bucket << 6;
+    first_writes = plan.writes.size();
+    first_responses = 0;
+    reads = 0;
+    first_addresses.clear();
+    for (const swl::BucketWrite& write : plan.writes) first_addresses.insert(write.address);
+    u.send(first);
+    u.send(second);
+    u.wait_responses();
+    watched = 0;
+    if (u.received.size() >= 2) {
+      u.expect(u.received[u.received.size() - 2], UpdateStatus::Ok, UpdateStep::None, "first ADD");
+      u.expect(u.received.back(), UpdateStatus::Ok, UpdateStep::None, "second ADD of the same key");
+    }
+    u.lookup(0, family, swl::random_key_under(route, u.rng), "key added twice");
+  }
+  b.checks.check(early_reads == 0, "%llu bucket reads of the second command before the first command's writes "
+                 "were answered", static_cast<unsigned long long>(early_reads));
+  u.finish();
+}
+
+// A slow head: the first ADD's bucket read takes 2,000 cycles while 3U fast
+// commands follow. Command TREADY must drop while the engine is full, and
+// every response comes in order once the read returns.
+void test_update_slow_head(Bench& b) {
+  Updates u(b);
+  u.start(swl::random_config(b.build, u.rng(), update_options(b, 6)));
+  add_initial_routes(b, 6, u.rng);
+  u.take_tables();
+  std::vector<Route> live = b.tables->routes();
+  b.memory.options.latency_min = 4;
+  b.memory.options.latency_max = 20;
+  u.writes.options.latency_min = 4;
+  u.writes.options.latency_max = 20;
+  b.env.watchdog = 40000;
+
+  for (unsigned round = 0; round < 2; round++) {
+    Route slow = swl::random_route(b.config, 1, round, u.rng);
+    b.memory.latency_override[u.primary(slow) << 6] = 2000;
+    u.send(u.add(slow));
+    const unsigned count = 3 * b.params.update_contexts;
+    for (unsigned i = 0; i < count; i++) {
+      unsigned kind = i % 8;
+      if (kind == 0) {
+        UpdateCommand bad = u.software->epoch_switch(2);
+        bad.op = 7;
+        u.send(bad);
+      } else if (kind < 3) {
+        const Route& route = live[u.rng() % live.size()];
+        unsigned slot = 0;
+        unsigned word = 0;
+        uint64_t mask = 0;
+        if (u.software->filter_position(route, 0, slot, word, mask)) {
+          u.send(u.software->filter_write(route.tenant, route.family, slot, word, u.model->filters().word(slot, word)));
+        }
+      } else {
+        Route route = swl::random_route(b.config, 2 + (i % 2), i % 2, u.rng);
+        if (u.primary(route) == u.primary(slow)) continue;
+        live.push_back(route);
+        u.send(u.add(route));
+      }
+    }
+    uint64_t blocked = 0;
+    u.on_tick = [&] {
+      if (u.driver.queued() && !b.env.pins().update_ready) blocked++;
+    };
+    u.wait_responses(200000);
+    u.on_tick = nullptr;
+    b.memory.latency_override.clear();
+    b.checks.check(blocked > 0, "command TREADY never dropped behind a slow head");
+    b.checks.note("command TREADY low for %llu cycles behind the slow head", static_cast<unsigned long long>(blocked));
+  }
+  u.finish();
+}
+
+// ADD and DELETE pairs of one tenant while its lookups run with random gaps
+// and then stop: every DELETE answers within 2,000 cycles of the last result
+void test_update_fence_liveness(Bench& b) {
+  Updates u(b);
+  u.start(swl::random_config(b.build, u.rng(), update_options(b, 6)));
+  add_initial_routes(b, 8, u.rng);
+  u.take_tables();
+  b.memory.options.latency_min = 10;
+  b.memory.options.latency_max = 40;
+  u.writes.options.latency_min = 10;
+  u.writes.options.latency_max = 40;
+  const unsigned tenant = 1;
+  std::vector<Route> mine;
+  for (const Route& route : b.tables->routes()) {
+    if (route.tenant == tenant) mine.push_back(route);
+  }
+
+  for (unsigned round = 0; round < 6; round++) {
+    uint64_t stop = b.env.cycle() + b.env.range(2000, 8000);
+    u.on_tick = [&] {
+      if (b.env.cycle() < stop && b.lookups.queued() < 2 && b.env.uniform() < 0.2) {
+        b.send(lookup_near(u, mine, 0));
+      }
+      if (b.env.cycle() < stop && u.driver.queued() < 2 && b.env.uniform() < 0.01) {
+        Route route = swl::random_route(b.config, tenant, u.rng() % 2, u.rng);
+        mine.push_back(route);
+        u.send(u.add(route));
+        Route old = mine[u.rng() % mine.size()];
+        mine.erase(std::find_if(mine.begin(), mine.end(), [&](const Route& r) {
+          return r.family == old.family && r.length == old.length && r.prefix == old.prefix;
+        }));
+        u.send(u.remove(old));
+      }
+    };
+    b.env.wait_until([&] { return b.env.cycle() >= stop; }, 20000, "lookup phase");
+    u.on_tick = nullptr;
+    b.env.wait_until([&] { return b.lookups.idle() && u.board->pending_lookups() == 0; }, 100000, "last result");
+    uint64_t last_result = b.env.cycle();
+    bool answered = b.env.wait_until([&] { return u.driver.idle() && u.board->pending_updates() == 0; }, 2000,
+                                     "DELETE responses after the last result");
+    b.checks.check(answered, "commands still waiting %llu cycles after the last result",
+                   static_cast<unsigned long long>(b.env.cycle() - last_result));
+    if (!answered) break;
+  }
   u.finish();
 }

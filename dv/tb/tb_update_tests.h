@@ -20,3 +20,6 @@ void test_update_delete_fence(Bench& b);
 void test_update_spare_unused(Bench& b);
 void test_update_unwritten_entry(Bench& b);
 void test_update_length_write_error(Bench& b);
+void test_update_same_bucket(Bench& b);
+void test_update_slow_head(Bench& b);
+void test_update_fence_liveness(Bench& b);
