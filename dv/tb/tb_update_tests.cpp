@@ -112,6 +112,11 @@ Updates::Updates(Bench& bench)
       reads_seen[tenant]++;
     }
   };
+  writes.on_write = [this](const WriteRecord& record) {
+    if (swl::tenant_of_address(b.config, record.address) < 0) {
+      b.checks.fail("write of 0x%010llx outside every tenant window", static_cast<unsigned long long>(record.address));
+    }
+  };
   driver.on_accept = [this](const UpdateCommand& command, uint64_t) {
     if (board) board->update_accepted(command);
   };
@@ -746,7 +751,8 @@ void test_update_spare_reuse(Bench& b) {
   u.writes.on_response = [&](const WriteRecord& record) {
     if (record.address == unlink_address && (record.strobe & 1)) unlink_response = b.env.cycle();
   };
-  u.writes.on_write = [&](const WriteRecord& record) {
+  u.writes.on_write = [&, window_check = u.writes.on_write](const WriteRecord& record) {
+    window_check(record);
     if (record.address == spare_address && record.strobe == ~uint64_t{0}) spare_data = record.cycle;
   };
 
