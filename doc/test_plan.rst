@@ -146,6 +146,18 @@ Where the specification is silent, the tests assume the following:
    * - ``update_length_write_error``
      - a DELETE whose length write fails leaves an entry that is not free,
        and the deleted key is never found
+   * - ``update_same_bucket``
+     - two ADDs of one key in consecutive cycles; the second reads the
+       bucket only after the first's last write response
+   * - ``update_slow_head``
+     - a bucket read held for 2,000 cycles ahead of 3 ``U`` fast commands;
+       command TREADY drops, nothing hangs, responses stay in order
+   * - ``update_fence_liveness``
+     - ADD and DELETE pairs while the tenant's lookups stop at random; every
+       command answers within 2,000 cycles of the last result
+   * - ``update_reset``
+     - reset with commands, writes and lookups in flight, then fresh tables
+       and traffic
    * - ``update_epoch_renumber``
      - fresh region and buckets for a new length, then a switch with up to
        500 lookups in flight (``C`` - 8 in the small build); lookups keep

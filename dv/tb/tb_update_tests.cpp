@@ -1867,3 +1867,30 @@ void test_update_fence_liveness(Bench& b) {
   }
   u.finish();
 }
+
+// Reset with commands, bucket writes and lookups in flight, then fresh tables
+// and a second run of commands and lookups
+void test_update_reset(Bench& b) {
+  Updates u(b);
+  for (unsigned run = 0; run < 2; run++) {
+    u.start(swl::random_config(b.build, u.rng(), update_options(b, 4)));
+    add_initial_routes(b, 8, u.rng);
+    u.take_tables();
+    std::vector<Route> live = b.tables->routes();
+    stress_memory(b);
+    stress_writes(u);
+    b.lookups.gap = 0.3;
+    for (unsigned i = 0; i < 200; i++) u.send(random_update(u, live));
+    for (unsigned i = 0; i < 1500; i++) b.send(lookup_near(u, live));
+    if (run == 0) {
+      // Reset once writes are on their way
+      uint64_t writes_before = u.writes.writes;
+      b.env.wait_until([&] { return u.writes.writes >= writes_before + 40 && u.writes.outstanding() > 0; }, 200000,
+                       "bucket writes in flight");
+      b.checks.note("reset with %zu commands answered, %zu writes and %zu reads outstanding", u.received.size(),
+                    u.writes.outstanding(), b.memory.outstanding());
+      continue;
+    }
+    u.finish();
+  }
+}

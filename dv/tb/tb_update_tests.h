@@ -23,3 +23,4 @@ void test_update_length_write_error(Bench& b);
 void test_update_same_bucket(Bench& b);
 void test_update_slow_head(Bench& b);
 void test_update_fence_liveness(Bench& b);
+void test_update_reset(Bench& b);
