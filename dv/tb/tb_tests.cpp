@@ -1,4 +1,5 @@
 #include "tb_tests.h"
+#include "tb_update_tests.h"
 
 #include <algorithm>
 #include <cmath>
@@ -2709,6 +2710,27 @@ const std::vector<TestCase> kTests = {
     {"perf_throughput", test_perf_throughput},
     {"perf_fairness", test_perf_fairness},
     {"perf_latency", test_perf_latency},
+    {"update_random", test_update_random},
+    {"update_bucket_race", test_update_bucket_race},
+    {"update_torn_slot", test_update_torn_slot},
+    {"update_overflow", test_update_overflow},
+    {"update_longer_add", test_update_longer_add},
+    {"update_spare_reuse", test_update_spare_reuse},
+    {"update_delete_fence", test_update_delete_fence},
+    {"update_spare_unused", test_update_spare_unused},
+    {"update_unwritten_entry", test_update_unwritten_entry},
+    {"update_length_write_error", test_update_length_write_error},
+    {"update_same_bucket", test_update_same_bucket},
+    {"update_slow_head", test_update_slow_head},
+    {"update_fence_liveness", test_update_fence_liveness},
+    {"update_reset", test_update_reset},
+    {"update_epoch_renumber", test_update_epoch_renumber},
+    {"update_epoch_credits", test_update_epoch_credits},
+    {"update_epoch_refused", test_update_epoch_refused},
+    {"update_errors", test_update_errors},
+    {"update_write_errors", test_update_write_errors},
+    {"update_rsp_backpressure", test_update_rsp_backpressure},
+    {"perf_update", test_perf_update},
 };
 
 }  // namespace
