@@ -384,10 +384,11 @@ void PortMonitor::sample(const Pins& pins) {
                  pins.result_valid, pins.update_rsp_valid, pins.arvalid, pins.awvalid, pins.wvalid);
     return;
   }
-  if (!update_agents && (pins.update_ready || pins.update_rsp_valid || pins.awvalid || pins.wvalid)) {
-    checks.fail("update port or write channel active: update_ready %d update_rsp_valid %d awvalid "
-                "%d wvalid %d",
-                pins.update_ready, pins.update_rsp_valid, pins.awvalid, pins.wvalid);
+  // Without update commands the engine may stand ready but never answers or writes
+  if (!update_agents && (pins.update_rsp_valid || pins.awvalid || pins.wvalid)) {
+    checks.fail("update response or write channel active without commands: update_rsp_valid %d "
+                "awvalid %d wvalid %d",
+                pins.update_rsp_valid, pins.awvalid, pins.wvalid);
   }
 }
 
