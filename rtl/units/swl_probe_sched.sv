@@ -1,9 +1,10 @@
 // Probe scheduler. Every tenant has a list of contexts with requested
 // primaries and a list of overflow hops, and the update engine has a small
-// queue. Deficit round robin grants one read per cycle among them, a tenant's
-// hops before its primaries and a context's longest slot first. After the
-// grant, two stages read the key and configuration, mask the key and hash it
-// into the bucket address, and a four-entry queue holds the reads for AR.
+// queue. Deficit round robin grants reads among them at the R channel's beat
+// rate, a tenant's hops before its primaries and a context's longest slot
+// first. After the grant, two stages read the key and configuration, mask the
+// key and hash it into the bucket address, and a four-entry queue holds the
+// reads for AR.
 module swl_probe_sched
   import swl_lpm_pkg::*;
 #(
@@ -66,6 +67,8 @@ module swl_probe_sched
   localparam int unsigned CtxIdW = $clog2(Cfg.num_ctx);
   localparam int unsigned SlotIdxW = $clog2(NB);
   localparam int unsigned ArriveW = $clog2(MaxBanks + 2);
+  localparam int unsigned Beats = Cfg.beats_per_bucket;
+  localparam int unsigned PaceW = (Beats > 1) ? $clog2(Beats) : 1;
   localparam int unsigned ArDepth = 4;
   localparam int unsigned ArCountW = $clog2(ArDepth + 1);
   localparam int unsigned UpdDepth = 2;
@@ -153,6 +156,13 @@ module swl_probe_sched
   primary_t round_primary;
 
   // Arbitration
+  logic live_q;
+  logic round_take;
+  logic upd_push;
+  logic [PaceW-1:0] pace_q;
+  logic [PaceW-1:0] pace_d;
+  logic pace_ok;
+  logic grant_open;
   logic [N-1:0] backlogged;
   logic [N-1:0] hop_ready;
   logic [N-1:0] eligible;
@@ -198,8 +208,17 @@ module swl_probe_sched
   ar_entry_t ar_head;
   logic [ArCountW-1:0] ar_count;
 
-  // Intake
-  assign round_ready_o = rst_ni;
+  // Intake, opened by a flop once reset has ended
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  assign round_ready_o = live_q;
+  assign round_take = round_valid_i && round_ready_o;
   assign round_tenant = round_i.tenant[ListW-1:0];
   assign ovf_tenant = ovf_i.tenant[ListW-1:0];
   assign round_primary = '{
@@ -207,7 +226,8 @@ module swl_probe_sched
           bank: round_i.bank,
           slots: round_i.slots[NB-1:0]
       };
-  assign upd_rd_ready_o = rst_ni && upd_push_ready;
+  assign upd_rd_ready_o = live_q && upd_push_ready;
+  assign upd_push = upd_rd_valid_i && live_q;
 
   swl_probe_sched_list #(
       .NumLists(T),
@@ -216,7 +236,7 @@ module swl_probe_sched
   ) u_primary_list (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .append_valid_i(round_valid_i),
+      .append_valid_i(round_take),
       .append_list_i(round_tenant),
       .append_id_i(round_i.ctx[CtxIdW-1:0]),
       .append_payload_i(round_primary),
@@ -253,7 +273,7 @@ module swl_probe_sched
   ) u_upd_fifo (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .in_valid_i(upd_rd_valid_i),
+      .in_valid_i(upd_push),
       .in_ready_o(upd_push_ready),
       .in_data_i(upd_rd_i),
       .out_valid_o(upd_valid),
@@ -277,8 +297,31 @@ module swl_probe_sched
     assign primary_rest[t]   = rest;
   end
 
+  // Grant budget: the R channel carries one beat per cycle and a read takes
+  // Beats of them. Nothing is banked across idle cycles, so the backlog stays
+  // in the lists where the weights apply instead of the memory's R queue.
+  assign pace_ok = (pace_q == PaceW'(Beats - 1));
+
+  always_comb begin
+    pace_d = pace_q;
+    if (grant_valid) begin
+      pace_d = '0;
+    end else if (!pace_ok) begin
+      pace_d = pace_q + PaceW'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pace_q <= PaceW'(Beats - 1);
+    end else begin
+      pace_q <= pace_d;
+    end
+  end
+
   // Participants: tenants, then the update engine
   assign ar_room = (32'(ar_count) + 32'(cfg_valid_q) + 32'(hash_valid_q)) < ArDepth;
+  assign grant_open = ar_room && pace_ok;
 
   always_comb begin
     round_reads = '0;
@@ -291,18 +334,18 @@ module swl_probe_sched
     logic round_here;
     logic ovf_here;
 
-    assign round_here = round_valid_i && (round_tenant == ListW'(t));
+    assign round_here = round_take && (round_tenant == ListW'(t));
     assign ovf_here = ovf_valid_i && (ovf_tenant == ListW'(t));
     assign backlogged[t] = ovf_valid[t] || primary_valid[t];
     assign hop_ready[t] = ovf_valid[t];
-    assign eligible[t] = ar_room && (ovf_valid[t] || (primary_valid[t] && slot_avail_i));
+    assign eligible[t] = grant_open && (ovf_valid[t] || (primary_valid[t] && slot_avail_i));
     assign weight[t] = tenant_cfg_i[t].weight;
     assign arrive[t] = (round_here ? round_reads : '0) + ArriveW'(ovf_here);
   end
 
   assign backlogged[UpdIdx] = upd_valid;
   assign hop_ready[UpdIdx] = 1'b0;
-  assign eligible[UpdIdx] = ar_room && upd_valid && slot_avail_i;
+  assign eligible[UpdIdx] = grant_open && upd_valid && slot_avail_i;
   assign weight[UpdIdx] = update_weight_i;
   assign arrive[UpdIdx] = ArriveW'(upd_rd_valid_i && upd_rd_ready_o);
 
@@ -310,11 +353,12 @@ module swl_probe_sched
       .N(N),
       .Cost(Cfg.beats_per_bucket),
       .DebtReads(Cfg.budget_max),
+      .HopReads(Cfg.num_reads),
       .ArriveW(ArriveW)
   ) u_drr (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .enable_i(ar_room),
+      .enable_i(grant_open),
       .backlogged_i(backlogged),
       .hop_ready_i(hop_ready),
       .eligible_i(eligible),
@@ -515,7 +559,8 @@ module swl_probe_sched
   assign issue_o = ar_head.issue;
 
   // Interface checks
-  `SWL_ASSERT(RoundAlwaysReady, round_ready_o)
+  `SWL_ASSERT(RoundReadyHeld, round_ready_o |=> round_ready_o)
+  `SWL_ASSERT(RoundTaken, round_valid_i |-> round_ready_o)
   `SWL_ASSERT(RoundTenantInRange, round_valid_i |-> 32'(round_i.tenant) < T)
   `SWL_ASSERT(RoundHasSlots, round_valid_i |-> round_i.slots[NB-1:0] != '0)
   `SWL_ASSERT(RoundSlotsInRange, round_valid_i |-> (round_i.slots & ~SlotsUsed) == '0)
@@ -531,6 +576,7 @@ module swl_probe_sched
   // Grant and pipeline
   `SWL_ASSERT_ONEHOT0(GrantOneHot, grant)
   `SWL_ASSERT(TakeHasSlot, slot_take_o |-> slot_avail_i)
+  `SWL_ASSERT(GrantPaced, grant_valid |-> pace_ok)
   `SWL_ASSERT(ArPushHasRoom, ar_push |-> ar_push_ready)
   `SWL_ASSERT(KeyNotOverwritten, !(adm_valid_i && key_re && adm_i.ctx == cfg_q.ctx))
   `SWL_ASSERT_KNOWN(GrantKnown, grant)
@@ -561,7 +607,7 @@ module swl_probe_sched
           hop_queued_q[ovf_rslot[t]] <= 1'b0;
         end
       end
-      if (round_valid_i) begin
+      if (round_take) begin
         ctx_queued_q[round_i.ctx[CtxIdW-1:0]] <= 1'b1;
       end
       if (ovf_valid_i) begin

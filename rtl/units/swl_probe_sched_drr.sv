@@ -2,16 +2,17 @@
 // moves over backlogged participants in one cycle: it stays while its
 // participant's deficit covers a read, and otherwise goes to the next one
 // whose deficit covers a read once its quantum is added, adding the quantum
-// to every participant it passes. A participant back from idle is granted
-// ahead of the pointer while it may borrow, and a participant under the
-// pointer that waits for a tracker slot keeps the pointer while others send
-// their overflow hops.
+// to every participant it passes. Participants back from idle are granted
+// ahead of the pointer one read each in turn while they may borrow, and a
+// participant under the pointer that waits for a tracker slot keeps the
+// pointer while others send their overflow hops. Every grant is charged.
 module swl_probe_sched_drr
   import swl_lpm_pkg::*;
 #(
     parameter int unsigned N = 17,
     parameter int unsigned Cost = 1,
     parameter int unsigned DebtReads = 32,
+    parameter int unsigned HopReads = 512,
     parameter int unsigned ArriveW = 6
 ) (
     input logic clk_i,
@@ -41,8 +42,16 @@ module swl_probe_sched_drr
   localparam int signed DeficitFloor = -int'(DebtReads * Cost);
   localparam int signed BorrowMin = int'(Cost) + DeficitFloor;
 
+  // Hops granted below the floor take the deficit further down, by at most
+  // one read for every slot that holds a primary
+  localparam int signed DebtLimit = DeficitFloor - int'(HopReads * Cost);
+
   typedef logic signed [DeficitW-1:0] deficit_t;
   typedef logic signed [DeficitW+1:0] deficit_wide_t;
+
+  if (DebtLimit < -(2 ** (DeficitW - 1))) begin : gen_width_check
+    $error("deficit too narrow for the largest debt");
+  end
 
   deficit_t [N-1:0] deficit_q;
   deficit_t [N-1:0] deficit_d;
@@ -50,6 +59,8 @@ module swl_probe_sched_drr
   logic [N-1:0][ArriveW-1:0] early_d;
   logic [N-1:0] ptr_q;
   logic [N-1:0] ptr_d;
+  logic [N-1:0] early_last_q;
+  logic [N-1:0] early_last_d;
 
   deficit_t [N-1:0] quantum;
   logic [N-1:0] stay_ok;
@@ -59,6 +70,7 @@ module swl_probe_sched_drr
   logic [N-1:0] visit_req;
   logic [N-1:0] spare_req;
   logic [N-1:0] above_ptr;
+  logic [N-1:0] above_early;
   logic [N-1:0] from_ptr;
   logic [N-1:0] early_pick;
   logic [N-1:0] visit_pick;
@@ -97,13 +109,15 @@ module swl_probe_sched_drr
   assign above_ptr = ~((ptr_q << 1) - N'(1));
   assign from_ptr  = ~(ptr_q - N'(1));
 
-  // Early grants, ahead of the pointer
+  // Early grants, ahead of the pointer and one read each in turn
   for (genvar p = 0; p < N; p++) begin : gen_early
     assign early_req[p] = eligible_i[p] && (early_q[p] != '0) && borrow_ok[p];
   end
 
+  assign above_early = ~((early_last_q << 1) - N'(1));
   assign early = |early_req;
-  assign early_pick = rotate_first(early_req, from_ptr);
+  assign early_pick = rotate_first(early_req, above_early);
+  assign early_last_d = early ? early_pick : early_last_q;
 
   // Pointer move over the backlogged participants, registered state only
   assign visit_req = backlogged_i & visit_ok;
@@ -116,7 +130,8 @@ module swl_probe_sched_drr
   assign target = stay ? ptr_q : (move ? visit_pick : '0);
   assign target_go = |(target & eligible_i);
 
-  // Spare grant when the target cannot go: hops always, others while they may borrow
+  // Spare grant when the target cannot go: hops always, others while they may
+  // borrow. A hop never waits for a slot, so it goes even below the floor.
   assign spare_req = eligible_i & (hop_ready_i | borrow_ok);
   assign spare_pick = rotate_first(spare_req, from_ptr);
 
@@ -163,8 +178,6 @@ module swl_probe_sched_drr
       end
       if (sum > deficit_wide_t'(DeficitMax)) begin
         deficit_d[p] = deficit_t'(DeficitMax);
-      end else if (sum < deficit_wide_t'(DeficitFloor)) begin
-        deficit_d[p] = deficit_t'(DeficitFloor);
       end else begin
         deficit_d[p] = deficit_t'(sum);
       end
@@ -194,10 +207,12 @@ module swl_probe_sched_drr
       deficit_q <= '0;
       early_q <= '0;
       ptr_q <= N'(1);
+      early_last_q <= N'(1);
     end else begin
       deficit_q <= deficit_d;
       early_q <= early_d;
       ptr_q <= ptr_d;
+      early_last_q <= early_last_d;
     end
   end
 
@@ -207,9 +222,13 @@ module swl_probe_sched_drr
   `SWL_ASSERT(EligibleEnabled, enable_i || eligible_i == '0)
   `SWL_ASSERT(HopsEligible, enable_i |-> (hop_ready_i & ~eligible_i) == '0)
   `SWL_ASSERT(PointerOneHot, $onehot(ptr_q))
+  `SWL_ASSERT(EarlyLastOneHot, $onehot(early_last_q))
   `SWL_ASSERT(HopsAlwaysGo, (|(eligible_i & hop_ready_i)) |-> grant_valid_o)
   for (genvar p = 0; p < N; p++) begin : gen_assert
-    `SWL_ASSERT(DeficitAboveFloor, deficit_q[p] >= deficit_t'(DeficitFloor))
+    `SWL_ASSERT(DeficitAboveLimit, deficit_q[p] >= deficit_t'(DebtLimit))
+    // A participant under the floor sends no primary until its debt is repaid
+    `SWL_ASSERT(PrimaryAboveFloor,
+                grant_o[p] && !hop_ready_i[p] |-> deficit_d[p] >= deficit_t'(DeficitFloor))
     `SWL_ASSERT(IdleNoCredit, !backlogged_i[p] && $past(!backlogged_i[p]) |-> deficit_q[p] <= 0)
   end
 

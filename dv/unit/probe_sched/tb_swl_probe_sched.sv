@@ -17,6 +17,9 @@ module tb_swl_probe_sched #(
   localparam int IdW = $clog2(R);
   localparam int AdmToRound = 6;
   localparam int IdleLatency = 4;
+  localparam int ArSlack = 4;
+  localparam int PaceCap = (ArSlack + 1) * Beats;
+  localparam int DebtBound = (BMax + R) * Beats;
   localparam int OverflowGrace = 2;
   localparam int CycleLimit = 400000;
   localparam int DrainLimit = 20000;
@@ -111,6 +114,7 @@ module tb_swl_probe_sched #(
     int accept_cycle;
     bit first_in_round;
     bit idle_at_accept;
+    bit [MaxTenants-1:0] rivals;
   endclass
 
   typedef struct {
@@ -145,6 +149,7 @@ module tb_swl_probe_sched #(
     int stall_pct;
     int stall_max;
     int hop_pct;
+    int hop_only;
     int lat_min;
     int lat_max;
     int pool_limit;
@@ -158,6 +163,7 @@ module tb_swl_probe_sched #(
 
   phase_t ph;
   bit feeding;
+  int round_min = 1;
 
   Context ctxs[C];
   int free_ctx[$];
@@ -200,6 +206,9 @@ module tb_swl_probe_sched #(
 
   // Measurements
   longint beats_of[T];
+  longint update_beats;
+  int pace_tokens = PaceCap;
+  int lowest_deficit;
   longint measured_cycles;
   longint measured_ars;
   bit measuring;
@@ -210,6 +219,8 @@ module tb_swl_probe_sched #(
   int ar_count;
   int sparse_latency[$];
   int latency_bound;
+  int worst_early_wait;
+  int worst_early_rivals;
   bit check_idle_latency;
 
   function automatic int quantum(int t);
@@ -302,7 +313,7 @@ module tb_swl_probe_sched #(
 
   function automatic void new_round(Context c, int ready_cycle);
     round_t r;
-    int count = urange(1, ph.max_round);
+    int count = urange(round_min, ph.max_round);
     r.owner = c;
     r.slots = '0;
     r.ready_cycle = ready_cycle;
@@ -354,6 +365,28 @@ module tb_swl_probe_sched #(
       end else begin
         ctxs[c.ctx] = null;
         free_ctx.push_back(c.ctx);
+      end
+    end
+  endfunction
+
+  // Other tenants with reads accepted while idle and not yet issued
+  function automatic bit [MaxTenants-1:0] early_tenants(int t);
+    bit [MaxTenants-1:0] mask = '0;
+    for (int u = 0; u < T; u++) begin
+      foreach (tenant_q[u][i]) begin
+        if (u != t && tenant_q[u][i].idle_at_accept) mask[u] = 1'b1;
+      end
+    end
+    return mask;
+  endfunction
+
+  // A tenant back from idle competes with every first read still waiting
+  function automatic void add_rival(int t);
+    for (int u = 0; u < T; u++) begin
+      foreach (tenant_q[u][i]) begin
+        if (u != t && tenant_q[u][i].first_in_round && tenant_q[u][i].idle_at_accept) begin
+          tenant_q[u][i].rivals[t] = 1'b1;
+        end
       end
     end
   endfunction
@@ -492,11 +525,13 @@ module tb_swl_probe_sched #(
           rd.accept_cycle = cycle;
           rd.first_in_round = first;
           rd.idle_at_accept = idle;
+          if (first && idle) rd.rivals = early_tenants(c.tenant);
           first = 1'b0;
           tenant_q[c.tenant].push_back(rd);
           c.outstanding++;
         end
       end
+      if (idle) add_rival(c.tenant);
       round_held = 1'b0;
     end else begin
       round_held = round_valid;
@@ -550,6 +585,19 @@ module tb_swl_probe_sched #(
       else handshake_primary();
     end else begin
       check(!issue_valid, "issue only at an AR handshake", "issue_valid without a handshake");
+    end
+
+    // R channel budget: one beat a cycle, plus the reads that the AR queue
+    // and both stages may release at once after a stall
+    pace_tokens = (pace_tokens + 1 > PaceCap) ? PaceCap : pace_tokens + 1;
+    if (handshake) pace_tokens -= Beats;
+    check(pace_tokens >= 0, "reads paced to the R channel",
+          $sformatf("AR handshakes ahead of the R channel by %0d beats", -pace_tokens));
+    if (pace_tokens < 0) pace_tokens = 0;
+
+    for (int p = 0; p <= T; p++) begin
+      int deficit = int'(dut.u_drr.deficit_q[p]);
+      if (deficit < lowest_deficit) lowest_deficit = deficit;
     end
 
     if (measuring) begin
@@ -617,7 +665,7 @@ module tb_swl_probe_sched #(
             $sformatf("slot %0d: written %0b, entry %s, expected %s", s, slot_written[s],
                       entry_text(slot_entry[s]), entry_text(expected)));
       slot_read[s] = rd;
-      slot_hops[s] = chance(ph.hop_pct);
+      slot_hops[s] = (ph.hop_only < 0 || ph.hop_only == t) && chance(ph.hop_pct);
       returns.push_back('{due: cycle + urange(ph.lat_min, ph.lat_max), rslot: s});
     end
     if (measuring) beats_of[t] += Beats;
@@ -627,10 +675,16 @@ module tb_swl_probe_sched #(
       if (latency > max_idle_latency) max_idle_latency = latency;
       if (t == 0 && ph.backlogged != 0) sparse_latency.push_back(latency);
       if (check_idle_latency && (ph.backlogged == 0 || t == 0)) begin
+        // Every other participant served early may go once before this one
+        int bound = latency_bound + Beats * $countones(rd.rivals);
         idle_checks++;
-        check(latency <= latency_bound, "idle tenant round to ARVALID",
-              $sformatf("tenant %0d ctx %0d: round accepted in cycle %0d, ARVALID in cycle %0d", t,
-                        rd.owner.ctx, rd.accept_cycle, ar_first_cycle));
+        if (latency - IdleLatency > worst_early_wait) begin
+          worst_early_wait = latency - IdleLatency;
+          worst_early_rivals = $countones(rd.rivals);
+        end
+        check(latency <= bound, "idle tenant round to ARVALID",
+              $sformatf("tenant %0d ctx %0d: round accepted in cycle %0d, ARVALID in cycle %0d, %0d rivals",
+                        t, rd.owner.ctx, rd.accept_cycle, ar_first_cycle, $countones(rd.rivals)));
       end
     end
   endtask
@@ -670,6 +724,7 @@ module tb_swl_probe_sched #(
       return;
     end
     u = upd_expected.pop_front();
+    if (measuring) update_beats += Beats;
     check(araddr == {u.bucket, 6'b0}, "update ARADDR",
           $sformatf("uctx %0d: ARADDR %h, expected %h", u.uctx, araddr, {u.bucket, 6'b0}));
     if (use_slot(s, SlotUpdate)) begin
@@ -741,7 +796,57 @@ module tb_swl_probe_sched #(
              ar_count, hop_without_slot, round_ready_low);
     $display("largest round to ARVALID latency of an idle tenant %0d (%0d checked)",
              max_idle_latency, idle_checks);
+    $display("largest early wait beyond the fixed path %0d cycles, with %0d rivals",
+             worst_early_wait, worst_early_rivals);
+    check(-lowest_deficit <= DebtBound, "debt within its bound",
+          $sformatf("deficit reached %0d, bound -%0d", lowest_deficit, DebtBound));
+    $display("largest debt %0d beats, bound %0d", -lowest_deficit, DebtBound);
     close_checks(name);
+  endtask
+
+  task automatic measure(int cycles);
+    for (int t = 0; t < T; t++) beats_of[t] = 0;
+    update_beats = 0;
+    measured_cycles = 0;
+    measured_ars = 0;
+    measuring = 1'b1;
+    repeat (cycles) step();
+    measuring = 1'b0;
+  endtask
+
+  // Beat share of every tenant, and of the update engine when it takes part
+  task automatic check_shares(string label, bit with_update, bit full_rate);
+    longint all_beats = with_update ? update_beats : 0;
+    int quanta = with_update ? ((update_weight == 0) ? 1 : int'(update_weight)) : 0;
+    real share;
+    real expected;
+    for (int t = 0; t < T; t++) begin
+      all_beats += beats_of[t];
+      quanta += quantum(t);
+    end
+    for (int t = 0; t < T; t++) begin
+      share = real'(beats_of[t]) / real'(all_beats);
+      expected = real'(quantum(t)) / real'(quanta);
+      check(share >= expected * 0.95 && share <= expected * 1.05, "DRR share within 5%",
+            $sformatf("%s: tenant %0d weight %0d: share %.4f, expected %.4f", label, t,
+                      tenant_cfg[t].weight, share, expected));
+      $display("%s: tenant %0d weight %0d share %.4f expected %.4f", label, t,
+               tenant_cfg[t].weight, share, expected);
+    end
+    if (with_update) begin
+      share = real'(update_beats) / real'(all_beats);
+      expected = real'((update_weight == 0) ? 1 : int'(update_weight)) / real'(quanta);
+      check(share >= expected * 0.95 && share <= expected * 1.05, "update share within 5%",
+            $sformatf("%s: update share %.4f, expected %.4f", label, share, expected));
+      $display("%s: update weight %0d share %.4f expected %.4f", label, update_weight, share,
+               expected);
+    end
+    if (full_rate) begin
+      check(measured_ars * Beats * 100 >= measured_cycles * 98, "reads at the R channel beat rate",
+            $sformatf("%s: %0d ARs of %0d beats in %0d cycles", label, measured_ars, Beats,
+                      measured_cycles));
+    end
+    $display("%s: %0d ARs in %0d cycles", label, measured_ars, measured_cycles);
   endtask
 
   task automatic set_weights(int mode);
@@ -763,6 +868,7 @@ module tb_swl_probe_sched #(
     real expected;
     longint all_beats;
     int quanta;
+    int lowest_before;
 
     if (!$value$plusargs("seed=%d", seed)) seed = Seed;
     trace = $test$plusargs("trace");
@@ -796,7 +902,8 @@ module tb_swl_probe_sched #(
     running = 1'b1;
 
     // Lone rounds of idle tenants: the fixed path to ARVALID
-    p = '{arready_pct: 100, stall_pct: 0, stall_max: 1, hop_pct: 0, lat_min: 20, lat_max: 80,
+    p = '{arready_pct: 100, stall_pct: 0, stall_max: 1, hop_pct: 0, hop_only: -1,
+          lat_min: 20, lat_max: 80,
           pool_limit: R, upd_pct: 0, new_pct: 0, max_round: 4, second_round_pct: 0,
           backlog_target: 0, backlogged: '0};
     if (phase_on("latency")) begin
@@ -813,7 +920,8 @@ module tb_swl_probe_sched #(
     end
 
     // Random traffic: backpressure, long AR stalls, hops, update reads
-    p = '{arready_pct: 75, stall_pct: 1, stall_max: 600, hop_pct: 30, lat_min: 10, lat_max: 300,
+    p = '{arready_pct: 75, stall_pct: 1, stall_max: 600, hop_pct: 30, hop_only: -1,
+          lat_min: 10, lat_max: 300,
           pool_limit: R, upd_pct: 3, new_pct: 40, max_round: BMax, second_round_pct: 30,
           backlog_target: 0, backlogged: '0};
     if (phase_on("random")) begin
@@ -828,7 +936,8 @@ module tb_swl_probe_sched #(
     end
 
     // A tiny slot pool with every primary hopping: hops must not wait for slots
-    p = '{arready_pct: 90, stall_pct: 0, stall_max: 1, hop_pct: 100, lat_min: 5, lat_max: 60,
+    p = '{arready_pct: 90, stall_pct: 0, stall_max: 1, hop_pct: 100, hop_only: -1,
+          lat_min: 5, lat_max: 60,
           pool_limit: 4, upd_pct: 1, new_pct: 3, max_round: 3, second_round_pct: 20,
           backlog_target: 0, backlogged: '0};
     if (phase_on("exhaust")) begin
@@ -841,7 +950,8 @@ module tb_swl_probe_sched #(
     end
 
     // Every tenant backlogged with weights of 1, 4 and 16: shares and rate
-    p = '{arready_pct: 100, stall_pct: 0, stall_max: 1, hop_pct: 0, lat_min: 40, lat_max: 120,
+    p = '{arready_pct: 100, stall_pct: 0, stall_max: 1, hop_pct: 0, hop_only: -1,
+          lat_min: 40, lat_max: 120,
           pool_limit: R, upd_pct: 0, new_pct: 0, max_round: 4, second_round_pct: 0,
           backlog_target: 40, backlogged: '1};
     if (phase_on("fairness")) begin
@@ -849,35 +959,14 @@ module tb_swl_probe_sched #(
       ph = p;
       feeding = 1'b1;
       repeat (3000) step();
-      for (int t = 0; t < T; t++) beats_of[t] = 0;
-      measured_cycles = 0;
-      measured_ars = 0;
-      measuring = 1'b1;
-      repeat (30000) step();
-      measuring = 1'b0;
-      check(measured_ars * 100 >= measured_cycles * 98, "one AR per cycle sustained",
-            $sformatf("%0d ARs in %0d cycles", measured_ars, measured_cycles));
-      all_beats = 0;
-      quanta = 0;
-      for (int t = 0; t < T; t++) begin
-        all_beats += beats_of[t];
-        quanta += quantum(t);
-      end
-      for (int t = 0; t < T; t++) begin
-        share = real'(beats_of[t]) / real'(all_beats);
-        expected = real'(quantum(t)) / real'(quanta);
-        check(share >= expected * 0.95 && share <= expected * 1.05, "DRR share within 5%",
-              $sformatf("tenant %0d weight %0d: share %.4f, expected %.4f", t, tenant_cfg[t].weight,
-                        share, expected));
-        $display("fairness: tenant %0d weight %0d share %.4f expected %.4f", t,
-                 tenant_cfg[t].weight, share, expected);
-      end
-      $display("fairness: %0d ARs in %0d cycles", measured_ars, measured_cycles);
+      measure(30000);
+      check_shares("fairness", 1'b0, 1'b1);
       drain("fairness");
     end
 
     // A lightly loaded tenant among backlogged ones must not collect debt
-    p = '{arready_pct: 100, stall_pct: 0, stall_max: 1, hop_pct: 0, lat_min: 40, lat_max: 120,
+    p = '{arready_pct: 100, stall_pct: 0, stall_max: 1, hop_pct: 0, hop_only: -1,
+          lat_min: 40, lat_max: 120,
           pool_limit: R, upd_pct: 0, new_pct: 0, max_round: 4, second_round_pct: 0,
           backlog_target: 40, backlogged: ~MaxTenants'(1)};
     for (int t = T; t < MaxTenants; t++) p.backlogged[t] = 1'b0;
@@ -886,7 +975,7 @@ module tb_swl_probe_sched #(
       ph = p;
       feeding = 1'b1;
       check_idle_latency = 1'b1;
-      latency_bound = IdleLatency;
+      latency_bound = IdleLatency + Beats - 1;
       sparse_latency.delete();
       repeat (2000) step();
       repeat (44) begin
@@ -931,6 +1020,93 @@ module tb_swl_probe_sched #(
             $sformatf("bursty tenant share %.4f, weight share %.4f", share, expected));
       $display("bursty: tenant 0 share %.4f, weight share %.4f", share, expected);
       drain("bursty");
+    end
+
+    // Tenants back from idle a few cycles apart take turns, one early read each
+    p = '{arready_pct: 100, stall_pct: 0, stall_max: 1, hop_pct: 0, hop_only: -1,
+          lat_min: 40, lat_max: 120, pool_limit: R, upd_pct: 0, new_pct: 0, max_round: 4,
+          second_round_pct: 0, backlog_target: 0, backlogged: '0};
+    if (phase_on("contention")) begin
+      set_weights(0);
+      ph = p;
+      feeding = 1'b1;
+      check_idle_latency = 1'b1;
+      latency_bound = IdleLatency + Beats - 1;
+      repeat (400) begin
+        for (int t = 0; t < T; t++) begin
+          if (queued_reads(t) == 0 && chance(50)) void'(new_context(t));
+        end
+        repeat (urange(4, 40)) step();
+      end
+      check_idle_latency = 1'b0;
+      drain("contention");
+    end
+
+    // Every primary of tenant 0 hops and slots are scarce, so the pointer
+    // often waits for a slot while hops go as spare grants
+    p = '{arready_pct: 100, stall_pct: 0, stall_max: 1, hop_pct: 100, hop_only: 0,
+          lat_min: 40, lat_max: 120, pool_limit: 12, upd_pct: 0, new_pct: 0, max_round: 4,
+          second_round_pct: 0, backlog_target: 40, backlogged: '1};
+    if (phase_on("hops")) begin
+      set_weights(2);
+      tenant_cfg[0].weight = 8'd4;
+      ph = p;
+      feeding = 1'b1;
+      repeat (3000) step();
+      measure(30000);
+      check_shares("hops", 1'b0, 1'b0);
+      drain("hops");
+    end
+
+    // Tenant 0 comes back from idle with a full round, borrows down to the
+    // floor, and the hops of that round then take it below the floor
+    p.backlogged[0] = 1'b0;
+    p.pool_limit = 2 * BMax;
+    if (phase_on("debt")) begin
+      set_weights(2);
+      for (int b = 0; b < 2; b++) begin
+        for (int f = 0; f < 2; f++) begin
+          for (int s = 0; s < MaxBanks; s++) begin
+            bank_cfg[0][b].family[f].lengths[s] = (s < NB) ? len_t'(NB - s) : LenUnused;
+            bank_cfg[0][b].family[f].slot_valid[s] = s < NB;
+          end
+        end
+      end
+      ph = p;
+      ph.max_round = BMax;
+      feeding = 1'b1;
+      lowest_before = lowest_deficit;
+      lowest_deficit = 0;
+      repeat (2000) step();
+      repeat (40) begin
+        round_min = BMax;
+        void'(new_context(0));
+        round_min = 1;
+        repeat (600) step();
+      end
+      check(lowest_deficit < -BMax * Beats, "hops charged below the borrowing floor",
+            $sformatf("deficit reached %0d only, floor -%0d", lowest_deficit, BMax * Beats));
+      $display("debt: largest debt %0d beats, floor %0d", -lowest_deficit, BMax * Beats);
+      if (lowest_before < lowest_deficit) lowest_deficit = lowest_before;
+      drain("debt");
+      configure();
+    end
+
+    // Update reads always waiting beside backlogged tenants: the update engine
+    // gets the share of its weight and no more
+    p = '{arready_pct: 100, stall_pct: 0, stall_max: 1, hop_pct: 0, hop_only: -1,
+          lat_min: 40, lat_max: 120, pool_limit: R, upd_pct: 100, new_pct: 0, max_round: 4,
+          second_round_pct: 0, backlog_target: 40, backlogged: '1};
+    if (phase_on("update")) begin
+      set_weights(1);
+      update_weight = 8'd8;
+      ph = p;
+      feeding = 1'b1;
+      repeat (3000) step();
+      measure(30000);
+      check_shares("update", 1'b1, 1'b1);
+      drain("update");
+      update_weight = 8'd4;
     end
 
     finish();
