@@ -68,7 +68,8 @@ module swl_probe_sched
   localparam int unsigned SlotIdxW = $clog2(NB);
   localparam int unsigned ArriveW = $clog2(MaxBanks + 2);
   localparam int unsigned Beats = Cfg.beats_per_bucket;
-  localparam int unsigned PaceW = (Beats > 1) ? $clog2(Beats) : 1;
+  localparam int unsigned PaceMax = 2 * Beats - 2;
+  localparam int unsigned PaceW = (Beats > 1) ? $clog2(PaceMax + 1) : 1;
   localparam int unsigned ArDepth = 4;
   localparam int unsigned ArCountW = $clog2(ArDepth + 1);
   localparam int unsigned UpdDepth = 2;
@@ -162,7 +163,7 @@ module swl_probe_sched
   logic [PaceW-1:0] pace_q;
   logic [PaceW-1:0] pace_d;
   logic pace_ok;
-  logic grant_open;
+  logic pace_early_ok;
   logic [N-1:0] backlogged;
   logic [N-1:0] hop_ready;
   logic [N-1:0] eligible;
@@ -297,15 +298,19 @@ module swl_probe_sched
     assign primary_rest[t]   = rest;
   end
 
-  // Grant budget: the R channel carries one beat per cycle and a read takes
-  // Beats of them. Nothing is banked across idle cycles, so the backlog stays
-  // in the lists where the weights apply instead of the memory's R queue.
-  assign pace_ok = (pace_q == PaceW'(Beats - 1));
+  // Grant budget in beats. The R channel carries one beat per cycle and a
+  // read takes Beats of them, so grants faster than that would only move the
+  // backlog from the lists, where the weights apply, into the memory's R queue.
+  // pace_q holds the budget plus Beats - 1. At most one read is banked, and an
+  // early grant may overdraw by one read less a beat, which the next grants
+  // repay, so a participant back from idle does not wait for the budget.
+  assign pace_ok = (pace_q == PaceW'(PaceMax));
+  assign pace_early_ok = (32'(pace_q) + 32'd1 >= Beats);
 
   always_comb begin
     pace_d = pace_q;
     if (grant_valid) begin
-      pace_d = '0;
+      pace_d = pace_q + PaceW'(1) - PaceW'(Beats);
     end else if (!pace_ok) begin
       pace_d = pace_q + PaceW'(1);
     end
@@ -313,7 +318,7 @@ module swl_probe_sched
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pace_q <= PaceW'(Beats - 1);
+      pace_q <= PaceW'(PaceMax);
     end else begin
       pace_q <= pace_d;
     end
@@ -321,7 +326,6 @@ module swl_probe_sched
 
   // Participants: tenants, then the update engine
   assign ar_room = (32'(ar_count) + 32'(cfg_valid_q) + 32'(hash_valid_q)) < ArDepth;
-  assign grant_open = ar_room && pace_ok;
 
   always_comb begin
     round_reads = '0;
@@ -338,14 +342,14 @@ module swl_probe_sched
     assign ovf_here = ovf_valid_i && (ovf_tenant == ListW'(t));
     assign backlogged[t] = ovf_valid[t] || primary_valid[t];
     assign hop_ready[t] = ovf_valid[t];
-    assign eligible[t] = grant_open && (ovf_valid[t] || (primary_valid[t] && slot_avail_i));
+    assign eligible[t] = ar_room && (ovf_valid[t] || (primary_valid[t] && slot_avail_i));
     assign weight[t] = tenant_cfg_i[t].weight;
     assign arrive[t] = (round_here ? round_reads : '0) + ArriveW'(ovf_here);
   end
 
   assign backlogged[UpdIdx] = upd_valid;
   assign hop_ready[UpdIdx] = 1'b0;
-  assign eligible[UpdIdx] = grant_open && upd_valid && slot_avail_i;
+  assign eligible[UpdIdx] = ar_room && upd_valid && slot_avail_i;
   assign weight[UpdIdx] = update_weight_i;
   assign arrive[UpdIdx] = ArriveW'(upd_rd_valid_i && upd_rd_ready_o);
 
@@ -358,7 +362,8 @@ module swl_probe_sched
   ) u_drr (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .enable_i(grant_open),
+      .enable_i(ar_room && pace_ok),
+      .early_enable_i(ar_room && pace_early_ok),
       .backlogged_i(backlogged),
       .hop_ready_i(hop_ready),
       .eligible_i(eligible),
@@ -576,7 +581,8 @@ module swl_probe_sched
   // Grant and pipeline
   `SWL_ASSERT_ONEHOT0(GrantOneHot, grant)
   `SWL_ASSERT(TakeHasSlot, slot_take_o |-> slot_avail_i)
-  `SWL_ASSERT(GrantPaced, grant_valid |-> pace_ok)
+  `SWL_ASSERT(GrantPaced, grant_valid |-> pace_early_ok)
+  `SWL_ASSERT(PaceInRange, pace_q <= PaceW'(PaceMax))
   `SWL_ASSERT(ArPushHasRoom, ar_push |-> ar_push_ready)
   `SWL_ASSERT(KeyNotOverwritten, !(adm_valid_i && key_re && adm_i.ctx == cfg_q.ctx))
   `SWL_ASSERT_KNOWN(GrantKnown, grant)

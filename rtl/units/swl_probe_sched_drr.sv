@@ -18,8 +18,10 @@ module swl_probe_sched_drr
     input logic clk_i,
     input logic rst_ni,
 
-    // Grants allowed this cycle
+    // Grants allowed this cycle, and early grants, which may overdraw the
+    // grant budget
     input logic enable_i,
+    input logic early_enable_i,
 
     // Participant state: queued reads (registered by the caller), a read that
     // needs no tracker slot, and a read that can go this cycle
@@ -111,7 +113,7 @@ module swl_probe_sched_drr
 
   // Early grants, ahead of the pointer and one read each in turn
   for (genvar p = 0; p < N; p++) begin : gen_early
-    assign early_req[p] = eligible_i[p] && (early_q[p] != '0) && borrow_ok[p];
+    assign early_req[p] = early_enable_i && eligible_i[p] && (early_q[p] != '0) && borrow_ok[p];
   end
 
   assign above_early = ~((early_last_q << 1) - N'(1));
@@ -219,11 +221,12 @@ module swl_probe_sched_drr
   `SWL_ASSERT_ONEHOT0(GrantOneHot, grant_o)
   `SWL_ASSERT(GrantEligible, (grant_o & ~eligible_i) == '0)
   `SWL_ASSERT(EligibleBacklogged, (eligible_i & ~backlogged_i) == '0)
-  `SWL_ASSERT(EligibleEnabled, enable_i || eligible_i == '0)
+  `SWL_ASSERT(EarlyEnabled, enable_i |-> early_enable_i)
+  `SWL_ASSERT(GrantEnabled, grant_valid_o |-> (early ? early_enable_i : enable_i))
   `SWL_ASSERT(HopsEligible, enable_i |-> (hop_ready_i & ~eligible_i) == '0)
   `SWL_ASSERT(PointerOneHot, $onehot(ptr_q))
   `SWL_ASSERT(EarlyLastOneHot, $onehot(early_last_q))
-  `SWL_ASSERT(HopsAlwaysGo, (|(eligible_i & hop_ready_i)) |-> grant_valid_o)
+  `SWL_ASSERT(HopsAlwaysGo, enable_i && (|(eligible_i & hop_ready_i)) |-> grant_valid_o)
   for (genvar p = 0; p < N; p++) begin : gen_assert
     `SWL_ASSERT(DeficitAboveLimit, deficit_q[p] >= deficit_t'(DebtLimit))
     // A participant under the floor sends no primary until its debt is repaid

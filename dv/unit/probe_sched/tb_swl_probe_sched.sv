@@ -975,7 +975,7 @@ module tb_swl_probe_sched #(
       ph = p;
       feeding = 1'b1;
       check_idle_latency = 1'b1;
-      latency_bound = IdleLatency + Beats - 1;
+      latency_bound = IdleLatency;
       sparse_latency.delete();
       repeat (2000) step();
       repeat (44) begin
@@ -1031,7 +1031,7 @@ module tb_swl_probe_sched #(
       ph = p;
       feeding = 1'b1;
       check_idle_latency = 1'b1;
-      latency_bound = IdleLatency + Beats - 1;
+      latency_bound = IdleLatency;
       repeat (400) begin
         for (int t = 0; t < T; t++) begin
           if (queued_reads(t) == 0 && chance(50)) void'(new_context(t));
