@@ -160,23 +160,93 @@ its deficit covers a read. When it does not, or the participant has nothing
 queued, the pointer moves to the next backlogged participant whose deficit
 covers a read once its quantum is added, and every backlogged participant it
 passes gains its quantum, so a move of any length takes one cycle. A primary
-can be issued only when a tracker slot is free, and an overflow hop needs
-none. When the participant under the pointer waits only for a slot, the
-pointer waits with it and the cycle goes to a spare grant: a participant with
-an overflow hop, or one that may still borrow, is served in round-robin order
-and charged its beats. In the small build the slot pool is empty most of the
-time at full load, and moving the pointer past a tenant that waits for a slot
-cost that tenant up to a quarter of its share.
+or update read can be issued only when a tracker slot is free, and an
+overflow hop needs none. When the participant under the pointer waits only
+for a slot, the pointer waits with it and the cycle goes to a spare grant: a
+participant with an overflow hop, or one that may still borrow, is served in
+round-robin order and charged its beats. Moving the pointer past a tenant
+that waits for a slot would cost that tenant its turn every time the pool
+runs dry.
+
+Grants are paced to the R channel. Every cycle adds one beat of grant
+budget, a read spends ``beats_per_bucket`` beats of it, and at most one read's
+worth is banked. The large build can therefore grant a read in every cycle
+and the small build in every second cycle. A faster grant rate would not move
+more data, because the R channel carries one beat per cycle. It would only
+move the backlog out of the lists, where the weights apply, into the memory's
+R queue and the slot pool, where they don't. In the small build that let the
+pool run dry, and the spare grants then went to overflow hops.
+
+Early service
+~~~~~~~~~~~~~
 
 A participant that turns backlogged after being idle is served ahead of the
 pointer until it has issued the reads queued at that moment, and its deficit
-may fall to ``-B_MAX`` reads' worth of beats. A participant that empties
-loses a positive deficit and keeps a negative one. Each time the pointer
-wraps past participant 0, every idle participant with a negative deficit
-gains its quantum, up to zero, and when no participant is backlogged every
-negative deficit is cleared. Without that repayment a lightly loaded tenant
-would collect debt one read at a time until it could no longer be served
-early.
+may fall to ``-B_MAX`` reads' worth of beats, the borrowing floor.
+Participants served early take turns, one read each, starting after the one
+served early last. An early grant may also overdraw the grant budget by one
+read less a beat, which the next grants repay, so a participant back from
+idle never waits for the budget.
+
+A participant that empties loses a positive deficit and keeps a negative one.
+Each time the pointer wraps past participant 0, every idle participant with
+a negative deficit gains its quantum, up to zero, and when no participant is
+backlogged every negative deficit is cleared. Without that repayment a
+lightly loaded tenant would collect debt one read at a time until it could
+no longer be served early. The floor also keeps early service from starving
+the backlogged participants, since a participant cannot take more than
+``B_MAX`` reads early beyond what its quantum repays.
+
+Overflow debt
+~~~~~~~~~~~~~
+
+An overflow hop is granted whenever its participant is picked, even when the
+charge takes the deficit below the borrowing floor. A hop must never wait,
+because when every slot holds a primary that hops, nothing else can free a
+slot. Every grant is charged all the same. A participant below the floor
+issues no primary or update read, early or spare, until the pointer has
+repaid its debt, and only its hops still go.
+
+The deficit never falls below ``-(B_MAX + R) x beats_per_bucket`` beats, which
+is -544 in both builds. After a primary grant the deficit is at least the
+floor, and every hop charged later belongs to a primary issued earlier. Each
+of those holds its read slot until it hops, and hops only once. An assertion
+in ``swl_probe_sched_drr`` checks the bound, and the 12-bit deficit holds it.
+In the scheduler testbench a tenant that borrows to the floor with a full
+round, all of whose primaries hop while the pool is empty, reaches a debt of
+64 beats (large) and 60 beats (small).
+
+Waits of a tenant under its share
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A tenant under its share finds its participant idle when its round arrives,
+so the round's reads are served early. Beyond the fixed path of four cycles
+from the round to ARVALID, its first read can wait only in the places below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - place
+     - wait of the first read
+     - worst case
+   * - grant budget
+     - none, the early grant overdraws it
+     - none
+   * - early service
+     - one read of every other participant served early at the same time,
+       ``beats_per_bucket`` cycles each
+     - 16 cycles (large), 8 cycles (small)
+   * - AR queue
+     - none while ARREADY is high, otherwise one cycle with ARREADY high for
+       each read ahead
+     - three reads ahead
+
+The worst case of early service needs every other participant to come back
+from idle within a few cycles of each other. With the other tenants
+backlogged, none of them is served early unless its list has just run empty.
+The scheduler testbench checks the first read of every round that arrives at
+an idle tenant against four cycles plus ``beats_per_bucket`` cycles for each
+participant served early between its arrival and its grant.
 
 Context quotas
 --------------
@@ -425,7 +495,8 @@ single-slot context per cycle. A round for a tenant with fewer than two
 elements goes straight into the flops, otherwise it is written behind the
 tail. The update engine's reads wait in a two-entry queue.
 
-A grant takes one cycle and picks one participant. A tenant sends its oldest
+A grant takes one cycle and picks one participant, within the grant budget
+described under deficit round robin. A tenant sends its oldest
 hop if it has one, otherwise the lowest set slot of its head context, which
 is then cleared, and the context leaves the list with its last slot.
 Primaries and update reads take the tracker's free slot in the grant cycle.
@@ -447,10 +518,16 @@ Two stages follow:
 
 The AR queue has four entries, and a grant needs a free entry counted over
 the queue and both stages, so the grant never depends on ARREADY of the same
-cycle. A round accepted in cycle 0 by an idle tenant has ARVALID in cycle 4.
-Issues are reported from the queue head in the AR handshake cycle. The
-deficit is a 12-bit signed count that saturates at +2047, and a spare grant
-of a hop clamps it at the borrowing floor.
+cycle and at most three reads are ahead of a granted read. Four entries is
+the least that sustains a grant per cycle. A round accepted in cycle 0 by an
+idle tenant has ARVALID in cycle 4. Issues are reported from the queue head
+in the AR handshake cycle.
+
+The grant budget is a counter of ``2 x beats_per_bucket - 1`` values, which
+holds the budget offset by ``beats_per_bucket - 1`` so that an early grant can
+overdraw it. The deficit is a 12-bit signed count that saturates at +2047.
+``round_ready`` and the update engine's ready come from a flop that is set in
+the first cycle after reset, so neither follows the reset net.
 
 Read tracker
 ~~~~~~~~~~~~

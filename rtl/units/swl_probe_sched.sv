@@ -298,12 +298,9 @@ module swl_probe_sched
     assign primary_rest[t]   = rest;
   end
 
-  // Grant budget in beats. The R channel carries one beat per cycle and a
-  // read takes Beats of them, so grants faster than that would only move the
-  // backlog from the lists, where the weights apply, into the memory's R queue.
-  // pace_q holds the budget plus Beats - 1. At most one read is banked, and an
-  // early grant may overdraw by one read less a beat, which the next grants
-  // repay, so a participant back from idle does not wait for the budget.
+  // Grant budget, one beat of R channel time per cycle. pace_q holds the
+  // budget plus Beats - 1, so that an early grant can overdraw it by one read
+  // less a beat instead of waiting, and the next grants repay the overdraft.
   assign pace_ok = (pace_q == PaceW'(PaceMax));
   assign pace_early_ok = (32'(pace_q) + 32'd1 >= Beats);
 
