@@ -214,7 +214,7 @@ of those holds its read slot until it hops, and hops only once. An assertion
 in ``swl_probe_sched_drr`` checks the bound, and the 12-bit deficit holds it.
 In the scheduler testbench a tenant that borrows to the floor with a full
 round, all of whose primaries hop while the pool is empty, reaches a debt of
-64 beats (large) and 60 beats (small).
+64 beats (large) and 60 beats (small) with the default seed.
 
 Waits of a tenant under its share
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
