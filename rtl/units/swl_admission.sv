@@ -1,7 +1,8 @@
 // Lookup admission. Requests wait in a four-deep queue per tenant, and each
-// cycle we pick one tenant in round-robin order among those with a queued
-// lookup and a context they may take, then allocate the context and broadcast
-// the lookup. The charge (guarantee or shared pool) and the bank are kept per
+// cycle we pick one tenant among those with a queued lookup and a context they
+// may take, then allocate the context and broadcast the lookup. The pick is
+// round robin, except that a tenant whose lookup found its queue empty goes
+// first once. The charge (guarantee or shared pool) and the bank are kept per
 // context, so that a release returns them to the right counters.
 module swl_admission
   import swl_lpm_pkg::*;
@@ -53,6 +54,10 @@ module swl_admission
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
   localparam int unsigned SumW = QuotaW + TenantIdxW;
+  localparam int unsigned ColumnW = 5;
+  localparam int unsigned Columns = 1 << ColumnW;
+  localparam int unsigned Rows = C / Columns;
+  localparam int unsigned RowW = $clog2(Rows);
 
   // Nothing is admitted while a bubble is owed, so priority select can only
   // ask for further rounds of contexts already in flight (fewer than C x NB in
@@ -211,6 +216,20 @@ module swl_admission
     end
   end
 
+  // Early turns. A lookup that finds its tenant's queue empty marks the
+  // tenant, and a marked tenant is picked ahead of the round robin once. An
+  // early pick never follows another while an unmarked tenant is eligible, so
+  // the round robin keeps at least every other admission.
+  logic [T-1:0] early_q;
+  logic [T-1:0] early_d;
+  logic early_last_q;
+  logic [T-1:0] early_eligible;
+  logic early_valid;
+  logic use_early;
+
+  assign early_eligible = eligible & early_q;
+  assign use_early = early_valid && !(early_last_q && ((eligible & ~early_q) != '0));
+
   // Arbitration and context allocation
 
   logic [OwedW-1:0] owed_q;
@@ -218,6 +237,10 @@ module swl_admission
   logic grant_valid;
   logic [T-1:0] grant;
   tenant_idx_t grant_index;
+  logic [T-1:0] rr_grant;
+  tenant_idx_t rr_index;
+  logic [T-1:0] early_grant;
+  tenant_idx_t early_index;
   logic ctx_valid;
   id_t ctx_id;
   count_t free_count;
@@ -225,20 +248,58 @@ module swl_admission
   logic [1:0] release_valid_q;
   id_t [1:0] release_id_q;
 
-  assign admit = grant_valid && ctx_valid && (owed_q == '0);
-  assign queue_pop = admit ? grant : '0;
-
   swl_rr_arb #(
       .N(T)
   ) u_arb (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .req_i(eligible),
-      .advance_i(admit),
+      .advance_i(admit && !use_early),
       .gnt_valid_o(grant_valid),
-      .gnt_o(grant),
-      .gnt_idx_o(grant_index)
+      .gnt_o(rr_grant),
+      .gnt_idx_o(rr_index)
   );
+
+  swl_rr_arb #(
+      .N(T)
+  ) u_early_arb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .req_i(early_eligible),
+      .advance_i(admit && use_early),
+      .gnt_valid_o(early_valid),
+      .gnt_o(early_grant),
+      .gnt_idx_o(early_index)
+  );
+
+  assign grant = use_early ? early_grant : rr_grant;
+  assign grant_index = use_early ? early_index : rr_index;
+  assign admit = grant_valid && ctx_valid && (owed_q == '0);
+  assign queue_pop = admit ? grant : '0;
+
+  always_comb begin
+    early_d = early_q;
+    for (int unsigned t = 0; t < T; t++) begin
+      if (queue_push[t] && !queue_valid[t]) begin
+        early_d[t] = 1'b1;
+      end
+      if (queue_pop[t]) begin
+        early_d[t] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      early_q <= '0;
+      early_last_q <= 1'b0;
+    end else begin
+      early_q <= early_d;
+      if (admit) begin
+        early_last_q <= use_early;
+      end
+    end
+  end
 
   swl_free_list #(
       .Depth(C)
@@ -290,68 +351,135 @@ module swl_admission
   assign adm_valid_o = adm_valid_q;
   assign adm_o = adm_q;
 
-  // Per-context records
-
+  // Per-context records. The write lands one cycle after the admission, from
+  // a registered row and column decode and a copy of the record per row, so
+  // that no single flop drives all the records. A release comes far later.
   record_t records_q[C];
-  record_t [1:0] release_record;
+  record_t admit_record;
+  logic [Rows-1:0] record_row_q;
+  logic [Columns-1:0] record_column_q;
+  record_t [Rows-1:0] record_data_q;
 
-  always_ff @(posedge clk_i) begin
-    if (admit) begin
-      records_q[ctx_id] <= '{
+  assign admit_record = '{
           tenant: tenant_t'(grant_index),
           charge: grant_guarantee ? ChargeGuarantee : ChargeShared,
           bank: grant_bank
       };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_row_q <= '0;
+      record_column_q <= '0;
+    end else begin
+      for (int unsigned r = 0; r < Rows; r++) begin
+        record_row_q[r] <= admit && (ctx_id[IdW-1:ColumnW] == RowW'(r));
+      end
+      for (int unsigned c = 0; c < Columns; c++) begin
+        record_column_q[c] <= (ctx_id[ColumnW-1:0] == ColumnW'(c));
+      end
     end
   end
 
-  // Releases are registered before they reach the records and the free list
+  always_ff @(posedge clk_i) begin
+    for (int unsigned r = 0; r < Rows; r++) begin
+      if (admit && (ctx_id[IdW-1:ColumnW] == RowW'(r))) begin
+        record_data_q[r] <= admit_record;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned r = 0; r < Rows; r++) begin
+      for (int unsigned c = 0; c < Columns; c++) begin
+        if (record_row_q[r] && record_column_q[c]) begin
+          records_q[r*Columns+c] <= record_data_q[r];
+        end
+      end
+    end
+  end
+
+  // Releases. The ids are registered as they enter and go to the free list,
+  // the records are read in the next cycle and the counters follow one cycle
+  // after that. The late decrement only holds a context back for a cycle.
+  logic [1:0] return_valid_q;
+  record_t [1:0] return_record_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       release_valid_q <= '0;
       release_id_q <= '0;
+      return_valid_q <= '0;
     end else begin
       release_valid_q <= release_valid_i;
       for (int unsigned p = 0; p < 2; p++) begin
         release_id_q[p] <= release_ctx_i[p][IdW-1:0];
       end
+      return_valid_q <= release_valid_q;
     end
   end
 
-  for (genvar p = 0; p < 2; p++) begin : gen_release_read
-    assign release_record[p] = records_q[release_id_q[p]];
-  end
-
-  // Counter updates
-
-  always_comb begin
-    charged_d = charged_q;
-    shared_d = shared_q;
-    shared_in_use_d = shared_in_use_q;
-    bank_count_d = bank_count_q;
-
-    if (admit) begin
-      if (grant_guarantee) begin
-        charged_d[grant_index] = charged_q[grant_index] + quota_t'(1);
-      end else begin
-        shared_d[grant_index] = shared_q[grant_index] + quota_t'(1);
-        shared_in_use_d = shared_in_use_q + count_t'(1);
-      end
-      bank_count_d[grant_index][grant_bank] = bank_count_q[grant_index][grant_bank] + count_t'(1);
-    end
-
+  always_ff @(posedge clk_i) begin
     for (int unsigned p = 0; p < 2; p++) begin
       if (release_valid_q[p]) begin
-        if (release_record[p].charge == ChargeGuarantee) begin
-          charged_d[release_record[p].tenant[TenantIdxW-1:0]] -= quota_t'(1);
-        end else begin
-          shared_d[release_record[p].tenant[TenantIdxW-1:0]] -= quota_t'(1);
-          shared_in_use_d -= count_t'(1);
-        end
-        bank_count_d[release_record[p].tenant[TenantIdxW-1:0]][release_record[p].bank] -=
-            count_t'(1);
+        return_record_q[p] <= records_q[release_id_q[p]];
       end
     end
+  end
+
+  // Counter updates. The returns are known early in the cycle, so both
+  // outcomes of an admission are formed first and the grant only selects.
+  logic [T-1:0][1:0] return_guarantee;
+  logic [T-1:0][1:0] return_shared;
+  logic [T-1:0][1:0][1:0] return_bank;
+  logic [1:0] return_pool;
+
+  always_comb begin
+    return_guarantee = '0;
+    return_shared = '0;
+    return_bank = '0;
+    return_pool = '0;
+    for (int unsigned p = 0; p < 2; p++) begin
+      for (int unsigned t = 0; t < T; t++) begin
+        if (return_valid_q[p] && (return_record_q[p].tenant[TenantIdxW-1:0] == tenant_idx_t'(t)))
+        begin
+          return_guarantee[t][p] = (return_record_q[p].charge == ChargeGuarantee);
+          return_shared[t][p] = (return_record_q[p].charge == ChargeShared);
+          return_bank[t][return_record_q[p].bank][p] = 1'b1;
+        end
+      end
+      return_pool[p] = return_valid_q[p] && (return_record_q[p].charge == ChargeShared);
+    end
+  end
+
+  function automatic quota_t quota_less(quota_t value, logic [1:0] taken);
+    return value - quota_t'(taken[0]) - quota_t'(taken[1]);
+  endfunction
+
+  function automatic count_t count_less(count_t value, logic [1:0] taken);
+    return value - count_t'(taken[0]) - count_t'(taken[1]);
+  endfunction
+
+  always_comb begin
+    quota_t charged_base;
+    quota_t shared_base;
+    count_t bank_base;
+    count_t pool_base;
+
+    for (int unsigned t = 0; t < T; t++) begin
+      charged_base = quota_less(charged_q[t], return_guarantee[t]);
+      shared_base = quota_less(shared_q[t], return_shared[t]);
+      charged_d[t] = (queue_pop[t] && take_guarantee[t]) ? charged_base + quota_t'(1) :
+          charged_base;
+      shared_d[t] = (queue_pop[t] && !take_guarantee[t]) ? shared_base + quota_t'(1) : shared_base;
+      for (int unsigned b = 0; b < 2; b++) begin
+        bank_base = count_less(bank_count_q[t][b], return_bank[t][b]);
+        bank_count_d[t][b] = (queue_pop[t] && (tenant_cfg_i[t].active_bank == b[0])) ?
+            bank_base + count_t'(1) : bank_base;
+      end
+    end
+
+    pool_base = count_less(shared_in_use_q, return_pool);
+    shared_in_use_d = (admit && !grant_guarantee) ? pool_base + count_t'(1) : pool_base;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -419,7 +547,10 @@ module swl_admission
   `SWL_ASSERT(SharedWithinPool,
               admit && !grant_guarantee |-> SumW'(shared_in_use_q) + exact_floor_sum < SumW'(C))
   `SWL_ASSERT(SharedSumMatches, SumW'(shared_in_use_q) == shared_sum)
-  `SWL_ASSERT(ContextsBalance, SumW'(C - free_count) == charged_sum + shared_sum)
+  // Returned contexts are back in the free list a cycle before the counters drop
+  `SWL_ASSERT(
+      ContextsBalance,
+      SumW'(C - free_count) + SumW'(return_valid_q[0]) + SumW'(return_valid_q[1]) == charged_sum + shared_sum)
 `endif
 
   `SWL_ASSERT_HANDSHAKE(LookupHeld, s_lookup_tvalid_i, s_lookup_tready_o, s_lookup_tdata_i)
@@ -433,6 +564,8 @@ module swl_admission
   `SWL_ASSERT(OwedNeverSaturates, owed_q <= {OwedW{1'b1}} - OwedW'(2))
   `SWL_ASSERT(NoAdmitWhileOwed, adm_valid_o |-> $past(owed_q) == '0)
   `SWL_ASSERT(ReleasesDiffer, &release_valid_i |-> release_ctx_i[0] != release_ctx_i[1])
+  `SWL_ASSERT(EarlyOnlyWhenQueued, (early_q & ~queue_valid) == '0)
+  `SWL_ASSERT(EarlyNotTwice, admit && use_early && early_last_q |-> (eligible & ~early_q) == '0)
   `SWL_ASSERT(SharedInUseInRange, shared_in_use_q <= count_t'(C))
   if (C < MaxCtx) begin : gen_release_check
     for (genvar p = 0; p < 2; p++) begin : gen_port
