@@ -57,6 +57,10 @@ module swl_completion
   localparam int unsigned SpareDepth = 2;
   localparam int unsigned SpareCountW = $clog2(SpareDepth + 1);
   localparam int unsigned ReservedW = $clog2(OutSlots + 1);
+  localparam int unsigned ColumnW = 5;
+  localparam int unsigned Columns = 1 << ColumnW;
+  localparam int unsigned Rows = C / Columns;
+  localparam int unsigned RowW = $clog2(Rows);
 
   typedef logic [IdW-1:0] id_t;
   typedef logic [TenantIdxW-1:0] tenant_idx_t;
@@ -158,36 +162,73 @@ module swl_completion
     endcase
   end
 
-  // Decided flags, cleared at admission and set by the decision
+  // Decided flags, read only when a refill brings a context up to next. Both
+  // writes land one cycle late from a registered row and column decode, so
+  // that no flop drives all the flags, and the refill bypasses a decision that
+  // has not landed yet. An admission lands long before its refill.
   logic [C-1:0] decided_q;
+  logic [Rows-1:0] clear_row_q;
+  logic [Columns-1:0] clear_column_q;
+  logic [Rows-1:0] set_row_q;
+  logic [Columns-1:0] set_column_q;
+  logic set_valid_q;
+  id_t set_id_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_row_q <= '0;
+      clear_column_q <= '0;
+      set_row_q <= '0;
+      set_column_q <= '0;
+      set_valid_q <= 1'b0;
+      set_id_q <= '0;
+    end else begin
+      for (int unsigned r = 0; r < Rows; r++) begin
+        clear_row_q[r] <= adm_valid_i && (adm_id[IdW-1:ColumnW] == RowW'(r));
+        set_row_q[r]   <= decision_valid_i && (decision_id[IdW-1:ColumnW] == RowW'(r));
+      end
+      for (int unsigned c = 0; c < Columns; c++) begin
+        clear_column_q[c] <= (adm_id[ColumnW-1:0] == ColumnW'(c));
+        set_column_q[c]   <= (decision_id[ColumnW-1:0] == ColumnW'(c));
+      end
+      set_valid_q <= decision_valid_i;
+      set_id_q <= decision_id;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       decided_q <= '0;
     end else begin
-      if (adm_valid_i) begin
-        decided_q[adm_id] <= 1'b0;
-      end
-      if (decision_valid_i) begin
-        decided_q[decision_id] <= 1'b1;
+      for (int unsigned r = 0; r < Rows; r++) begin
+        for (int unsigned c = 0; c < Columns; c++) begin
+          if (set_row_q[r] && set_column_q[c]) begin
+            decided_q[r*Columns+c] <= 1'b1;
+          end else if (clear_row_q[r] && clear_column_q[c]) begin
+            decided_q[r*Columns+c] <= 1'b0;
+          end
+        end
       end
     end
   end
 
   // Order lists. Each tenant keeps its head and the entry after it in flops,
-  // and the links behind them sit in a RAM. A pop reads the link of the new
-  // head, and the tenant's next entry is taken from the read data one cycle
-  // later, so a tenant can be picked again in that cycle.
+  // each with its decided flag, and the links behind them sit in a RAM. A pop
+  // reads the link of the new head, and the tenant's next entry is taken from
+  // the read data one cycle later, so a tenant can be picked again in that
+  // cycle.
   logic [T-1:0] head_valid_q;
   logic [T-1:0] head_done_q;
   id_t [T-1:0] head_q;
   logic [T-1:0] next_valid_q;
+  logic [T-1:0] next_done_q;
   id_t [T-1:0] next_q;
   id_t [T-1:0] tail_q;
   logic [T-1:0] head_valid_d;
   logic [T-1:0] head_done_d;
   id_t [T-1:0] head_d;
   logic [T-1:0] next_valid_d;
+  logic [T-1:0] next_done_d;
   id_t [T-1:0] next_d;
   id_t [T-1:0] tail_d;
   logic refill_valid_q;
@@ -195,20 +236,32 @@ module swl_completion
   logic refill_valid_d;
   tenant_idx_t refill_tenant_d;
   id_t [T-1:0] next_now;
+  logic [T-1:0] next_done_now;
   id_t link_rdata;
+  logic refill_done;
   logic link_write;
   logic link_read;
 
+  assign refill_done = decided_q[link_rdata] || (set_valid_q && (set_id_q == link_rdata)) ||
+      (decision_valid_i && (decision_id == link_rdata));
+
   always_comb begin
-    next_now = next_q;
-    if (refill_valid_q) begin
-      next_now[refill_tenant_q] = link_rdata;
+    for (int unsigned t = 0; t < T; t++) begin
+      if (refill_valid_q && (refill_tenant_q == tenant_idx_t'(t))) begin
+        next_now[t] = link_rdata;
+        next_done_now[t] = refill_done;
+      end else begin
+        next_now[t] = next_q[t];
+        next_done_now[t] = next_done_q[t] || (decision_valid_i && (decision_id == next_q[t]));
+      end
     end
   end
 
   assign link_write = adm_valid_i && head_valid_q[adm_index];
 
-  // Tenant choice
+  // Tenant choice. A tenant whose list was empty when its lookup was appended
+  // is picked ahead of the round robin once, with the same limit as in
+  // admission: never two early picks in a row while another tenant is ready.
 
   credit_t [T-1:0] credit_q;
   reserved_t [T-1:0] reserved_q;
@@ -216,6 +269,16 @@ module swl_completion
   logic grant_valid;
   logic [T-1:0] grant;
   tenant_idx_t grant_index;
+  logic [T-1:0] rr_grant;
+  tenant_idx_t rr_index;
+  logic [T-1:0] early_q;
+  logic [T-1:0] early_d;
+  logic early_last_q;
+  logic [T-1:0] early_ready;
+  logic early_valid;
+  logic [T-1:0] early_grant;
+  tenant_idx_t early_index;
+  logic use_early;
   logic room;
   logic pick;
 
@@ -225,6 +288,10 @@ module swl_completion
     end
   end
 
+  assign early_ready = ready & early_q;
+  assign use_early = early_valid && !(early_last_q && ((ready & ~early_q) != '0));
+  assign grant = use_early ? early_grant : rr_grant;
+  assign grant_index = use_early ? early_index : rr_index;
   assign pick = grant_valid && room;
 
   swl_rr_arb #(
@@ -233,14 +300,50 @@ module swl_completion
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .req_i(ready),
-      .advance_i(pick),
+      .advance_i(pick && !use_early),
       .gnt_valid_o(grant_valid),
-      .gnt_o(grant),
-      .gnt_idx_o(grant_index)
+      .gnt_o(rr_grant),
+      .gnt_idx_o(rr_index)
   );
 
-  // List update. Only the picked tenant pops, so one link read and one read
-  // of the decided flags serve every tenant.
+  swl_rr_arb #(
+      .N(T)
+  ) u_early_arb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .req_i(early_ready),
+      .advance_i(pick && use_early),
+      .gnt_valid_o(early_valid),
+      .gnt_o(early_grant),
+      .gnt_idx_o(early_index)
+  );
+
+  always_comb begin
+    early_d = early_q;
+    for (int unsigned t = 0; t < T; t++) begin
+      if (adm_valid_i && (adm_index == tenant_idx_t'(t)) && !head_valid_q[t]) begin
+        early_d[t] = 1'b1;
+      end
+      if (pick && grant[t]) begin
+        early_d[t] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      early_q <= '0;
+      early_last_q <= 1'b0;
+    end else begin
+      early_q <= early_d;
+      if (pick) begin
+        early_last_q <= use_early;
+      end
+    end
+  end
+
+  // List update. Only the picked tenant pops, so one link read serves every
+  // tenant.
   id_t  pick_head;
   id_t  pick_next;
   logic pick_next_done;
@@ -248,7 +351,7 @@ module swl_completion
 
   assign pick_head = head_q[grant_index];
   assign pick_next = next_now[grant_index];
-  assign pick_next_done = decided_q[pick_next] || (decision_valid_i && decision_id == pick_next);
+  assign pick_next_done = next_done_now[grant_index];
   assign pick_next_last = (pick_next == tail_q[grant_index]);
   assign link_read = pick && next_valid_q[grant_index] && !pick_next_last;
 
@@ -270,6 +373,7 @@ module swl_completion
     head_done_d = head_done_q;
     head_d = head_q;
     next_valid_d = next_valid_q;
+    next_done_d = next_done_now;
     next_d = next_now;
     tail_d = tail_q;
     refill_valid_d = link_read;
@@ -292,6 +396,7 @@ module swl_completion
           head_done_d[t] = pick_next_done;
           if (pick_next_last) begin
             next_valid_d[t] = append;
+            next_done_d[t] = 1'b0;
             next_d[t] = adm_id;
           end
         end else begin
@@ -306,6 +411,7 @@ module swl_completion
           head_d[t] = adm_id;
         end else if (!next_valid_q[t]) begin
           next_valid_d[t] = 1'b1;
+          next_done_d[t] = 1'b0;
           next_d[t] = adm_id;
         end
       end
@@ -322,6 +428,7 @@ module swl_completion
       head_done_q <= '0;
       head_q <= '0;
       next_valid_q <= '0;
+      next_done_q <= '0;
       next_q <= '0;
       tail_q <= '0;
       refill_valid_q <= 1'b0;
@@ -331,6 +438,7 @@ module swl_completion
       head_done_q <= head_done_d;
       head_q <= head_d;
       next_valid_q <= next_valid_d;
+      next_done_q <= next_done_d;
       next_q <= next_d;
       tail_q <= tail_d;
       refill_valid_q <= refill_valid_d;
@@ -514,7 +622,6 @@ module swl_completion
   `SWL_ASSERT_KNOWN(DecisionValidKnown, decision_valid_i)
   `SWL_ASSERT_KNOWN(AdmValidKnown, adm_valid_i)
   `SWL_ASSERT(ResultReservedZero, m_result_tvalid_o |-> m_result_tdata_o.reserved == '0)
-  `SWL_ASSERT(DecisionOnce, decision_valid_i |-> !decided_q[decision_id])
   `SWL_ASSERT(DecisionStatus, decision_valid_i |-> decision_i.status != StatusMiss)
   `SWL_ASSERT(DecisionNotAdmitted, decision_valid_i && adm_valid_i |-> decision_id != adm_id)
   `SWL_ASSERT(ReadKnown, read_valid_q && !read_bypass_q |-> !$isunknown(result_rdata))
@@ -528,8 +635,38 @@ module swl_completion
   if (T < MaxTenants) begin : gen_adm_check
     `SWL_ASSERT(AdmTenantInRange, adm_valid_i |-> adm_i.tenant < tenant_t'(T))
   end
+`ifndef SYNTHESIS
+  // Decided flags without the write delay
+  logic [C-1:0] sim_decided_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sim_decided_q <= '0;
+    end else begin
+      if (adm_valid_i) begin
+        sim_decided_q[adm_id] <= 1'b0;
+      end
+      if (decision_valid_i) begin
+        sim_decided_q[decision_id] <= 1'b1;
+      end
+    end
+  end
+
+  `SWL_ASSERT(DecisionOnce, decision_valid_i |-> !sim_decided_q[decision_id])
+  `SWL_ASSERT(
+      RefillDoneMatches,
+      refill_valid_q |-> refill_done == (sim_decided_q[link_rdata] || (decision_valid_i && decision_id == link_rdata)))
+  for (genvar t = 0; t < T; t++) begin : gen_done_check
+    `SWL_ASSERT(HeadDoneMatches, head_valid_q[t] |-> head_done_q[t] == sim_decided_q[head_q[t]])
+    `SWL_ASSERT(NextDoneMatches,
+                next_valid_q[t] && !(refill_valid_q &&
+                refill_tenant_q == tenant_idx_t'(t)) |-> next_done_q[t] == sim_decided_q[next_q[t]])
+  end
+`endif
+
+  `SWL_ASSERT(EarlyOnlyWithHead, (early_q & ~head_valid_q) == '0)
+  `SWL_ASSERT(EarlyNotTwice, pick && use_early && early_last_q |-> (ready & ~early_q) == '0)
   for (genvar t = 0; t < T; t++) begin : gen_list_check
-    `SWL_ASSERT(HeadDoneMatches, head_valid_q[t] |-> head_done_q[t] == decided_q[head_q[t]])
     `SWL_ASSERT(NextNeedsHead, next_valid_q[t] |-> head_valid_q[t])
     `SWL_ASSERT(RefillHasNext,
                 refill_valid_q && refill_tenant_q == tenant_idx_t'(t) |-> next_valid_q[t])
