@@ -46,11 +46,14 @@ module swl_prio_select
   localparam int unsigned CtxIdxW = $clog2(C);
   localparam int unsigned TenantIdxW = (T > 1) ? $clog2(T) : 1;
   localparam int unsigned CountW = $clog2(NB + 1);
-  // A queued round's bubble reaches us about eight cycles after the round was
-  // queued (admission, hash and Bloom), and each queued round has its own
-  // bubble on the way, so with round_ready high the queue holds at most about
-  // eight rounds. Sixteen leaves room for short drops of round_ready.
+  localparam int unsigned ColumnW = 5;
+  localparam int unsigned Columns = 1 << ColumnW;
+  localparam int unsigned Rows = C / Columns;
+  localparam int unsigned RowW = $clog2(Rows);
+  // Arrivals that meet a stalled round port wait in this queue. Admission is
+  // held off once it reaches Depth - FrontCycles - 1 entries.
   localparam int unsigned RoundQueueDepth = 16;
+  localparam int unsigned FrontCycles = 6;
 
   typedef logic [NB-1:0] vec_t;
   typedef logic [CountW-1:0] count_t;
@@ -250,7 +253,7 @@ module swl_prio_select
     end else begin
       s1_valid_q <= outcome_valid_i;
       if (outcome_valid_i) begin
-        s1_fresh_q   <= fresh_q[outcome_idx];
+        s1_fresh_q   <= fresh_now;
         s1_forward_q <= s1_valid_q && (s1_q.ctx == outcome_i.ctx);
       end
     end
@@ -373,7 +376,9 @@ module swl_prio_select
   end
 
   swl_prio_select_rounds #(
-      .Depth(RoundQueueDepth)
+      .Cfg(Cfg),
+      .Depth(RoundQueueDepth),
+      .FrontCycles(FrontCycles)
   ) u_rounds (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -387,25 +392,92 @@ module swl_prio_select
       .hold_req_o(hold_req_o)
   );
 
-  // Flags. Arrival, stage 1 and the sent pulse never name the same context
-  // in one cycle.
+  // Flags. Every write lands one cycle late from a registered row and column
+  // decode, so that no flop drives all the flags, and the three reads bypass
+  // the write still on its way. Arrival, stage 1 and the sent pulse never name
+  // the same context in one cycle.
+  logic [Rows-1:0] arrival_reads_row_q;
+  logic [Rows-1:0] arrival_none_row_q;
+  logic [Columns-1:0] arrival_column_q;
+  logic [Rows-1:0] s1_idle_row_q;
+  logic [Rows-1:0] s1_busy_row_q;
+  logic [Columns-1:0] s1_column_q;
+  logic [Rows-1:0] sent_row_q;
+  logic [Columns-1:0] sent_column_q;
+  logic s1_write_q;
+  ctx_idx_t s1_write_idx_q;
+  logic s1_write_idle_q;
+  logic sent_write_q;
+  ctx_idx_t sent_write_idx_q;
+  logic fresh_now;
+  logic idle_now;
+
   assign sent_idx = sent_ctx_i[CtxIdxW-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arrival_reads_row_q <= '0;
+      arrival_none_row_q <= '0;
+      arrival_column_q <= '0;
+      s1_idle_row_q <= '0;
+      s1_busy_row_q <= '0;
+      s1_column_q <= '0;
+      sent_row_q <= '0;
+      sent_column_q <= '0;
+      s1_write_q <= 1'b0;
+      s1_write_idx_q <= '0;
+      s1_write_idle_q <= 1'b0;
+      sent_write_q <= 1'b0;
+      sent_write_idx_q <= '0;
+    end else begin
+      for (int unsigned r = 0; r < Rows; r++) begin
+        arrival_reads_row_q[r] <= arrival_reads && (arrival_idx[CtxIdxW-1:ColumnW] == RowW'(r));
+        arrival_none_row_q[r] <= arrival_decide && (arrival_idx[CtxIdxW-1:ColumnW] == RowW'(r));
+        s1_idle_row_q[r] <= s1_valid_q && idle && (s1_idx[CtxIdxW-1:ColumnW] == RowW'(r));
+        s1_busy_row_q[r] <= s1_valid_q && !idle && (s1_idx[CtxIdxW-1:ColumnW] == RowW'(r));
+        sent_row_q[r] <= sent_valid_i && (sent_idx[CtxIdxW-1:ColumnW] == RowW'(r));
+      end
+      for (int unsigned c = 0; c < Columns; c++) begin
+        arrival_column_q[c] <= (arrival_idx[ColumnW-1:0] == ColumnW'(c));
+        s1_column_q[c] <= (s1_idx[ColumnW-1:0] == ColumnW'(c));
+        sent_column_q[c] <= (sent_idx[ColumnW-1:0] == ColumnW'(c));
+      end
+      s1_write_q <= s1_valid_q;
+      s1_write_idx_q <= s1_idx;
+      s1_write_idle_q <= idle;
+      sent_write_q <= sent_valid_i;
+      sent_write_idx_q <= sent_idx;
+    end
+  end
 
   always_comb begin
     fresh_d = fresh_q;
     idle_d  = idle_q;
     sent_d  = sent_q;
-    if (cand_valid_i) begin
-      fresh_d[arrival_idx] = arrival_reads;
-      idle_d[arrival_idx]  = !arrival_reads;
-      sent_d[arrival_idx]  = 1'b0;
-    end
-    if (s1_valid_q) begin
-      fresh_d[s1_idx] = 1'b0;
-      idle_d[s1_idx]  = idle;
-    end
-    if (sent_valid_i) begin
-      sent_d[sent_idx] = 1'b1;
+    for (int unsigned r = 0; r < Rows; r++) begin
+      for (int unsigned c = 0; c < Columns; c++) begin
+        if (arrival_column_q[c] && arrival_reads_row_q[r]) begin
+          fresh_d[r*Columns+c] = 1'b1;
+          idle_d[r*Columns+c]  = 1'b0;
+          sent_d[r*Columns+c]  = 1'b0;
+        end
+        if (arrival_column_q[c] && arrival_none_row_q[r]) begin
+          fresh_d[r*Columns+c] = 1'b0;
+          idle_d[r*Columns+c]  = 1'b1;
+          sent_d[r*Columns+c]  = 1'b0;
+        end
+        if (s1_column_q[c] && s1_idle_row_q[r]) begin
+          fresh_d[r*Columns+c] = 1'b0;
+          idle_d[r*Columns+c]  = 1'b1;
+        end
+        if (s1_column_q[c] && s1_busy_row_q[r]) begin
+          fresh_d[r*Columns+c] = 1'b0;
+          idle_d[r*Columns+c]  = 1'b0;
+        end
+        if (sent_column_q[c] && sent_row_q[r]) begin
+          sent_d[r*Columns+c] = 1'b1;
+        end
+      end
     end
   end
 
@@ -421,15 +493,22 @@ module swl_prio_select
     end
   end
 
+  // Reads with the write still on its way. An arrival is never followed by
+  // an outcome or a sent pulse of its context in the next cycle.
+  assign fresh_now = fresh_q[outcome_idx] && !(s1_write_q && (s1_write_idx_q == outcome_idx));
+  assign idle_now = (s1_write_q && (s1_write_idx_q == sent_idx)) ? s1_write_idle_q :
+      idle_q[sent_idx];
+
   // Releases. A sent pulse in the same cycle as the last outcome is seen by
   // stage 1 only, so port 1 releases that context and port 0 does not.
-  assign sent_seen = sent_q[s1_idx] || (sent_valid_i && (sent_ctx_i == s1_q.ctx));
+  assign sent_seen = sent_q[s1_idx] || (sent_write_q && (sent_write_idx_q == s1_idx)) ||
+      (sent_valid_i && (sent_ctx_i == s1_q.ctx));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       release_valid_q <= '0;
     end else begin
-      release_valid_q[0] <= sent_valid_i && idle_q[sent_idx];
+      release_valid_q[0] <= sent_valid_i && idle_now;
       release_valid_q[1] <= s1_valid_q && idle && sent_seen;
     end
   end

@@ -31,6 +31,10 @@ module swl_prio_select_decisions
   localparam int unsigned Groups = C / GroupW;
   localparam int unsigned GroupIdxW = $clog2(Groups);
   localparam int unsigned BitIdxW = $clog2(GroupW);
+  localparam int unsigned ColumnW = 5;
+  localparam int unsigned Columns = 1 << ColumnW;
+  localparam int unsigned Rows = C / Columns;
+  localparam int unsigned RowW = $clog2(Rows);
 
   typedef logic [CtxIdxW-1:0] ctx_idx_t;
 
@@ -93,13 +97,45 @@ module swl_prio_select_decisions
   assign take_idx = {group_idx, bit_idx};
   assign take = group_valid && !outcome_valid_i;
 
+  // Arrivals land one cycle late from a registered row and column decode,
+  // with a copy of the status per row, so that no flop drives every bit.
+  logic [Rows-1:0] arrival_row_q;
+  logic [Columns-1:0] arrival_column_q;
+  logic [Rows-1:0] arrival_error_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arrival_row_q <= '0;
+      arrival_column_q <= '0;
+    end else begin
+      for (int unsigned r = 0; r < Rows; r++) begin
+        arrival_row_q[r] <= arrival_valid_i && (arrival_idx[CtxIdxW-1:ColumnW] == RowW'(r));
+      end
+      for (int unsigned c = 0; c < Columns; c++) begin
+        arrival_column_q[c] <= (arrival_idx[ColumnW-1:0] == ColumnW'(c));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned r = 0; r < Rows; r++) begin
+      if (arrival_valid_i && (arrival_idx[CtxIdxW-1:ColumnW] == RowW'(r))) begin
+        arrival_error_q[r] <= arrival_error_i;
+      end
+    end
+  end
+
   always_comb begin
     pending_d = pending_q;
     if (take) begin
       pending_d[take_idx] = 1'b0;
     end
-    if (arrival_valid_i) begin
-      pending_d[arrival_idx] = 1'b1;
+    for (int unsigned r = 0; r < Rows; r++) begin
+      for (int unsigned c = 0; c < Columns; c++) begin
+        if (arrival_row_q[r] && arrival_column_q[c]) begin
+          pending_d[r*Columns+c] = 1'b1;
+        end
+      end
     end
   end
 
@@ -112,8 +148,12 @@ module swl_prio_select_decisions
   end
 
   always_ff @(posedge clk_i) begin
-    if (arrival_valid_i) begin
-      error_q[arrival_idx] <= arrival_error_i;
+    for (int unsigned r = 0; r < Rows; r++) begin
+      for (int unsigned c = 0; c < Columns; c++) begin
+        if (arrival_row_q[r] && arrival_column_q[c]) begin
+          error_q[r*Columns+c] <= arrival_error_q[r];
+        end
+      end
     end
   end
 
