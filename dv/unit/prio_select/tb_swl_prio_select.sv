@@ -16,6 +16,8 @@ module tb_swl_prio_select #(
   localparam int DrainLimit = 20000;
   localparam int CandDecisionLimit = 16;
   localparam int StallMax = 16;
+  // Arrivals that meet a stalled round port wait inside the unit, at most this many
+  localparam int WaitingMax = 16;
   localparam string Name = "prio_select";
 
   // DUT
@@ -160,6 +162,9 @@ module tb_swl_prio_select #(
   // Coverage and accounting
   int hold_pulses;
   int rounds_needing_bubble;
+  int stall_pulses;
+  int waiting_arrivals;
+  int most_waiting;
   int further_rounds;
   int dual_releases;
   int early_sent;
@@ -412,9 +417,22 @@ module tb_swl_prio_select #(
             $sformatf("ctx %0d: cand in cycle %0d, no round in the next cycle", strict_ctx, cycle - 1));
       strict_ctx = -1;
     end
-    if (round_valid && !(prev_round_valid && !prev_round_ready)) begin
+    if (round_valid && !(prev_round_valid && !prev_round_ready) && ph.stall_pct == 0) begin
       l = held[round.ctx];
       if (!(l != null && l.rounds_done == 0 && cycle == l.cand_cycle + 1)) rounds_needing_bubble++;
+    end
+
+    // Waiting arrivals: one joins when the port is stalled, one leaves in a
+    // free cycle without an arrival
+    if (cand_valid && cand.enabled && cand.cand != '0) begin
+      if (round_valid && !round_ready) waiting_arrivals++;
+    end else if (!(round_valid && !round_ready) && waiting_arrivals > 0) begin
+      waiting_arrivals--;
+    end
+    if (waiting_arrivals > most_waiting) most_waiting = waiting_arrivals;
+    if (cand_valid) begin
+      check(waiting_arrivals <= WaitingMax, "admission held before the round queue fills",
+            $sformatf("%0d arrivals waiting behind a stalled round port", waiting_arrivals));
     end
     if (round_valid && round_ready) accept_round();
 
@@ -456,8 +474,11 @@ module tb_swl_prio_select #(
       if (l.round_due && due_rounds == 1) strict_ctx = l.ctx;
     end
 
+    // Under long round stalls hold_req also keeps admission stopped, so those
+    // pulses are counted apart from the ones for queued rounds
     if (hold_req) begin
-      hold_pulses++;
+      if (ph.stall_pct == 0) hold_pulses++;
+      else stall_pulses++;
       bubbles++;
     end
 
@@ -606,6 +627,8 @@ module tb_swl_prio_select #(
     void'($value$plusargs("name=%s", name));
     $display("hold_req pulses %0d, rounds needing a free cycle %0d, further rounds %0d",
              hold_pulses, rounds_needing_bubble, further_rounds);
+    $display("hold_req pulses under long round stalls %0d, most arrivals waiting %0d",
+             stall_pulses, most_waiting);
     $display("dual releases %0d, sent before the last outcome %0d", dual_releases, early_sent);
     $display("errors with a longer candidate pending %0d", error_after_longer_pending);
     $display("largest decision latency %0d after an outcome, %0d after a cand without reads",
