@@ -51,9 +51,10 @@ module swl_prio_select
   localparam int unsigned Rows = C / Columns;
   localparam int unsigned RowW = $clog2(Rows);
   // Arrivals that meet a stalled round port wait in this queue. Admission is
-  // held off once it reaches Depth - FrontCycles - 1 entries.
+  // held off once it reaches Depth - FrontCycles - 1 entries, with
+  // FrontCycles counted from an admission to a late first round.
   localparam int unsigned RoundQueueDepth = 16;
-  localparam int unsigned FrontCycles = 6;
+  localparam int unsigned FrontCycles = 7;
 
   typedef logic [NB-1:0] vec_t;
   typedef logic [CountW-1:0] count_t;
@@ -134,7 +135,6 @@ module swl_prio_select
   vec_t arrival_cand;
   logic arrival_reads;
   logic arrival_decide;
-  vec_t arrival_region;
   vec_t arrival_slots;
   round_req_t arrival_round;
   cand_entry_t arrival_entry;
@@ -196,23 +196,85 @@ module swl_prio_select
     end
   end
 
-  assign arrival_region = round_region(arrival_cand, arrival_budget);
-  assign arrival_slots  = arrival_cand & arrival_region;
+  // A budget of at least NB makes every candidate part of the first round,
+  // which then leaves straight from the arrival. A smaller budget needs the
+  // prefix count, which gets a cycle of its own, and every arrival behind it
+  // without a gap takes the same extra cycle so that rounds keep their order
+  // and one round per cycle still leaves.
+  logic [T-1:0][1:0] whole_q;
+  logic arrival_whole;
+  logic arrival_late;
+  logic late_valid_q;
+  logic late_route_q;
+  vec_t late_cand_q;
+  budget_t late_budget_q;
+  round_req_t late_round_q;
+  vec_t late_region;
+  logic round_arrival_valid;
+  round_req_t round_arrival;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      whole_q <= '0;
+    end else begin
+      for (int unsigned t = 0; t < T; t++) begin
+        for (int unsigned b = 0; b < 2; b++) begin
+          whole_q[t][b] <= (budget_i[t][b] >= budget_t'(NB));
+        end
+      end
+    end
+  end
+
+  assign arrival_whole = whole_q[cand_i.tenant[TenantIdxW-1:0]][cand_i.bank];
+  assign arrival_late  = !arrival_whole || late_route_q;
 
   always_comb begin
     arrival_round.ctx = cand_i.ctx;
     arrival_round.tenant = cand_i.tenant;
     arrival_round.family = cand_i.family;
     arrival_round.bank = cand_i.bank;
-    arrival_round.slots = slot_vec_t'(arrival_slots);
+    arrival_round.slots = slot_vec_t'(arrival_cand);
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_valid_q <= 1'b0;
+      late_route_q <= 1'b0;
+    end else begin
+      late_valid_q <= arrival_reads;
+      late_route_q <= arrival_reads && arrival_late;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (arrival_reads) begin
+      late_cand_q   <= arrival_cand;
+      late_budget_q <= arrival_budget;
+      late_round_q  <= arrival_round;
+    end
+  end
+
+  // Late stage: the first round of a late arrival and the candidate entry of
+  // every arrival with reads
+  assign late_region   = round_region(late_cand_q, late_budget_q);
+  assign arrival_slots = late_cand_q & late_region;
+
   always_comb begin
-    arrival_entry.cand = arrival_cand;
-    arrival_entry.frontier = region_end(arrival_region);
-    arrival_entry.budget = arrival_budget;
-    arrival_entry.family = cand_i.family;
-    arrival_entry.bank = cand_i.bank;
+    round_arrival = late_round_q;
+    round_arrival.slots = slot_vec_t'(arrival_slots);
+    if (!late_route_q) begin
+      round_arrival = arrival_round;
+    end
+  end
+
+  assign round_arrival_valid = late_route_q || (arrival_reads && !arrival_late);
+
+  always_comb begin
+    arrival_entry.cand = late_cand_q;
+    arrival_entry.frontier = region_end(late_region);
+    arrival_entry.budget = late_budget_q;
+    arrival_entry.family = late_round_q.family;
+    arrival_entry.bank = late_round_q.bank;
   end
 
   swl_ram_1r1w #(
@@ -220,8 +282,8 @@ module swl_prio_select
       .Width($bits(cand_entry_t))
   ) u_cand_ram (
       .clk_i(clk_i),
-      .we_i(arrival_reads),
-      .waddr_i(arrival_idx),
+      .we_i(late_valid_q),
+      .waddr_i(late_round_q.ctx[CtxIdxW-1:0]),
       .wdata_i(arrival_entry),
       .re_i(outcome_valid_i),
       .raddr_i(outcome_idx),
@@ -382,8 +444,8 @@ module swl_prio_select
   ) u_rounds (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .arrival_valid_i(arrival_reads),
-      .arrival_i(arrival_round),
+      .arrival_valid_i(round_arrival_valid),
+      .arrival_i(round_arrival),
       .next_valid_i(next_valid_q),
       .next_i(next_q),
       .round_valid_o(round_valid_o),

@@ -8,8 +8,8 @@ module swl_prio_select_rounds
 #(
     parameter cfg_t Cfg = CfgLarge,
     parameter int unsigned Depth = 16,
-    // Cycles from an admission to its candidates (admission 1, hash 3, Bloom 2)
-    parameter int unsigned FrontCycles = 6,
+    // Cycles from an admission to its first round at the latest
+    parameter int unsigned FrontCycles = 7,
     localparam int unsigned CountW = $clog2(Depth + 1)
 ) (
     input logic clk_i,

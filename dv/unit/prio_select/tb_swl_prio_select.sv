@@ -83,6 +83,7 @@ module tb_swl_prio_select #(
     nexthop_t nexthop[MaxBanks];
     bit hop[MaxBanks];
     int cand_cycle;
+    int round_delay;
     bit at_cand;
     int rounds_done;
     bit round_due;
@@ -157,6 +158,8 @@ module tb_swl_prio_select #(
   read_t sent_pool[$];
   int due_rounds;
   int strict_ctx = -1;
+  int strict_wait;
+  bit late_prev;
   int stall_left;
 
   // Coverage and accounting
@@ -412,14 +415,17 @@ module tb_swl_prio_select #(
       check(round_valid && round == prev_round, "round held until ready",
             $sformatf("ctx %0d round dropped or changed", prev_round.ctx));
     end
-    if (strict_ctx >= 0) begin
+    if (strict_ctx >= 0 && --strict_wait == 0) begin
       check(round_valid && int'(round.ctx) == strict_ctx, "round latency",
-            $sformatf("ctx %0d: cand in cycle %0d, no round in the next cycle", strict_ctx, cycle - 1));
+            $sformatf("ctx %0d: cand in cycle %0d, no round %0d cycles later", strict_ctx,
+                      cycle - held[strict_ctx].round_delay, held[strict_ctx].round_delay));
       strict_ctx = -1;
     end
     if (round_valid && !(prev_round_valid && !prev_round_ready) && ph.stall_pct == 0) begin
       l = held[round.ctx];
-      if (!(l != null && l.rounds_done == 0 && cycle == l.cand_cycle + 1)) rounds_needing_bubble++;
+      if (!(l != null && l.rounds_done == 0 && cycle == l.cand_cycle + l.round_delay)) begin
+        rounds_needing_bubble++;
+      end
     end
 
     // Waiting arrivals: one joins when the port is stalled, one leaves in a
@@ -469,9 +475,18 @@ module tb_swl_prio_select #(
     end
 
     // Strict round latency applies only when no other round waits
+    // A first round leaves one cycle after its cand, or two with a budget
+    // below NB and behind such a lookup without a gap
     if (cand_valid) begin
       l = held[cand.ctx];
-      if (l.round_due && due_rounds == 1) strict_ctx = l.ctx;
+      l.round_delay = (l.round_due && (l.budget < NB || late_prev)) ? 2 : 1;
+      late_prev = l.round_due && l.round_delay == 2;
+      if (l.round_due && due_rounds == 1) begin
+        strict_ctx = l.ctx;
+        strict_wait = l.round_delay;
+      end
+    end else begin
+      late_prev = 1'b0;
     end
 
     // Under long round stalls hold_req also keeps admission stopped, so those
