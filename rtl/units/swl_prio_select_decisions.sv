@@ -58,8 +58,18 @@ module swl_prio_select_decisions
 
   assign arrival_idx = arrival_ctx_i[CtxIdxW-1:0];
 
-  // Pending arrival decisions, a round-robin over groups of 32 contexts and
-  // the lowest context inside the granted group
+  // Pending arrival decisions. A round robin over the groups of 32 contexts
+  // with a pending bit chooses a group into a register, and in the next cycle
+  // the lowest pending context of that group leaves. The bits are read from
+  // the group by AND-OR, so no context number selects out of a vector. A
+  // group can find its last bit taken by then, which costs a cycle.
+  logic [Groups-1:0] group_q;
+  logic group_valid_q;
+  logic [GroupIdxW-1:0] group_idx_q;
+  logic [GroupW-1:0] group_errors;
+  logic [GroupW-1:0] take_bit;
+  logic take_error;
+
   for (genvar g = 0; g < Groups; g++) begin : gen_group
     assign group_any[g] = |pending_q[g*GroupW+:GroupW];
   end
@@ -70,17 +80,31 @@ module swl_prio_select_decisions
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .req_i(group_any),
-      .advance_i(take),
+      .advance_i(group_valid),
       .gnt_valid_o(group_valid),
       .gnt_o(group_gnt),
       .gnt_idx_o(group_idx)
   );
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      group_q <= '0;
+      group_valid_q <= 1'b0;
+      group_idx_q <= '0;
+    end else begin
+      group_q <= group_gnt;
+      group_valid_q <= group_valid;
+      group_idx_q <= group_idx;
+    end
+  end
+
   always_comb begin
-    group_bits = '0;
+    group_bits   = '0;
+    group_errors = '0;
     for (int unsigned g = 0; g < Groups; g++) begin
-      if (group_gnt[g]) begin
+      if (group_q[g]) begin
         group_bits |= pending_q[g*GroupW+:GroupW];
+        group_errors |= error_q[g*GroupW+:GroupW];
       end
     end
   end
@@ -94,8 +118,10 @@ module swl_prio_select_decisions
     end
   end
 
-  assign take_idx = {group_idx, bit_idx};
-  assign take = group_valid && !outcome_valid_i;
+  assign take_bit = group_bits & ~(group_bits - GroupW'(1));
+  assign take_error = ((take_bit & group_errors) != '0);
+  assign take_idx = {group_idx_q, bit_idx};
+  assign take = group_valid_q && (group_bits != '0) && !outcome_valid_i;
 
   // Arrivals land one cycle late from a registered row and column decode,
   // with a copy of the status per row, so that no flop drives every bit.
@@ -127,8 +153,12 @@ module swl_prio_select_decisions
 
   always_comb begin
     pending_d = pending_q;
-    if (take) begin
-      pending_d[take_idx] = 1'b0;
+    for (int unsigned g = 0; g < Groups; g++) begin
+      for (int unsigned i = 0; i < GroupW; i++) begin
+        if (take && group_q[g] && take_bit[i]) begin
+          pending_d[g*GroupW+i] = 1'b0;
+        end
+      end
     end
     for (int unsigned r = 0; r < Rows; r++) begin
       for (int unsigned c = 0; c < Columns; c++) begin
@@ -160,7 +190,7 @@ module swl_prio_select_decisions
   always_comb begin
     pending_decision = '0;
     pending_decision.ctx = ctx_t'(take_idx);
-    pending_decision.status = error_q[take_idx] ? StatusError : StatusDefault;
+    pending_decision.status = take_error ? StatusError : StatusDefault;
   end
 
   // Output register
@@ -193,6 +223,7 @@ module swl_prio_select_decisions
   `SWL_ASSERT(TakePending, take |-> pending_q[take_idx])
   `SWL_ASSERT(ArrivalNotDeciding,
               arrival_valid_i |-> !outcome_valid_i || outcome_i.ctx != arrival_ctx_i)
-  `SWL_ASSERT(PendingServed, !outcome_valid_i && pending_q != '0 |-> take)
+  `SWL_ASSERT(PendingServed, !outcome_valid_i && group_valid_q && group_bits != '0 |-> take)
+  `SWL_ASSERT(GroupChosen, pending_q != '0 |-> group_valid)
 
 endmodule
