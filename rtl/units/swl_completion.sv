@@ -79,30 +79,45 @@ module swl_completion
     result_t result;
   } out_entry_t;
 
+  // Admissions are registered as they enter, so that the admitted context
+  // number drives only this copy, and a lookup is appended one cycle after
+  // its broadcast. Its decision comes many cycles later.
+  logic append_valid;
   id_t adm_id;
   id_t decision_id;
   tenant_idx_t adm_index;
-
-  assign adm_id = adm_i.ctx[IdW-1:0];
-  assign decision_id = decision_i.ctx[IdW-1:0];
-  assign adm_index = adm_i.tenant[TenantIdxW-1:0];
-
-  // Lookup information, written at admission and read with the decision
-
   info_t adm_info;
   info_t info;
 
-  assign adm_info.tag = adm_i.tag;
-  assign adm_info.tenant = adm_i.tenant;
-  assign adm_info.family = adm_i.family;
-  assign adm_info.bank = adm_i.bank;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      append_valid <= 1'b0;
+    end else begin
+      append_valid <= adm_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (adm_valid_i) begin
+      adm_id <= adm_i.ctx[IdW-1:0];
+      adm_index <= adm_i.tenant[TenantIdxW-1:0];
+      adm_info.tag <= adm_i.tag;
+      adm_info.tenant <= adm_i.tenant;
+      adm_info.family <= adm_i.family;
+      adm_info.bank <= adm_i.bank;
+    end
+  end
+
+  assign decision_id = decision_i.ctx[IdW-1:0];
+
+  // Lookup information, written at append and read with the decision
 
   swl_ram_1r1w #(
       .Depth(C),
       .Width($bits(info_t))
   ) u_info_ram (
       .clk_i(clk_i),
-      .we_i(adm_valid_i),
+      .we_i(append_valid),
       .waddr_i(adm_id),
       .wdata_i(adm_info),
       .re_i(decision_valid_i),
@@ -184,7 +199,7 @@ module swl_completion
       set_id_q <= '0;
     end else begin
       for (int unsigned r = 0; r < Rows; r++) begin
-        clear_row_q[r] <= adm_valid_i && (adm_id[IdW-1:ColumnW] == RowW'(r));
+        clear_row_q[r] <= append_valid && (adm_id[IdW-1:ColumnW] == RowW'(r));
         set_row_q[r]   <= decision_valid_i && (decision_id[IdW-1:ColumnW] == RowW'(r));
       end
       for (int unsigned c = 0; c < Columns; c++) begin
@@ -257,14 +272,17 @@ module swl_completion
     end
   end
 
-  assign link_write = adm_valid_i && head_valid_q[adm_index];
+  assign link_write = append_valid && head_valid_q[adm_index];
 
   // Tenant choice. A tenant whose list was empty when its lookup was appended
   // is picked ahead of the round robin once, with the same limit as in
   // admission: never two early picks in a row while another tenant is ready.
+  // Readiness comes from flops only, the credit part from flags that tell
+  // whether the counter exceeds each possible reserved count.
 
   credit_t [T-1:0] credit_q;
   reserved_t [T-1:0] reserved_q;
+  logic [T-1:0][OutSlots:0] credit_above_q;
   logic [T-1:0] ready;
   logic grant_valid;
   logic [T-1:0] grant;
@@ -281,10 +299,11 @@ module swl_completion
   logic use_early;
   logic room;
   logic pick;
+  logic [T-1:0] pop;
 
   always_comb begin
     for (int unsigned t = 0; t < T; t++) begin
-      ready[t] = head_valid_q[t] && head_done_q[t] && (credit_q[t] > credit_t'(reserved_q[t]));
+      ready[t] = head_valid_q[t] && head_done_q[t] && credit_above_q[t][reserved_q[t]];
     end
   end
 
@@ -293,6 +312,7 @@ module swl_completion
   assign grant = use_early ? early_grant : rr_grant;
   assign grant_index = use_early ? early_index : rr_index;
   assign pick = grant_valid && room;
+  assign pop = pick ? grant : '0;
 
   swl_rr_arb #(
       .N(T)
@@ -321,10 +341,10 @@ module swl_completion
   always_comb begin
     early_d = early_q;
     for (int unsigned t = 0; t < T; t++) begin
-      if (adm_valid_i && (adm_index == tenant_idx_t'(t)) && !head_valid_q[t]) begin
+      if (append_valid && (adm_index == tenant_idx_t'(t)) && !head_valid_q[t]) begin
         early_d[t] = 1'b1;
       end
-      if (pick && grant[t]) begin
+      if (pop[t]) begin
         early_d[t] = 1'b0;
       end
     end
@@ -342,18 +362,28 @@ module swl_completion
     end
   end
 
-  // List update. Only the picked tenant pops, so one link read serves every
-  // tenant.
-  id_t  pick_head;
-  id_t  pick_next;
-  logic pick_next_done;
-  logic pick_next_last;
+  // List update. Every tenant forms its state after a pop and without one
+  // before the grant is known, and the grant only selects. The RAM addresses
+  // are taken from the granted tenant by an AND-OR over the grant bits.
+  logic [T-1:0] next_last;
+  logic [T-1:0] link_wanted;
+  id_t pick_head;
+  id_t pick_next;
 
-  assign pick_head = head_q[grant_index];
-  assign pick_next = next_now[grant_index];
-  assign pick_next_done = next_done_now[grant_index];
-  assign pick_next_last = (pick_next == tail_q[grant_index]);
-  assign link_read = pick && next_valid_q[grant_index] && !pick_next_last;
+  always_comb begin
+    pick_head = '0;
+    pick_next = '0;
+    for (int unsigned t = 0; t < T; t++) begin
+      next_last[t]   = (next_now[t] == tail_q[t]);
+      link_wanted[t] = next_valid_q[t] && !next_last[t];
+      if (grant[t]) begin
+        pick_head |= head_q[t];
+        pick_next |= next_now[t];
+      end
+    end
+  end
+
+  assign link_read = ((pop & link_wanted) != '0);
 
   swl_ram_1r1w #(
       .Depth(C),
@@ -381,20 +411,18 @@ module swl_completion
 
     for (int unsigned t = 0; t < T; t++) begin
       logic append;
-      logic pop;
 
-      append = adm_valid_i && (adm_index == tenant_idx_t'(t));
-      pop = pick && grant[t];
+      append = append_valid && (adm_index == tenant_idx_t'(t));
 
       if (decision_valid_i && head_valid_q[t] && (decision_id == head_q[t])) begin
         head_done_d[t] = 1'b1;
       end
 
-      if (pop) begin
+      if (pop[t]) begin
         if (next_valid_q[t]) begin
-          head_d[t] = pick_next;
-          head_done_d[t] = pick_next_done;
-          if (pick_next_last) begin
+          head_d[t] = next_now[t];
+          head_done_d[t] = next_done_now[t];
+          if (next_last[t]) begin
             next_valid_d[t] = append;
             next_done_d[t] = 1'b0;
             next_d[t] = adm_id;
@@ -560,6 +588,7 @@ module swl_completion
   logic credit_over;
   credit_t [T-1:0] credit_d;
   reserved_t [T-1:0] reserved_d;
+  logic [T-1:0][OutSlots:0] credit_above_d;
 
   if (T < MaxTenants) begin : gen_credit_check
     assign credit_known = (credit_tenant_i < tenant_t'(T));
@@ -586,8 +615,19 @@ module swl_completion
     if (credit_take) begin
       credit_d[credit_index] = credit_over ? credit_t'(CreditMax) : credit_sum[CreditCountW-1:0];
     end
-    if (pick) begin
-      reserved_d[grant_index] = reserved_d[grant_index] + reserved_t'(1);
+    for (int unsigned t = 0; t < T; t++) begin
+      if (pop[t]) begin
+        reserved_d[t] = reserved_d[t] + reserved_t'(1);
+      end
+    end
+  end
+
+  // The flags see the new counter, so a credit can be used in the next cycle
+  always_comb begin
+    for (int unsigned t = 0; t < T; t++) begin
+      for (int unsigned k = 0; k <= OutSlots; k++) begin
+        credit_above_d[t][k] = (credit_d[t] > credit_t'(k));
+      end
     end
   end
 
@@ -595,11 +635,13 @@ module swl_completion
     if (!rst_ni) begin
       credit_ready_q <= 1'b0;
       credit_q <= '0;
+      credit_above_q <= '0;
       reserved_q <= '0;
       credit_overflow_o <= '0;
     end else begin
       credit_ready_q <= 1'b1;
       credit_q <= credit_d;
+      credit_above_q <= credit_above_d;
       reserved_q <= reserved_d;
       credit_overflow_o.valid <= credit_take && credit_over;
       if (credit_take && credit_over) begin
@@ -623,7 +665,7 @@ module swl_completion
   `SWL_ASSERT_KNOWN(AdmValidKnown, adm_valid_i)
   `SWL_ASSERT(ResultReservedZero, m_result_tvalid_o |-> m_result_tdata_o.reserved == '0)
   `SWL_ASSERT(DecisionStatus, decision_valid_i |-> decision_i.status != StatusMiss)
-  `SWL_ASSERT(DecisionNotAdmitted, decision_valid_i && adm_valid_i |-> decision_id != adm_id)
+  `SWL_ASSERT(DecisionNotAdmitted, decision_valid_i && append_valid |-> decision_id != adm_id)
   `SWL_ASSERT(ReadKnown, read_valid_q && !read_bypass_q |-> !$isunknown(result_rdata))
   `SWL_ASSERT(LinkKnown, refill_valid_q |-> !$isunknown(link_rdata))
   `SWL_ASSERT(LinkNotWrittenWhenRead, link_read && link_write |-> pick_next != tail_q[adm_index])
@@ -643,7 +685,7 @@ module swl_completion
     if (!rst_ni) begin
       sim_decided_q <= '0;
     end else begin
-      if (adm_valid_i) begin
+      if (append_valid) begin
         sim_decided_q[adm_id] <= 1'b0;
       end
       if (decision_valid_i) begin
@@ -671,6 +713,8 @@ module swl_completion
     `SWL_ASSERT(RefillHasNext,
                 refill_valid_q && refill_tenant_q == tenant_idx_t'(t) |-> next_valid_q[t])
     `SWL_ASSERT(ReservedCovered, credit_q[t] >= credit_t'(reserved_q[t]))
+    `SWL_ASSERT(CreditFlagMatches,
+                credit_above_q[t][reserved_q[t]] == (credit_q[t] > credit_t'(reserved_q[t])))
   end
 
   // Statistics: head decided with every credit taken
