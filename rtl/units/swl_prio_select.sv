@@ -179,6 +179,8 @@ module swl_prio_select
   logic [C-1:0] sent_q;
   logic [C-1:0] sent_d;
   ctx_idx_t sent_idx;
+  logic fresh_now;
+  logic idle_now;
 
   logic [1:0] release_valid_q;
   ctx_t [1:0] release_ctx_q;
@@ -471,8 +473,6 @@ module swl_prio_select
   logic s1_write_idle_q;
   logic sent_write_q;
   ctx_idx_t sent_write_idx_q;
-  logic fresh_now;
-  logic idle_now;
 
   assign sent_idx = sent_ctx_i[CtxIdxW-1:0];
 
