@@ -147,7 +147,16 @@ The fixed path with no queueing, counted in clock cycles:
 
 This gives 12 cycles from request to AR and 8 from the last needed R beat to
 the result, which leaves 4 of the 24 allowed by the latency target for
-arbitration.
+arbitration. The round leaves one cycle after ``cand_valid`` when the budget
+of the lookup's tenant and bank is at least ``NB``, which the target
+assumes. With a smaller budget, and behind such a lookup without a gap, it
+takes two (see Priority select).
+
+Three arbiters can hold a lookup back. Admission and the result output each
+serve a tenant that was idle ahead of their round robin, so a lookup of the
+only such tenant waits for at most one admission and one result of other
+tenants (the bounds are in Admission and Completion). That leaves two of the
+four cycles for the scheduler's deficit round robin and AR queue.
 
 Deficit round robin
 -------------------
@@ -212,6 +221,29 @@ the context that ``swl_free_list`` holds ready, update the counters and
 register the broadcast. A request accepted in cycle 0 is broadcast in
 cycle 2, and one tenant can be admitted on consecutive cycles.
 
+Round robin alone makes a tenant that has been idle wait behind every
+eligible tenant between the pointer and itself, up to ``T - 1`` admissions.
+A lookup that finds its tenant's queue empty therefore marks the tenant, and
+a second ``swl_rr_arb`` over the marked eligible tenants picks ahead of the
+pointer. The mark is cleared when the tenant is admitted, so each idle period
+buys one early turn. An early pick never follows another early pick while an
+unmarked tenant is eligible, so backlogged tenants keep at least every other
+admission and nobody starves. This gives two bounds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - tenant
+     - admissions of other tenants ahead of it, at most
+   * - marked, with ``E`` other marked tenants eligible
+     - 2E + 1 (one when it is the only marked tenant)
+   * - unmarked
+     - 2T - 1
+
+For example, with 15 tenants backlogged a lookup of the sixteenth tenant
+waits for at most one other admission, where round robin alone allowed 15.
+Both bounds count admissions while the tenant stays eligible.
+
 The pool is ``C`` minus the sum over the tenants of the larger of guarantee
 and charged count. The sum is a wide adder, so we build it over two register
 stages. A stale pool is safe while no guarantee rises. A guarantee charge is
@@ -235,17 +267,32 @@ every shared charge against the exact pool.
    * - charged and shared counts, in-flight count per tenant and bank
      - 10 bits each
      - admission and release
+   * - early marks
+     - 16 flops
+     - request / admission
    * - owed bubbles
      - 15 bits
      - every cycle
 
-Releases are registered as they enter. In the next cycle both records are
-read, the counters are decremented and the contexts go back to the free
-list, so ``bank_busy`` and ``idle`` follow a release by one cycle. Bubble
-pulses add to the owed count. Nothing is admitted while it is non-zero, and
-every cycle without an admission takes one off. That includes the cycle in
-which the pulse arrives, because that empty slot still reaches the
-requester. An assertion checks that the count never saturates.
+The record of an admitted context is written one cycle after the admission.
+The context number is decoded into a row (``C / 32`` rows) and a column (32
+columns) and both are registered, together with a copy of the record per
+row, so no flop drives all 512 records. A release of that context comes
+many cycles later.
+
+Releases are registered as they enter and go to the free list. In the next
+cycle both records are read and registered, and in the cycle after that the
+counters are decremented. ``idle`` therefore follows a release by one cycle
+and ``bank_busy`` by two. A decrement that comes one cycle late only holds a
+context back for that cycle. An admission is counted in its own cycle, so the
+next cycle's eligibility sees it. Each counter is formed both with and
+without the admission from the returns, which are known early, and the grant
+only selects between the two.
+
+Bubble pulses add to the owed count. Nothing is admitted while it is
+non-zero, and every cycle without an admission takes one off. That includes
+the cycle in which the pulse arrives, because that empty slot still reaches
+the requester. An assertion checks that the count never saturates.
 
 Completion
 ~~~~~~~~~~
@@ -280,15 +327,41 @@ takes the result from the write port, because a 1R1W read of the address
 being written returns unknown data. The result enters the output register in
 cycle 2, and TVALID rises in cycle 3.
 
+Admissions are registered as they enter, so that the admitted context
+number drives only that copy, and a lookup is appended to its list and its
+information written one cycle after the broadcast. Its decision comes many
+cycles later.
+
 Each tenant keeps the head, next and tail of its order list in flops, with a
-decided flag for the head. A tenant is ready when its head is decided and
-its credit counter exceeds the number of its results already picked and not
-yet sent. One ready tenant is picked per cycle in round-robin order. On a
-pop, next becomes the head and its decided flag is read from the flag
-vector. The link of the new head is read in the same cycle and lands one
-cycle later, where it is used straight from the RAM output if the tenant is
-picked again. When the new head is the tail, the lookup appended in that
-cycle, if any, becomes next without a link read.
+decided flag for the head and one for next. A decision sets the flag of the
+head or next entry that it names. A tenant is ready when its head is decided
+and its credit counter exceeds the number of its results already picked and
+not yet sent. The credit part comes from four flags per tenant, set when the
+counter exceeds 0, 1, 2 and 3, which are formed from the next counter value
+and selected by the reserved count, so readiness is read from flops. One
+ready tenant is picked per cycle. Every tenant forms its list state both
+after a pop and without one before the grant is known, and the grant bits
+only select, with the RAM addresses taken by AND-OR over them. On a pop, next and its
+flag become the head. The link of the new head is read in the same cycle and
+lands one cycle later, where it is used straight from the RAM output if the
+tenant is picked again. Its decided flag is read from the flag vector at that
+point, beside the arbiter rather than behind it, so nothing after the pick
+indexes a per-context vector. When the new head is the tail, the lookup
+appended in that cycle, if any, becomes next without a link read.
+
+The per-context decided flags are read only by that refill. Both writes land
+one cycle late from a registered row and column decode, as in admission, so
+the refill also compares its context with the decision of the current and
+the previous cycle. A clear at admission lands long before the context can
+come up by a refill.
+
+The pick is round robin, with the same early turn as admission: a tenant
+whose list was empty when a lookup was appended is marked, a marked ready
+tenant is picked ahead of the pointer, and two early picks never follow each
+other while an unmarked tenant is ready. The bounds of the admission table
+hold here, counted in picks of other tenants while the tenant stays ready.
+A result of a tenant that had nothing else in flight therefore waits for at
+most one pick of another tenant.
 
 A picked result passes a read stage, a two-entry spare FIFO and the output
 register. A pick is allowed while these hold fewer than three results, so
@@ -349,11 +422,21 @@ Priority select holds the state of every context from its candidate vector
 to its release. A lookup of a disabled tenant is decided ERROR at arrival,
 and a lookup without candidates is decided DEFAULT. Neither makes a read.
 Any other lookup writes its candidates, budget, family, bank and the end of
-its first round into the candidate RAM. Its first round, the first
-``budget`` candidates counted from slot 0, is presented in the next cycle.
-A budget of zero acts as one. We form rounds with a prefix popcount over the
-candidate vector. A round is then a run of consecutive candidates, and the
-requested set is kept as one count, the frontier.
+its first round into the candidate RAM. Its first round is the first
+``budget`` candidates counted from slot 0. A budget of zero acts as one. We
+form rounds with a prefix popcount over the candidate vector. A round is
+then a run of consecutive candidates, and the requested set is kept as one
+count, the frontier.
+
+The prefix popcount and the budget select do not fit in the arrival cycle
+together, so they get a late stage of their own, which also writes the
+candidate RAM. When the budget of the lookup's tenant and bank is at least
+``NB`` (a registered flag per tenant and bank), every candidate is in the
+first round, and the round is presented in the cycle after the arrival
+without waiting for the count. Otherwise the round comes from the late
+stage, one cycle later. An arrival right behind a late one also takes the
+late stage, so rounds keep their order and one still leaves per cycle. The
+first cycle without an arrival ends such a run.
 
 Outcomes pass through a two-stage read-modify-write pipeline. Stage 0 reads
 the candidate RAM and the state RAM of the outcome's context. Stage 1 adds
@@ -375,7 +458,7 @@ the last write instead.
      - written by
    * - candidate RAM, ``C`` x 46
      - candidates, first frontier, budget, family, bank
-     - arrival
+     - late stage
    * - state RAM, ``C`` x 78
      - resolved vector, frontier, decided, best slot, status, length, next hop
      - stage 1
@@ -385,22 +468,54 @@ the last write instead.
    * - pending decisions, ``C`` x 2 flops
      - lookup decided at arrival and not yet output, ERROR or DEFAULT
      - arrival, decision output
+   * - further rounds, ``C`` x 47 RAM and 3 x 47 flops
+     - rounds waiting for a cycle without an arrival
+     - stage 1, round output
+   * - waiting arrivals, 16 x 47 flops
+     - first rounds that met a stalled round register
+     - arrival, round output
 
-An arrival round always takes the round register. A next round takes it
-when no arrival does. Otherwise the next round waits in a 16-entry queue and
-pulses ``hold_req``. The bubble comes back about eight cycles later as a
-cycle without an arrival, and the oldest queued round leaves in it. Every
-queued round has its own bubble on the way, so the queue holds at most
-about eight rounds while ``round_ready`` is high. An assertion checks that
-it never overflows.
+An arrival round takes the round register whenever the register is free. A
+further round takes it when no arrival does. Otherwise the further round
+waits and pulses ``hold_req``, and the bubble comes back about eight cycles
+later as a cycle without an arrival, in which the oldest waiting round
+leaves. A context has at most one round waiting, so further rounds wait in a
+``C``-entry RAM queue that cannot overflow, whatever ``round_ready`` does. A
+three-entry buffer in front of the RAM takes the RAM read and a round that
+finds the RAM empty in the same cycle. Reads run ahead of the buffer so that
+it is never empty while the RAM holds rounds, because a bubble that finds
+nothing to send is lost.
+
+An arrival that meets a stalled round register waits in a 16-entry flop
+queue and also pulses ``hold_req``. Waiting arrivals leave ahead of further
+rounds. The scheduler keeps ``round_ready`` high, so at the top level this
+queue stays empty, but the unit keeps its contract for any ``round_ready``.
+A lookup admitted in cycle 0 arrives in cycle 6, and a pulse stops admission
+from the next cycle on, so up to seven arrivals can follow a pulse. Once nine
+arrivals wait we therefore pulse in every cycle, which keeps admission
+stopped and leaves room for those seven. The owed pulses of waiting rounds
+wait meanwhile. The hold level is a parameter of the front pipeline depth,
+and an assertion checks that the queue never overflows.
 
 A decision from stage 1 always takes the decision register. A lookup decided
 at arrival sets a pending bit instead, and pending decisions leave in cycles
-without a stage 1 decision. We pick them round robin over groups of 32
-contexts and then lowest first within the group. While outcomes keep
+without a stage 1 decision. A round robin over the groups of 32 contexts
+with a pending bit chooses a group into a register, and in the next cycle
+the lowest pending context of that group leaves. Context and status are
+taken from the group by AND-OR over its bits, so no context number selects
+out of a flag vector. While outcomes keep
 deciding lookups, pending decisions can pile up well beyond what a small
 queue would hold. One bit per context bounds them by the context count
 without any backpressure.
+
+The flags are written one cycle late from a registered row and column
+decode of the context number, as in admission. Each read compares its
+context with the write still on its way: the fresh flag at stage 0 with the
+stage 1 write of the previous cycle, the idle flag at the sent pulse with
+the same write, and the sent flag at stage 1 with the sent pulse of the
+previous cycle. An arrival is never followed in the next cycle by an outcome
+or a sent pulse of its own context, so its writes need no compare. Pending
+decisions are set the same way, a cycle later than the arrival.
 
 Port 0 releases a context on its sent pulse when its idle flag is set. Port
 1 releases it from stage 1 when the last outcome makes it idle and it has
