@@ -115,6 +115,21 @@ module swl_prio_select
     return region;
   endfunction
 
+  // One flag out of C, read as an AND-OR over a row and column decode of the
+  // index. A mux tree would load each index bit with hundreds of cells.
+  function automatic logic flag_read(logic [C-1:0] flags, ctx_idx_t index);
+    logic [Columns-1:0] column;
+    logic [Rows-1:0] row_hit;
+    for (int unsigned c = 0; c < Columns; c++) begin
+      column[c] = (index[ColumnW-1:0] == ColumnW'(c));
+    end
+    for (int unsigned r = 0; r < Rows; r++) begin
+      row_hit[r] = ((flags[r*Columns+:Columns] & column) != '0) &&
+          (index[CtxIdxW-1:ColumnW] == RowW'(r));
+    end
+    return row_hit != '0;
+  endfunction
+
   // Number of slots in a region, which always starts at slot 0
   function automatic count_t region_end(vec_t region);
     vec_t   last;
@@ -557,14 +572,18 @@ module swl_prio_select
 
   // Reads with the write still on its way. An arrival is never followed by
   // an outcome or a sent pulse of its context in the next cycle.
-  assign fresh_now = fresh_q[outcome_idx] && !(s1_write_q && (s1_write_idx_q == outcome_idx));
-  assign idle_now = (s1_write_q && (s1_write_idx_q == sent_idx)) ? s1_write_idle_q :
-      idle_q[sent_idx];
+  assign fresh_now = flag_read(
+      fresh_q, outcome_idx
+  ) && !(s1_write_q && (s1_write_idx_q == outcome_idx));
+  assign idle_now = (s1_write_q && (s1_write_idx_q == sent_idx)) ? s1_write_idle_q : flag_read(
+      idle_q, sent_idx
+  );
 
   // Releases. A sent pulse in the same cycle as the last outcome is seen by
   // stage 1 only, so port 1 releases that context and port 0 does not.
-  assign sent_seen = sent_q[s1_idx] || (sent_write_q && (sent_write_idx_q == s1_idx)) ||
-      (sent_valid_i && (sent_ctx_i == s1_q.ctx));
+  assign sent_seen = flag_read(
+      sent_q, s1_idx
+  ) || (sent_write_q && (sent_write_idx_q == s1_idx)) || (sent_valid_i && (sent_ctx_i == s1_q.ctx));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
