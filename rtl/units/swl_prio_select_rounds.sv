@@ -35,7 +35,8 @@ module swl_prio_select_rounds
   localparam int unsigned C = Cfg.num_ctx;
   localparam int unsigned IdW = $clog2(C);
   localparam int unsigned StoreCountW = $clog2(C + 1);
-  localparam int unsigned BufferDepth = 3;
+  localparam int unsigned BufferDepth = 4;
+  localparam int unsigned BufferPtrW = $clog2(BufferDepth);
   localparam int unsigned BufferCountW = $clog2(BufferDepth + 1);
   localparam int unsigned RoundW = $bits(round_req_t);
 
@@ -59,7 +60,6 @@ module swl_prio_select_rounds
 
   logic next_push;
   round_req_t [BufferDepth-1:0] buffer_q;
-  round_req_t [BufferDepth-1:0] buffer_d;
   logic [BufferCountW-1:0] buffer_count_q;
   logic buffer_valid;
   logic buffer_pop;
@@ -140,7 +140,7 @@ module swl_prio_select_rounds
   );
 
   // Waiting further rounds. A context has at most one round waiting, so the
-  // RAM never fills. The buffer in front of it takes the RAM read and a round
+  // RAM never fills. The four-entry buffer in front of it takes the RAM read and a round
   // that finds the RAM empty in the same cycle. Reads run ahead so that the
   // buffer is never empty while the RAM holds rounds, because a bubble that
   // found nothing to send would be lost.
@@ -182,39 +182,37 @@ module swl_prio_select_rounds
     end
   end
 
-  // Buffer, head in entry 0. The RAM data is older than a bypassed round.
-  always_comb begin
-    logic [BufferCountW:0] fill;
-    buffer_d = buffer_q;
-    if (buffer_pop) begin
-      for (int unsigned i = 0; i + 1 < BufferDepth; i++) begin
-        buffer_d[i] = buffer_q[i+1];
-      end
-    end
-    fill = (BufferCountW + 1)'(buffer_count_q) - (BufferCountW + 1)'(buffer_pop);
-    if (store_read_q) begin
-      buffer_d[fill[BufferCountW-1:0]] = round_req_t'(store_rdata);
-      fill = fill + (BufferCountW + 1)'(1);
-    end
-    if (store_bypass) begin
-      buffer_d[fill[BufferCountW-1:0]] = next_i;
-    end
-  end
+  // Buffer, a ring so that a pop moves only the read pointer. The RAM data is
+  // older than a bypassed round.
+  logic [BufferPtrW-1:0] buffer_rd_q;
+  logic [BufferPtrW-1:0] buffer_wr_q;
+  logic [BufferPtrW-1:0] bypass_slot;
+
+  assign bypass_slot = buffer_wr_q + BufferPtrW'(store_read_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       buffer_count_q <= '0;
+      buffer_rd_q <= '0;
+      buffer_wr_q <= '0;
     end else begin
       buffer_count_q <= BufferCountW'(buffer_after_pop + (BufferCountW + 1)'(store_bypass));
+      buffer_rd_q <= buffer_rd_q + BufferPtrW'(buffer_pop);
+      buffer_wr_q <= bypass_slot + BufferPtrW'(store_bypass);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    buffer_q <= buffer_d;
+    if (store_read_q) begin
+      buffer_q[buffer_wr_q] <= round_req_t'(store_rdata);
+    end
+    if (store_bypass) begin
+      buffer_q[bypass_slot] <= next_i;
+    end
   end
 
   assign buffer_valid = (buffer_count_q != '0);
-  assign buffer_head  = buffer_q[0];
+  assign buffer_head  = buffer_q[buffer_rd_q];
 
   // Bubble requests. Every waiting round asks for one, and while the arrival
   // queue is at the hold level we ask in every cycle to keep admission
