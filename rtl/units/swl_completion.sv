@@ -72,6 +72,14 @@ module swl_completion
     tenant_t tenant;
     family_e family;
     logic bank;
+  } admitted_t;
+
+  typedef struct packed {
+    tag_t tag;
+    tenant_t tenant;
+    family_e family;
+    logic default_valid;
+    nexthop_t default_nexthop;
   } info_t;
 
   typedef struct packed {
@@ -86,7 +94,7 @@ module swl_completion
   id_t adm_id;
   id_t decision_id;
   tenant_idx_t adm_index;
-  info_t adm_info;
+  admitted_t adm_info;
   info_t info;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -110,7 +118,30 @@ module swl_completion
 
   assign decision_id = decision_i.ctx[IdW-1:0];
 
-  // Lookup information, written at append and read with the decision
+  // Lookup information, written at append and read with the decision. The
+  // default route of the lookup's bank is looked up here rather than at the
+  // decision, which leaves the RAM output a short path. A bank in use cannot
+  // be written, so the route is the one in force at the decision.
+  info_t append_info;
+
+  always_comb begin
+    append_info.tag = adm_info.tag;
+    append_info.tenant = adm_info.tenant;
+    append_info.family = adm_info.family;
+    append_info.default_valid = 1'b0;
+    append_info.default_nexthop = '0;
+    for (int unsigned t = 0; t < T; t++) begin
+      for (int unsigned b = 0; b < 2; b++) begin
+        for (int unsigned f = 0; f < 2; f++) begin
+          if ((adm_index == tenant_idx_t'(t)) && (adm_info.bank == b[0]) &&
+              (adm_info.family == family_e'(f))) begin
+            append_info.default_valid |= default_valid_i[t][b][f];
+            append_info.default_nexthop |= default_nexthop_i[t][b][f];
+          end
+        end
+      end
+    end
+  end
 
   swl_ram_1r1w #(
       .Depth(C),
@@ -119,7 +150,7 @@ module swl_completion
       .clk_i(clk_i),
       .we_i(append_valid),
       .waddr_i(adm_id),
-      .wdata_i(adm_info),
+      .wdata_i(append_info),
       .re_i(decision_valid_i),
       .raddr_i(decision_id),
       .rdata_o(info)
@@ -131,8 +162,6 @@ module swl_completion
   decision_t decision_q;
   id_t decision_id_q;
   result_t result_wdata;
-  tenant_idx_t info_index;
-  logic default_hit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -149,8 +178,6 @@ module swl_completion
   end
 
   assign decision_id_q = decision_q.ctx[IdW-1:0];
-  assign info_index = info.tenant[TenantIdxW-1:0];
-  assign default_hit = default_valid_i[info_index][info.bank][info.family];
 
   always_comb begin
     result_wdata = '0;
@@ -167,9 +194,9 @@ module swl_completion
         result_wdata.status = StatusError;
       end
       default: begin
-        if (default_hit) begin
+        if (info.default_valid) begin
           result_wdata.status  = StatusDefault;
-          result_wdata.nexthop = default_nexthop_i[info_index][info.bank][info.family];
+          result_wdata.nexthop = info.default_nexthop;
         end else begin
           result_wdata.status = StatusMiss;
         end
@@ -257,7 +284,24 @@ module swl_completion
   logic link_write;
   logic link_read;
 
-  assign refill_done = decided_q[link_rdata] || (set_valid_q && (set_id_q == link_rdata)) ||
+  // One flag out of C, read as an AND-OR over a row and column decode of the
+  // index, which keeps the load on each index bit small
+  function automatic logic flag_read(logic [C-1:0] flags, id_t index);
+    logic [Columns-1:0] column;
+    logic [Rows-1:0] row_hit;
+    for (int unsigned c = 0; c < Columns; c++) begin
+      column[c] = (index[ColumnW-1:0] == ColumnW'(c));
+    end
+    for (int unsigned r = 0; r < Rows; r++) begin
+      row_hit[r] = ((flags[r*Columns+:Columns] & column) != '0) &&
+          (index[IdW-1:ColumnW] == RowW'(r));
+    end
+    return row_hit != '0;
+  endfunction
+
+  assign refill_done = flag_read(
+      decided_q, link_rdata
+  ) || (set_valid_q && (set_id_q == link_rdata)) ||
       (decision_valid_i && (decision_id == link_rdata));
 
   always_comb begin
@@ -591,17 +635,37 @@ module swl_completion
   logic [T-1:0][OutSlots:0] credit_above_d;
 
   if (T < MaxTenants) begin : gen_credit_check
-    assign credit_known = (credit_tenant_i < tenant_t'(T));
+    assign credit_known = (credit_tenant_q < tenant_t'(T));
   end else begin : gen_no_credit_check
     assign credit_known = 1'b1;
   end
 
+  // Credit transfers are registered on entry and counted one cycle later
+  logic credit_valid_q;
+  tenant_t credit_tenant_q;
+  logic [CreditW-1:0] credit_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_valid_q <= 1'b0;
+    end else begin
+      credit_valid_q <= credit_valid_i && credit_ready_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (credit_valid_i && credit_ready_q) begin
+      credit_tenant_q <= credit_tenant_i;
+      credit_count_q  <= credit_count_i;
+    end
+  end
+
   assign credit_ready_o = credit_ready_q;
-  assign credit_take = credit_valid_i && credit_ready_q && credit_known;
-  assign credit_index = credit_tenant_i[TenantIdxW-1:0];
+  assign credit_take = credit_valid_q && credit_known;
+  assign credit_index = credit_tenant_q[TenantIdxW-1:0];
   assign out_index = out_q.result.tenant[TenantIdxW-1:0];
   assign credit_sent = handshake && (out_index == credit_index);
-  assign credit_sum = CreditSumW'(credit_q[credit_index]) + CreditSumW'(credit_count_i) -
+  assign credit_sum = CreditSumW'(credit_q[credit_index]) + CreditSumW'(credit_count_q) -
       CreditSumW'(credit_sent);
   assign credit_over = (credit_sum > CreditSumW'(CreditMax));
 
@@ -645,7 +709,7 @@ module swl_completion
       reserved_q <= reserved_d;
       credit_overflow_o.valid <= credit_take && credit_over;
       if (credit_take && credit_over) begin
-        credit_overflow_o.tenant <= credit_tenant_i;
+        credit_overflow_o.tenant <= credit_tenant_q;
       end
     end
   end
