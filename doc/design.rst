@@ -307,8 +307,8 @@ context in flops.
      - content
      - written / read
    * - info RAM
-     - tag, tenant, family, bank
-     - admission / decision
+     - tag, tenant, family, default route of the lookup's bank
+     - append / decision
    * - result RAM
      - ``result_t``
      - one cycle after the decision / pick
@@ -322,7 +322,9 @@ context in flops.
 A decision in cycle 0 reads the info RAM and sets the decided flag. In
 cycle 1 the result is formed and written. A DEFAULT decision becomes DEFAULT
 with the bank's next hop when the bank's default route is valid, and MISS
-otherwise. The tenant can be picked in that same cycle. The read stage then
+otherwise. The route is looked up at append and kept in the info RAM, which
+keeps the wide select off the RAM output. A bank in use cannot be written,
+so it is the route in force at the decision. The tenant can be picked in that same cycle. The read stage then
 takes the result from the write port, because a 1R1W read of the address
 being written returns unknown data. The result enters the output register in
 cycle 2, and TVALID rises in cycle 3.
@@ -366,7 +368,9 @@ most one pick of another tenant.
 A picked result passes a read stage, a two-entry spare FIFO and the output
 register. A pick is allowed while these hold fewer than three results, so
 the pick never depends on TREADY and one result per cycle is sustained.
-Credits are taken at the handshake.
+Credits are taken at the handshake. A credit transfer is registered as it
+enters and added one cycle later, so the input port drives nothing but that
+register.
 
 Hashing
 ~~~~~~~
@@ -468,7 +472,7 @@ the last write instead.
    * - pending decisions, ``C`` x 2 flops
      - lookup decided at arrival and not yet output, ERROR or DEFAULT
      - arrival, decision output
-   * - further rounds, ``C`` x 47 RAM and 3 x 47 flops
+   * - further rounds, ``C`` x 47 RAM and 4 x 47 flops
      - rounds waiting for a cycle without an arrival
      - stage 1, round output
    * - waiting arrivals, 16 x 47 flops
@@ -481,7 +485,7 @@ waits and pulses ``hold_req``, and the bubble comes back about eight cycles
 later as a cycle without an arrival, in which the oldest waiting round
 leaves. A context has at most one round waiting, so further rounds wait in a
 ``C``-entry RAM queue that cannot overflow, whatever ``round_ready`` does. A
-three-entry buffer in front of the RAM takes the RAM read and a round that
+four-entry ring in front of the RAM takes the RAM read and a round that
 finds the RAM empty in the same cycle. Reads run ahead of the buffer so that
 it is never empty while the RAM holds rounds, because a bubble that finds
 nothing to send is lost.
