@@ -623,6 +623,9 @@ module swl_completion
   // tenant and taken only at the handshake, so saturation sees the same
   // count as the consumer.
   logic credit_ready_q;
+  logic credit_valid_q;
+  tenant_t credit_tenant_q;
+  logic [CreditW-1:0] credit_count_q;
   logic credit_known;
   logic credit_take;
   tenant_idx_t credit_index;
@@ -641,9 +644,6 @@ module swl_completion
   end
 
   // Credit transfers are registered on entry and counted one cycle later
-  logic credit_valid_q;
-  tenant_t credit_tenant_q;
-  logic [CreditW-1:0] credit_count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
