@@ -160,6 +160,8 @@ module tb_swl_prio_select #(
   int strict_ctx = -1;
   int strict_wait;
   bit late_prev;
+  bit late_arrival;
+  bit arriving;
   int stall_left;
 
   // Coverage and accounting
@@ -428,15 +430,29 @@ module tb_swl_prio_select #(
       end
     end
 
-    // Waiting arrivals: one joins when the port is stalled, one leaves in a
-    // free cycle without an arrival
-    if (cand_valid && cand.enabled && cand.cand != '0) begin
+    // A first round leaves one cycle after its cand, or two with a budget
+    // below NB and behind such a lookup without a gap
+    arriving = late_arrival;
+    late_arrival = 1'b0;
+    if (cand_valid) begin
+      l = held[cand.ctx];
+      l.round_delay = (l.round_due && (l.budget < NB || late_prev)) ? 2 : 1;
+      late_prev = l.round_due && l.round_delay == 2;
+      if (l.round_due && l.round_delay == 1) arriving = 1'b1;
+      late_arrival = late_prev;
+    end else begin
+      late_prev = 1'b0;
+    end
+
+    // Waiting arrivals: a first round that reaches a stalled port waits, and
+    // one leaves in each free cycle without a first round arriving
+    if (arriving) begin
       if (round_valid && !round_ready) waiting_arrivals++;
     end else if (!(round_valid && !round_ready) && waiting_arrivals > 0) begin
       waiting_arrivals--;
     end
     if (waiting_arrivals > most_waiting) most_waiting = waiting_arrivals;
-    if (cand_valid) begin
+    if (arriving) begin
       check(waiting_arrivals <= WaitingMax, "admission held before the round queue fills",
             $sformatf("%0d arrivals waiting behind a stalled round port", waiting_arrivals));
     end
@@ -475,18 +491,12 @@ module tb_swl_prio_select #(
     end
 
     // Strict round latency applies only when no other round waits
-    // A first round leaves one cycle after its cand, or two with a budget
-    // below NB and behind such a lookup without a gap
     if (cand_valid) begin
       l = held[cand.ctx];
-      l.round_delay = (l.round_due && (l.budget < NB || late_prev)) ? 2 : 1;
-      late_prev = l.round_due && l.round_delay == 2;
       if (l.round_due && due_rounds == 1) begin
         strict_ctx = l.ctx;
         strict_wait = l.round_delay;
       end
-    end else begin
-      late_prev = 1'b0;
     end
 
     // Under long round stalls hold_req also keeps admission stopped, so those
