@@ -319,15 +319,15 @@ context in flops.
      - ``C`` flops
      - cleared at admission, set by the decision
 
-A decision in cycle 0 reads the info RAM and sets the decided flag. In
-cycle 1 the result is formed and written. A DEFAULT decision becomes DEFAULT
-with the bank's next hop when the bank's default route is valid, and MISS
+A decision in cycle 0 reads the info RAM and sets the decided flag. In cycle
+1 the result is formed and written. A DEFAULT decision becomes DEFAULT with
+the bank's next hop when the bank's default route is valid, and MISS
 otherwise. The route is looked up at append and kept in the info RAM, which
 keeps the wide select off the RAM output. A bank in use cannot be written,
-so it is the route in force at the decision. The tenant can be picked in that same cycle. The read stage then
-takes the result from the write port, because a 1R1W read of the address
-being written returns unknown data. The result enters the output register in
-cycle 2, and TVALID rises in cycle 3.
+so it is the route in force at the decision. The tenant can be picked in
+that same cycle. The read stage then takes the result from the write port,
+because a 1R1W read of the address being written returns unknown data. The
+result enters the output register in cycle 2, and TVALID rises in cycle 3.
 
 Admissions are registered as they enter, so that the admitted context
 number drives only that copy, and a lookup is appended to its list and its
@@ -343,13 +343,13 @@ counter exceeds 0, 1, 2 and 3, which are formed from the next counter value
 and selected by the reserved count, so readiness is read from flops. One
 ready tenant is picked per cycle. Every tenant forms its list state both
 after a pop and without one before the grant is known, and the grant bits
-only select, with the RAM addresses taken by AND-OR over them. On a pop, next and its
-flag become the head. The link of the new head is read in the same cycle and
-lands one cycle later, where it is used straight from the RAM output if the
-tenant is picked again. Its decided flag is read from the flag vector at that
-point, beside the arbiter rather than behind it, so nothing after the pick
-indexes a per-context vector. When the new head is the tail, the lookup
-appended in that cycle, if any, becomes next without a link read.
+only select, with the RAM addresses taken by AND-OR over them. On a pop,
+next and its flag become the head. The link of the new head is read in the
+same cycle and lands one cycle later, where it is used straight from the RAM
+output if the tenant is picked again. Its decided flag is read from the flag
+vector at that point, beside the arbiter rather than behind it, so nothing
+after the pick indexes a per-context vector. When the new head is the tail,
+the lookup appended in that cycle, if any, becomes next without a link read.
 
 The per-context decided flags are read only by that refill. Both writes land
 one cycle late from a registered row and column decode, as in admission, so
@@ -494,10 +494,11 @@ An arrival that meets a stalled round register waits in a 16-entry flop
 queue and also pulses ``hold_req``. Waiting arrivals leave ahead of further
 rounds. The scheduler keeps ``round_ready`` high, so at the top level this
 queue stays empty, but the unit keeps its contract for any ``round_ready``.
-A lookup admitted in cycle 0 arrives in cycle 6, and a pulse stops admission
-from the next cycle on, so up to seven arrivals can follow a pulse. Once nine
+A lookup admitted in cycle 0 reaches the round register in cycle 6, or 7
+through the late stage, and a pulse stops admission from the next cycle on,
+so up to eight first rounds can still come after a pulse. Once eight
 arrivals wait we therefore pulse in every cycle, which keeps admission
-stopped and leaves room for those seven. The owed pulses of waiting rounds
+stopped and leaves room for those eight. The owed pulses of waiting rounds
 wait meanwhile. The hold level is a parameter of the front pipeline depth,
 and an assertion checks that the queue never overflows.
 
@@ -507,10 +508,9 @@ without a stage 1 decision. A round robin over the groups of 32 contexts
 with a pending bit chooses a group into a register, and in the next cycle
 the lowest pending context of that group leaves. Context and status are
 taken from the group by AND-OR over its bits, so no context number selects
-out of a flag vector. While outcomes keep
-deciding lookups, pending decisions can pile up well beyond what a small
-queue would hold. One bit per context bounds them by the context count
-without any backpressure.
+out of a flag vector. While outcomes keep deciding lookups, pending
+decisions can pile up well beyond what a small queue would hold. One bit per
+context bounds them by the context count without any backpressure.
 
 The flags are written one cycle late from a registered row and column
 decode of the context number, as in admission. Each read compares its
