@@ -57,6 +57,10 @@ module swl_completion
   localparam int unsigned SpareDepth = 2;
   localparam int unsigned SpareCountW = $clog2(SpareDepth + 1);
   localparam int unsigned ReservedW = $clog2(OutSlots + 1);
+  localparam int unsigned ColumnW = 5;
+  localparam int unsigned Columns = 1 << ColumnW;
+  localparam int unsigned Rows = C / Columns;
+  localparam int unsigned RowW = $clog2(Rows);
 
   typedef logic [IdW-1:0] id_t;
   typedef logic [TenantIdxW-1:0] tenant_idx_t;
@@ -68,6 +72,14 @@ module swl_completion
     tenant_t tenant;
     family_e family;
     logic bank;
+  } admitted_t;
+
+  typedef struct packed {
+    tag_t tag;
+    tenant_t tenant;
+    family_e family;
+    logic default_valid;
+    nexthop_t default_nexthop;
   } info_t;
 
   typedef struct packed {
@@ -75,32 +87,70 @@ module swl_completion
     result_t result;
   } out_entry_t;
 
+  // Admissions are registered as they enter, so that the admitted context
+  // number drives only this copy, and a lookup is appended one cycle after
+  // its broadcast. Its decision comes many cycles later.
+  logic append_valid;
   id_t adm_id;
   id_t decision_id;
   tenant_idx_t adm_index;
-
-  assign adm_id = adm_i.ctx[IdW-1:0];
-  assign decision_id = decision_i.ctx[IdW-1:0];
-  assign adm_index = adm_i.tenant[TenantIdxW-1:0];
-
-  // Lookup information, written at admission and read with the decision
-
-  info_t adm_info;
+  admitted_t adm_info;
   info_t info;
 
-  assign adm_info.tag = adm_i.tag;
-  assign adm_info.tenant = adm_i.tenant;
-  assign adm_info.family = adm_i.family;
-  assign adm_info.bank = adm_i.bank;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      append_valid <= 1'b0;
+    end else begin
+      append_valid <= adm_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (adm_valid_i) begin
+      adm_id <= adm_i.ctx[IdW-1:0];
+      adm_index <= adm_i.tenant[TenantIdxW-1:0];
+      adm_info.tag <= adm_i.tag;
+      adm_info.tenant <= adm_i.tenant;
+      adm_info.family <= adm_i.family;
+      adm_info.bank <= adm_i.bank;
+    end
+  end
+
+  assign decision_id = decision_i.ctx[IdW-1:0];
+
+  // Lookup information, written at append and read with the decision. The
+  // default route of the lookup's bank is looked up here rather than at the
+  // decision, which leaves the RAM output a short path. A bank in use cannot
+  // be written, so the route is the one in force at the decision.
+  info_t append_info;
+
+  always_comb begin
+    append_info.tag = adm_info.tag;
+    append_info.tenant = adm_info.tenant;
+    append_info.family = adm_info.family;
+    append_info.default_valid = 1'b0;
+    append_info.default_nexthop = '0;
+    for (int unsigned t = 0; t < T; t++) begin
+      for (int unsigned b = 0; b < 2; b++) begin
+        for (int unsigned f = 0; f < 2; f++) begin
+          if ((adm_index == tenant_idx_t'(t)) && (adm_info.bank == b[0]) &&
+              (adm_info.family == family_e'(f))) begin
+            append_info.default_valid |= default_valid_i[t][b][f];
+            append_info.default_nexthop |= default_nexthop_i[t][b][f];
+          end
+        end
+      end
+    end
+  end
 
   swl_ram_1r1w #(
       .Depth(C),
       .Width($bits(info_t))
   ) u_info_ram (
       .clk_i(clk_i),
-      .we_i(adm_valid_i),
+      .we_i(append_valid),
       .waddr_i(adm_id),
-      .wdata_i(adm_info),
+      .wdata_i(append_info),
       .re_i(decision_valid_i),
       .raddr_i(decision_id),
       .rdata_o(info)
@@ -112,8 +162,6 @@ module swl_completion
   decision_t decision_q;
   id_t decision_id_q;
   result_t result_wdata;
-  tenant_idx_t info_index;
-  logic default_hit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -130,8 +178,6 @@ module swl_completion
   end
 
   assign decision_id_q = decision_q.ctx[IdW-1:0];
-  assign info_index = info.tenant[TenantIdxW-1:0];
-  assign default_hit = default_valid_i[info_index][info.bank][info.family];
 
   always_comb begin
     result_wdata = '0;
@@ -148,9 +194,9 @@ module swl_completion
         result_wdata.status = StatusError;
       end
       default: begin
-        if (default_hit) begin
+        if (info.default_valid) begin
           result_wdata.status  = StatusDefault;
-          result_wdata.nexthop = default_nexthop_i[info_index][info.bank][info.family];
+          result_wdata.nexthop = info.default_nexthop;
         end else begin
           result_wdata.status = StatusMiss;
         end
@@ -158,36 +204,73 @@ module swl_completion
     endcase
   end
 
-  // Decided flags, cleared at admission and set by the decision
+  // Decided flags, read only when a refill brings a context up to next. Both
+  // writes land one cycle late from a registered row and column decode, so
+  // that no flop drives all the flags, and the refill bypasses a decision that
+  // has not landed yet. An admission lands long before its refill.
   logic [C-1:0] decided_q;
+  logic [Rows-1:0] clear_row_q;
+  logic [Columns-1:0] clear_column_q;
+  logic [Rows-1:0] set_row_q;
+  logic [Columns-1:0] set_column_q;
+  logic set_valid_q;
+  id_t set_id_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_row_q <= '0;
+      clear_column_q <= '0;
+      set_row_q <= '0;
+      set_column_q <= '0;
+      set_valid_q <= 1'b0;
+      set_id_q <= '0;
+    end else begin
+      for (int unsigned r = 0; r < Rows; r++) begin
+        clear_row_q[r] <= append_valid && (adm_id[IdW-1:ColumnW] == RowW'(r));
+        set_row_q[r]   <= decision_valid_i && (decision_id[IdW-1:ColumnW] == RowW'(r));
+      end
+      for (int unsigned c = 0; c < Columns; c++) begin
+        clear_column_q[c] <= (adm_id[ColumnW-1:0] == ColumnW'(c));
+        set_column_q[c]   <= (decision_id[ColumnW-1:0] == ColumnW'(c));
+      end
+      set_valid_q <= decision_valid_i;
+      set_id_q <= decision_id;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       decided_q <= '0;
     end else begin
-      if (adm_valid_i) begin
-        decided_q[adm_id] <= 1'b0;
-      end
-      if (decision_valid_i) begin
-        decided_q[decision_id] <= 1'b1;
+      for (int unsigned r = 0; r < Rows; r++) begin
+        for (int unsigned c = 0; c < Columns; c++) begin
+          if (set_row_q[r] && set_column_q[c]) begin
+            decided_q[r*Columns+c] <= 1'b1;
+          end else if (clear_row_q[r] && clear_column_q[c]) begin
+            decided_q[r*Columns+c] <= 1'b0;
+          end
+        end
       end
     end
   end
 
   // Order lists. Each tenant keeps its head and the entry after it in flops,
-  // and the links behind them sit in a RAM. A pop reads the link of the new
-  // head, and the tenant's next entry is taken from the read data one cycle
-  // later, so a tenant can be picked again in that cycle.
+  // each with its decided flag, and the links behind them sit in a RAM. A pop
+  // reads the link of the new head, and the tenant's next entry is taken from
+  // the read data one cycle later, so a tenant can be picked again in that
+  // cycle.
   logic [T-1:0] head_valid_q;
   logic [T-1:0] head_done_q;
   id_t [T-1:0] head_q;
   logic [T-1:0] next_valid_q;
+  logic [T-1:0] next_done_q;
   id_t [T-1:0] next_q;
   id_t [T-1:0] tail_q;
   logic [T-1:0] head_valid_d;
   logic [T-1:0] head_done_d;
   id_t [T-1:0] head_d;
   logic [T-1:0] next_valid_d;
+  logic [T-1:0] next_done_d;
   id_t [T-1:0] next_d;
   id_t [T-1:0] tail_d;
   logic refill_valid_q;
@@ -195,37 +278,85 @@ module swl_completion
   logic refill_valid_d;
   tenant_idx_t refill_tenant_d;
   id_t [T-1:0] next_now;
+  logic [T-1:0] next_done_now;
   id_t link_rdata;
+  logic refill_done;
   logic link_write;
   logic link_read;
 
+  // One flag out of C, read as an AND-OR over a row and column decode of the
+  // index, which keeps the load on each index bit small
+  function automatic logic flag_read(logic [C-1:0] flags, id_t index);
+    logic [Columns-1:0] column;
+    logic [Rows-1:0] row_hit;
+    for (int unsigned c = 0; c < Columns; c++) begin
+      column[c] = (index[ColumnW-1:0] == ColumnW'(c));
+    end
+    for (int unsigned r = 0; r < Rows; r++) begin
+      row_hit[r] = ((flags[r*Columns+:Columns] & column) != '0) &&
+          (index[IdW-1:ColumnW] == RowW'(r));
+    end
+    return row_hit != '0;
+  endfunction
+
+  assign refill_done = flag_read(
+      decided_q, link_rdata
+  ) || (set_valid_q && (set_id_q == link_rdata)) ||
+      (decision_valid_i && (decision_id == link_rdata));
+
   always_comb begin
-    next_now = next_q;
-    if (refill_valid_q) begin
-      next_now[refill_tenant_q] = link_rdata;
+    for (int unsigned t = 0; t < T; t++) begin
+      if (refill_valid_q && (refill_tenant_q == tenant_idx_t'(t))) begin
+        next_now[t] = link_rdata;
+        next_done_now[t] = refill_done;
+      end else begin
+        next_now[t] = next_q[t];
+        next_done_now[t] = next_done_q[t] || (decision_valid_i && (decision_id == next_q[t]));
+      end
     end
   end
 
-  assign link_write = adm_valid_i && head_valid_q[adm_index];
+  assign link_write = append_valid && head_valid_q[adm_index];
 
-  // Tenant choice
+  // Tenant choice. A tenant whose list was empty when its lookup was appended
+  // is picked ahead of the round robin once, with the same limit as in
+  // admission: never two early picks in a row while another tenant is ready.
+  // Readiness comes from flops only, the credit part from flags that tell
+  // whether the counter exceeds each possible reserved count.
 
   credit_t [T-1:0] credit_q;
   reserved_t [T-1:0] reserved_q;
+  logic [T-1:0][OutSlots:0] credit_above_q;
   logic [T-1:0] ready;
   logic grant_valid;
   logic [T-1:0] grant;
   tenant_idx_t grant_index;
+  logic [T-1:0] rr_grant;
+  tenant_idx_t rr_index;
+  logic [T-1:0] early_q;
+  logic [T-1:0] early_d;
+  logic early_last_q;
+  logic [T-1:0] early_ready;
+  logic early_valid;
+  logic [T-1:0] early_grant;
+  tenant_idx_t early_index;
+  logic use_early;
   logic room;
   logic pick;
+  logic [T-1:0] pop;
 
   always_comb begin
     for (int unsigned t = 0; t < T; t++) begin
-      ready[t] = head_valid_q[t] && head_done_q[t] && (credit_q[t] > credit_t'(reserved_q[t]));
+      ready[t] = head_valid_q[t] && head_done_q[t] && credit_above_q[t][reserved_q[t]];
     end
   end
 
+  assign early_ready = ready & early_q;
+  assign use_early = early_valid && !(early_last_q && ((ready & ~early_q) != '0));
+  assign grant = use_early ? early_grant : rr_grant;
+  assign grant_index = use_early ? early_index : rr_index;
   assign pick = grant_valid && room;
+  assign pop = pick ? grant : '0;
 
   swl_rr_arb #(
       .N(T)
@@ -233,24 +364,70 @@ module swl_completion
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .req_i(ready),
-      .advance_i(pick),
+      .advance_i(pick && !use_early),
       .gnt_valid_o(grant_valid),
-      .gnt_o(grant),
-      .gnt_idx_o(grant_index)
+      .gnt_o(rr_grant),
+      .gnt_idx_o(rr_index)
   );
 
-  // List update. Only the picked tenant pops, so one link read and one read
-  // of the decided flags serve every tenant.
-  id_t  pick_head;
-  id_t  pick_next;
-  logic pick_next_done;
-  logic pick_next_last;
+  swl_rr_arb #(
+      .N(T)
+  ) u_early_arb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .req_i(early_ready),
+      .advance_i(pick && use_early),
+      .gnt_valid_o(early_valid),
+      .gnt_o(early_grant),
+      .gnt_idx_o(early_index)
+  );
 
-  assign pick_head = head_q[grant_index];
-  assign pick_next = next_now[grant_index];
-  assign pick_next_done = decided_q[pick_next] || (decision_valid_i && decision_id == pick_next);
-  assign pick_next_last = (pick_next == tail_q[grant_index]);
-  assign link_read = pick && next_valid_q[grant_index] && !pick_next_last;
+  always_comb begin
+    early_d = early_q;
+    for (int unsigned t = 0; t < T; t++) begin
+      if (append_valid && (adm_index == tenant_idx_t'(t)) && !head_valid_q[t]) begin
+        early_d[t] = 1'b1;
+      end
+      if (pop[t]) begin
+        early_d[t] = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      early_q <= '0;
+      early_last_q <= 1'b0;
+    end else begin
+      early_q <= early_d;
+      if (pick) begin
+        early_last_q <= use_early;
+      end
+    end
+  end
+
+  // List update. Every tenant forms its state after a pop and without one
+  // before the grant is known, and the grant only selects. The RAM addresses
+  // are taken from the granted tenant by an AND-OR over the grant bits.
+  logic [T-1:0] next_last;
+  logic [T-1:0] link_wanted;
+  id_t pick_head;
+  id_t pick_next;
+
+  always_comb begin
+    pick_head = '0;
+    pick_next = '0;
+    for (int unsigned t = 0; t < T; t++) begin
+      next_last[t]   = (next_now[t] == tail_q[t]);
+      link_wanted[t] = next_valid_q[t] && !next_last[t];
+      if (grant[t]) begin
+        pick_head |= head_q[t];
+        pick_next |= next_now[t];
+      end
+    end
+  end
+
+  assign link_read = ((pop & link_wanted) != '0);
 
   swl_ram_1r1w #(
       .Depth(C),
@@ -270,6 +447,7 @@ module swl_completion
     head_done_d = head_done_q;
     head_d = head_q;
     next_valid_d = next_valid_q;
+    next_done_d = next_done_now;
     next_d = next_now;
     tail_d = tail_q;
     refill_valid_d = link_read;
@@ -277,21 +455,20 @@ module swl_completion
 
     for (int unsigned t = 0; t < T; t++) begin
       logic append;
-      logic pop;
 
-      append = adm_valid_i && (adm_index == tenant_idx_t'(t));
-      pop = pick && grant[t];
+      append = append_valid && (adm_index == tenant_idx_t'(t));
 
       if (decision_valid_i && head_valid_q[t] && (decision_id == head_q[t])) begin
         head_done_d[t] = 1'b1;
       end
 
-      if (pop) begin
+      if (pop[t]) begin
         if (next_valid_q[t]) begin
-          head_d[t] = pick_next;
-          head_done_d[t] = pick_next_done;
-          if (pick_next_last) begin
+          head_d[t] = next_now[t];
+          head_done_d[t] = next_done_now[t];
+          if (next_last[t]) begin
             next_valid_d[t] = append;
+            next_done_d[t] = 1'b0;
             next_d[t] = adm_id;
           end
         end else begin
@@ -306,6 +483,7 @@ module swl_completion
           head_d[t] = adm_id;
         end else if (!next_valid_q[t]) begin
           next_valid_d[t] = 1'b1;
+          next_done_d[t] = 1'b0;
           next_d[t] = adm_id;
         end
       end
@@ -322,6 +500,7 @@ module swl_completion
       head_done_q <= '0;
       head_q <= '0;
       next_valid_q <= '0;
+      next_done_q <= '0;
       next_q <= '0;
       tail_q <= '0;
       refill_valid_q <= 1'b0;
@@ -331,6 +510,7 @@ module swl_completion
       head_done_q <= head_done_d;
       head_q <= head_d;
       next_valid_q <= next_valid_d;
+      next_done_q <= next_done_d;
       next_q <= next_d;
       tail_q <= tail_d;
       refill_valid_q <= refill_valid_d;
@@ -443,6 +623,9 @@ module swl_completion
   // tenant and taken only at the handshake, so saturation sees the same
   // count as the consumer.
   logic credit_ready_q;
+  logic credit_valid_q;
+  tenant_t credit_tenant_q;
+  logic [CreditW-1:0] credit_count_q;
   logic credit_known;
   logic credit_take;
   tenant_idx_t credit_index;
@@ -452,19 +635,37 @@ module swl_completion
   logic credit_over;
   credit_t [T-1:0] credit_d;
   reserved_t [T-1:0] reserved_d;
+  logic [T-1:0][OutSlots:0] credit_above_d;
 
   if (T < MaxTenants) begin : gen_credit_check
-    assign credit_known = (credit_tenant_i < tenant_t'(T));
+    assign credit_known = (credit_tenant_q < tenant_t'(T));
   end else begin : gen_no_credit_check
     assign credit_known = 1'b1;
   end
 
+  // Credit transfers are registered on entry and counted one cycle later
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_valid_q <= 1'b0;
+    end else begin
+      credit_valid_q <= credit_valid_i && credit_ready_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (credit_valid_i && credit_ready_q) begin
+      credit_tenant_q <= credit_tenant_i;
+      credit_count_q  <= credit_count_i;
+    end
+  end
+
   assign credit_ready_o = credit_ready_q;
-  assign credit_take = credit_valid_i && credit_ready_q && credit_known;
-  assign credit_index = credit_tenant_i[TenantIdxW-1:0];
+  assign credit_take = credit_valid_q && credit_known;
+  assign credit_index = credit_tenant_q[TenantIdxW-1:0];
   assign out_index = out_q.result.tenant[TenantIdxW-1:0];
   assign credit_sent = handshake && (out_index == credit_index);
-  assign credit_sum = CreditSumW'(credit_q[credit_index]) + CreditSumW'(credit_count_i) -
+  assign credit_sum = CreditSumW'(credit_q[credit_index]) + CreditSumW'(credit_count_q) -
       CreditSumW'(credit_sent);
   assign credit_over = (credit_sum > CreditSumW'(CreditMax));
 
@@ -478,8 +679,19 @@ module swl_completion
     if (credit_take) begin
       credit_d[credit_index] = credit_over ? credit_t'(CreditMax) : credit_sum[CreditCountW-1:0];
     end
-    if (pick) begin
-      reserved_d[grant_index] = reserved_d[grant_index] + reserved_t'(1);
+    for (int unsigned t = 0; t < T; t++) begin
+      if (pop[t]) begin
+        reserved_d[t] = reserved_d[t] + reserved_t'(1);
+      end
+    end
+  end
+
+  // The flags see the new counter, so a credit can be used in the next cycle
+  always_comb begin
+    for (int unsigned t = 0; t < T; t++) begin
+      for (int unsigned k = 0; k <= OutSlots; k++) begin
+        credit_above_d[t][k] = (credit_d[t] > credit_t'(k));
+      end
     end
   end
 
@@ -487,15 +699,17 @@ module swl_completion
     if (!rst_ni) begin
       credit_ready_q <= 1'b0;
       credit_q <= '0;
+      credit_above_q <= '0;
       reserved_q <= '0;
       credit_overflow_o <= '0;
     end else begin
       credit_ready_q <= 1'b1;
       credit_q <= credit_d;
+      credit_above_q <= credit_above_d;
       reserved_q <= reserved_d;
       credit_overflow_o.valid <= credit_take && credit_over;
       if (credit_take && credit_over) begin
-        credit_overflow_o.tenant <= credit_tenant_i;
+        credit_overflow_o.tenant <= credit_tenant_q;
       end
     end
   end
@@ -514,9 +728,8 @@ module swl_completion
   `SWL_ASSERT_KNOWN(DecisionValidKnown, decision_valid_i)
   `SWL_ASSERT_KNOWN(AdmValidKnown, adm_valid_i)
   `SWL_ASSERT(ResultReservedZero, m_result_tvalid_o |-> m_result_tdata_o.reserved == '0)
-  `SWL_ASSERT(DecisionOnce, decision_valid_i |-> !decided_q[decision_id])
   `SWL_ASSERT(DecisionStatus, decision_valid_i |-> decision_i.status != StatusMiss)
-  `SWL_ASSERT(DecisionNotAdmitted, decision_valid_i && adm_valid_i |-> decision_id != adm_id)
+  `SWL_ASSERT(DecisionNotAdmitted, decision_valid_i && append_valid |-> decision_id != adm_id)
   `SWL_ASSERT(ReadKnown, read_valid_q && !read_bypass_q |-> !$isunknown(result_rdata))
   `SWL_ASSERT(LinkKnown, refill_valid_q |-> !$isunknown(link_rdata))
   `SWL_ASSERT(LinkNotWrittenWhenRead, link_read && link_write |-> pick_next != tail_q[adm_index])
@@ -528,12 +741,44 @@ module swl_completion
   if (T < MaxTenants) begin : gen_adm_check
     `SWL_ASSERT(AdmTenantInRange, adm_valid_i |-> adm_i.tenant < tenant_t'(T))
   end
+`ifndef SYNTHESIS
+  // Decided flags without the write delay
+  logic [C-1:0] sim_decided_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sim_decided_q <= '0;
+    end else begin
+      if (append_valid) begin
+        sim_decided_q[adm_id] <= 1'b0;
+      end
+      if (decision_valid_i) begin
+        sim_decided_q[decision_id] <= 1'b1;
+      end
+    end
+  end
+
+  `SWL_ASSERT(DecisionOnce, decision_valid_i |-> !sim_decided_q[decision_id])
+  `SWL_ASSERT(
+      RefillDoneMatches,
+      refill_valid_q |-> refill_done == (sim_decided_q[link_rdata] || (decision_valid_i && decision_id == link_rdata)))
+  for (genvar t = 0; t < T; t++) begin : gen_done_check
+    `SWL_ASSERT(HeadDoneMatches, head_valid_q[t] |-> head_done_q[t] == sim_decided_q[head_q[t]])
+    `SWL_ASSERT(NextDoneMatches,
+                next_valid_q[t] && !(refill_valid_q &&
+                refill_tenant_q == tenant_idx_t'(t)) |-> next_done_q[t] == sim_decided_q[next_q[t]])
+  end
+`endif
+
+  `SWL_ASSERT(EarlyOnlyWithHead, (early_q & ~head_valid_q) == '0)
+  `SWL_ASSERT(EarlyNotTwice, pick && use_early && early_last_q |-> (ready & ~early_q) == '0)
   for (genvar t = 0; t < T; t++) begin : gen_list_check
-    `SWL_ASSERT(HeadDoneMatches, head_valid_q[t] |-> head_done_q[t] == decided_q[head_q[t]])
     `SWL_ASSERT(NextNeedsHead, next_valid_q[t] |-> head_valid_q[t])
     `SWL_ASSERT(RefillHasNext,
                 refill_valid_q && refill_tenant_q == tenant_idx_t'(t) |-> next_valid_q[t])
     `SWL_ASSERT(ReservedCovered, credit_q[t] >= credit_t'(reserved_q[t]))
+    `SWL_ASSERT(CreditFlagMatches,
+                credit_above_q[t][reserved_q[t]] == (credit_q[t] > credit_t'(reserved_q[t])))
   end
 
   // Statistics: head decided with every credit taken
