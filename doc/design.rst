@@ -543,6 +543,8 @@ take no context.
        decision, write building, write responses
    * - ``swl_update_write.sv``
      - two-entry write queue and the AW and W driver
+   * - ``swl_update_arb.sv``
+     - two-level round-robin arbiter, groups of eight contexts
    * - ``swl_update_retire.sv``
      - retirement queue, turns, epoch switch request, filter write,
        response queue
@@ -694,10 +696,12 @@ stay, and the filter word is not written. The context is freed at its last
 write response, or at its decision when it has nothing to write, and its
 lock goes with it.
 
-Contexts ask for writes in round-robin order. The granted context's record
-is formed into bytes and strobes in the grant cycle and pushed into a
-two-entry queue, whose head drives AW and W independently and leaves with
-its last beat.
+Contexts ask for writes in round-robin order. The granted context is
+registered, its record is formed into bytes and strobes in the next cycle
+and pushed into a two-entry queue, whose head drives AW and W independently
+and leaves with its last beat. Both round-robin arbiters of the contexts
+pick a group of eight first and then a context inside it, which keeps their
+carry chains short.
 
 Retirement, turns and the DELETE fence
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -757,20 +761,21 @@ With no queueing, counted in cycles:
      - 4
    * - ``upd_data_valid``
      - AWVALID of the first write
-     - 3
+     - 4
    * - write response
      - AWVALID of the next write
-     - 3
+     - 4
    * - last write response
      - filter write and response TVALID
-     - 2 and 3
+     - 3 and 4
 
 An ADD into a free entry therefore takes one memory round trip for its
-read and two for its writes, plus about 20 cycles, of which the probe
-scheduler's stages are four. Any DRR wait before the read comes on top. The
-longest paths we expect are the write grant (round-robin pick, ``U``-way
-select of the context record and byte placement) and the decision stage,
-but timing has not been checked in synthesis.
+read and two for its writes, plus about 25 cycles, of which the probe
+scheduler's stages are four and the read tracker's three. Any DRR wait
+before the read comes on top. The write of a granted context is built in
+the cycle after the grant, and finished commands reach the retirement queue
+through a register, because the round-robin pick, the ``U``-way select of
+the record and the byte placement do not fit one cycle together.
 
 .. list-table::
    :header-rows: 1
@@ -794,10 +799,21 @@ but timing has not been checked in synthesis.
      - about 2,600
      - about 2,600
 
-That is about 23,000 bits in the large build and 12,000 in the small build,
-counted from the RTL rather than from synthesis. The 128-bit prefix of each
-context is the largest single item. The fence records are below the size at
-which the RAM wrapper maps to macros, so they become flops too.
+That is about 23,000 bits in the large build and 12,000 in the small build.
+The 128-bit prefix of each context is the largest single item. The fence
+records are below the size at which the RAM wrapper maps to macros, so they
+become flops too.
+
+The engine has been synthesized on its own at the ASAP7 slow corner with the
+block's constraints, which give every input 900 ps of delay. The large
+build has 87,257 cells with 22,501 registers in 12,352 um2, and the small
+build 42,922 cells with 11,618 registers in 6,183 um2. The small build meets
+3,125 ps with 73 ps to spare. In the large build every path meets it with at
+least 188 ps to spare except one, which misses by 117 ps: the overflow
+window check from the context number of ``upd_data`` through the context's
+tenant and that tenant's window. At the top that input leaves a register of
+the read tracker instead of arriving 900 ps late. The whole block has not
+been synthesized with the engine in place.
 
 Register file
 ~~~~~~~~~~~~~
