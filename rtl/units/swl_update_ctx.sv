@@ -1,5 +1,5 @@
 // Update contexts. Each ADD or DELETE runs on its own context from start to
-// its last write response: it reads the primary bucket and any linked
+// its last write response. It reads the primary bucket and any linked
 // overflow bucket, decides its writes from the returned data, and issues them
 // one at a time, each after the previous write's response. A DELETE and a
 // spare-bucket ADD wait for their turn from the retirement queue before the

@@ -73,7 +73,8 @@ module swl_update_write
 
   assign head = write_t'(head_bits);
 
-  // AW and W of the head go out independently; the head leaves with its last beat
+  // AW and W of the head go out independently, and the head leaves with its
+  // last beat
   assign m_axi_awvalid_o = head_valid && !aw_done_q;
   assign m_axi_awid_o = head.id;
   assign m_axi_awaddr_o = head.addr;
