@@ -729,8 +729,9 @@ can still test the old word and must be counted. The flip falls in the
 first cycle in which the DELETE is at the head, its read has found the
 entry, the response queue is empty and that empty cycle has passed. Every
 lookup admitted before then is counted, which is more than the ordering
-needs but never blocks on a lookup admitted after the flip. A DELETE that finds nothing retires without a flip, because a
-later flip of the same tenant needs the other generation drained.
+needs but never blocks on a lookup admitted after the flip. A DELETE that
+finds nothing retires without a flip, because a later flip of the same
+tenant needs the other generation drained.
 
 The fence keeps a record of tenant and generation for every lookup context
 (a ``swl_ram_1r1w``, written at admission and read at the decision) and two
