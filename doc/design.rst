@@ -629,25 +629,28 @@ later the context's next step is decided:
    * - primary or overflow
      - read error
      - done, ``UpdErrReadResp``, step of that read
-   * - primary or overflow
-     - valid entry with the command's tenant, length and prefix (lowest)
-     - ADD: write the next hop. DELETE: wait for the turn
    * - primary
-     - no match, overflow linked
+     - overflow linked
      - read the overflow bucket, or ``UpdErrWindow`` with step
        ``UpdStepOverflowRead`` when its pointer is outside the window
-   * - primary, no overflow
+   * - primary without overflow, or overflow
+     - valid entry with the command's tenant, length and prefix (the
+       primary's first, then the lowest)
+     - ADD: write the next hop. DELETE: wait for the turn
+   * - primary without overflow
      - no match
      - DELETE: ``UpdErrNotFound``. ADD: the lowest free entry, else wait for
        the turn to write the spare, else ``UpdErrFull``
    * - overflow
-     - no match
+     - no match in either bucket
      - DELETE: ``UpdErrNotFound``. ADD: the lowest free entry of the
        primary, else of the overflow bucket, else ``UpdErrFull``
 
 ``UpdErrNotFound`` and ``UpdErrFull`` carry step ``UpdStepCheck``.
-An ADD reads a linked overflow bucket even when the primary has a free
-entry, because the key may already be there.
+The match and free entries of the primary are kept in the context until the
+overflow bucket returns. Every ADD and DELETE reads a linked overflow bucket,
+even when the primary already holds the key, so the number of update reads
+depends on the bucket headers alone.
 
 An entry is free only when its valid bit is clear and its length byte holds
 the unused code. A lookup read that is torn between the two 32-byte halves
@@ -785,8 +788,8 @@ the record and the byte placement do not fit one cycle together.
      - large
      - small
    * - context records (command, progress), flops
-     - 32 x 304
-     - 16 x 303
+     - 32 x 307
+     - 16 x 306
    * - retirement queue, flops
      - 64 x 121
      - 32 x 121

@@ -123,6 +123,8 @@ module swl_update_ctx
     logic target_overflow;
     entry_idx_t slot;
     logic unlink;
+    logic primary_match;
+    entry_idx_t primary_match_slot;
     logic primary_free;
     entry_idx_t primary_free_slot;
     logic [7:0] primary_hdr;
@@ -439,6 +441,8 @@ module swl_update_ctx
   assign d_rec = rec_q[r_idx_q];
   assign d_ctx = ctx_q[r_idx_q];
 
+  // Every linked overflow bucket is read before the decision, so the number
+  // of reads depends on the bucket headers alone
   always_comb begin
     logic primary;
     entry_vec_t valid;
@@ -446,6 +450,12 @@ module swl_update_ctx
     entry_vec_t free;
     entry_idx_t match_slot;
     entry_idx_t free_slot;
+    logic primary_match;
+    entry_idx_t primary_match_slot;
+    logic primary_free;
+    entry_idx_t primary_free_slot;
+    logic overflow_match;
+    logic overflow_free;
     update_step_e read_step;
 
     primary = (d_ctx.state == CtxPrimaryWait);
@@ -455,6 +465,13 @@ module swl_update_ctx
     match_slot = lowest_entry(match);
     free_slot = lowest_entry(free);
     read_step = primary ? UpdStepPrimaryRead : UpdStepOverflowRead;
+
+    primary_match = primary ? (match != '0) : d_ctx.primary_match;
+    primary_match_slot = primary ? match_slot : d_ctx.primary_match_slot;
+    primary_free = primary ? (free != '0) : d_ctx.primary_free;
+    primary_free_slot = primary ? free_slot : d_ctx.primary_free_slot;
+    overflow_match = !primary && (match != '0);
+    overflow_free = !primary && (free != '0);
 
     dec = d_ctx;
     dec.state = CtxIdle;
@@ -466,8 +483,10 @@ module swl_update_ctx
     if (primary) begin
       dec.primary_hdr = r_hdr_q[7:0];
       dec.overflow_ptr = r_hdr_q.overflow_ptr;
-      dec.primary_free = (free != '0);
-      dec.primary_free_slot = free_slot;
+      dec.primary_match = primary_match;
+      dec.primary_match_slot = primary_match_slot;
+      dec.primary_free = primary_free;
+      dec.primary_free_slot = primary_free_slot;
     end else begin
       dec.overflow_hdr = r_hdr_q[7:0];
     end
@@ -476,18 +495,6 @@ module swl_update_ctx
       dec_done   = 1'b1;
       dec_status = UpdErrReadResp;
       dec_step   = read_step;
-    end else if (match != '0) begin
-      dec.target_overflow = !primary;
-      dec.slot = match_slot;
-      if (d_rec.is_delete) begin
-        dec.state  = CtxTurn;
-        dec.kind   = WrValidClear;
-        dec.unlink = !primary && ((valid & ~(entry_vec_t'(1) << match_slot)) == '0);
-        dec_turn   = 1'b1;
-      end else begin
-        dec.state = CtxWriteReq;
-        dec.kind  = WrNextHop;
-      end
     end else if (primary && r_hdr_q.overflow_valid) begin
       if (r_in_window_q) begin
         dec.state = CtxOverflowReq;
@@ -496,20 +503,27 @@ module swl_update_ctx
         dec_status = UpdErrWindow;
         dec_step   = UpdStepOverflowRead;
       end
+    end else if (primary_match || overflow_match) begin
+      dec.target_overflow = !primary_match;
+      dec.slot = primary_match ? primary_match_slot : match_slot;
+      if (d_rec.is_delete) begin
+        dec.state  = CtxTurn;
+        dec.kind   = WrValidClear;
+        dec.unlink = !primary_match && ((valid & ~(entry_vec_t'(1) << match_slot)) == '0);
+        dec_turn   = 1'b1;
+      end else begin
+        dec.state = CtxWriteReq;
+        dec.kind  = WrNextHop;
+      end
     end else if (d_rec.is_delete) begin
       dec_done   = 1'b1;
       dec_status = UpdErrNotFound;
       dec_step   = UpdStepCheck;
-    end else if (!primary && d_ctx.primary_free) begin
+    end else if (primary_free || overflow_free) begin
       dec.state = CtxWriteReq;
       dec.kind = WrEntry;
-      dec.target_overflow = 1'b0;
-      dec.slot = d_ctx.primary_free_slot;
-    end else if (free != '0) begin
-      dec.state = CtxWriteReq;
-      dec.kind = WrEntry;
-      dec.target_overflow = !primary;
-      dec.slot = free_slot;
+      dec.target_overflow = !primary_free;
+      dec.slot = primary_free ? primary_free_slot : free_slot;
     end else if (primary && d_rec.spare_valid) begin
       dec.state = CtxTurn;
       dec.kind  = WrSpare;
