@@ -810,14 +810,13 @@ become flops too.
 
 The engine has been synthesized on its own at the ASAP7 slow corner with the
 block's constraints, which give every input 900 ps of delay. The large
-build has 87,257 cells with 22,501 registers in 12,352 um2, and the small
-build 42,922 cells with 11,618 registers in 6,183 um2. The small build meets
-3,125 ps with 73 ps to spare. In the large build every path meets it with at
-least 188 ps to spare except one, which misses by 117 ps: the overflow
-window check from the context number of ``upd_data`` through the context's
-tenant and that tenant's window. At the top that input leaves a register of
-the read tracker instead of arriving 900 ps late. The whole block has not
-been synthesized with the engine in place.
+build has 88,349 cells with 22,597 registers in 12,449 um2 and meets
+3,125 ps with 157 ps to spare. The small build has 43,202 cells with 11,666
+registers in 6,210 um2 and 53 ps to spare. In both, the worst path is the
+overflow window check from the context number of ``upd_data`` through the
+context's tenant and that tenant's window. At the top that input leaves a
+register of the read tracker instead of arriving 900 ps late. The whole
+block has not been synthesized with the engine in place.
 
 Register file
 ~~~~~~~~~~~~~
