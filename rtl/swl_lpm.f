@@ -29,6 +29,7 @@ ${SWL_ROOT}/rtl/units/swl_update_check.sv
 ${SWL_ROOT}/rtl/units/swl_update_fence.sv
 ${SWL_ROOT}/rtl/units/swl_update_write.sv
 ${SWL_ROOT}/rtl/units/swl_update_retire.sv
+${SWL_ROOT}/rtl/units/swl_update_turn.sv
 ${SWL_ROOT}/rtl/units/swl_update_ctx.sv
 ${SWL_ROOT}/rtl/units/swl_update.sv
 ${SWL_ROOT}/rtl/top/swl_lpm.sv

@@ -2,7 +2,8 @@
 // cycle, each ADD or DELETE on its own update context once no earlier context
 // holds its primary bucket. Every command takes an entry of the retirement
 // queue at start and leaves it in command order with its filter write and
-// response. The fence counts the undecided lookups that a DELETE waits for.
+// response. A DELETE writes once every earlier command of its tenant has
+// retired and its tenant's lookups from before that point are decided.
 module swl_update
   import swl_lpm_pkg::*;
 #(
@@ -75,6 +76,7 @@ module swl_update
   localparam int unsigned U = Cfg.num_uctx;
   localparam int unsigned RingDepth = 2 * U;
   localparam int unsigned RingW = $clog2(RingDepth);
+  localparam int unsigned SeqW = RingW + 1;
   localparam int unsigned CmdW = $bits(update_cmd_t);
 
   // Command intake
@@ -123,6 +125,14 @@ module swl_update
   logic flip_valid;
   tenant_t flip_tenant;
   logic [T-1:0] drained;
+  logic [SeqW-1:0] push_seq;
+  logic [T-1:0][SeqW-1:0] retired_seq;
+  logic rsp_empty;
+  logic fw_landed;
+  logic [U-1:0] del_waiting;
+  tenant_t [U-1:0] del_tenant;
+  logic [U-1:0][SeqW-1:0] del_seq;
+  logic [U-1:0] del_go;
 
   // Intake: the command stream opens one edge after reset, like BREADY
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -210,7 +220,8 @@ module swl_update
 
   swl_update_ctx #(
       .Cfg  (Cfg),
-      .RingW(RingW)
+      .RingW(RingW),
+      .SeqW (SeqW)
   ) u_ctx (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -220,6 +231,7 @@ module swl_update
       .start_valid_i(s_fire && s_needs_ctx),
       .start_cmd_i(s_cmd_q),
       .start_ring_i(ring_idx),
+      .start_seq_i(push_seq),
       .lock_bucket_i(c_cmd.bucket),
       .lock_o(c_lock),
       .release_o(release_vec),
@@ -244,7 +256,11 @@ module swl_update
       .turn_valid_o(turn_valid),
       .turn_ring_o(turn_ring),
       .go_valid_i(go_valid),
-      .go_uctx_i(go_uctx)
+      .go_uctx_i(go_uctx),
+      .del_waiting_o(del_waiting),
+      .del_tenant_o(del_tenant),
+      .del_seq_o(del_seq),
+      .del_go_i(del_go)
   );
 
   swl_update_write #(
@@ -287,6 +303,7 @@ module swl_update
       .push_step_i((s_status_q == UpdOk) ? UpdStepNone : UpdStepCheck),
       .push_done_i(!s_in_flight),
       .push_uctx_i(free_uctx),
+      .push_seq_o(push_seq),
       .done_valid_i(done_valid),
       .done_idx_i(done_ring),
       .done_status_i(done_status),
@@ -295,9 +312,9 @@ module swl_update
       .turn_idx_i(turn_ring),
       .go_valid_o(go_valid),
       .go_uctx_o(go_uctx),
-      .flip_valid_o(flip_valid),
-      .flip_tenant_o(flip_tenant),
-      .drained_i(drained),
+      .retired_seq_o(retired_seq),
+      .rsp_empty_o(rsp_empty),
+      .fw_landed_o(fw_landed),
       .epoch_req_valid_o(epoch_req_valid_o),
       .epoch_req_tenant_o(epoch_req_tenant_o),
       .epoch_rsp_valid_i(epoch_rsp_valid_i),
@@ -310,6 +327,24 @@ module swl_update
       .m_update_tdata_o(m_update_tdata_o),
       .update_err_o(update_err_o),
       .adm_valid_i(adm_valid_i)
+  );
+
+  swl_update_turn #(
+      .Cfg (Cfg),
+      .SeqW(SeqW)
+  ) u_turn (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .waiting_i(del_waiting),
+      .tenant_i(del_tenant),
+      .seq_i(del_seq),
+      .retired_seq_i(retired_seq),
+      .rsp_empty_i(rsp_empty),
+      .fw_landed_i(fw_landed),
+      .flip_valid_o(flip_valid),
+      .flip_tenant_o(flip_tenant),
+      .drained_i(drained),
+      .go_o(del_go)
   );
 
   swl_update_fence #(

@@ -9,6 +9,7 @@ module swl_update_ctx
 #(
     parameter cfg_t Cfg = CfgLarge,
     parameter int unsigned RingW = 6,
+    parameter int unsigned SeqW = 7,
     localparam int unsigned T = Cfg.num_tenants,
     localparam int unsigned U = Cfg.num_uctx
 ) (
@@ -26,6 +27,7 @@ module swl_update_ctx
     input update_cmd_t start_cmd_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [RingW-1:0] start_ring_i,
+    input logic [SeqW-1:0] start_seq_i,
 
     // Contexts that hold a primary bucket, and contexts freed this cycle
     input bucket_idx_t lock_bucket_i,
@@ -56,11 +58,17 @@ module swl_update_ctx
     output update_status_e [1:0] done_status_o,
     output update_step_e [1:0] done_step_o,
 
-    // Turn to write, asked for and given
+    // Turn of a spare-bucket ADD, asked for and given
     output logic turn_valid_o,
     output logic [RingW-1:0] turn_ring_o,
     input logic go_valid_i,
-    input uctx_t go_uctx_i
+    input uctx_t go_uctx_i,
+
+    // DELETEs waiting for their turn, and turns given
+    output logic [U-1:0] del_waiting_o,
+    output tenant_t [U-1:0] del_tenant_o,
+    output logic [U-1:0][SeqW-1:0] del_seq_o,
+    input logic [U-1:0] del_go_i
 );
 
   `include "swl_assert.svh"
@@ -114,6 +122,7 @@ module swl_update_ctx
     logic spare_valid;
     bucket_idx_t spare_bucket;
     ring_idx_t ring;
+    logic [SeqW-1:0] seq;
   } cmd_rec_t;
 
   // Progress of an update context
@@ -333,7 +342,8 @@ module swl_update_ctx
             bucket: start_cmd_i.bucket,
             spare_valid: start_cmd_i.spare_valid,
             spare_bucket: start_cmd_i.spare_bucket,
-            ring: start_ring_i
+            ring: start_ring_i,
+            seq: start_seq_i
         };
       end
     end
@@ -510,7 +520,6 @@ module swl_update_ctx
         dec.state  = CtxTurn;
         dec.kind   = WrValidClear;
         dec.unlink = !primary_match && ((valid & ~(entry_vec_t'(1) << match_slot)) == '0);
-        dec_turn   = 1'b1;
       end else begin
         dec.state = CtxWriteReq;
         dec.kind  = WrNextHop;
@@ -712,7 +721,7 @@ module swl_update_ctx
 
   // Turn from the head of the retirement queue
   for (genvar u = 0; u < U; u++) begin : gen_go_hit
-    assign go_hit[u] = go_valid_i && (go_uctx_i[UIdxW-1:0] == uidx_t'(u));
+    assign go_hit[u] = (go_valid_i && (go_uctx_i[UIdxW-1:0] == uidx_t'(u))) || del_go_i[u];
   end
 
   // Context state, one event per context and cycle
@@ -750,6 +759,13 @@ module swl_update_ctx
                         start_hit[u], rd_hit[u], dec_hit[u], wr_hit[u], b_hit[u], go_hit[u]})
   end
 
+  // DELETEs waiting for their turn
+  for (genvar u = 0; u < U; u++) begin : gen_del_waiting
+    assign del_waiting_o[u] = (ctx_q[u].state == CtxTurn) && rec_q[u].is_delete;
+    assign del_tenant_o[u]  = rec_q[u].tenant;
+    assign del_seq_o[u]     = rec_q[u].seq;
+  end
+
   // Finished commands and turns, registered to the retirement queue
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -773,7 +789,10 @@ module swl_update_ctx
               upd_data_valid_i |-> ctx_q[r0_idx].state inside {CtxPrimaryWait, CtxOverflowWait})
   `SWL_ASSERT(WriteResponseForWriter, b_valid_q |-> ctx_q[b_idx_q].state == CtxWriteWait)
   `SWL_ASSERT(BuiltForWriter, w_valid_q |-> ctx_q[w_idx_q].state == CtxWriteWait)
-  `SWL_ASSERT(GoForWaiter, go_valid_i |-> ctx_q[go_uctx_i[UIdxW-1:0]].state == CtxTurn)
+  `SWL_ASSERT(
+      GoForSpare,
+      go_valid_i |-> ctx_q[go_uctx_i[UIdxW-1:0]].state == CtxTurn && !rec_q[go_uctx_i[UIdxW-1:0]].is_delete)
+  `SWL_ASSERT(GoForDelete, (del_go_i & ~del_waiting_o) == '0)
   `SWL_ASSERT(ReadIdInRange, upd_data_valid_i |-> 32'(upd_data_i.uctx) < U)
   `SWL_ASSERT(WriteIdInRange, b_valid_i |-> 32'(b_uctx_i) < U)
   `SWL_ASSERT(GoIdInRange, go_valid_i |-> 32'(go_uctx_i) < U)

@@ -1,15 +1,17 @@
 // Retirement queue of the update engine. Every command takes an entry in
 // command order and leaves from the head once it is done, writing its filter
 // word and sending its response in the same cycle. The head also hands a
-// DELETE or a spare-bucket ADD its turn to write, after the tenant's lookup
-// fence for a DELETE, and holds an EPOCH_SWITCH request until it is answered.
+// spare-bucket ADD its turn to write and holds an EPOCH_SWITCH request until
+// it is answered. Per-tenant counts of pushed and retired commands tell a
+// DELETE when every earlier command of its tenant has retired.
 module swl_update_retire
   import swl_lpm_pkg::*;
 #(
     parameter  cfg_t        Cfg   = CfgLarge,
     parameter  int unsigned Depth = 64,
     localparam int unsigned T     = Cfg.num_tenants,
-    localparam int unsigned IdxW  = $clog2(Depth)
+    localparam int unsigned IdxW  = $clog2(Depth),
+    localparam int unsigned SeqW  = IdxW + 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -27,6 +29,7 @@ module swl_update_retire
     input update_step_e push_step_i,
     input logic push_done_i,
     input uctx_t push_uctx_i,
+    output logic [SeqW-1:0] push_seq_o,
 
     // Commands finished by their update context
     input logic [1:0] done_valid_i,
@@ -34,16 +37,17 @@ module swl_update_retire
     input update_status_e [1:0] done_status_i,
     input update_step_e [1:0] done_step_i,
 
-    // Commands whose writes wait for their turn
+    // Spare-bucket ADDs wait for their turn at the head
     input logic turn_valid_i,
     input logic [IdxW-1:0] turn_idx_i,
     output logic go_valid_o,
     output uctx_t go_uctx_o,
 
-    // DELETE fence
-    output logic flip_valid_o,
-    output tenant_t flip_tenant_o,
-    input logic [T-1:0] drained_i,
+    // For the DELETE turn: commands retired per tenant, no response waiting
+    // and an empty admission cycle since the last filter write
+    output logic [T-1:0][SeqW-1:0] retired_seq_o,
+    output logic rsp_empty_o,
+    output logic fw_landed_o,
 
     // Epoch switch
     output logic epoch_req_valid_o,
@@ -73,10 +77,9 @@ module swl_update_retire
   localparam int unsigned TenantIdxW = $clog2(T);
   localparam int unsigned RspW = $bits(update_rsp_t);
 
-  typedef enum logic [1:0] {
-    HeadReady = 2'd0,
-    HeadFence = 2'd1,
-    HeadWork  = 2'd2
+  typedef enum logic {
+    HeadReady = 1'b0,
+    HeadWork  = 1'b1
   } head_state_e;
 
   // Written at push, read at the head
@@ -109,7 +112,6 @@ module swl_update_retire
   logic head_turn;
   update_status_e head_status;
   update_step_e head_step;
-  logic head_is_delete;
   logic head_is_epoch;
   logic needs_fw;
   logic rsp_ready;
@@ -130,21 +132,11 @@ module swl_update_retire
   assign head_turn = turn_q[head_q];
   assign head_status = status_q[head_q];
   assign head_step = step_q[head_q];
-  assign head_is_delete = (head.op == OpDelete);
   assign head_is_epoch = (head.op == OpEpochSwitch);
   assign needs_fw = head.filter && (head_status == UpdOk);
 
-  // Turn: a DELETE waits until every earlier response has been sent and a
-  // cycle without an admission has followed the last filter write, then flips
-  // its tenant's generation and waits for the old one to drain. The Bloom
-  // unit writes a filter word only in an empty cycle, and a lookup admitted
-  // before that cycle can still test the old word, so it must be fenced.
-  assign flip_valid_o = head_valid && (head_state_q == HeadReady) && head_turn && head_is_delete &&
-      (rsp_count == '0) && fw_landed_q;
-  assign flip_tenant_o = head.tenant;
-  assign go_valid_o = head_valid && head_turn &&
-      (((head_state_q == HeadReady) && !head_is_delete) ||
-       ((head_state_q == HeadFence) && drained_i[head.tenant[TenantIdxW-1:0]]));
+  // Turn of a spare-bucket ADD, once every earlier command has retired
+  assign go_valid_o = head_valid && head_turn && (head_state_q == HeadReady);
   assign go_uctx_o = head.uctx;
 
   // Epoch switch
@@ -201,13 +193,6 @@ module swl_update_retire
 
       unique case (head_state_q)
         HeadReady: begin
-          if (flip_valid_o) begin
-            head_state_q <= HeadFence;
-          end else if (go_valid_o) begin
-            head_state_q <= HeadWork;
-          end
-        end
-        HeadFence: begin
           if (go_valid_o) begin
             head_state_q <= HeadWork;
           end
@@ -287,6 +272,35 @@ module swl_update_retire
   end
 
   assign update_err_o = err_q;
+  assign rsp_empty_o  = (rsp_count == '0);
+  assign fw_landed_o  = fw_landed_q;
+
+  // Commands pushed and retired per tenant; a tenant of T or above counts nowhere
+  logic [T-1:0][SeqW-1:0] pushed_seq_q;
+  logic [T-1:0][SeqW-1:0] retired_seq_q;
+  logic push_counted;
+  logic retire_counted;
+
+  assign push_counted = (32'(push_tenant_i) < T);
+  assign retire_counted = (32'(head.tenant) < T);
+  assign push_seq_o = push_counted ? pushed_seq_q[push_tenant_i[TenantIdxW-1:0]] : '0;
+  assign retired_seq_o = retired_seq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pushed_seq_q  <= '0;
+      retired_seq_q <= '0;
+    end else begin
+      if (push && push_counted) begin
+        pushed_seq_q[push_tenant_i[TenantIdxW-1:0]] <=
+            pushed_seq_q[push_tenant_i[TenantIdxW-1:0]] + SeqW'(1);
+      end
+      if (retire && retire_counted) begin
+        retired_seq_q[head.tenant[TenantIdxW-1:0]] <=
+            retired_seq_q[head.tenant[TenantIdxW-1:0]] + SeqW'(1);
+      end
+    end
+  end
 
   // Entries written by completions are in flight and not done
   for (genvar p = 0; p < 2; p++) begin : gen_done_check
@@ -294,14 +308,12 @@ module swl_update_retire
   end
   `SWL_ASSERT(DonesDiffer, &done_valid_i |-> done_idx_i[0] != done_idx_i[1])
   `SWL_ASSERT(TurnNotDone, turn_valid_i |-> !done_q[turn_idx_i] && !turn_q[turn_idx_i])
-  `SWL_ASSERT(TurnOnlyForWriters, head_valid && head_turn |-> head.op inside {OpAdd, OpDelete})
+  `SWL_ASSERT(TurnOnlyForSpares, head_valid && head_turn |-> head.op == OpAdd)
   `SWL_ASSERT(EpochOnlyAtHead, epoch_req_q |-> head_valid && head_is_epoch && !head_done)
   `SWL_ASSERT(RspOnlyWhenAsked, epoch_rsp_valid_i |-> epoch_req_q)
-  `SWL_ASSERT(FenceOnlyForDelete, head_state_q == HeadFence |-> head_valid && head_is_delete)
   `SWL_ASSERT_HANDSHAKE(EpochHeld, epoch_req_valid_o, epoch_rsp_valid_i, epoch_req_tenant_o)
   `SWL_ASSERT_HANDSHAKE(FwStable, fw_valid_o, fw_ready_i, fw_o)
   `SWL_ASSERT_HANDSHAKE(RspStable, m_update_tvalid_o, m_update_tready_i, m_update_tdata_o)
-  `SWL_ASSERT_KNOWN(OutputsKnown, {fw_valid_o, m_update_tvalid_o, epoch_req_valid_o, go_valid_o,
-                                   flip_valid_o})
+  `SWL_ASSERT_KNOWN(OutputsKnown, {fw_valid_o, m_update_tvalid_o, epoch_req_valid_o, go_valid_o})
 
 endmodule
