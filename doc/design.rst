@@ -526,7 +526,8 @@ write's response. Every command also takes an entry in a retirement queue
 of ``2U`` entries when it starts, so the queue bounds the commands in
 flight. A command leaves the queue in command order once it is done, and
 in that cycle its filter word goes to the Bloom unit and its response to the
-response queue. FILTER_WRITE, EPOCH_SWITCH and a command that fails a check
+response queue. A DELETE writes earlier, once the earlier commands of its
+own tenant have retired. FILTER_WRITE, EPOCH_SWITCH and a command that fails a check
 take no context.
 
 .. list-table::
@@ -546,8 +547,10 @@ take no context.
    * - ``swl_update_arb.sv``
      - two-level round-robin arbiter, groups of eight contexts
    * - ``swl_update_retire.sv``
-     - retirement queue, turns, epoch switch request, filter write,
-       response queue
+     - retirement queue, spare turns, per-tenant counts, epoch switch
+       request, filter write, response queue
+   * - ``swl_update_turn.sv``
+     - DELETE turns and one fence per tenant
    * - ``swl_update_fence.sv``
      - undecided lookups per tenant and generation
 
@@ -717,24 +720,33 @@ by then. ``update_err_o`` pulses with the tenant one cycle after an error
 leaves. The response queue has two entries, and TREADY low fills it and then
 stops retirement only.
 
-A DELETE that found its entry and an ADD that needs its spare wait for
-their turn at the head of the queue. An ADD gets its turn at once. Every
-earlier command has then retired, so every earlier write has its response,
-which matters because an earlier DELETE may still be emptying the same
-bucket under another primary. A DELETE first waits until every earlier
-response has left the response queue and until admission has had an empty
-cycle after the last filter write. It then flips its tenant's generation in
-the fence, waits until no lookup of the old generation is undecided, and
-only then gets its turn. The Bloom unit writes a filter word only in a cycle
-without a lookup at its RAM stage, which admission's bubble provides, so a
-lookup admitted between the filter handshake and the empty admission cycle
-can still test the old word and must be counted. The flip falls in the
-first cycle in which the DELETE is at the head, its read has found the
-entry, the response queue is empty and that empty cycle has passed. Every
-lookup admitted before then is counted, which is more than the ordering
-needs but never blocks on a lookup admitted after the flip. A DELETE that
-finds nothing retires without a flip, because a later flip of the same
-tenant needs the other generation drained.
+An ADD that needs its spare waits for its turn at the head of the queue,
+where every earlier command has retired, so every earlier write has its
+response. That matters because an earlier DELETE may still be emptying the
+same bucket under another primary.
+
+A DELETE that found its entry waits in its context for a turn of its own
+tenant. A lookup of tenant ``t`` reads only ``t``'s filters and entries, so
+the turn needs only the earlier commands of the same tenant. The
+retirement queue counts the commands pushed and retired per tenant, and each
+command carries its tenant's push count (7 bits in the large build). The
+DELETE gets its turn in the first cycle in which the retired count of its
+tenant has reached its own count, the response queue is empty and admission
+has had an empty cycle since the last filter write. The Bloom unit writes a
+filter word only in a cycle without a lookup at its RAM stage, which
+admission's bubble provides, so a lookup admitted between the filter
+handshake and the empty admission cycle can still test the old word and
+must be counted. At the turn, ``swl_update_turn`` flips the tenant's
+generation in the fence, and once no lookup of the old generation is
+undecided the DELETE makes its writes, whether or not it is the oldest
+command. Its response and filter word still wait for the retirement of
+every earlier command. One DELETE flips per cycle, and each tenant has its
+own fence, so DELETEs of different tenants fence and write at the same time.
+Two DELETEs of one tenant stay in order, because the second one's turn needs
+the first one retired. A DELETE that finds nothing retires without a flip,
+because a later flip of the same tenant needs the other generation drained.
+The empty response queue and the empty admission cycle are global, which
+can delay a turn by a few cycles but never blocks it for long.
 
 The fence keeps a record of tenant and generation for every lookup context
 (a ``swl_ram_1r1w``, written at admission and read at the decision) and two
@@ -788,17 +800,17 @@ the record and the byte placement do not fit one cycle together.
      - large
      - small
    * - context records (command, progress), flops
-     - 32 x 307
-     - 16 x 306
+     - 32 x 314
+     - 16 x 312
    * - retirement queue, flops
      - 64 x 121
      - 32 x 121
    * - fence records, ``swl_ram_1r1w``
      - 512 x 5
      - 256 x 3
-   * - fence counters and generations, flops
-     - 336
-     - 76
+   * - fence counters and generations, per-tenant counts and fences, flops
+     - 656
+     - 144
    * - skid buffer, start stage, write and response queues, flops
      - about 2,600
      - about 2,600
