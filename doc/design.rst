@@ -722,7 +722,8 @@ write's response. Every command also takes an entry in a retirement queue
 of ``2U`` entries when it starts, so the queue bounds the commands in
 flight. A command leaves the queue in command order once it is done, and
 in that cycle its filter word goes to the Bloom unit and its response to the
-response queue. FILTER_WRITE, EPOCH_SWITCH and a command that fails a check
+response queue. A DELETE writes earlier, once the earlier commands of its
+own tenant have retired. FILTER_WRITE, EPOCH_SWITCH and a command that fails a check
 take no context.
 
 .. list-table::
@@ -739,9 +740,13 @@ take no context.
        decision, write building, write responses
    * - ``swl_update_write.sv``
      - two-entry write queue and the AW and W driver
+   * - ``swl_update_arb.sv``
+     - two-level round-robin arbiter, groups of eight contexts
    * - ``swl_update_retire.sv``
-     - retirement queue, turns, epoch switch request, filter write,
-       response queue
+     - retirement queue, spare turns, per-tenant counts, epoch switch
+       request, filter write, response queue
+   * - ``swl_update_turn.sv``
+     - DELETE turns and one fence per tenant
    * - ``swl_update_fence.sv``
      - undecided lookups per tenant and generation
 
@@ -823,25 +828,28 @@ later the context's next step is decided:
    * - primary or overflow
      - read error
      - done, ``UpdErrReadResp``, step of that read
-   * - primary or overflow
-     - valid entry with the command's tenant, length and prefix (lowest)
-     - ADD: write the next hop. DELETE: wait for the turn
    * - primary
-     - no match, overflow linked
+     - overflow linked
      - read the overflow bucket, or ``UpdErrWindow`` with step
        ``UpdStepOverflowRead`` when its pointer is outside the window
-   * - primary, no overflow
+   * - primary without overflow, or overflow
+     - valid entry with the command's tenant, length and prefix (the
+       primary's first, then the lowest)
+     - ADD: write the next hop. DELETE: wait for the turn
+   * - primary without overflow
      - no match
      - DELETE: ``UpdErrNotFound``. ADD: the lowest free entry, else wait for
        the turn to write the spare, else ``UpdErrFull``
    * - overflow
-     - no match
+     - no match in either bucket
      - DELETE: ``UpdErrNotFound``. ADD: the lowest free entry of the
        primary, else of the overflow bucket, else ``UpdErrFull``
 
 ``UpdErrNotFound`` and ``UpdErrFull`` carry step ``UpdStepCheck``.
-An ADD reads a linked overflow bucket even when the primary has a free
-entry, because the key may already be there.
+The match and free entries of the primary are kept in the context until the
+overflow bucket returns. Every ADD and DELETE reads a linked overflow bucket,
+even when the primary already holds the key, so the number of update reads
+depends on the bucket headers alone.
 
 An entry is free only when its valid bit is clear and its length byte holds
 the unused code. A lookup read that is torn between the two 32-byte halves
@@ -890,10 +898,12 @@ stay, and the filter word is not written. The context is freed at its last
 write response, or at its decision when it has nothing to write, and its
 lock goes with it.
 
-Contexts ask for writes in round-robin order. The granted context's record
-is formed into bytes and strobes in the grant cycle and pushed into a
-two-entry queue, whose head drives AW and W independently and leaves with
-its last beat.
+Contexts ask for writes in round-robin order. The granted context is
+registered, its record is formed into bytes and strobes in the next cycle
+and pushed into a two-entry queue, whose head drives AW and W independently
+and leaves with its last beat. Both round-robin arbiters of the contexts
+pick a group of eight first and then a context inside it, which keeps their
+carry chains short.
 
 Retirement, turns and the DELETE fence
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -906,23 +916,33 @@ by then. ``update_err_o`` pulses with the tenant one cycle after an error
 leaves. The response queue has two entries, and TREADY low fills it and then
 stops retirement only.
 
-A DELETE that found its entry and an ADD that needs its spare wait for
-their turn at the head of the queue. An ADD gets its turn at once. Every
-earlier command has then retired, so every earlier write has its response,
-which matters because an earlier DELETE may still be emptying the same
-bucket under another primary. A DELETE first waits until every earlier
-response has left the response queue and until admission has had an empty
-cycle after the last filter write. It then flips its tenant's generation in
-the fence, waits until no lookup of the old generation is undecided, and
-only then gets its turn. The Bloom unit writes a filter word only in a cycle
-without a lookup at its RAM stage, which admission's bubble provides, so a
-lookup admitted between the filter handshake and the empty admission cycle
-can still test the old word and must be counted. The flip falls in the
-first cycle in which the DELETE is at the head, its read has found the
-entry, the response queue is empty and that empty cycle has passed. Every
-lookup admitted before then is counted, which is more than the ordering
-needs but never blocks on a lookup admitted after the flip. A DELETE that finds nothing retires without a flip, because a
-later flip of the same tenant needs the other generation drained.
+An ADD that needs its spare waits for its turn at the head of the queue,
+where every earlier command has retired, so every earlier write has its
+response. That matters because an earlier DELETE may still be emptying the
+same bucket under another primary.
+
+A DELETE that found its entry waits in its context for a turn of its own
+tenant. A lookup of tenant ``t`` reads only ``t``'s filters and entries, so
+the turn needs only the earlier commands of the same tenant. The
+retirement queue counts the commands pushed and retired per tenant, and each
+command carries its tenant's push count (7 bits in the large build). The
+DELETE gets its turn in the first cycle in which the retired count of its
+tenant has reached its own count, the response queue is empty and admission
+has had an empty cycle since the last filter write. The Bloom unit writes a
+filter word only in a cycle without a lookup at its RAM stage, which
+admission's bubble provides, so a lookup admitted between the filter
+handshake and the empty admission cycle can still test the old word and
+must be counted. At the turn, ``swl_update_turn`` flips the tenant's
+generation in the fence, and once no lookup of the old generation is
+undecided the DELETE makes its writes, whether or not it is the oldest
+command. Its response and filter word still wait for the retirement of
+every earlier command. One DELETE flips per cycle, and each tenant has its
+own fence, so DELETEs of different tenants fence and write at the same time.
+Two DELETEs of one tenant stay in order, because the second one's turn needs
+the first one retired. A DELETE that finds nothing retires without a flip,
+because a later flip of the same tenant needs the other generation drained.
+The empty response queue and the empty admission cycle are global, which
+can delay a turn by a few cycles but never blocks it for long.
 
 The fence keeps a record of tenant and generation for every lookup context
 (a ``swl_ram_1r1w``, written at admission and read at the decision) and two
@@ -953,20 +973,21 @@ With no queueing, counted in cycles:
      - 4
    * - ``upd_data_valid``
      - AWVALID of the first write
-     - 3
+     - 4
    * - write response
      - AWVALID of the next write
-     - 3
+     - 4
    * - last write response
      - filter write and response TVALID
-     - 2 and 3
+     - 3 and 4
 
 An ADD into a free entry therefore takes one memory round trip for its
-read and two for its writes, plus about 20 cycles, of which the probe
-scheduler's stages are four. Any DRR wait before the read comes on top. The
-longest paths we expect are the write grant (round-robin pick, ``U``-way
-select of the context record and byte placement) and the decision stage,
-but timing has not been checked in synthesis.
+read and two for its writes, plus about 25 cycles, of which the probe
+scheduler's stages are four and the read tracker's three. Any DRR wait
+before the read comes on top. The write of a granted context is built in
+the cycle after the grant, and finished commands reach the retirement queue
+through a register, because the round-robin pick, the ``U``-way select of
+the record and the byte placement do not fit one cycle together.
 
 .. list-table::
    :header-rows: 1
@@ -975,25 +996,35 @@ but timing has not been checked in synthesis.
      - large
      - small
    * - context records (command, progress), flops
-     - 32 x 304
-     - 16 x 303
+     - 32 x 314
+     - 16 x 312
    * - retirement queue, flops
      - 64 x 121
      - 32 x 121
    * - fence records, ``swl_ram_1r1w``
      - 512 x 5
      - 256 x 3
-   * - fence counters and generations, flops
-     - 336
-     - 76
+   * - fence counters and generations, per-tenant counts and fences, flops
+     - 656
+     - 144
    * - skid buffer, start stage, write and response queues, flops
      - about 2,600
      - about 2,600
 
-That is about 23,000 bits in the large build and 12,000 in the small build,
-counted from the RTL rather than from synthesis. The 128-bit prefix of each
-context is the largest single item. The fence records are below the size at
-which the RAM wrapper maps to macros, so they become flops too.
+That is about 23,000 bits in the large build and 12,000 in the small build.
+The 128-bit prefix of each context is the largest single item. The fence
+records are below the size at which the RAM wrapper maps to macros, so they
+become flops too.
+
+The engine has been synthesized on its own at the ASAP7 slow corner with the
+block's constraints, which give every input 900 ps of delay. The large
+build has 88,349 cells with 22,597 registers in 12,449 um2 and meets
+3,125 ps with 157 ps to spare. The small build has 43,202 cells with 11,666
+registers in 6,210 um2 and 53 ps to spare. In both, the worst path is the
+overflow window check from the context number of ``upd_data`` through the
+context's tenant and that tenant's window. At the top that input leaves a
+register of the read tracker instead of arriving 900 ps late. The whole
+block has not been synthesized with the engine in place.
 
 Register file
 ~~~~~~~~~~~~~

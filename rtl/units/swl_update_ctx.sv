@@ -1,5 +1,5 @@
 // Update contexts. Each ADD or DELETE runs on its own context from start to
-// its last write response: it reads the primary bucket and any linked
+// its last write response. It reads the primary bucket and any linked
 // overflow bucket, decides its writes from the returned data, and issues them
 // one at a time, each after the previous write's response. A DELETE and a
 // spare-bucket ADD wait for their turn from the retirement queue before the
@@ -9,6 +9,7 @@ module swl_update_ctx
 #(
     parameter cfg_t Cfg = CfgLarge,
     parameter int unsigned RingW = 6,
+    parameter int unsigned SeqW = 7,
     localparam int unsigned T = Cfg.num_tenants,
     localparam int unsigned U = Cfg.num_uctx
 ) (
@@ -26,6 +27,7 @@ module swl_update_ctx
     input update_cmd_t start_cmd_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [RingW-1:0] start_ring_i,
+    input logic [SeqW-1:0] start_seq_i,
 
     // Contexts that hold a primary bucket, and contexts freed this cycle
     input bucket_idx_t lock_bucket_i,
@@ -56,11 +58,17 @@ module swl_update_ctx
     output update_status_e [1:0] done_status_o,
     output update_step_e [1:0] done_step_o,
 
-    // Turn to write, asked for and given
+    // Turn of a spare-bucket ADD, asked for and given
     output logic turn_valid_o,
     output logic [RingW-1:0] turn_ring_o,
     input logic go_valid_i,
-    input uctx_t go_uctx_i
+    input uctx_t go_uctx_i,
+
+    // DELETEs waiting for their turn, and turns given
+    output logic [U-1:0] del_waiting_o,
+    output tenant_t [U-1:0] del_tenant_o,
+    output logic [U-1:0][SeqW-1:0] del_seq_o,
+    input logic [U-1:0] del_go_i
 );
 
   `include "swl_assert.svh"
@@ -114,6 +122,7 @@ module swl_update_ctx
     logic spare_valid;
     bucket_idx_t spare_bucket;
     ring_idx_t ring;
+    logic [SeqW-1:0] seq;
   } cmd_rec_t;
 
   // Progress of an update context
@@ -123,6 +132,8 @@ module swl_update_ctx
     logic target_overflow;
     entry_idx_t slot;
     logic unlink;
+    logic primary_match;
+    entry_idx_t primary_match_slot;
     logic primary_free;
     entry_idx_t primary_free_slot;
     logic [7:0] primary_hdr;
@@ -331,7 +342,8 @@ module swl_update_ctx
             bucket: start_cmd_i.bucket,
             spare_valid: start_cmd_i.spare_valid,
             spare_bucket: start_cmd_i.spare_bucket,
-            ring: start_ring_i
+            ring: start_ring_i,
+            seq: start_seq_i
         };
       end
     end
@@ -439,6 +451,8 @@ module swl_update_ctx
   assign d_rec = rec_q[r_idx_q];
   assign d_ctx = ctx_q[r_idx_q];
 
+  // Every linked overflow bucket is read before the decision, so the number
+  // of reads depends on the bucket headers alone
   always_comb begin
     logic primary;
     entry_vec_t valid;
@@ -446,6 +460,12 @@ module swl_update_ctx
     entry_vec_t free;
     entry_idx_t match_slot;
     entry_idx_t free_slot;
+    logic primary_match;
+    entry_idx_t primary_match_slot;
+    logic primary_free;
+    entry_idx_t primary_free_slot;
+    logic overflow_match;
+    logic overflow_free;
     update_step_e read_step;
 
     primary = (d_ctx.state == CtxPrimaryWait);
@@ -455,6 +475,13 @@ module swl_update_ctx
     match_slot = lowest_entry(match);
     free_slot = lowest_entry(free);
     read_step = primary ? UpdStepPrimaryRead : UpdStepOverflowRead;
+
+    primary_match = primary ? (match != '0) : d_ctx.primary_match;
+    primary_match_slot = primary ? match_slot : d_ctx.primary_match_slot;
+    primary_free = primary ? (free != '0) : d_ctx.primary_free;
+    primary_free_slot = primary ? free_slot : d_ctx.primary_free_slot;
+    overflow_match = !primary && (match != '0);
+    overflow_free = !primary && (free != '0);
 
     dec = d_ctx;
     dec.state = CtxIdle;
@@ -466,8 +493,10 @@ module swl_update_ctx
     if (primary) begin
       dec.primary_hdr = r_hdr_q[7:0];
       dec.overflow_ptr = r_hdr_q.overflow_ptr;
-      dec.primary_free = (free != '0);
-      dec.primary_free_slot = free_slot;
+      dec.primary_match = primary_match;
+      dec.primary_match_slot = primary_match_slot;
+      dec.primary_free = primary_free;
+      dec.primary_free_slot = primary_free_slot;
     end else begin
       dec.overflow_hdr = r_hdr_q[7:0];
     end
@@ -476,18 +505,6 @@ module swl_update_ctx
       dec_done   = 1'b1;
       dec_status = UpdErrReadResp;
       dec_step   = read_step;
-    end else if (match != '0) begin
-      dec.target_overflow = !primary;
-      dec.slot = match_slot;
-      if (d_rec.is_delete) begin
-        dec.state  = CtxTurn;
-        dec.kind   = WrValidClear;
-        dec.unlink = !primary && ((valid & ~(entry_vec_t'(1) << match_slot)) == '0);
-        dec_turn   = 1'b1;
-      end else begin
-        dec.state = CtxWriteReq;
-        dec.kind  = WrNextHop;
-      end
     end else if (primary && r_hdr_q.overflow_valid) begin
       if (r_in_window_q) begin
         dec.state = CtxOverflowReq;
@@ -496,20 +513,26 @@ module swl_update_ctx
         dec_status = UpdErrWindow;
         dec_step   = UpdStepOverflowRead;
       end
+    end else if (primary_match || overflow_match) begin
+      dec.target_overflow = !primary_match;
+      dec.slot = primary_match ? primary_match_slot : match_slot;
+      if (d_rec.is_delete) begin
+        dec.state  = CtxTurn;
+        dec.kind   = WrValidClear;
+        dec.unlink = !primary_match && ((valid & ~(entry_vec_t'(1) << match_slot)) == '0);
+      end else begin
+        dec.state = CtxWriteReq;
+        dec.kind  = WrNextHop;
+      end
     end else if (d_rec.is_delete) begin
       dec_done   = 1'b1;
       dec_status = UpdErrNotFound;
       dec_step   = UpdStepCheck;
-    end else if (!primary && d_ctx.primary_free) begin
+    end else if (primary_free || overflow_free) begin
       dec.state = CtxWriteReq;
       dec.kind = WrEntry;
-      dec.target_overflow = 1'b0;
-      dec.slot = d_ctx.primary_free_slot;
-    end else if (free != '0) begin
-      dec.state = CtxWriteReq;
-      dec.kind = WrEntry;
-      dec.target_overflow = !primary;
-      dec.slot = free_slot;
+      dec.target_overflow = !primary_free;
+      dec.slot = primary_free ? primary_free_slot : free_slot;
     end else if (primary && d_rec.spare_valid) begin
       dec.state = CtxTurn;
       dec.kind  = WrSpare;
@@ -698,7 +721,7 @@ module swl_update_ctx
 
   // Turn from the head of the retirement queue
   for (genvar u = 0; u < U; u++) begin : gen_go_hit
-    assign go_hit[u] = go_valid_i && (go_uctx_i[UIdxW-1:0] == uidx_t'(u));
+    assign go_hit[u] = (go_valid_i && (go_uctx_i[UIdxW-1:0] == uidx_t'(u))) || del_go_i[u];
   end
 
   // Context state, one event per context and cycle
@@ -736,6 +759,13 @@ module swl_update_ctx
                         start_hit[u], rd_hit[u], dec_hit[u], wr_hit[u], b_hit[u], go_hit[u]})
   end
 
+  // DELETEs waiting for their turn
+  for (genvar u = 0; u < U; u++) begin : gen_del_waiting
+    assign del_waiting_o[u] = (ctx_q[u].state == CtxTurn) && rec_q[u].is_delete;
+    assign del_tenant_o[u]  = rec_q[u].tenant;
+    assign del_seq_o[u]     = rec_q[u].seq;
+  end
+
   // Finished commands and turns, registered to the retirement queue
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -759,7 +789,10 @@ module swl_update_ctx
               upd_data_valid_i |-> ctx_q[r0_idx].state inside {CtxPrimaryWait, CtxOverflowWait})
   `SWL_ASSERT(WriteResponseForWriter, b_valid_q |-> ctx_q[b_idx_q].state == CtxWriteWait)
   `SWL_ASSERT(BuiltForWriter, w_valid_q |-> ctx_q[w_idx_q].state == CtxWriteWait)
-  `SWL_ASSERT(GoForWaiter, go_valid_i |-> ctx_q[go_uctx_i[UIdxW-1:0]].state == CtxTurn)
+  `SWL_ASSERT(
+      GoForSpare,
+      go_valid_i |-> ctx_q[go_uctx_i[UIdxW-1:0]].state == CtxTurn && !rec_q[go_uctx_i[UIdxW-1:0]].is_delete)
+  `SWL_ASSERT(GoForDelete, (del_go_i & ~del_waiting_o) == '0)
   `SWL_ASSERT(ReadIdInRange, upd_data_valid_i |-> 32'(upd_data_i.uctx) < U)
   `SWL_ASSERT(WriteIdInRange, b_valid_i |-> 32'(b_uctx_i) < U)
   `SWL_ASSERT(GoIdInRange, go_valid_i |-> 32'(go_uctx_i) < U)
