@@ -94,7 +94,8 @@ against a range: exact for the lookups that overlap nothing and for the
 commands' own bucket reads, and for each overlapping lookup between the
 smaller and the larger prediction from the tables at its acceptance and at
 its result, widened by three reads for every overlapping command of its
-tenant. The update tests use budgets of ``B_MAX``, so one round covers every
+tenant. The overflow read of a DELETE whose entry is in the primary bucket
+may be left out. The update tests use budgets of ``B_MAX``, so one round covers every
 candidate and the widening holds.
 
 Where the specification is silent, the tests assume the following:

@@ -437,6 +437,7 @@ UpdatePlan UpdateModel::plan(const UpdateCommand& command, const UpdateContext& 
     }
   } else {
     if (!found) return refuse(UpdateStatus::NotFound, std::nullopt);
+    if (overflow && found->first == primary) plan.optional_reads = 1;
     // Valid bit, then the deleted length, then an unlink of an emptied overflow
     Bucket bucket = memory_.read(found->first);
     BucketHeader value = get_header(bucket);
@@ -726,6 +727,13 @@ std::vector<std::string> UpdateScoreboard::update_response(uint32_t word, const 
   for (uint64_t address : plan.reads) {
     const int tenant = tenant_of_address(config, address);
     if (tenant >= 0) exact_reads_[static_cast<unsigned>(tenant)]++;
+  }
+  if (plan.optional_reads && plan.reads.size() > 1) {
+    const int tenant = tenant_of_address(config, plan.reads.back());
+    if (tenant >= 0) {
+      exact_reads_[static_cast<unsigned>(tenant)]--;
+      high_reads_[static_cast<unsigned>(tenant)]++;
+    }
   }
 
   const std::string what = to_string(command);

@@ -462,6 +462,18 @@ void send_shuffled(Updates& u, std::vector<LookupRequest> requests) {
   }
 }
 
+// Table buckets of the model with no valid entry and no overflow link
+std::vector<uint64_t> empty_buckets(Updates& u, unsigned tenant, unsigned family, unsigned count) {
+  std::vector<uint64_t> found;
+  const swl::FamilyConfig& fc = u.b.config.tenant[tenant].bank[0].family[family];
+  for (uint64_t index = 0; index < (uint64_t{1} << fc.table_log2) && found.size() < count; index++) {
+    const uint64_t bucket = (fc.table_base >> 6) + index;
+    const swl::BucketHeader header = swl::get_header(u.model->memory().read(bucket << 6));
+    if (header.entry_valid == 0 && !header.overflow_valid) found.push_back(bucket);
+  }
+  return found;
+}
+
 // Live routes of a tenant and family whose primary bucket is the given one
 std::vector<Route> live_in_bucket(Updates& u, const std::vector<Route>& live, unsigned tenant, unsigned family,
                                   uint64_t bucket) {
@@ -663,6 +675,13 @@ void test_update_overflow(Bench& b) {
     changed.nexthop ^= 0x5A5A5A;
     routes[free_entries + 1] = changed;
     step(u.add(changed), UpdateStatus::Ok, UpdateStep::None, "next hop in the overflow bucket");
+
+    // With a free entry in the primary, a route of the overflow bucket is
+    // still found there and changed in place, not added a second time
+    step(u.remove(routes[0]), UpdateStatus::Ok, UpdateStep::None, "primary entry freed");
+    changed.nexthop ^= 0x0F0F0F;
+    routes[free_entries + 1] = changed;
+    step(u.add(changed), UpdateStatus::Ok, UpdateStep::None, "next hop in the overflow with a free primary entry");
 
     // Empty the overflow bucket; the last DELETE unlinks it
     for (unsigned i = 0; i < n; i++) {
@@ -1260,8 +1279,13 @@ void test_update_write_errors(Bench& b) {
     return true;
   };
 
+  auto expect_ok = [&](const UpdateCommand& command, const char* what) {
+    auto response = u.run(command);
+    if (response) u.expect(*response, UpdateStatus::Ok, UpdateStep::None, what);
+  };
+
   // Runs a command whose k-th write fails, checks the step and the address,
-  // then the keys, then a retry
+  // then the key
   auto fail_at = [&](UpdateCommand command, unsigned k, const Route& route, const char* what) {
     UpdateContext context;
     context.failing_write = static_cast<int>(k);
@@ -1281,41 +1305,40 @@ void test_update_write_errors(Bench& b) {
   };
 
   for (unsigned family = 0; family < 2; family++) {
-    const swl::FamilyConfig& fc = b.config.tenant[tenant].bank[0].family[family];
-    const uint64_t bucket = (fc.table_base >> 6) + 6;
     const unsigned n = swl::entries_per_bucket(family);
-    const unsigned used = static_cast<unsigned>(
-        __builtin_popcount(swl::get_header(u.model->memory().read(bucket << 6)).entry_valid));
-    std::vector<Route> routes = u.routes_for_bucket(tenant, family, bucket, n + 2);
-    if (routes.size() < n + 2) return;
+    std::vector<uint64_t> empty = empty_buckets(u, tenant, family, 3);
+    if (!b.checks.check(empty.size() == 3, "too few empty buckets")) return;
+    std::vector<Route> first_bucket = u.routes_for_bucket(tenant, family, empty[0], 1);
+    std::vector<Route> second_bucket = u.routes_for_bucket(tenant, family, empty[1], 1);
+    std::vector<Route> third_bucket = u.routes_for_bucket(tenant, family, empty[2], n + 1);
+    if (first_bucket.empty() || second_bucket.empty() || third_bucket.size() < n + 1) return;
 
-    // New entry: entry write, then header write
-    Route first = routes[0];
+    // New entry: entry write, then header write, each retried
+    Route first = first_bucket[0];
     fail_at(u.add(first), 0, first, "ADD, entry write fails");
-    fail_at(u.add(first), 1, first, "ADD, header write fails");
-    auto response = u.run(u.add(first));
-    if (response) u.expect(*response, UpdateStatus::Ok, UpdateStep::None, "ADD retried");
+    expect_ok(u.add(first), "ADD retried after the entry write");
+    Route second = second_bucket[0];
+    fail_at(u.add(second), 1, second, "ADD, header write fails");
+    expect_ok(u.add(second), "ADD retried after the header write");
 
     // Next hop
     Route changed = first;
     changed.nexthop ^= 0x00FF00;
     fail_at(u.add(changed), 0, changed, "next hop write fails");
-    u.run(u.add(changed));
+    expect_ok(u.add(changed), "next hop retried");
 
     // Spare bucket and its link
-    size_t next = 1;
-    for (unsigned i = used + 1; i < n; i++) u.run(u.add(routes[next++]));
-    Route spilled = routes[next];
+    for (unsigned i = 0; i < n; i++) expect_ok(u.add(third_bucket[i]), "filling the bucket");
+    Route spilled = third_bucket[n];
     fail_at(u.add(spilled), 0, spilled, "spare write fails");
     fail_at(u.add(spilled), 1, spilled, "link write fails");
-    response = u.run(u.add(spilled));
-    if (response) u.expect(*response, UpdateStatus::Ok, UpdateStep::None, "spare retried");
+    expect_ok(u.add(spilled), "spare retried");
 
     // DELETE: valid bit, deleted length, unlink
-    fail_at(u.remove(first), 0, first, "DELETE, valid bit write fails");
-    fail_at(u.remove(first), 1, first, "DELETE, length write fails");
+    fail_at(u.remove(changed), 0, changed, "DELETE, valid bit write fails");
+    fail_at(u.remove(changed), 1, changed, "DELETE, length write fails");
     fail_at(u.remove(spilled), 2, spilled, "DELETE, unlink write fails");
-    response = u.run(u.remove(spilled));
+    auto response = u.run(u.remove(spilled));
     if (response) u.expect(*response, UpdateStatus::NotFound, std::nullopt, "DELETE after a failed unlink");
   }
   u.finish();
@@ -1577,7 +1600,6 @@ void test_update_delete_fence(Bench& b) {
 void test_update_spare_unused(Bench& b) {
   Updates u(b);
   u.start(lengths_config(b, u.rng, {32, 24, 16}, {64, 48, 32, 0}, b.params.budget_max, 4));
-  add_initial_routes(b, 2, u.rng);
   u.take_tables();
   b.memory.options.latency_min = 100;
   b.memory.options.latency_max = 200;
