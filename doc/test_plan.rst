@@ -94,23 +94,18 @@ against a range: exact for the lookups that overlap nothing and for the
 commands' own bucket reads, and for each overlapping lookup between the
 smaller and the larger prediction from the tables at its acceptance and at
 its result, widened by three reads for every overlapping command of its
-tenant. The overflow read of a DELETE whose entry is in the primary bucket
-may be left out. The update tests use budgets of ``B_MAX``, so one round covers every
+tenant. The update tests use budgets of ``B_MAX``, so one round covers every
 candidate and the widening holds.
 
 Where the specification is silent, the tests assume the following:
 
-* the command's prefix has the layout of a lookup key, so an IPv4 prefix is
-  in bits 127:96;
-* a refused switch reports step ``UpdStepSwitch``, and drain busy is judged
-  before the configuration check;
-* the switch check refuses a family whose slot lengths change while its new
-  region overlaps its active region;
-* the step of ``UpdErrFull``, ``UpdErrNotFound`` and of an overflow pointer
-  outside the window is not checked;
+* drain busy is judged before the configuration check of a switch;
+* the configuration check refuses a switch when a family's slot lengths
+  change while its new region overlaps its active region;
 * the update target is met when the lookup rate with updates is at least the
   rate without them times ``1 - UPDATE_WEIGHT / (UPDATE_WEIGHT + sum of the
-  tenant weights)``, which is 1/17 with 16 tenants of weight 1.
+  tenant weights)``, which is 1/17 with 16 tenants of weight 1, and every
+  command is answered at the offered rate.
 
 .. list-table::
    :header-rows: 1

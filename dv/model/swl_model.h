@@ -699,13 +699,8 @@ void apply_write(Bucket& bucket, const BucketWrite& write);
 // What one command does, worked out from the tables as they stand before it
 struct UpdatePlan {
   UpdateStatus status = UpdateStatus::Ok;
-  // Step named in the response. Unset where the specification leaves it
-  // open (full bucket, entry not found, overflow pointer outside the window)
-  std::optional<UpdateStep> step = UpdateStep::None;
+  std::optional<UpdateStep> step = UpdateStep::None;  // step named in the response
   std::vector<uint64_t> reads;   // bucket addresses read, in order
-  // Reads the engine may leave out: the overflow bucket of a DELETE that
-  // found its entry in the primary bucket
-  unsigned optional_reads = 0;
   std::vector<BucketWrite> writes;
   size_t writes_done = 0;        // writes that take effect, all but a failing one
   bool filter = false;           // the filter word is written

@@ -350,7 +350,7 @@ UpdatePlan UpdateModel::plan(const UpdateCommand& command, const UpdateContext& 
   std::optional<uint64_t> overflow;
   if (header.overflow_valid) {
     const uint64_t address = header.overflow_ptr << 6;
-    if (!window_holds(tc, address)) return refuse(UpdateStatus::Window, std::nullopt);
+    if (!window_holds(tc, address)) return refuse(UpdateStatus::Window, UpdateStep::OverflowRead);
     plan.reads.push_back(address);
     if (memory_.read_fails(address, beats)) return refuse(UpdateStatus::ReadResp, UpdateStep::OverflowRead);
     overflow = address;
@@ -432,12 +432,11 @@ UpdatePlan UpdateModel::plan(const UpdateCommand& command, const UpdateContext& 
         link.overflow_ptr = command.spare_bucket;
         plan.writes.push_back(header_write(primary, first, link, byte_range(0, 5)));
       } else {
-        return refuse(UpdateStatus::Full, std::nullopt);
+        return refuse(UpdateStatus::Full, UpdateStep::Check);
       }
     }
   } else {
-    if (!found) return refuse(UpdateStatus::NotFound, std::nullopt);
-    if (overflow && found->first == primary) plan.optional_reads = 1;
+    if (!found) return refuse(UpdateStatus::NotFound, UpdateStep::Check);
     // Valid bit, then the deleted length, then an unlink of an emptied overflow
     Bucket bucket = memory_.read(found->first);
     BucketHeader value = get_header(bucket);
@@ -727,13 +726,6 @@ std::vector<std::string> UpdateScoreboard::update_response(uint32_t word, const 
   for (uint64_t address : plan.reads) {
     const int tenant = tenant_of_address(config, address);
     if (tenant >= 0) exact_reads_[static_cast<unsigned>(tenant)]++;
-  }
-  if (plan.optional_reads && plan.reads.size() > 1) {
-    const int tenant = tenant_of_address(config, plan.reads.back());
-    if (tenant >= 0) {
-      exact_reads_[static_cast<unsigned>(tenant)]--;
-      high_reads_[static_cast<unsigned>(tenant)]++;
-    }
   }
 
   const std::string what = to_string(command);

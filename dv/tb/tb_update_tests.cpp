@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <map>
 #include <memory>
 #include <set>
 
@@ -1420,7 +1421,30 @@ void test_perf_update(Bench& b) {
   }
   u.take_tables();
   measure_memory(b);
+  u.writes.options.latency_min = 200;
+  u.writes.options.latency_max = 400;
   b.lookups.respect_space = true;
+
+  // Commands keep the tables steady: new routes, deletes of those, and next
+  // hops of the starting routes, which the lookups use
+  std::vector<Route> added;
+  auto next_update = [&]() {
+    unsigned pick = u.rng() % 100;
+    if (pick < 20) {
+      Route route = live[u.rng() % live.size()];
+      route.nexthop = u.rng() & 0xFFFFFF;
+      return u.add(route);
+    }
+    if (pick < 65 || added.empty()) {
+      Route route = swl::random_route(b.config, u.rng() % tenants, u.rng() % 2, u.rng);
+      added.push_back(route);
+      return u.add(route);
+    }
+    size_t index = u.rng() % added.size();
+    Route route = added[index];
+    added.erase(added.begin() + static_cast<long>(index));
+    return u.remove(route);
+  };
 
   // Two requests wait at the source for every tenant
   std::vector<unsigned> queued(tenants, 0);
@@ -1435,7 +1459,7 @@ void test_perf_update(Bench& b) {
     source(request, cycle);
     if (updating && ++since_update >= 64) {
       since_update = 0;
-      u.send(random_update(u, live));
+      u.send(next_update());
       updates_sent++;
     }
   };
@@ -1469,6 +1493,21 @@ void test_perf_update(Bench& b) {
     return static_cast<double>(counted) / static_cast<double>(cycles);
   };
 
+  // Command latency from acceptance to response, by opcode
+  std::deque<uint64_t> accept_cycles;
+  std::map<unsigned, std::pair<uint64_t, uint64_t>> latency;
+  u.driver.on_accept = [&, saved = u.driver.on_accept](const UpdateCommand& command, uint64_t cycle) {
+    saved(command, cycle);
+    accept_cycles.push_back(cycle);
+  };
+  u.on_response = [&](const UpdateResponse&, const UpdateCommand& command) {
+    if (accept_cycles.empty()) return;
+    auto& [count, sum] = latency[command.op];
+    count++;
+    sum += b.env.cycle() - accept_cycles.front();
+    accept_cycles.pop_front();
+  };
+
   const uint64_t window = 40000;
   double without = measure(4000, window);
   updating = true;
@@ -1478,6 +1517,9 @@ void test_perf_update(Bench& b) {
   updating = false;
   u.on_tick = nullptr;
 
+  const double measured = static_cast<double>(window + 4000);
+  b.checks.note("%.5f commands per cycle offered, %.5f answered", static_cast<double>(updates_sent) / measured,
+                static_cast<double>(answered) / measured);
   const double weight_sum = tenants;
   const double update_weight = b.config.update_weight ? b.config.update_weight : 1;
   const double share = update_weight / (update_weight + weight_sum);
@@ -1493,6 +1535,11 @@ void test_perf_update(Bench& b) {
                 update_weight, update_weight + weight_sum);
   b.checks.note("%llu updates sent, %llu answered during the measurement",
                 static_cast<unsigned long long>(updates_sent), static_cast<unsigned long long>(answered));
+  for (const auto& [op, figures] : latency) {
+    b.checks.note("opcode %u: %llu answered, %.0f cycles from acceptance to response on average", op,
+                  static_cast<unsigned long long>(figures.first),
+                  static_cast<double>(figures.second) / static_cast<double>(std::max<uint64_t>(figures.first, 1)));
+  }
   u.finish();
 }
 
