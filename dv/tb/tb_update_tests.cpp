@@ -281,8 +281,7 @@ void Updates::finish() {
   // Update and drain causes; lookup causes are checked by the lookup tests
   if (drain_done_expected) {
     b.env.wait_until([this] { return b.apb.idle(); }, 1000, "APB");
-    uint32_t busy = b.read(swl::reg::kDrainBusy, 0u, false, "DRAIN_BUSY when idle");
-    (void)busy;
+    b.read(swl::reg::kDrainBusy, 0u, false, "DRAIN_BUSY when idle");
     expected_errors |= swl::kErrDrainDone;
   }
   const uint32_t mask = swl::kErrUpdate | swl::kErrDrainDone;
