@@ -325,7 +325,7 @@ void AxiMemory::sample(const Pins& pins) {
     peak_outstanding = std::max(peak_outstanding, reads_.size());
     ar_count++;
     env_.progress();
-    if (on_ar) on_ar({now, read.id, read.address});
+    if (on_ar) on_ar({now, read.id, read.address, read.due - now});
   } else {
     ar_pending_ = pins.arvalid && open;
     pending_id_ = pins.arid;
@@ -344,6 +344,12 @@ void AxiMemory::sample(const Pins& pins) {
     if (last) reads_.erase(reads_.begin() + presenting_);
     presenting_ = -1;
   }
+}
+
+size_t AxiMemory::waiting() const {
+  uint64_t now = env_.cycle();
+  return static_cast<size_t>(
+      std::count_if(reads_.begin(), reads_.end(), [now](const Read& read) { return read.due <= now; }));
 }
 
 void AxiMemory::reset() {
@@ -378,10 +384,11 @@ void PortMonitor::sample(const Pins& pins) {
                  pins.result_valid, pins.update_rsp_valid, pins.arvalid, pins.awvalid, pins.wvalid);
     return;
   }
-  if (!update_agents && (pins.update_ready || pins.update_rsp_valid || pins.awvalid || pins.wvalid)) {
-    checks.fail("update port or write channel active: update_ready %d update_rsp_valid %d awvalid "
-                "%d wvalid %d",
-                pins.update_ready, pins.update_rsp_valid, pins.awvalid, pins.wvalid);
+  // Without update commands the engine may stand ready but never answers or writes
+  if (!update_agents && (pins.update_rsp_valid || pins.awvalid || pins.wvalid)) {
+    checks.fail("update response or write channel active without commands: update_rsp_valid %d "
+                "awvalid %d wvalid %d",
+                pins.update_rsp_valid, pins.awvalid, pins.wvalid);
   }
 }
 
