@@ -1243,16 +1243,18 @@ void test_update_errors(Bench& b) {
 
   // Drain busy and a failed configuration check on switches
   {
+    // Results held at the port keep the old bank in use
     const unsigned held = 2 % b.tenants();
-    u.starved[held] = true;
+    b.results.hold_low = true;
     for (unsigned i = 0; i < 20; i++) b.send(u.request(held, 0, swl::random_key(0, u.rng)));
     b.env.wait_until([&] { return b.lookups.idle(); }, 100000, "held lookups");
     b.env.run(1500);
     refused(u.software->epoch_switch(held), UpdateStatus::Ok, UpdateStep::None, "switch with results held");
     UpdateContext busy;
     busy.drain_busy = 1;
-    refused(u.software->epoch_switch(held), UpdateStatus::DrainBusy, UpdateStep::Switch, "switch during a drain");
-    u.starved[held] = false;
+    refused(u.software->epoch_switch(held), UpdateStatus::DrainBusy, UpdateStep::Switch, "switch during a drain",
+            busy);
+    b.read(swl::reg::kDrainBusy, 1u << held, false, "DRAIN_BUSY with results held");
     u.drain();
     unsigned shadow = b.config.tenant[held].active_bank ^ 1;
     b.config.tenant[held].bank[shadow].family[1].table_log2 = 35;
