@@ -1187,26 +1187,43 @@ void test_credit_quota(Bench& b) {
 }
 
 // An update command offered from the first cycle after reset and held until
-// it is taken or the next reset. The command has no valid opcode, so an
-// update engine answers it with an error and changes nothing.
+// it is taken or the next reset. The command has no valid opcode, so the
+// update engine answers it with ERR_OPCODE at the check step and writes
+// nothing. The agent takes every response, so the port monitor must leave
+// the update ports to it.
 class UpdateOffer : public Agent {
  public:
+  // Tag 0x5A5A, tenant 0, ERR_OPCODE, step check
+  static constexpr uint32_t kResponse = 0x5A5Au | (8u << 20) | (1u << 24);
+
   explicit UpdateOffer(Env& env) : env_(env) {}
   void drive(Pins& pins) override {
+    pins.update_rsp_ready = true;
+    pins.update_valid = offering;
     if (!offering) return;
-    pins.update_valid = true;
     pins.update_data.fill(0);
     pins.update_data[0] = 0x5A5Au << 4;
   }
   void sample(const Pins& pins) override {
-    if (!offering || !ports_open(env_) || !pins.update_ready) return;
+    if (!ports_open(env_)) return;
+    if (pins.awvalid || pins.wvalid) env_.checks().fail("bucket write for a command without an opcode");
+    if (pins.update_rsp_valid) {
+      responses++;
+      env_.checks().check(pins.update_rsp == kResponse, "update response 0x%08x, expected 0x%08x",
+                          pins.update_rsp, kResponse);
+    }
+    if (!offering || !pins.update_ready) return;
     offering = false;
     accepted_edge = env_.edges_since_reset();
   }
-  void reset() override { offering = false; }
+  void reset() override {
+    offering = false;
+    responses = 0;
+  }
 
   bool offering = false;
   uint64_t accepted_edge = 0;
+  unsigned responses = 0;
 
  private:
   Env& env_;
@@ -1239,7 +1256,10 @@ void first_transfers(Bench& b, UpdateOffer& update, std::mt19937_64& rng, unsign
     accept(request, cycle);
   };
   // The ingress queue holds four; no context is granted before GUARANTEE
-  // or SHARED_MAX is written
+  // or SHARED_MAX is written. The source offers without gaps, so that the
+  // first lookup is on the port in the first cycle it may be taken.
+  const double gap = b.lookups.gap;
+  b.lookups.gap = 0.0;
   for (unsigned i = 0; i < 4; i++) b.send(b.request(tenant, i % 2, swl::random_key(i % 2, rng)));
   update.offering = true;
   update.accepted_edge = 0;
@@ -1247,6 +1267,7 @@ void first_transfers(Bench& b, UpdateOffer& update, std::mt19937_64& rng, unsign
   b.env.wait_until([&b] { return b.apb.idle() && b.lookups.idle() && b.credits.idle(); }, 200,
                    "first transfers");
   b.lookups.on_accept = accept;
+  b.lookups.gap = gap;
   b.env.run(8);
   b.checks.check(b.credits.first_transfer_edge == 3, "%s: credit transfer at edge %llu after reset, expected 3",
                  what.c_str(), static_cast<unsigned long long>(b.credits.first_transfer_edge));
@@ -1256,13 +1277,14 @@ void first_transfers(Bench& b, UpdateOffer& update, std::mt19937_64& rng, unsign
     b.checks.check(apb_edge == offer_edge + 2, "%s: APB access done at edge %llu, expected %llu", what.c_str(),
                    static_cast<unsigned long long>(apb_edge), static_cast<unsigned long long>(offer_edge + 2));
   }
-  // Without an update engine the command port stays not ready; with one it
-  // takes the command in its first open cycle like every other port
-  if (!update.offering) {
-    b.checks.check(update.accepted_edge == 3, "%s: update command accepted at edge %llu, expected 3",
-                   what.c_str(), static_cast<unsigned long long>(update.accepted_edge));
-    b.expected_errors |= swl::kErrUpdate;
-  }
+  // The command port takes the command in its first open cycle like every
+  // other port, and the command is answered once
+  b.checks.check(!update.offering && update.accepted_edge == 3, "%s: update command accepted at edge %llu, "
+                 "expected 3", what.c_str(), static_cast<unsigned long long>(update.accepted_edge));
+  b.env.wait_until([&update] { return update.responses > 0; }, 400, "update response after reset");
+  b.env.run(16);
+  b.checks.check(update.responses == 1, "%s: %u update responses, expected 1", what.c_str(), update.responses);
+  b.expected_errors |= swl::kErrUpdate;
 }
 
 // Lookups that read memory from the first cycles after reset, while the
@@ -1365,6 +1387,7 @@ void test_reset_first_cycle(Bench& b) {
   b.ports.check_bready = true;
   UpdateOffer update(b.env);
   b.env.add(&update);
+  b.ports.update_agents = true;
 
   for (unsigned round = 0; round < 2; round++) {
     b.reset(4);
@@ -1396,6 +1419,7 @@ void test_reset_first_cycle(Bench& b) {
   // Normal operation afterwards
   start(b, swl::random_config(b.build, rng(), default_options()));
   b.env.remove(&update);
+  b.ports.update_agents = false;
   RouteSet routes = add_routes(b, 16, rng);
   b.program();
   stress_memory(b);
@@ -1411,6 +1435,7 @@ void test_reset_mid_traffic(Bench& b) {
   std::mt19937_64 rng(b.env.rng()());
   UpdateOffer update(b.env);
   b.env.add(&update);
+  b.ports.update_agents = true;
   swl::Config config = swl::random_config(b.build, rng(), default_options());
   start(b, config);
   RouteSet routes = add_routes(b, 20, rng);
@@ -1443,7 +1468,7 @@ void test_reset_mid_traffic(Bench& b) {
     b.drain(5000);
     b.read(swl::reg::kCtrl, 0u, false, "CTRL after reset");
     b.read(swl::reg::tenant(1, swl::reg::kTenantCtrl), 0u, false, "TENANT_CTRL after reset");
-    b.read(swl::reg::kErrStatus, 0u, false, "ERR_STATUS after reset");
+    b.read(swl::reg::kErrStatus, swl::kErrUpdate, false, "ERR_STATUS after reset and a command without an opcode");
 
     b.config = saved;
     b.program();
@@ -1457,6 +1482,7 @@ void test_reset_mid_traffic(Bench& b) {
   finish_traffic(b);
   b.check_err_status();
   b.env.remove(&update);
+  b.ports.update_agents = false;
 }
 
 // Every counter of every tenant reads zero
