@@ -208,6 +208,11 @@ its result, widened by three reads for every overlapping command of its
 tenant. The update tests use budgets of ``B_MAX``, so one round covers every
 candidate and the widening holds.
 
+Every counterexample of the update ordering models has a test of its own:
+``update_delete_fence``, ``update_spare_unused``, ``update_unwritten_entry``,
+``update_length_write_error``, ``update_spare_reuse``, ``update_torn_slot``,
+``update_same_bucket``, ``update_slow_head`` and ``update_fence_liveness``.
+
 Where the specification is silent, the tests assume the following:
 
 * drain busy is judged before the configuration check of a switch;
