@@ -420,7 +420,7 @@ void test_update_random(Bench& b) {
   u.responses.ready_rate = 0.6;
   u.driver.gap = 0.6;
 
-  const unsigned lookups = b.build == swl::Build::Large ? 8000 : 5000;
+  const unsigned lookups = b.build == swl::Build::Large ? 24000 : 15000;
   const unsigned updates = lookups / 12;
   for (unsigned i = 0; i < updates; i++) u.send(random_update(u, live));
   for (unsigned i = 0; i < lookups; i++) b.send(lookup_near(u, live));
