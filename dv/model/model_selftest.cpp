@@ -1,5 +1,6 @@
 // Self-test of the reference model
 #include <cstdio>
+#include <random>
 #include <string>
 #include <vector>
 
@@ -817,6 +818,142 @@ void test_scoreboard() {
   check(board.pending() == 0 && board.errors() == 3, "scoreboard error count");
 }
 
+
+// Update commands: field positions, command effects against the trie, and
+// the checker of results beside updates
+void test_updates() {
+  UpdateCommand command;
+  command.op = 2;
+  command.tag = 0xBEEF;
+  command.tenant = 5;
+  command.family = 1;
+  command.prefix = Key::ipv6(uint64_t{1} << 63, 1);
+  command.length = 0x81;
+  command.nexthop = 0xABCDEF;
+  command.bucket = 0x3FFFFFFFFull;
+  command.spare_valid = true;
+  command.filter_data = uint64_t{1} << 63;
+  command.filter_word = 0xFFF;
+  command.filter_bank = 0x1F;
+  command.filter_valid = true;
+  uint32_t words[12];
+  pack_update(command, words);
+  auto bit = [&words](unsigned index) { return (words[index / 32] >> (index % 32)) & 1; };
+  check(words[0] == (2u | (0xBEEFu << 4) | (5u << 20) | (1u << 24) | (1u << 25)), "command bits 31:0");
+  check(bit(152) && !bit(151) && bit(153) && bit(160) && !bit(159), "command prefix and length");
+  check(bit(161) && bit(184) && bit(185) && bit(218) && !bit(219) && bit(253), "command next hop, bucket, spare");
+  check(bit(317) && !bit(316) && bit(318) && bit(329) && bit(330) && bit(334) && bit(335) && !bit(336),
+        "command filter fields");
+  const UpdateResponse response = UpdateResponse::unpack(0x1151BEEFu);
+  check(response.tag == 0xBEEF && response.tenant == 1 && response.status == UpdateStatus::NotFound &&
+            response.step == UpdateStep::Check && response.reserved == 1,
+        "response fields");
+
+  // Random streams: every lookup agrees with the trie after every command
+  for (unsigned b = 0; b < 2; ++b) {
+    const Build build = b ? Build::Small : Build::Large;
+    std::mt19937_64 rng(40 + b);
+    RandomConfigOptions options;
+    options.table_log2 = 3;
+    options.budget = params(build).budget_max;
+    Config config = random_config(build, 41 + b, options);
+    TableBuilder tables(config);
+    for (unsigned t = 0; t < config.p().tenants; ++t) {
+      for (unsigned f = 0; f < 2; ++f) {
+        for (unsigned i = 0; i < 8; ++i) tables.add(random_route(config, t, f, rng));
+      }
+    }
+    UpdateModel model(config);
+    model.load(tables);
+    UpdateSoftware software(model);
+    software.count_existing(tables.routes(), 0);
+    std::vector<Route> live = tables.routes();
+    unsigned statuses[16] = {};
+    Group group(std::string(b ? "small" : "large") + " update stream against the trie");
+    for (unsigned i = 0; i < 6000; ++i) {
+      const unsigned tenant = rng() % config.p().tenants;
+      const unsigned family = rng() % 2;
+      UpdateCommand next;
+      if (rng() % 2 || live.empty()) {
+        const Route route = random_route(config, tenant, family, rng);
+        live.push_back(route);
+        next = software.add(route);
+      } else {
+        const size_t index = rng() % live.size();
+        next = software.remove(live[index]);
+        live.erase(live.begin() + static_cast<long>(index));
+      }
+      const UpdatePlan plan = model.execute(next);
+      statuses[static_cast<unsigned>(plan.status) & 15]++;
+      if (plan.status != UpdateStatus::Ok) software.undo(next);
+      for (unsigned j = 0; j < 4; ++j) {
+        LookupRequest request;
+        request.tenant = rng() % config.p().tenants;
+        request.family = rng() % 2;
+        request.key = random_key(request.family, rng);
+        if (!live.empty() && rng() % 2) {
+          const Route& route = live[rng() % live.size()];
+          request.tenant = route.tenant;
+          request.family = route.family;
+          request.key = random_key_under(route, rng);
+        }
+        const Prediction prediction = predict(config, model.filters(), model.memory(), request);
+        const std::string message =
+            check_against_trie(config, model.tries(), request, admission_of(config, request.tenant), prediction);
+        if (!message.empty()) group.fail(message);
+      }
+    }
+    check(statuses[0] > 0 && statuses[static_cast<unsigned>(UpdateStatus::Full)] > 0 &&
+              statuses[static_cast<unsigned>(UpdateStatus::NotFound)] > 0,
+          "update stream reaches OK, full and not found");
+  }
+
+  // Results beside a longer ADD and a DELETE of the shorter route
+  Config config = random_config(Build::Large, 50, RandomConfigOptions{});
+  FamilyConfig& fc = config.tenant[0].bank[0].family[0];
+  fc.lengths.fill(kLenUnused);
+  fc.lengths[0] = 24;
+  fc.lengths[1] = 16;
+  fc.default_valid = true;
+  fc.default_nexthop = 7;
+  config.tenant[0].bank[0].budget = 2;
+  config.tenant[0].bank[1] = config.tenant[0].bank[0];
+  TableBuilder tables(config);
+  const Route shorter{0, 0, Key::ipv4(0x0A010000), 16, 1};
+  const Route longer{0, 0, Key::ipv4(0x0A010000), 24, 2};
+  tables.add(shorter);
+  UpdateModel model(config);
+  model.load(tables);
+  UpdateSoftware software(model);
+  software.count_existing(tables.routes(), 0);
+  UpdateScoreboard board(model);
+  LookupRequest request;
+  request.key = Key::ipv4(0x0A010003);
+  auto result_word = [](Status status, unsigned length, uint32_t nexthop) {
+    Result result;
+    result.status = status;
+    result.length = length;
+    result.nexthop = nexthop;
+    return result.pack();
+  };
+  const UpdateCommand add = software.add(longer);
+  const UpdateCommand remove = software.remove(shorter);
+  for (unsigned i = 0; i < 4; ++i) board.lookup_accepted(request);
+  board.update_accepted(add);
+  board.update_accepted(remove);
+  const std::string first = board.result(result_word(Status::Hit, 16, 1));
+  check(first.empty(), "beside updates: the route before both", first);
+  check(board.result(result_word(Status::Hit, 24, 2)).empty(), "beside updates: the route after the ADD");
+  check(!board.result(result_word(Status::Default, 0, 7)).empty(), "beside updates: a DELETE seen without the ADD");
+  check(!board.result(result_word(Status::Hit, 24, 3)).empty(), "beside updates: a next hop never written");
+  const uint32_t ok = add.tag | (static_cast<uint32_t>(UpdateStatus::Ok) << 20);
+  check(board.update_response(ok).empty(), "ADD response");
+  check(!board.update_response(remove.tag | (static_cast<uint32_t>(UpdateStatus::NotFound) << 20)).empty(),
+        "DELETE response with a wrong status");
+  board.lookup_accepted(request);
+  check(!board.result(result_word(Status::Hit, 16, 1)).empty(), "no overlap: only the tables as they are");
+}
+
 }  // namespace
 
 int main() {
@@ -836,6 +973,7 @@ int main() {
   test_read_counts();
   test_registers();
   test_scoreboard();
+  test_updates();
   std::printf("%u passed, %u failed\n", passed, failed);
   return failed ? 1 : 0;
 }
