@@ -281,6 +281,10 @@ Where the specification is silent, the tests assume the following:
    * - ``update_epoch_refused``
      - a switch during a drain, a switch that renumbers lengths in the
        active region, a switch to a bank failing its checks
+   * - ``update_epoch_random``
+     - switches of random tenants between banks with different default
+       routes beside ADD and DELETE streams and lookups that often miss; a
+       switch may meet the previous drain
    * - ``update_errors``
      - every refusal: opcode, tenant, bucket and overflow pointer outside
        the window, spare outside the window or in a table, filter word

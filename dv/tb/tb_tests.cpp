@@ -2753,6 +2753,7 @@ const std::vector<TestCase> kTests = {
     {"update_epoch_renumber", test_update_epoch_renumber},
     {"update_epoch_credits", test_update_epoch_credits},
     {"update_epoch_refused", test_update_epoch_refused},
+    {"update_epoch_random", test_update_epoch_random},
     {"update_errors", test_update_errors},
     {"update_write_errors", test_update_write_errors},
     {"update_rsp_backpressure", test_update_rsp_backpressure},

@@ -1964,3 +1964,59 @@ void test_update_reset(Bench& b) {
     u.finish();
   }
 }
+
+// Switches of random tenants between two banks that differ in their default
+// routes, beside ADD and DELETE streams and lookups that often miss, so that
+// every miss shows the bank it was stamped with. A switch may meet the drain
+// of the tenant's previous one.
+void test_update_epoch_random(Bench& b) {
+  Updates u(b);
+  swl::Config config = swl::random_config(b.build, u.rng(), update_options(b, 4));
+  for (unsigned t = 0; t < b.tenants(); t++) {
+    for (unsigned bank = 0; bank < 2; bank++) {
+      for (unsigned f = 0; f < 2; f++) {
+        swl::FamilyConfig& fc = config.tenant[t].bank[bank].family[f];
+        fc.default_valid = true;
+        fc.default_nexthop = 0x100000 * (bank + 1) + 0x100 * t + f;
+      }
+    }
+  }
+  u.start(config);
+  add_initial_routes(b, 8, u.rng);
+  u.take_tables();
+  std::vector<Route> live = b.tables->routes();
+  stress_memory(b);
+  stress_writes(u);
+  b.lookups.gap = 0.2;
+  u.driver.gap = 0.5;
+
+  UpdateContext either;
+  either.drain_busy = -1;
+  const unsigned commands = b.build == swl::Build::Large ? 400 : 250;
+  unsigned switches = 0;
+  for (unsigned i = 0; i < commands; i++) {
+    if (u.rng() % 5 == 0) {
+      u.send(u.software->epoch_switch(u.rng() % b.tenants()), either);
+      switches++;
+    } else {
+      u.send(random_update(u, live));
+    }
+    for (unsigned j = 0; j < 12; j++) {
+      LookupRequest request = lookup_near(u, live);
+      if (u.rng() % 2) request.key = swl::random_key(request.family, u.rng);
+      b.send(request);
+    }
+  }
+  b.env.wait_until([&] { return b.lookups.idle() && u.driver.idle(); }, 4000000, "traffic accepted");
+  u.finish();
+
+  unsigned refused = 0;
+  for (size_t i = 0; i < u.received.size() && i < u.sent.size(); i++) {
+    if (u.sent[i].op == static_cast<unsigned>(UpdateOp::EpochSwitch) &&
+        u.received[i].status == UpdateStatus::DrainBusy) {
+      refused++;
+    }
+  }
+  b.checks.note("%u switches, %u refused as drain busy", switches, refused);
+  b.checks.check(switches > refused, "every switch was refused");
+}
