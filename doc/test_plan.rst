@@ -213,15 +213,10 @@ Every counterexample of the update ordering models has a test of its own:
 ``update_length_write_error``, ``update_spare_reuse``, ``update_torn_slot``,
 ``update_same_bucket``, ``update_slow_head`` and ``update_fence_liveness``.
 
-Where the specification is silent, the tests assume the following:
-
-* drain busy is judged before the configuration check of a switch;
-* the configuration check refuses a switch when a family's slot lengths
-  change while its new region overlaps its active region;
-* the update target is met when the lookup rate with updates is at least the
-  rate without them times ``1 - UPDATE_WEIGHT / (UPDATE_WEIGHT + sum of the
-  tenant weights)``, which is 1/17 with 16 tenants of weight 1, and every
-  command is answered at the offered rate.
+The update target is taken as met when every command is answered at the
+offered rate and the lookup rate with updates is at least the rate without
+them times ``1 - UPDATE_WEIGHT / (UPDATE_WEIGHT + sum of the tenant
+weights)``, which is 1 - 1/17 with 16 tenants of weight 1.
 
 .. list-table::
    :header-rows: 1
@@ -239,8 +234,8 @@ Where the specification is silent, the tests assume the following:
        has answered
    * - ``update_overflow``
      - full bucket with and without a spare, spare linked, overflow inserts,
-       full overflow, next hop in the overflow bucket, overflow emptied and
-       unlinked, relinked
+       full overflow, next hop in the overflow bucket (also with a free
+       entry in the primary), overflow emptied and unlinked, relinked
    * - ``update_longer_add``, ``update_delete_fence``
      - ADD of a longer prefix and DELETE of the shorter one back to back,
        the second with the ADD's write responses held for 300 cycles; no
