@@ -262,6 +262,9 @@ weights)``, which is 1 - 1/17 with 16 tenants of weight 1.
    * - ``update_fence_liveness``
      - ADD and DELETE pairs while the tenant's lookups stop at random; every
        command answers within 2,000 cycles of the last result
+   * - ``update_delete_other_tenant``
+     - a DELETE behind another tenant's ADD whose bucket read takes 2,000
+       cycles writes before that read returns; responses stay in order
    * - ``update_reset``
      - reset with commands, writes and lookups in flight, then fresh tables
        and traffic

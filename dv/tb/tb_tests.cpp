@@ -2749,6 +2749,7 @@ const std::vector<TestCase> kTests = {
     {"update_same_bucket", test_update_same_bucket},
     {"update_slow_head", test_update_slow_head},
     {"update_fence_liveness", test_update_fence_liveness},
+    {"update_delete_other_tenant", test_update_delete_other_tenant},
     {"update_reset", test_update_reset},
     {"update_epoch_renumber", test_update_epoch_renumber},
     {"update_epoch_credits", test_update_epoch_credits},

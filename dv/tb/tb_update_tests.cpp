@@ -2020,3 +2020,62 @@ void test_update_epoch_random(Bench& b) {
   b.checks.note("%u switches, %u refused as drain busy", switches, refused);
   b.checks.check(switches > refused, "every switch was refused");
 }
+
+// A DELETE of one tenant behind a slow ADD of another: the ADD's bucket read
+// takes 2,000 cycles, and the DELETE, whose tenant has no lookup in flight,
+// makes its writes before that read returns. Responses stay in order.
+void test_update_delete_other_tenant(Bench& b) {
+  Updates u(b);
+  u.start(swl::random_config(b.build, u.rng(), update_options(b, 4)));
+  add_initial_routes(b, 6, u.rng);
+  u.take_tables();
+  b.memory.options.latency_min = 20;
+  b.memory.options.latency_max = 60;
+  u.writes.options.latency_min = 20;
+  u.writes.options.latency_max = 60;
+  b.env.watchdog = 40000;
+  const unsigned slow_tenant = 1;
+  const unsigned delete_tenant = 2 % b.tenants();
+
+  for (unsigned round = 0; round < 4; round++) {
+    const unsigned family = round % 2;
+    Route slow = swl::random_route(b.config, slow_tenant, family, u.rng);
+    const uint64_t slow_address = u.primary(slow) << 6;
+    std::vector<Route> victims;
+    for (const Route& route : b.tables->routes()) {
+      if (route.tenant == delete_tenant && route.family == family &&
+          u.model->route(delete_tenant, family, route.length, route.prefix)) {
+        victims.push_back(route);
+      }
+    }
+    if (!b.checks.check(!victims.empty(), "no route of tenant %u to delete", delete_tenant)) break;
+    const Route victim = victims[u.rng() % victims.size()];
+    const uint64_t victim_address = u.primary(victim) << 6;
+
+    uint64_t slow_return = 0;
+    uint64_t victim_write = 0;
+    b.memory.latency_override[slow_address] = 2000;
+    b.memory.on_beat = [&](unsigned, uint64_t address, bool last, uint64_t cycle) {
+      if (address == slow_address && last && !slow_return) slow_return = cycle;
+    };
+    u.writes.on_write = [&, window_check = u.writes.on_write](const WriteRecord& record) {
+      window_check(record);
+      if (record.address == victim_address && !victim_write) victim_write = record.cycle;
+    };
+    u.send(u.add(slow));
+    u.send(u.remove(victim));
+    u.wait_responses(100000);
+    b.memory.latency_override.clear();
+    b.checks.check(victim_write && slow_return && victim_write < slow_return,
+                   "tenant %u's DELETE wrote at cycle %llu, after tenant %u's slow read returned at %llu",
+                   delete_tenant, static_cast<unsigned long long>(victim_write), slow_tenant,
+                   static_cast<unsigned long long>(slow_return));
+    if (u.received.size() >= 2) {
+      u.expect(u.received[u.received.size() - 2], UpdateStatus::Ok, UpdateStep::None, "slow ADD");
+      u.expect(u.received.back(), UpdateStatus::Ok, UpdateStep::None, "DELETE of another tenant");
+    }
+    u.lookup(delete_tenant, family, swl::random_key_under(victim, u.rng), "deleted route");
+  }
+  b.memory.on_beat = nullptr;
+  u.finish();
+}

@@ -25,3 +25,4 @@ void test_update_slow_head(Bench& b);
 void test_update_fence_liveness(Bench& b);
 void test_update_reset(Bench& b);
 void test_update_epoch_random(Bench& b);
+void test_update_delete_other_tenant(Bench& b);
