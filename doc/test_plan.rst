@@ -196,8 +196,8 @@ response and its result leaves after the command was accepted. A lookup
 that overlaps nothing must give exactly the transaction model's result and
 read count. Otherwise the result must be the longest match over some set of
 the overlapping commands that cover its key, where a DELETE in the set
-brings every earlier command with it, since a DELETE waits for its
-retirement turn and for the lookups admitted before it. When an
+brings every earlier command of its tenant with it, since a DELETE waits
+until those have retired and for the tenant's lookups admitted before then. When an
 EPOCH_SWITCH of the tenant overlaps, either bank is allowed, unless the test
 has seen the lookup take a context before the switch. Read counts of
 overlapping lookups cannot be exact, so each tenant's reads are checked

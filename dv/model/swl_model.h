@@ -810,8 +810,8 @@ class UpdateModel {
 // every overlapping update independently, the route of each active length
 // may be the one from before or after that update, and the result must be
 // the longest match of one such choice in either bank when a switch of the
-// tenant overlaps. A lookup that sees a DELETE also sees every command before
-// it.
+// tenant overlaps. A lookup that sees a DELETE also sees every earlier
+// command of the tenant.
 class UpdateScoreboard {
  public:
   explicit UpdateScoreboard(UpdateModel& model);

@@ -609,8 +609,8 @@ std::string UpdateScoreboard::result(uint64_t word) {
   }
 
   // Each change may or may not be seen, except that a lookup that sees a
-  // DELETE also sees every change before it, since a DELETE waits for its
-  // retirement turn and for the lookups admitted before it
+  // DELETE also sees every earlier change of the tenant, since a DELETE waits
+  // until those have retired and for the lookups admitted before then
   std::vector<std::map<unsigned, std::optional<uint32_t>>> states;
   if (changes.size() <= 12) {
     for (uint32_t mask = 0; mask < (1u << changes.size()); ++mask) {
