@@ -238,8 +238,9 @@ weights)``, which is 1 - 1/17 with 16 tenants of weight 1.
        entry in the primary), overflow emptied and unlinked, relinked
    * - ``update_longer_add``, ``update_delete_fence``
      - ADD of a longer prefix and DELETE of the shorter one back to back,
-       the second with the ADD's write responses held for 300 cycles; no
-       lookup under the key falls to the default route
+       for two tenants at once in the first and with the ADD's write
+       responses held for 300 cycles in the second; no lookup under the key
+       falls to the default route
    * - ``update_spare_reuse``
      - a DELETE that empties and unlinks an overflow bucket, then an ADD
        that takes it as its spare under another primary; the spare is

@@ -699,15 +699,19 @@ void test_update_overflow(Bench& b) {
 }
 
 // ADD of a longer prefix and DELETE of a shorter one that covers the same
-// keys, sent back to back, with lookups filtered in between: a lookup must
-// find the shorter or the longer route, never the default
+// keys, sent back to back for two tenants at once, with lookups filtered in
+// between: a lookup must find the shorter or the longer route, never the
+// default
 void test_update_longer_add(Bench& b) {
   Updates u(b);
+  const unsigned tenants = 2;
   swl::Config config = swl::random_config(b.build, u.rng(), update_options(b, 6));
-  for (unsigned f = 0; f < 2; f++) {
-    config.tenant[0].bank[0].family[f].default_valid = true;
-    config.tenant[0].bank[0].family[f].default_nexthop = 0xDEF000 + f;
-    config.tenant[0].bank[1] = config.tenant[0].bank[0];
+  for (unsigned t = 0; t < tenants; t++) {
+    for (unsigned f = 0; f < 2; f++) {
+      config.tenant[t].bank[0].family[f].default_valid = true;
+      config.tenant[t].bank[0].family[f].default_nexthop = 0xDEF000 + 2 * t + f;
+    }
+    config.tenant[t].bank[1] = config.tenant[t].bank[0];
   }
   u.start(config);
   add_initial_routes(b, 8, u.rng);
@@ -720,29 +724,36 @@ void test_update_longer_add(Bench& b) {
   unsigned defaults = 0;
   u.on_result = [&](uint64_t word, uint64_t) {
     swl::Result result = swl::Result::unpack(word);
-    if (result.tenant == 0 && result.status != swl::Status::Hit) defaults++;
+    if (result.tenant < tenants && result.status != swl::Status::Hit) defaults++;
   };
+
+  // Two tenants at once, so that their DELETEs fence at the same time
   for (unsigned family = 0; family < 2; family++) {
-    const swl::FamilyConfig& fc = b.config.tenant[0].bank[0].family[family];
-    const unsigned longer = fc.lengths[0];
-    const unsigned shorter = fc.lengths[fc.valid_slots() - 1];
     for (unsigned round = 0; round < 6; round++) {
-      Key key = swl::random_key(family, u.rng);
-      Route short_route{0, family, key.masked(shorter), shorter, static_cast<uint32_t>(u.rng() & 0xFFFFFF)};
-      Route long_route{0, family, key.masked(longer), longer, static_cast<uint32_t>(u.rng() & 0xFFFFFF)};
-      auto response = u.run(u.add(short_route));
-      if (response) u.expect(*response, UpdateStatus::Ok, UpdateStep::None, "shorter route");
+      std::vector<Route> shorter_routes;
+      std::vector<Route> longer_routes;
+      for (unsigned t = 0; t < tenants; t++) {
+        const swl::FamilyConfig& fc = b.config.tenant[t].bank[0].family[family];
+        const unsigned longer = fc.lengths[0];
+        const unsigned shorter = fc.lengths[fc.valid_slots() - 1];
+        Key key = swl::random_key(family, u.rng);
+        shorter_routes.push_back({t, family, key.masked(shorter), shorter, static_cast<uint32_t>(u.rng() & 0xFFFFFF)});
+        longer_routes.push_back({t, family, key.masked(longer), longer, static_cast<uint32_t>(u.rng() & 0xFFFFFF)});
+        auto response = u.run(u.add(shorter_routes.back()));
+        if (response) u.expect(*response, UpdateStatus::Ok, UpdateStep::None, "shorter route");
+      }
 
       // Longer in, shorter out; then shorter in, longer out
-      u.send(u.add(long_route));
-      u.send(u.remove(short_route));
-      u.send(u.add(short_route));
-      u.send(u.remove(long_route));
-      for (unsigned i = 0; i < 120; i++) {
-        b.send(u.request(0, family, swl::random_key_under(long_route, u.rng)));
+      for (unsigned t = 0; t < tenants; t++) u.send(u.add(longer_routes[t]));
+      for (unsigned t = 0; t < tenants; t++) u.send(u.remove(shorter_routes[t]));
+      for (unsigned t = 0; t < tenants; t++) u.send(u.add(shorter_routes[t]));
+      for (unsigned t = 0; t < tenants; t++) u.send(u.remove(longer_routes[t]));
+      for (unsigned i = 0; i < 160; i++) {
+        const Route& route = longer_routes[i % tenants];
+        b.send(u.request(route.tenant, family, swl::random_key_under(route, u.rng)));
       }
       u.drain();
-      response = u.run(u.remove(short_route));
+      for (unsigned t = 0; t < tenants; t++) u.run(u.remove(shorter_routes[t]));
     }
   }
   b.checks.check(defaults == 0, "%u lookups under a covered key got no route", defaults);
