@@ -177,7 +177,8 @@ Updates
 The update tests drive the command stream with the update agents of
 ``dv/tb/tb_agents.cpp`` beside the lookup traffic. The memory model takes
 AW, W and B with random ready, random latency and B responses reordered
-across AWIDs (in order within one AWID). WSTRB is applied byte by byte, and
+across AWIDs, and checks the AW attributes and that an AWID has one write
+outstanding at most. WSTRB is applied byte by byte, and
 each 32-byte half of a write reaches the memory at its own cycle between the
 last W beat and BVALID. Each half of a read is taken from the memory at its
 own cycle between AR and the data, so a read can be torn between halves

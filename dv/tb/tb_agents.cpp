@@ -562,8 +562,13 @@ void AxiWriteMemory::sample(const Pins& pins) {
   if (pins.awvalid && awready_) {
     aw_pending_ = false;
     unsigned size = params_.data_width == 512 ? 6 : 5;
-    checks.check(pins.awlen == beats - 1 && pins.awsize == size && pins.awburst == 1,
-                 "AW attributes: AWLEN %u AWSIZE %u AWBURST %u", pins.awlen, pins.awsize, pins.awburst);
+    checks.check(pins.awlen == beats - 1 && pins.awsize == size && pins.awburst == 1 && pins.awcache == 3 &&
+                     pins.awprot == 0,
+                 "AW attributes: AWLEN %u AWSIZE %u AWBURST %u AWCACHE %u AWPROT %u", pins.awlen, pins.awsize,
+                 pins.awburst, pins.awcache, pins.awprot);
+    bool busy = std::any_of(writes_.begin(), writes_.end(),
+                            [&](const Write& write) { return write.record.id == pins.awid; });
+    checks.check(!busy, "AWID %u reused while its write is outstanding", pins.awid);
     checks.check((pins.awaddr & 63) == 0, "AWADDR 0x%010llx not 64-byte aligned",
                  static_cast<unsigned long long>(pins.awaddr));
     Write write;
