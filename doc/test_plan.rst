@@ -177,7 +177,8 @@ Updates
 The update tests drive the command stream with the update agents of
 ``dv/tb/tb_agents.cpp`` beside the lookup traffic. The memory model takes
 AW, W and B with random ready, random latency and B responses reordered
-across AWIDs (in order within one AWID). WSTRB is applied byte by byte, and
+across AWIDs, and checks the AW attributes and that an AWID has one write
+outstanding at most. WSTRB is applied byte by byte, and
 each 32-byte half of a write reaches the memory at its own cycle between the
 last W beat and BVALID. Each half of a read is taken from the memory at its
 own cycle between AR and the data, so a read can be torn between halves
@@ -196,8 +197,8 @@ response and its result leaves after the command was accepted. A lookup
 that overlaps nothing must give exactly the transaction model's result and
 read count. Otherwise the result must be the longest match over some set of
 the overlapping commands that cover its key, where a DELETE in the set
-brings every earlier command with it, since a DELETE waits for its
-retirement turn and for the lookups admitted before it. When an
+brings every earlier command of its tenant with it, since a DELETE waits
+until those have retired and for the tenant's lookups admitted before then. When an
 EPOCH_SWITCH of the tenant overlaps, either bank is allowed, unless the test
 has seen the lookup take a context before the switch. Read counts of
 overlapping lookups cannot be exact, so each tenant's reads are checked
@@ -208,19 +209,15 @@ its result, widened by three reads for every overlapping command of its
 tenant. The update tests use budgets of ``B_MAX``, so one round covers every
 candidate and the widening holds.
 
-Where the specification is silent, the tests assume the following:
+Every counterexample of the update ordering models has a test of its own:
+``update_delete_fence``, ``update_spare_unused``, ``update_unwritten_entry``,
+``update_length_write_error``, ``update_spare_reuse``, ``update_torn_slot``,
+``update_same_bucket``, ``update_slow_head`` and ``update_fence_liveness``.
 
-* the command's prefix has the layout of a lookup key, so an IPv4 prefix is
-  in bits 127:96;
-* a refused switch reports step ``UpdStepSwitch``, and drain busy is judged
-  before the configuration check;
-* the switch check refuses a family whose slot lengths change while its new
-  region overlaps its active region;
-* the step of ``UpdErrFull``, ``UpdErrNotFound`` and of an overflow pointer
-  outside the window is not checked;
-* the update target is met when the lookup rate with updates is at least the
-  rate without them times ``1 - UPDATE_WEIGHT / (UPDATE_WEIGHT + sum of the
-  tenant weights)``, which is 1/17 with 16 tenants of weight 1.
+The update target is taken as met when every command is answered at the
+offered rate and the lookup rate with updates is at least the rate without
+them times ``1 - UPDATE_WEIGHT / (UPDATE_WEIGHT + sum of the tenant
+weights)``, which is 1 - 1/17 with 16 tenants of weight 1.
 
 .. list-table::
    :header-rows: 1
@@ -238,12 +235,13 @@ Where the specification is silent, the tests assume the following:
        has answered
    * - ``update_overflow``
      - full bucket with and without a spare, spare linked, overflow inserts,
-       full overflow, next hop in the overflow bucket, overflow emptied and
-       unlinked, relinked
+       full overflow, next hop in the overflow bucket (also with a free
+       entry in the primary), overflow emptied and unlinked, relinked
    * - ``update_longer_add``, ``update_delete_fence``
      - ADD of a longer prefix and DELETE of the shorter one back to back,
-       the second with the ADD's write responses held for 300 cycles; no
-       lookup under the key falls to the default route
+       for two tenants at once in the first and with the ADD's write
+       responses held for 300 cycles in the second; no lookup under the key
+       falls to the default route
    * - ``update_spare_reuse``
      - a DELETE that empties and unlinks an overflow bucket, then an ADD
        that takes it as its spare under another primary; the spare is
@@ -266,6 +264,9 @@ Where the specification is silent, the tests assume the following:
    * - ``update_fence_liveness``
      - ADD and DELETE pairs while the tenant's lookups stop at random; every
        command answers within 2,000 cycles of the last result
+   * - ``update_delete_other_tenant``
+     - a DELETE behind another tenant's ADD whose bucket read takes 2,000
+       cycles writes before that read returns; responses stay in order
    * - ``update_reset``
      - reset with commands, writes and lookups in flight, then fresh tables
        and traffic
@@ -280,6 +281,10 @@ Where the specification is silent, the tests assume the following:
    * - ``update_epoch_refused``
      - a switch during a drain, a switch that renumbers lengths in the
        active region, a switch to a bank failing its checks
+   * - ``update_epoch_random``
+     - switches of random tenants between banks with different default
+       routes beside ADD and DELETE streams and lookups that often miss; a
+       switch may meet the previous drain
    * - ``update_errors``
      - every refusal: opcode, tenant, bucket and overflow pointer outside
        the window, spare outside the window or in a table, filter word

@@ -735,9 +735,7 @@ void apply_write(Bucket& bucket, const BucketWrite& write);
 // What one command does, worked out from the tables as they stand before it
 struct UpdatePlan {
   UpdateStatus status = UpdateStatus::Ok;
-  // Step named in the response. Unset where the specification leaves it
-  // open (full bucket, entry not found, overflow pointer outside the window)
-  std::optional<UpdateStep> step = UpdateStep::None;
+  std::optional<UpdateStep> step = UpdateStep::None;  // step named in the response
   std::vector<uint64_t> reads;   // bucket addresses read, in order
   std::vector<BucketWrite> writes;
   size_t writes_done = 0;        // writes that take effect, all but a failing one
@@ -812,8 +810,8 @@ class UpdateModel {
 // every overlapping update independently, the route of each active length
 // may be the one from before or after that update, and the result must be
 // the longest match of one such choice in either bank when a switch of the
-// tenant overlaps. A lookup that sees a DELETE also sees every command before
-// it.
+// tenant overlaps. A lookup that sees a DELETE also sees every earlier
+// command of the tenant.
 class UpdateScoreboard {
  public:
   explicit UpdateScoreboard(UpdateModel& model);

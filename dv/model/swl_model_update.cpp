@@ -350,7 +350,7 @@ UpdatePlan UpdateModel::plan(const UpdateCommand& command, const UpdateContext& 
   std::optional<uint64_t> overflow;
   if (header.overflow_valid) {
     const uint64_t address = header.overflow_ptr << 6;
-    if (!window_holds(tc, address)) return refuse(UpdateStatus::Window, std::nullopt);
+    if (!window_holds(tc, address)) return refuse(UpdateStatus::Window, UpdateStep::OverflowRead);
     plan.reads.push_back(address);
     if (memory_.read_fails(address, beats)) return refuse(UpdateStatus::ReadResp, UpdateStep::OverflowRead);
     overflow = address;
@@ -432,11 +432,11 @@ UpdatePlan UpdateModel::plan(const UpdateCommand& command, const UpdateContext& 
         link.overflow_ptr = command.spare_bucket;
         plan.writes.push_back(header_write(primary, first, link, byte_range(0, 5)));
       } else {
-        return refuse(UpdateStatus::Full, std::nullopt);
+        return refuse(UpdateStatus::Full, UpdateStep::Check);
       }
     }
   } else {
-    if (!found) return refuse(UpdateStatus::NotFound, std::nullopt);
+    if (!found) return refuse(UpdateStatus::NotFound, UpdateStep::Check);
     // Valid bit, then the deleted length, then an unlink of an emptied overflow
     Bucket bucket = memory_.read(found->first);
     BucketHeader value = get_header(bucket);
@@ -609,8 +609,8 @@ std::string UpdateScoreboard::result(uint64_t word) {
   }
 
   // Each change may or may not be seen, except that a lookup that sees a
-  // DELETE also sees every change before it, since a DELETE waits for its
-  // retirement turn and for the lookups admitted before it
+  // DELETE also sees every earlier change of the tenant, since a DELETE waits
+  // until those have retired and for the lookups admitted before then
   std::vector<std::map<unsigned, std::optional<uint32_t>>> states;
   if (changes.size() <= 12) {
     for (uint32_t mask = 0; mask < (1u << changes.size()); ++mask) {

@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <map>
 #include <memory>
 #include <set>
 
@@ -280,8 +281,7 @@ void Updates::finish() {
   // Update and drain causes; lookup causes are checked by the lookup tests
   if (drain_done_expected) {
     b.env.wait_until([this] { return b.apb.idle(); }, 1000, "APB");
-    uint32_t busy = b.read(swl::reg::kDrainBusy, 0u, false, "DRAIN_BUSY when idle");
-    (void)busy;
+    b.read(swl::reg::kDrainBusy, 0u, false, "DRAIN_BUSY when idle");
     expected_errors |= swl::kErrDrainDone;
   }
   const uint32_t mask = swl::kErrUpdate | swl::kErrDrainDone;
@@ -420,7 +420,7 @@ void test_update_random(Bench& b) {
   u.responses.ready_rate = 0.6;
   u.driver.gap = 0.6;
 
-  const unsigned lookups = b.build == swl::Build::Large ? 8000 : 5000;
+  const unsigned lookups = b.build == swl::Build::Large ? 24000 : 15000;
   const unsigned updates = lookups / 12;
   for (unsigned i = 0; i < updates; i++) u.send(random_update(u, live));
   for (unsigned i = 0; i < lookups; i++) b.send(lookup_near(u, live));
@@ -460,6 +460,18 @@ void send_shuffled(Updates& u, std::vector<LookupRequest> requests) {
     request.tag = u.b.next_tag++;
     u.b.send(request);
   }
+}
+
+// Table buckets of the model with no valid entry and no overflow link
+std::vector<uint64_t> empty_buckets(Updates& u, unsigned tenant, unsigned family, unsigned count) {
+  std::vector<uint64_t> found;
+  const swl::FamilyConfig& fc = u.b.config.tenant[tenant].bank[0].family[family];
+  for (uint64_t index = 0; index < (uint64_t{1} << fc.table_log2) && found.size() < count; index++) {
+    const uint64_t bucket = (fc.table_base >> 6) + index;
+    const swl::BucketHeader header = swl::get_header(u.model->memory().read(bucket << 6));
+    if (header.entry_valid == 0 && !header.overflow_valid) found.push_back(bucket);
+  }
+  return found;
 }
 
 // Live routes of a tenant and family whose primary bucket is the given one
@@ -664,6 +676,13 @@ void test_update_overflow(Bench& b) {
     routes[free_entries + 1] = changed;
     step(u.add(changed), UpdateStatus::Ok, UpdateStep::None, "next hop in the overflow bucket");
 
+    // With a free entry in the primary, a route of the overflow bucket is
+    // still found there and changed in place, not added a second time
+    step(u.remove(routes[0]), UpdateStatus::Ok, UpdateStep::None, "primary entry freed");
+    changed.nexthop ^= 0x0F0F0F;
+    routes[free_entries + 1] = changed;
+    step(u.add(changed), UpdateStatus::Ok, UpdateStep::None, "next hop in the overflow with a free primary entry");
+
     // Empty the overflow bucket; the last DELETE unlinks it
     for (unsigned i = 0; i < n; i++) {
       step(u.remove(routes[free_entries + i]), UpdateStatus::Ok, UpdateStep::None, "overflow delete");
@@ -680,15 +699,19 @@ void test_update_overflow(Bench& b) {
 }
 
 // ADD of a longer prefix and DELETE of a shorter one that covers the same
-// keys, sent back to back, with lookups filtered in between: a lookup must
-// find the shorter or the longer route, never the default
+// keys, sent back to back for two tenants at once, with lookups filtered in
+// between: a lookup must find the shorter or the longer route, never the
+// default
 void test_update_longer_add(Bench& b) {
   Updates u(b);
+  const unsigned tenants = 2;
   swl::Config config = swl::random_config(b.build, u.rng(), update_options(b, 6));
-  for (unsigned f = 0; f < 2; f++) {
-    config.tenant[0].bank[0].family[f].default_valid = true;
-    config.tenant[0].bank[0].family[f].default_nexthop = 0xDEF000 + f;
-    config.tenant[0].bank[1] = config.tenant[0].bank[0];
+  for (unsigned t = 0; t < tenants; t++) {
+    for (unsigned f = 0; f < 2; f++) {
+      config.tenant[t].bank[0].family[f].default_valid = true;
+      config.tenant[t].bank[0].family[f].default_nexthop = 0xDEF000 + 2 * t + f;
+    }
+    config.tenant[t].bank[1] = config.tenant[t].bank[0];
   }
   u.start(config);
   add_initial_routes(b, 8, u.rng);
@@ -701,29 +724,36 @@ void test_update_longer_add(Bench& b) {
   unsigned defaults = 0;
   u.on_result = [&](uint64_t word, uint64_t) {
     swl::Result result = swl::Result::unpack(word);
-    if (result.tenant == 0 && result.status != swl::Status::Hit) defaults++;
+    if (result.tenant < tenants && result.status != swl::Status::Hit) defaults++;
   };
+
+  // Two tenants at once, so that their DELETEs fence at the same time
   for (unsigned family = 0; family < 2; family++) {
-    const swl::FamilyConfig& fc = b.config.tenant[0].bank[0].family[family];
-    const unsigned longer = fc.lengths[0];
-    const unsigned shorter = fc.lengths[fc.valid_slots() - 1];
     for (unsigned round = 0; round < 6; round++) {
-      Key key = swl::random_key(family, u.rng);
-      Route short_route{0, family, key.masked(shorter), shorter, static_cast<uint32_t>(u.rng() & 0xFFFFFF)};
-      Route long_route{0, family, key.masked(longer), longer, static_cast<uint32_t>(u.rng() & 0xFFFFFF)};
-      auto response = u.run(u.add(short_route));
-      if (response) u.expect(*response, UpdateStatus::Ok, UpdateStep::None, "shorter route");
+      std::vector<Route> shorter_routes;
+      std::vector<Route> longer_routes;
+      for (unsigned t = 0; t < tenants; t++) {
+        const swl::FamilyConfig& fc = b.config.tenant[t].bank[0].family[family];
+        const unsigned longer = fc.lengths[0];
+        const unsigned shorter = fc.lengths[fc.valid_slots() - 1];
+        Key key = swl::random_key(family, u.rng);
+        shorter_routes.push_back({t, family, key.masked(shorter), shorter, static_cast<uint32_t>(u.rng() & 0xFFFFFF)});
+        longer_routes.push_back({t, family, key.masked(longer), longer, static_cast<uint32_t>(u.rng() & 0xFFFFFF)});
+        auto response = u.run(u.add(shorter_routes.back()));
+        if (response) u.expect(*response, UpdateStatus::Ok, UpdateStep::None, "shorter route");
+      }
 
       // Longer in, shorter out; then shorter in, longer out
-      u.send(u.add(long_route));
-      u.send(u.remove(short_route));
-      u.send(u.add(short_route));
-      u.send(u.remove(long_route));
-      for (unsigned i = 0; i < 120; i++) {
-        b.send(u.request(0, family, swl::random_key_under(long_route, u.rng)));
+      for (unsigned t = 0; t < tenants; t++) u.send(u.add(longer_routes[t]));
+      for (unsigned t = 0; t < tenants; t++) u.send(u.remove(shorter_routes[t]));
+      for (unsigned t = 0; t < tenants; t++) u.send(u.add(shorter_routes[t]));
+      for (unsigned t = 0; t < tenants; t++) u.send(u.remove(longer_routes[t]));
+      for (unsigned i = 0; i < 160; i++) {
+        const Route& route = longer_routes[i % tenants];
+        b.send(u.request(route.tenant, family, swl::random_key_under(route, u.rng)));
       }
       u.drain();
-      response = u.run(u.remove(short_route));
+      for (unsigned t = 0; t < tenants; t++) u.run(u.remove(shorter_routes[t]));
     }
   }
   b.checks.check(defaults == 0, "%u lookups under a covered key got no route", defaults);
@@ -1224,16 +1254,18 @@ void test_update_errors(Bench& b) {
 
   // Drain busy and a failed configuration check on switches
   {
+    // Results held at the port keep the old bank in use
     const unsigned held = 2 % b.tenants();
-    u.starved[held] = true;
+    b.results.hold_low = true;
     for (unsigned i = 0; i < 20; i++) b.send(u.request(held, 0, swl::random_key(0, u.rng)));
     b.env.wait_until([&] { return b.lookups.idle(); }, 100000, "held lookups");
     b.env.run(1500);
     refused(u.software->epoch_switch(held), UpdateStatus::Ok, UpdateStep::None, "switch with results held");
     UpdateContext busy;
     busy.drain_busy = 1;
-    refused(u.software->epoch_switch(held), UpdateStatus::DrainBusy, UpdateStep::Switch, "switch during a drain");
-    u.starved[held] = false;
+    refused(u.software->epoch_switch(held), UpdateStatus::DrainBusy, UpdateStep::Switch, "switch during a drain",
+            busy);
+    b.read(swl::reg::kDrainBusy, 1u << held, false, "DRAIN_BUSY with results held");
     u.drain();
     unsigned shadow = b.config.tenant[held].active_bank ^ 1;
     b.config.tenant[held].bank[shadow].family[1].table_log2 = 35;
@@ -1260,8 +1292,13 @@ void test_update_write_errors(Bench& b) {
     return true;
   };
 
+  auto expect_ok = [&](const UpdateCommand& command, const char* what) {
+    auto response = u.run(command);
+    if (response) u.expect(*response, UpdateStatus::Ok, UpdateStep::None, what);
+  };
+
   // Runs a command whose k-th write fails, checks the step and the address,
-  // then the keys, then a retry
+  // then the key
   auto fail_at = [&](UpdateCommand command, unsigned k, const Route& route, const char* what) {
     UpdateContext context;
     context.failing_write = static_cast<int>(k);
@@ -1281,41 +1318,40 @@ void test_update_write_errors(Bench& b) {
   };
 
   for (unsigned family = 0; family < 2; family++) {
-    const swl::FamilyConfig& fc = b.config.tenant[tenant].bank[0].family[family];
-    const uint64_t bucket = (fc.table_base >> 6) + 6;
     const unsigned n = swl::entries_per_bucket(family);
-    const unsigned used = static_cast<unsigned>(
-        __builtin_popcount(swl::get_header(u.model->memory().read(bucket << 6)).entry_valid));
-    std::vector<Route> routes = u.routes_for_bucket(tenant, family, bucket, n + 2);
-    if (routes.size() < n + 2) return;
+    std::vector<uint64_t> empty = empty_buckets(u, tenant, family, 3);
+    if (!b.checks.check(empty.size() == 3, "too few empty buckets")) return;
+    std::vector<Route> first_bucket = u.routes_for_bucket(tenant, family, empty[0], 1);
+    std::vector<Route> second_bucket = u.routes_for_bucket(tenant, family, empty[1], 1);
+    std::vector<Route> third_bucket = u.routes_for_bucket(tenant, family, empty[2], n + 1);
+    if (first_bucket.empty() || second_bucket.empty() || third_bucket.size() < n + 1) return;
 
-    // New entry: entry write, then header write
-    Route first = routes[0];
+    // New entry: entry write, then header write, each retried
+    Route first = first_bucket[0];
     fail_at(u.add(first), 0, first, "ADD, entry write fails");
-    fail_at(u.add(first), 1, first, "ADD, header write fails");
-    auto response = u.run(u.add(first));
-    if (response) u.expect(*response, UpdateStatus::Ok, UpdateStep::None, "ADD retried");
+    expect_ok(u.add(first), "ADD retried after the entry write");
+    Route second = second_bucket[0];
+    fail_at(u.add(second), 1, second, "ADD, header write fails");
+    expect_ok(u.add(second), "ADD retried after the header write");
 
     // Next hop
     Route changed = first;
     changed.nexthop ^= 0x00FF00;
     fail_at(u.add(changed), 0, changed, "next hop write fails");
-    u.run(u.add(changed));
+    expect_ok(u.add(changed), "next hop retried");
 
     // Spare bucket and its link
-    size_t next = 1;
-    for (unsigned i = used + 1; i < n; i++) u.run(u.add(routes[next++]));
-    Route spilled = routes[next];
+    for (unsigned i = 0; i < n; i++) expect_ok(u.add(third_bucket[i]), "filling the bucket");
+    Route spilled = third_bucket[n];
     fail_at(u.add(spilled), 0, spilled, "spare write fails");
     fail_at(u.add(spilled), 1, spilled, "link write fails");
-    response = u.run(u.add(spilled));
-    if (response) u.expect(*response, UpdateStatus::Ok, UpdateStep::None, "spare retried");
+    expect_ok(u.add(spilled), "spare retried");
 
     // DELETE: valid bit, deleted length, unlink
-    fail_at(u.remove(first), 0, first, "DELETE, valid bit write fails");
-    fail_at(u.remove(first), 1, first, "DELETE, length write fails");
+    fail_at(u.remove(changed), 0, changed, "DELETE, valid bit write fails");
+    fail_at(u.remove(changed), 1, changed, "DELETE, length write fails");
     fail_at(u.remove(spilled), 2, spilled, "DELETE, unlink write fails");
-    response = u.run(u.remove(spilled));
+    auto response = u.run(u.remove(spilled));
     if (response) u.expect(*response, UpdateStatus::NotFound, std::nullopt, "DELETE after a failed unlink");
   }
   u.finish();
@@ -1397,7 +1433,30 @@ void test_perf_update(Bench& b) {
   }
   u.take_tables();
   measure_memory(b);
+  u.writes.options.latency_min = 200;
+  u.writes.options.latency_max = 400;
   b.lookups.respect_space = true;
+
+  // Commands keep the tables steady: new routes, deletes of those, and next
+  // hops of the starting routes, which the lookups use
+  std::vector<Route> added;
+  auto next_update = [&]() {
+    unsigned pick = u.rng() % 100;
+    if (pick < 20) {
+      Route route = live[u.rng() % live.size()];
+      route.nexthop = u.rng() & 0xFFFFFF;
+      return u.add(route);
+    }
+    if (pick < 65 || added.empty()) {
+      Route route = swl::random_route(b.config, u.rng() % tenants, u.rng() % 2, u.rng);
+      added.push_back(route);
+      return u.add(route);
+    }
+    size_t index = u.rng() % added.size();
+    Route route = added[index];
+    added.erase(added.begin() + static_cast<long>(index));
+    return u.remove(route);
+  };
 
   // Two requests wait at the source for every tenant
   std::vector<unsigned> queued(tenants, 0);
@@ -1412,7 +1471,7 @@ void test_perf_update(Bench& b) {
     source(request, cycle);
     if (updating && ++since_update >= 64) {
       since_update = 0;
-      u.send(random_update(u, live));
+      u.send(next_update());
       updates_sent++;
     }
   };
@@ -1446,6 +1505,21 @@ void test_perf_update(Bench& b) {
     return static_cast<double>(counted) / static_cast<double>(cycles);
   };
 
+  // Command latency from acceptance to response, by opcode
+  std::deque<uint64_t> accept_cycles;
+  std::map<unsigned, std::pair<uint64_t, uint64_t>> latency;
+  u.driver.on_accept = [&, saved = u.driver.on_accept](const UpdateCommand& command, uint64_t cycle) {
+    saved(command, cycle);
+    accept_cycles.push_back(cycle);
+  };
+  u.on_response = [&](const UpdateResponse&, const UpdateCommand& command) {
+    if (accept_cycles.empty()) return;
+    auto& [count, sum] = latency[command.op];
+    count++;
+    sum += b.env.cycle() - accept_cycles.front();
+    accept_cycles.pop_front();
+  };
+
   const uint64_t window = 40000;
   double without = measure(4000, window);
   updating = true;
@@ -1455,6 +1529,9 @@ void test_perf_update(Bench& b) {
   updating = false;
   u.on_tick = nullptr;
 
+  const double measured = static_cast<double>(window + 4000);
+  b.checks.note("%.5f commands per cycle offered, %.5f answered", static_cast<double>(updates_sent) / measured,
+                static_cast<double>(answered) / measured);
   const double weight_sum = tenants;
   const double update_weight = b.config.update_weight ? b.config.update_weight : 1;
   const double share = update_weight / (update_weight + weight_sum);
@@ -1470,6 +1547,11 @@ void test_perf_update(Bench& b) {
                 update_weight, update_weight + weight_sum);
   b.checks.note("%llu updates sent, %llu answered during the measurement",
                 static_cast<unsigned long long>(updates_sent), static_cast<unsigned long long>(answered));
+  for (const auto& [op, figures] : latency) {
+    b.checks.note("opcode %u: %llu answered, %.0f cycles from acceptance to response on average", op,
+                  static_cast<unsigned long long>(figures.first),
+                  static_cast<double>(figures.second) / static_cast<double>(std::max<uint64_t>(figures.first, 1)));
+  }
   u.finish();
 }
 
@@ -1577,7 +1659,6 @@ void test_update_delete_fence(Bench& b) {
 void test_update_spare_unused(Bench& b) {
   Updates u(b);
   u.start(lengths_config(b, u.rng, {32, 24, 16}, {64, 48, 32, 0}, b.params.budget_max, 4));
-  add_initial_routes(b, 2, u.rng);
   u.take_tables();
   b.memory.options.latency_min = 100;
   b.memory.options.latency_max = 200;
@@ -1893,4 +1974,119 @@ void test_update_reset(Bench& b) {
     }
     u.finish();
   }
+}
+
+// Switches of random tenants between two banks that differ in their default
+// routes, beside ADD and DELETE streams and lookups that often miss, so that
+// every miss shows the bank it was stamped with. A switch may meet the drain
+// of the tenant's previous one.
+void test_update_epoch_random(Bench& b) {
+  Updates u(b);
+  swl::Config config = swl::random_config(b.build, u.rng(), update_options(b, 4));
+  for (unsigned t = 0; t < b.tenants(); t++) {
+    for (unsigned bank = 0; bank < 2; bank++) {
+      for (unsigned f = 0; f < 2; f++) {
+        swl::FamilyConfig& fc = config.tenant[t].bank[bank].family[f];
+        fc.default_valid = true;
+        fc.default_nexthop = 0x100000 * (bank + 1) + 0x100 * t + f;
+      }
+    }
+  }
+  u.start(config);
+  add_initial_routes(b, 8, u.rng);
+  u.take_tables();
+  std::vector<Route> live = b.tables->routes();
+  stress_memory(b);
+  stress_writes(u);
+  b.lookups.gap = 0.2;
+  u.driver.gap = 0.5;
+
+  UpdateContext either;
+  either.drain_busy = -1;
+  const unsigned commands = b.build == swl::Build::Large ? 400 : 250;
+  unsigned switches = 0;
+  for (unsigned i = 0; i < commands; i++) {
+    if (u.rng() % 5 == 0) {
+      u.send(u.software->epoch_switch(u.rng() % b.tenants()), either);
+      switches++;
+    } else {
+      u.send(random_update(u, live));
+    }
+    for (unsigned j = 0; j < 12; j++) {
+      LookupRequest request = lookup_near(u, live);
+      if (u.rng() % 2) request.key = swl::random_key(request.family, u.rng);
+      b.send(request);
+    }
+  }
+  b.env.wait_until([&] { return b.lookups.idle() && u.driver.idle(); }, 4000000, "traffic accepted");
+  u.finish();
+
+  unsigned refused = 0;
+  for (size_t i = 0; i < u.received.size() && i < u.sent.size(); i++) {
+    if (u.sent[i].op == static_cast<unsigned>(UpdateOp::EpochSwitch) &&
+        u.received[i].status == UpdateStatus::DrainBusy) {
+      refused++;
+    }
+  }
+  b.checks.note("%u switches, %u refused as drain busy", switches, refused);
+  b.checks.check(switches > refused, "every switch was refused");
+}
+
+// A DELETE of one tenant behind a slow ADD of another: the ADD's bucket read
+// takes 2,000 cycles, and the DELETE, whose tenant has no lookup in flight,
+// makes its writes before that read returns. Responses stay in order.
+void test_update_delete_other_tenant(Bench& b) {
+  Updates u(b);
+  u.start(swl::random_config(b.build, u.rng(), update_options(b, 4)));
+  add_initial_routes(b, 6, u.rng);
+  u.take_tables();
+  b.memory.options.latency_min = 20;
+  b.memory.options.latency_max = 60;
+  u.writes.options.latency_min = 20;
+  u.writes.options.latency_max = 60;
+  b.env.watchdog = 40000;
+  const unsigned slow_tenant = 1;
+  const unsigned delete_tenant = 2 % b.tenants();
+
+  for (unsigned round = 0; round < 4; round++) {
+    const unsigned family = round % 2;
+    Route slow = swl::random_route(b.config, slow_tenant, family, u.rng);
+    const uint64_t slow_address = u.primary(slow) << 6;
+    std::vector<Route> victims;
+    for (const Route& route : b.tables->routes()) {
+      if (route.tenant == delete_tenant && route.family == family &&
+          u.model->route(delete_tenant, family, route.length, route.prefix)) {
+        victims.push_back(route);
+      }
+    }
+    if (!b.checks.check(!victims.empty(), "no route of tenant %u to delete", delete_tenant)) break;
+    const Route victim = victims[u.rng() % victims.size()];
+    const uint64_t victim_address = u.primary(victim) << 6;
+
+    uint64_t slow_return = 0;
+    uint64_t victim_write = 0;
+    b.memory.latency_override[slow_address] = 2000;
+    b.memory.on_beat = [&](unsigned, uint64_t address, bool last, uint64_t cycle) {
+      if (address == slow_address && last && !slow_return) slow_return = cycle;
+    };
+    u.writes.on_write = [&, window_check = u.writes.on_write](const WriteRecord& record) {
+      window_check(record);
+      if (record.address == victim_address && !victim_write) victim_write = record.cycle;
+    };
+    u.send(u.add(slow));
+    u.send(u.remove(victim));
+    u.wait_responses(100000);
+    b.memory.latency_override.clear();
+    b.checks.check(victim_write && slow_return && victim_write < slow_return,
+                   "tenant %u's DELETE wrote at cycle %llu, after tenant %u's slow read returned at %llu",
+                   delete_tenant, static_cast<unsigned long long>(victim_write), slow_tenant,
+                   static_cast<unsigned long long>(slow_return));
+    if (u.received.size() >= 2) {
+      u.expect(u.received[u.received.size() - 2], UpdateStatus::Ok, UpdateStep::None, "slow ADD");
+      u.expect(u.received.back(), UpdateStatus::Ok, UpdateStep::None, "DELETE of another tenant");
+    }
+    u.lookup(delete_tenant, family, swl::random_key_under(victim, u.rng), "deleted route");
+  }
+  b.memory.on_beat = nullptr;
+  u.finish();
 }
