@@ -1,0 +1,74 @@
+#!/usr/bin/env bash
+# Builds and checks the update ordering models, then the weakened variants.
+# Usage: run_models.sh MODEL_DIR OUT_DIR THREADS
+set -u
+
+src=$1
+out=$2
+threads=$3
+limit=300
+mkdir -p "$out"
+
+# Scenario range of the message model, as a sed expression
+only() {
+  echo "s/FirstScenario: [0-9]*/FirstScenario: $1/;s/LastScenario: [0-9]*/LastScenario: $1/"
+}
+
+# Each run is NAME:MODEL:EXPECT[:SED], EXPECT pass or fail. A variant
+# weakens one rule through its constants and must be caught.
+runs=(
+  "messages:update_messages.m:pass"
+  "pipeline:update_pipeline.m:pass"
+  "messages_no_fence:update_messages.m:fail:$(only 1);s/DeleteFence: true/DeleteFence: false/"
+  "messages_no_spare_wait:update_messages.m:fail:$(only 5);s/SpareWait: true/SpareWait: false/"
+  "messages_spare_rest_zero:update_messages.m:fail:$(only 5);s/SpareRest: Dead/SpareRest: Zero/;s/FreeNeedsDead: true/FreeNeedsDead: false/"
+  "messages_free_any_length:update_messages.m:fail:$(only 7);s/FreeNeedsDead: true/FreeNeedsDead: false/"
+  "messages_table_zero:update_messages.m:fail:$(only 6);s/TableFill: Dead/TableFill: Zero/;s/FreeNeedsDead: true/FreeNeedsDead: false/"
+  "pipeline_queue_at_free:update_pipeline.m:fail:s/QueueAtStart: true/QueueAtStart: false/"
+  "pipeline_no_lock_bypass:update_pipeline.m:fail:s/LockBypass: true/LockBypass: false/"
+  "pipeline_fence_drops_decision:update_pipeline.m:fail:s/FenceMergesDecision: true/FenceMergesDecision: false/"
+)
+
+passed=0
+failed=0
+for item in "${runs[@]}"; do
+  IFS=: read -r name model expect edit <<< "$item"
+  dir=$out/$name
+  mkdir -p "$dir"
+  sed -e "${edit:-s/^//}" "$src/$model" > "$dir/model.m"
+
+  # Generate, compile and run; a step that cannot run fails the model
+  result=error
+  if rumur --deadlock-detection stuck --threads "$threads" --output "$dir/model.c" \
+      "$dir/model.m" > "$dir/rumur.log" 2>&1 \
+    && cc -std=gnu11 -O2 -mcx16 -o "$dir/verifier" "$dir/model.c" -lpthread \
+      > "$dir/cc.log" 2>&1; then
+    start=$(date +%s)
+    timeout $limit "$dir/verifier" > "$dir/run.log" 2>&1
+    rc=$?
+    seconds=$(( $(date +%s) - start ))
+    if [ $rc -eq 124 ]; then
+      result=timeout
+    elif grep -q "read of undefined value" "$dir/run.log"; then
+      result=error
+    elif grep -q "No error found" "$dir/run.log" && [ $rc -eq 0 ]; then
+      result=pass
+    elif grep -q "error(s) found" "$dir/run.log"; then
+      result=fail
+    fi
+  fi
+
+  states=$(grep -Eo '[0-9]+ states' "$dir/run.log" 2>/dev/null | tail -n 1)
+  cause=$(grep -m1 -E 'failed|violated|deadlock|undefined' "$dir/run.log" 2>/dev/null \
+    | sed -e 's/^[[:space:]]*//' -e 's#[^ ]*model[.]m:[0-9.-]*: ##')
+  if [ "$result" = "$expect" ]; then
+    passed=$((passed + 1))
+    echo "model $name: $result as expected, ${states:-no count}, ${seconds:-0} s ${cause:+($cause)}"
+  else
+    failed=$((failed + 1))
+    echo "model $name: $result, expected $expect, ${states:-no count} ${cause:+($cause)} (log: $dir)"
+  fi
+done
+
+echo "model: $passed passed, $failed failed"
+[ "$failed" -eq 0 ]
