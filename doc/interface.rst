@@ -634,9 +634,18 @@ non-zero.
 Updates
 -------
 
-The update engine is not built yet. Until it is, ``s_update_tready_o`` and
-``m_update_tvalid_o`` stay low, the write channels are idle, and filter
-words can only be loaded by a testbench. The formats below are fixed.
+Software keeps the tables. It computes the hashes, keeps a counting filter
+per filter word, and sends commands that name the bucket to change and,
+where a filter word changes, the whole new word. The update engine reads
+the bucket, decides, writes only the bytes that change, writes the filter
+word and answers. Up to ``U`` commands are in flight (32 in the large
+build, 16 in the small one). They start in command order, and a command
+whose primary bucket is held by an earlier command in flight waits until
+that command has its last write response. Responses leave in command
+order, one per command.
+
+Commands and responses
+~~~~~~~~~~~~~~~~~~~~~~
 
 .. list-table:: Update command, ``update_cmd_t``
    :header-rows: 1
@@ -680,36 +689,298 @@ words can only be loaded by a testbench. The formats below are fixed.
    * - bits
      - field
    * - 15:0
-     - ``tag``
+     - ``tag``, as in the command
    * - 19:16
-     - ``tenant``
+     - ``tenant``, as in the command
    * - 23:20
      - ``status``, ``update_status_e``
    * - 27:24
-     - ``step`` that failed
+     - ``step``, ``update_step_e``, the step that failed (``UpdStepNone`` with
+       ``UpdOk``)
    * - 31:28
      - reserved
+
+The prefix is aligned as the lookup key (an IPv4 prefix in bits 127:96)
+and must have its bits below the length zero, since it is written into the
+entry as given and compared whole. ``m_update_tready_i`` low stalls only the update
+engine. Every command retired with a status other than ``UpdOk`` sets
+``ERR_STATUS.UPDATE`` and records its tenant.
+
+.. list-table:: Commands
+   :header-rows: 1
+
+   * - op
+     - effect
+   * - ADD
+     - Reads the primary bucket and, when its header links an overflow
+       bucket, that bucket too. When a valid entry of the same tenant,
+       length and prefix is found in either, its next hop is rewritten.
+       Otherwise the entry goes into the lowest free entry of the primary,
+       then of the overflow bucket. Otherwise, when no overflow bucket is
+       linked and ``spare_valid`` is set, the spare becomes the overflow
+       bucket with the entry in entry 0. Otherwise the command fails with
+       ``UpdErrFull``.
+   * - DELETE
+     - Reads the primary and the linked overflow bucket, and removes the
+       valid entry of the same tenant, length and prefix. An overflow bucket
+       left without a valid entry is unlinked. No such entry gives
+       ``UpdErrNotFound``.
+   * - FILTER_WRITE
+     - Writes the filter word only. ``filter_valid`` is ignored.
+   * - EPOCH_SWITCH
+     - When every earlier command has retired, asks the register file to
+       flip the tenant's ``ACTIVE_BANK`` between two admissions. The
+       register file runs the configuration checks and refuses the switch
+       while the tenant's drain is busy.
+
+An entry is free when its header valid bit is clear and its length byte is
+255. Software must therefore write the length byte of every entry of a
+table as 255 before it enables the tenant. A table filled with zeros reads
+as full. An entry whose valid bit is clear but whose length is not 255 is
+left alone, because a read torn between the two halves of the bucket could
+pair it with a valid bit set later. That is the state a DELETE leaves when
+its length write fails, and software repairs such a bucket itself.
+
+An ADD or DELETE with ``filter_valid`` set writes its filter word when it
+retires, only when it succeeded. Filter words are whole words, so software
+computes each from its counting filter in command order. A word of a
+failed command is skipped, but later words are written as sent, so
+software must rewrite every word that a failed command touched.
+
+Checks and statuses
+~~~~~~~~~~~~~~~~~~~
+
+The checks in the first rows are made when the command starts. A command
+that fails one changes nothing, makes no read and retires with the status
+of the first failing row. Errors never stall later commands.
+
+.. list-table::
+   :header-rows: 1
+
+   * - status
+     - condition
+     - step
+   * - ``UpdErrOpcode``
+     - ``op`` is not 1 to 4, or ``tenant`` is ``T`` or above
+     - ``UpdStepCheck``
+   * - ``UpdErrConfig``
+     - ADD or DELETE whose length exceeds 32 (IPv4) or 128 (IPv6)
+     - ``UpdStepCheck``
+   * - ``UpdErrWindow``
+     - ADD or DELETE whose primary byte address (``bucket`` x 64) is outside
+       the tenant's window
+     - ``UpdStepCheck``
+   * - ``UpdErrSpare``
+     - ADD with ``spare_valid`` whose spare is outside the window, or inside
+       the table of a family in either configuration bank of the tenant (a
+       family counts in a bank when it has a valid slot there), whether the
+       spare would be used or not
+     - ``UpdStepCheck``
+   * - ``UpdErrFilterRegion``
+     - FILTER_WRITE, or ADD or DELETE with ``filter_valid``, whose
+       ``filter_bank`` is ``NB`` or above, or whose ``filter_word`` lies in
+       neither configuration bank's region for the command's family
+     - ``UpdStepCheck``
+   * - ``UpdErrReadResp``
+     - a read of the primary or the overflow bucket returned an error
+     - ``UpdStepPrimaryRead`` or ``UpdStepOverflowRead``
+   * - ``UpdErrWindow``
+     - the primary's header links an overflow bucket outside the window
+     - ``UpdStepOverflowRead``
+   * - ``UpdErrFull``
+     - ADD with no entry of its key, no free entry, and no spare or an
+       overflow bucket already linked
+     - ``UpdStepCheck``
+   * - ``UpdErrNotFound``
+     - DELETE with no valid entry of its key
+     - ``UpdStepCheck``
+   * - ``UpdErrWriteResp``
+     - a write returned SLVERR or DECERR; the writes acknowledged before it
+       stay, later writes and the filter word are skipped
+     - the step of that write
+   * - ``UpdErrDrainBusy``
+     - EPOCH_SWITCH while the tenant's drain is busy
+     - ``UpdStepSwitch``
+   * - ``UpdErrConfig``
+     - EPOCH_SWITCH that fails the configuration checks
+     - ``UpdStepSwitch``
+
+Writes
+~~~~~~
+
+The engine writes each bucket with one AXI4 burst: ``AWADDR`` is the
+bucket's byte address, ``AWLEN`` is ``beats - 1``, ``AWSIZE`` the full bus
+width, ``AWBURST`` INCR, ``AWCACHE`` 0011 and ``AWPROT`` 000. ``AWID`` is
+the update context. WSTRB selects the bytes that change. In the small build
+beat 0 carries bytes 0 to 31 and beat 1 bytes 32 to 63, and a beat may have
+no strobe set. W beats follow the order of their AW transfers, and a
+context has at most one write outstanding. BREADY is high after reset.
+
+A command makes its writes one after the other, each after the response of
+the one before:
+
+.. list-table::
+   :header-rows: 1
+
+   * - outcome
+     - writes, in order (step)
+   * - ADD, next-hop change
+     - the three next-hop bytes of the entry (``UpdStepEntryWrite``)
+   * - ADD into a free entry
+     - the whole entry with its valid bit still clear
+       (``UpdStepEntryWrite``), then header byte 0 with the valid bit set
+       (``UpdStepHeaderWrite``)
+   * - ADD with the spare
+     - the whole spare bucket (``UpdStepSpareWrite``), then header bytes 0
+       to 4 of the primary with the overflow-valid bit and the pointer
+       (``UpdStepHeaderWrite``)
+   * - DELETE
+     - header byte 0 of the entry's bucket with its valid bit clear
+       (``UpdStepHeaderWrite``), then the entry's length byte as 255
+       (``UpdStepLengthWrite``), then, when the entry was in the overflow
+       bucket and none of its entries is left valid, header byte 0 of the
+       primary with the overflow-valid bit clear (``UpdStepHeaderWrite``)
+
+A new entry holds the command's prefix, length, tenant and next hop, with
+the reserved bits zero. The spare bucket is written with a header that has
+only entry 0 valid and no overflow link, the new entry in entry 0, every
+other entry zero except its length byte, which is 255, and bytes 56 to 63
+zero. Header bits that a write carries but does not change are written with
+the values the engine read.
+
+Filter writes and epoch switches
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A filter word is written into word ``filter_word`` of Bloom bank
+``filter_bank``. The write costs the lookup pipeline one admission slot and
+nothing else. An EPOCH_SWITCH waits until every earlier command has
+retired, so a switch follows the filter words that software sent ahead of
+it. It then retires with the register file's answer, and the drain that
+follows it holds no later command.
 
 Update ordering rules
 ~~~~~~~~~~~~~~~~~~~~~
 
-The update engine will keep these rules, which the tests of its change
-check:
+Lookups never wait for updates, so a lookup can read a bucket while a
+command writes it, and can test a filter word before or after a command
+writes it. The engine orders its writes so that every result is still the
+route from before or after each update. Precisely, a result is the longest
+match in the table after some set of the commands that overlap the lookup,
+where the set holds every command that responded before the lookup was
+admitted, holds no command that had not started when the lookup was
+decided, and holds every command earlier than any DELETE it holds. A
+lookup admitted after a DELETE's response therefore never returns the
+deleted entry, unless a later command adds it again.
 
-* A new entry is written with its valid bit clear, and the header bit is set
-  only after that write's response. A new overflow bucket is written whole
-  before the primary's header links it.
-* A filter word is written at the command's retirement, after every bucket
-  write response of that command and of all earlier commands, and the
-  response follows in command order.
-* A DELETE clears its valid bit, and after that write's response overwrites
-  the entry's length with 255. It does so only after its retirement turn has
-  come and every lookup of the tenant admitted before that turn has been
-  decided. Otherwise a lookup filtered before an earlier ADD of a longer
-  prefix retired could find neither the old nor the new route.
-* An ADD that uses its spare overflow bucket writes it only after every
-  earlier command has received its last write response, because a DELETE
-  still in flight may be emptying the same bucket under another primary.
+The engine keeps these rules:
+
+* A command reads and writes its primary bucket and the linked overflow
+  bucket only while no earlier command in flight holds that primary.
+* A new entry is written with its valid bit clear, and its valid bit is set
+  only after that write's response. Only an entry that is free (valid bit
+  clear, length 255) is taken.
+* A spare is written whole before the primary's header links it. The write
+  waits until every earlier command has had its last write response,
+  because a DELETE still in flight may be emptying the same bucket under
+  another primary, and its header write would clear the new entry.
+* A DELETE clears the valid bit, overwrites the length with 255 after that
+  write's response, and unlinks an emptied overflow bucket after that.
+* A command retires when its last write response is in and every earlier
+  command has retired. The filter word is written at retirement, so a
+  lookup that sees a new filter bit reads a bucket that already holds the
+  entry.
+* A DELETE makes its first write only after its turn and after every
+  lookup of its tenant admitted before the turn has been decided. The turn
+  is the first cycle in which every earlier command has retired and
+  admission has left an empty cycle after the last filter write of those
+  commands, so every lookup admitted after the turn tests the new filter
+  words.
+
+The fence keeps a replacement by a longer route from dropping traffic.
+Take Y = 10.0.0.0/16 in the table, then ADD X = 10.1.0.0/24 with its
+filter bit, then DELETE Y. A lookup of 10.1.2.3 that tested the filters
+before the ADD retired has no /24 candidate. Without the fence it could
+probe /16 after the DELETE and return DEFAULT, which is neither Y nor X.
+Only DELETEs are fenced. After ADD X = 10.1.0.0/24 and then ADD Z =
+10.1.0.0/20, a lookup that tested the filters before X's filter word was
+written can return Z, the route after Z and before X. Fencing every write
+would cost a memory round trip per command.
+
+The length write of a DELETE matters when the bucket is read in two halves.
+Entries at byte 32 and above do not share their 32 bytes with the header.
+A lookup may read the header after a later ADD set a valid bit and the
+entry before the DELETE wrote it, and the length 255 makes that pair miss.
+The same holds for the entries of a spare and of a new table, which is why
+they carry length 255.
+
+.. list-table:: Requests that meet on one bucket or filter word
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - two commands on one primary bucket
+     - the later one starts its reads after the earlier one's last write
+       response
+   * - a lookup reads a bucket that a command writes
+     - the lookup sees each 32-byte half before or after each write
+   * - a lookup tests a filter word that a command writes
+     - as for any filter write, the lookup sees the old or the new word
+   * - a DELETE and a lookup of its tenant admitted before the DELETE's turn
+     - the lookup is decided before the DELETE writes
+   * - an ADD's spare is the overflow bucket that an earlier DELETE empties
+     - the spare write follows the DELETE's unlink write response
+   * - two commands in flight name the same spare
+     - not allowed; software names a spare again only after the command
+       that was given it has responded and did not use it
+
+Model checking
+~~~~~~~~~~~~~~
+
+The rules were checked in Murphi (``make model``, outside CI) with two
+models at the smallest size at which requests meet:
+
+* ``dv/murphi/update_messages.m`` holds the engine, one lookup with two
+  candidate lengths and a memory that writes and serves each 32-byte half
+  at its own time, with reads and writes unordered. Seven command scripts
+  cover the longer route replacing a shorter one, DELETE then ADD on one
+  entry, ADD, DELETE and ADD on one entry, an overflow bucket linked by a
+  spare, emptied and linked again, a spare that an earlier DELETE empties
+  under another primary, an ADD into an entry never written, and a DELETE
+  whose length write fails. It checks every result against the property
+  above, the final buckets, and that every command retires and the lookup
+  is decided from every state (22,966 states, under a second).
+* ``dv/murphi/update_pipeline.m`` steps the engine cycle by cycle with two
+  contexts, a retirement queue of three entries and the DELETE fence,
+  under every script of four commands on two buckets, any read and write
+  latency, retirement stalls and lookups admitted and decided in any cycle.
+  It checks one context per bucket, the spare wait, filter words after
+  every earlier write response, the fence and progress (441,198 states,
+  about 40 seconds).
+
+Each rule is also removed on its own, and ``make model`` requires the
+models to find a fault then. Two rules as first written were wrong, and
+the models gave a counterexample for each. A spare written with its unused
+entries zero lets a torn read return an entry of tenant 0, length 0 and
+next hop 0. Taking any entry with a clear valid bit lets a torn read return
+a deleted route after a failed length write, or the zero entry of a new
+table. Three choices were left open, and the models showed which one
+holds:
+
+* A command takes its retirement queue entry when it starts. Taken when
+  the context is freed, the queue can fill with younger commands while the
+  oldest still holds its context, and nothing retires.
+* A bucket compare that is registered for timing also compares with the
+  command started in the cycle of the compare.
+* The fence snapshot holds the lookups admitted in earlier cycles and not
+  decided, a decision in the snapshot cycle clears its lookup, and after
+  the snapshot lookups only leave it.
+
+The message model takes admission and the filter test as one step, which
+the turn's empty admission cycle makes exact. The models leave out the
+epoch switch, read errors, overflow pointers outside the window, other
+tenants, IPv4 buckets (entries 2 and 3 behave like IPv6 entry 1), overflow
+reads in the pipeline model, and engine reads torn in halves (no other
+command writes a bucket the engine reads).
 
 Requests that meet
 ------------------
