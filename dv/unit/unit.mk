@@ -4,7 +4,7 @@ FILELIST ?= $(SWL_ROOT)/rtl/swl_lpm.f
 
 UNIT_DIR := $(SWL_ROOT)/dv/unit
 UNIT_OUT := $(SWL_ROOT)/build/unit
-UNIT_BENCHES := prio_select probe_sched
+UNIT_BENCHES := prio_select probe_sched update
 UNIT_BUILDS := large small
 UNIT_NUMBER_large := 0
 UNIT_NUMBER_small := 1
@@ -43,7 +43,8 @@ unit-build:
 # round_ready backpressure of priority select runs on its own.
 UNIT_RUNS := $(foreach m,$(UNIT_BUILDS),prio_select:$(m):prio_select \
   prio_select_backpressure:$(m):prio_select:+phase=backpressure \
-  probe_sched:$(m):probe_sched)
+  probe_sched:$(m):probe_sched \
+  update:$(m):update)
 
 unit-test: unit-build
 	@$(UNIT_DIR)/run_unit.sh $(UNIT_OUT) $(UNIT_SEED) $(UNIT_RUNS)
