@@ -331,6 +331,7 @@ module tb_swl_update #(
     bit family;
   } route_key_t;
   int unsigned model_nexthop[bucket_idx_t][string];
+  bit chain_dirty[bucket_idx_t];
 
   // Generation pools per tenant and family
   bucket_idx_t hot[MaxTenants][2][HotBuckets];
@@ -1130,10 +1131,14 @@ module tb_swl_update #(
       if (k.c.op == OpAdd) model_nexthop[k.c.bucket][key] = int'(k.c.nexthop);
       else model_nexthop[k.c.bucket].delete(key);
     end
+    // A failed write leaves the chain partly changed: take it from memory
+    // once no other command on the bucket is open
+    if (k.status == UpdErrWriteResp) chain_dirty[k.c.bucket] = 1'b1;
     foreach (unanswered[i]) if (unanswered[i] != k && unanswered[i].c.bucket == k.c.bucket) return;
     chain_of(k.c.bucket, k.c.family, found);
-    if (k.status == UpdErrWriteResp) begin
+    if (chain_dirty.exists(k.c.bucket)) begin
       model_nexthop[k.c.bucket] = found;
+      chain_dirty.delete(k.c.bucket);
       return;
     end
     check(same_chain(found, model_nexthop[k.c.bucket]), "bucket chain matches the command history",
@@ -1750,6 +1755,17 @@ module tb_swl_update #(
   endfunction
 
   function automatic void make_pools_model_sync();
+    for (int t = 0; t < T; t++) begin
+      for (int f = 0; f < 2; f++) begin
+        for (int h = 0; h < HotBuckets; h++) begin
+          if (!model_nexthop.exists(hot[t][f][h])) begin
+            int unsigned empty[string];
+            model_nexthop[hot[t][f][h]] = empty;
+          end
+        end
+      end
+    end
+    chain_dirty.delete();
     foreach (model_nexthop[b]) begin
       int unsigned found[string];
       chain_of(b, bucket_family.exists(b) ? bucket_family[b] : 1'b0, found);
