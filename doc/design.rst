@@ -160,23 +160,93 @@ its deficit covers a read. When it does not, or the participant has nothing
 queued, the pointer moves to the next backlogged participant whose deficit
 covers a read once its quantum is added, and every backlogged participant it
 passes gains its quantum, so a move of any length takes one cycle. A primary
-can be issued only when a tracker slot is free, and an overflow hop needs
-none. When the participant under the pointer waits only for a slot, the
-pointer waits with it and the cycle goes to a spare grant: a participant with
-an overflow hop, or one that may still borrow, is served in round-robin order
-and charged its beats. In the small build the slot pool is empty most of the
-time at full load, and moving the pointer past a tenant that waits for a slot
-cost that tenant up to a quarter of its share.
+or update read can be issued only when a tracker slot is free, and an
+overflow hop needs none. When the participant under the pointer waits only
+for a slot, the pointer waits with it and the cycle goes to a spare grant: a
+participant with an overflow hop, or one that may still borrow, is served in
+round-robin order and charged its beats. Moving the pointer past a tenant
+that waits for a slot would cost that tenant its turn every time the pool
+runs dry.
+
+Grants are paced to the R channel. Every cycle adds one beat of grant
+budget, a read spends ``beats_per_bucket`` beats of it, and at most one read's
+worth is banked. The large build can therefore grant a read in every cycle
+and the small build in every second cycle. A faster grant rate would not move
+more data, because the R channel carries one beat per cycle. It would only
+move the backlog out of the lists, where the weights apply, into the memory's
+R queue and the slot pool, where they don't. In the small build that let the
+pool run dry, and the spare grants then went to overflow hops.
+
+Early service
+~~~~~~~~~~~~~
 
 A participant that turns backlogged after being idle is served ahead of the
 pointer until it has issued the reads queued at that moment, and its deficit
-may fall to ``-B_MAX`` reads' worth of beats. A participant that empties
-loses a positive deficit and keeps a negative one. Each time the pointer
-wraps past participant 0, every idle participant with a negative deficit
-gains its quantum, up to zero, and when no participant is backlogged every
-negative deficit is cleared. Without that repayment a lightly loaded tenant
-would collect debt one read at a time until it could no longer be served
-early.
+may fall to ``-B_MAX`` reads' worth of beats, the borrowing floor.
+Participants served early take turns, one read each, starting after the one
+served early last. An early grant may also overdraw the grant budget by one
+read less a beat, which the next grants repay, so a participant back from
+idle never waits for the budget.
+
+A participant that empties loses a positive deficit and keeps a negative one.
+Each time the pointer wraps past participant 0, every idle participant with
+a negative deficit gains its quantum, up to zero, and when no participant is
+backlogged every negative deficit is cleared. Without that repayment a
+lightly loaded tenant would collect debt one read at a time until it could
+no longer be served early. The floor also keeps early service from starving
+the backlogged participants, since a participant cannot take more than
+``B_MAX`` reads early beyond what its quantum repays.
+
+Overflow debt
+~~~~~~~~~~~~~
+
+An overflow hop is granted whenever its participant is picked, even when the
+charge takes the deficit below the borrowing floor. A hop must never wait,
+because when every slot holds a primary that hops, nothing else can free a
+slot. Every grant is charged all the same. A participant below the floor
+issues no primary or update read, early or spare, until the pointer has
+repaid its debt, and only its hops still go.
+
+The deficit never falls below ``-(B_MAX + R) x beats_per_bucket`` beats, which
+is -544 in both builds. After a primary grant the deficit is at least the
+floor, and every hop charged later belongs to a primary issued earlier. Each
+of those holds its read slot until it hops, and hops only once. An assertion
+in ``swl_probe_sched_drr`` checks the bound, and the 12-bit deficit holds it.
+In the scheduler testbench a tenant that borrows to the floor with a full
+round, all of whose primaries hop while the pool is empty, reaches a debt of
+64 beats (large) and 60 beats (small) with the default seed.
+
+Waits of a tenant under its share
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A tenant under its share finds its participant idle when its round arrives,
+so the round's reads are served early. Beyond the fixed path of four cycles
+from the round to ARVALID, its first read can wait only in the places below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - place
+     - wait of the first read
+     - worst case
+   * - grant budget
+     - none, the early grant overdraws it
+     - none
+   * - early service
+     - one read of every other participant served early at the same time,
+       ``beats_per_bucket`` cycles each
+     - 16 cycles (large), 8 cycles (small)
+   * - AR queue
+     - none while ARREADY is high, otherwise one cycle with ARREADY high for
+       each read ahead
+     - three reads ahead
+
+The worst case of early service needs every other participant to come back
+from idle within a few cycles of each other. With the other tenants
+backlogged, none of them is served early unless its list has just run empty.
+The scheduler testbench checks the first read of every round that arrives at
+an idle tenant against four cycles plus ``beats_per_bucket`` cycles for each
+participant served early between its arrival and its grant.
 
 Context quotas
 --------------
@@ -425,7 +495,8 @@ single-slot context per cycle. A round for a tenant with fewer than two
 elements goes straight into the flops, otherwise it is written behind the
 tail. The update engine's reads wait in a two-entry queue.
 
-A grant takes one cycle and picks one participant. A tenant sends its oldest
+A grant takes one cycle and picks one participant, within the grant budget
+described under deficit round robin. A tenant sends its oldest
 hop if it has one, otherwise the lowest set slot of its head context, which
 is then cleared, and the context leaves the list with its last slot.
 Primaries and update reads take the tracker's free slot in the grant cycle.
@@ -447,10 +518,16 @@ Two stages follow:
 
 The AR queue has four entries, and a grant needs a free entry counted over
 the queue and both stages, so the grant never depends on ARREADY of the same
-cycle. A round accepted in cycle 0 by an idle tenant has ARVALID in cycle 4.
-Issues are reported from the queue head in the AR handshake cycle. The
-deficit is a 12-bit signed count that saturates at +2047, and a spare grant
-of a hop clamps it at the borrowing floor.
+cycle and at most three reads are ahead of a granted read. Four entries is
+the least that sustains a grant per cycle. A round accepted in cycle 0 by an
+idle tenant has ARVALID in cycle 4. Issues are reported from the queue head
+in the AR handshake cycle.
+
+The grant budget is a counter of ``2 x beats_per_bucket - 1`` values, which
+holds the budget offset by ``beats_per_bucket - 1`` so that an early grant can
+overdraw it. The deficit is a 12-bit signed count that saturates at +2047.
+``round_ready`` and the update engine's ready come from a flop that is set in
+the first cycle after reset, so neither follows the reset net.
 
 Read tracker
 ~~~~~~~~~~~~
@@ -514,18 +591,303 @@ is then forwarded through a register, because the RAM returns unknown data
 in that case. The first half of an update bucket is stored by update
 context until the second half arrives.
 
+Update engine
+~~~~~~~~~~~~~
+
+The update engine (``swl_update``) takes commands in order and starts up to
+one per cycle. Each ADD or DELETE runs on its own update context, of which
+there are ``U`` (32 large, 16 small). A context reads its primary bucket,
+and the linked overflow bucket when it needs one, decides its writes from
+the returned data and issues them one at a time, each after the previous
+write's response. Every command also takes an entry in a retirement queue
+of ``2U`` entries when it starts, so the queue bounds the commands in
+flight. A command leaves the queue in command order once it is done, and
+in that cycle its filter word goes to the Bloom unit and its response to the
+response queue. FILTER_WRITE, EPOCH_SWITCH and a command that fails a check
+take no context.
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - contents
+   * - ``swl_update.sv``
+     - intake skid buffer, check stage, start stage, instances
+   * - ``swl_update_check.sv``
+     - the checks of one command against its tenant's configuration
+   * - ``swl_update_ctx.sv``
+     - context records and states, read requests, bucket compare and
+       decision, write building, write responses
+   * - ``swl_update_write.sv``
+     - two-entry write queue and the AW and W driver
+   * - ``swl_update_retire.sv``
+     - retirement queue, turns, epoch switch request, filter write,
+       response queue
+   * - ``swl_update_fence.sv``
+     - undecided lookups per tenant and generation
+
+Intake and checks
+^^^^^^^^^^^^^^^^^
+
+A command enters a skid buffer, so ``s_update_tready_o`` comes from flops.
+It opens one edge after reset, together with BREADY. In the next cycle the
+check stage reads the tenant's live registers and both of its configuration
+banks and registers one status. A command that fails a check takes the
+first failing status in this order, with step ``UpdStepCheck``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - status
+     - commands
+     - condition
+   * - ``UpdErrOpcode``
+     - every
+     - op outside 1 to 4, or tenant ``T`` or above
+   * - ``UpdErrConfig``
+     - ADD, DELETE
+     - length above 32 (IPv4) or 128 (IPv6)
+   * - ``UpdErrWindow``
+     - ADD, DELETE
+     - byte address of the primary bucket (index x 64) outside the tenant's
+       window
+   * - ``UpdErrSpare``
+     - ADD with ``spare_valid``
+     - spare outside the window, or inside the table of a family that has a
+       valid slot in either bank, whether or not the spare would be used
+   * - ``UpdErrFilterRegion``
+     - FILTER_WRITE, ADD and DELETE with ``filter_valid``
+     - bank ``NB`` or above, word at or above the words per bank, or word
+       outside the region of the command's family in both banks
+
+A word is inside a region when it agrees with the region base on every bit
+above the region mask. FILTER_WRITE writes its filter word whatever
+``filter_valid`` says, EPOCH_SWITCH ignores the filter fields, and a DELETE
+ignores the spare. The prefix is compared and written as given, with IPv4
+in bits 127:96, and bits below the length are not checked. The configuration
+is sampled at the check, and a later APB write to a shadow bank does not
+change the outcome of a command already past it.
+
+Start and bucket locks
+^^^^^^^^^^^^^^^^^^^^^^
+
+The start stage holds one command. An ADD or DELETE that passed its checks
+starts when a context is free, the retirement queue has room, and no context
+in flight holds the same primary bucket. The overflow bucket of a primary is
+only ever touched under its primary's lock, so the lock covers it too. The
+bucket is compared against all ``U`` context records while the command is in
+the check stage, and the vector of holders is registered with it. While the
+command waits, the vector only loses the contexts that finish, because the
+start stage is the only place a context is taken. The comparison also takes
+in the context being started in that cycle. Starts are in command order, so
+a command that waits for a lock holds up every later command, including
+those that need no context. Other commands start as soon as the queue has
+room. The lowest free context is taken.
+
+Reads and decisions
+^^^^^^^^^^^^^^^^^^^
+
+Contexts that want a read are served in round-robin order, one per cycle,
+into a register that is held until the probe scheduler takes it. The read
+tracker returns the whole bucket with the context number and an error flag.
+In the cycle it arrives we compare its entries against the context's
+tenant, length and prefix, note which entries carry the unused length code
+(255) and check the overflow pointer against the tenant's window. One cycle
+later the context's next step is decided:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bucket read
+     - found
+     - next step
+   * - primary or overflow
+     - read error
+     - done, ``UpdErrReadResp``, step of that read
+   * - primary or overflow
+     - valid entry with the command's tenant, length and prefix (lowest)
+     - ADD: write the next hop. DELETE: wait for the turn
+   * - primary
+     - no match, overflow linked
+     - read the overflow bucket, or ``UpdErrWindow`` with step
+       ``UpdStepOverflowRead`` when its pointer is outside the window
+   * - primary, no overflow
+     - no match
+     - DELETE: ``UpdErrNotFound``. ADD: the lowest free entry, else wait for
+       the turn to write the spare, else ``UpdErrFull``
+   * - overflow
+     - no match
+     - DELETE: ``UpdErrNotFound``. ADD: the lowest free entry of the
+       primary, else of the overflow bucket, else ``UpdErrFull``
+
+``UpdErrNotFound`` and ``UpdErrFull`` carry step ``UpdStepCheck``.
+An ADD reads a linked overflow bucket even when the primary has a free
+entry, because the key may already be there.
+
+An entry is free only when its valid bit is clear and its length byte holds
+the unused code. A lookup read that is torn between the two 32-byte halves
+can pair a newly set valid bit with the old contents of the entry, so an
+entry that could be taken must never match anything. A zero-filled entry
+would match a /0 route of tenant 0, and an entry whose DELETE failed on the
+length write still holds its old key. Tables must therefore be filled with
+the unused code before use, and an all-zero table reads as full.
+
+Writes
+^^^^^^
+
+Each write is one whole-bucket burst with AWID the context number, and WSTRB
+selects the bytes that change. In the small build the bucket goes out as
+bytes 0 to 31 and then 32 to 63. The writes of each command kind, each
+issued after the previous one's response:
+
+.. list-table::
+   :header-rows: 1
+
+   * - command
+     - writes in order
+   * - ADD, key found
+     - next hop (three bytes of the entry)
+   * - ADD, free entry
+     - the whole entry with its valid bit still clear, then header byte 0
+       with the valid bit set
+   * - ADD, spare
+     - the spare bucket whole (header with entry 0 valid and no overflow,
+       the entry in slot 0, every other entry with length 255 and the rest
+       zero), then header bytes 0 to 4 of the primary with overflow valid
+       and the spare as pointer
+   * - DELETE
+     - header byte 0 with the valid bit cleared, then the length byte set
+       to 255, then, when the entry was in the overflow bucket and no valid
+       entry is left there, header byte 0 of the primary with overflow
+       valid cleared
+
+Header bytes are written from the copy taken at the context's own read,
+which the lock keeps current. An unlink leaves the stale pointer bits in
+place. A write response of SLVERR or DECERR ends the command with
+``UpdErrWriteResp`` and the step of that write (``UpdStepEntryWrite`` for the
+entry and next hop, ``UpdStepHeaderWrite`` for any header byte,
+``UpdStepSpareWrite``, ``UpdStepLengthWrite``). Writes already acknowledged
+stay, and the filter word is not written. The context is freed at its last
+write response, or at its decision when it has nothing to write, and its
+lock goes with it.
+
+Contexts ask for writes in round-robin order. The granted context's record
+is formed into bytes and strobes in the grant cycle and pushed into a
+two-entry queue, whose head drives AW and W independently and leaves with
+its last beat.
+
+Retirement, turns and the DELETE fence
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The head of the retirement queue leaves when it is done and the response
+queue has room. When it succeeded and carries a filter word, the head also
+needs ``fw_ready`` and hands the word to the Bloom unit in the same cycle.
+Every bucket write of that command and of all earlier ones has its response
+by then. ``update_err_o`` pulses with the tenant one cycle after an error
+leaves. The response queue has two entries, and TREADY low fills it and then
+stops retirement only.
+
+A DELETE that found its entry and an ADD that needs its spare wait for
+their turn at the head of the queue. An ADD gets its turn at once. Every
+earlier command has then retired, so every earlier write has its response,
+which matters because an earlier DELETE may still be emptying the same
+bucket under another primary. A DELETE first waits until every earlier
+response has left the response queue and until admission has had an empty
+cycle after the last filter write. It then flips its tenant's generation in
+the fence, waits until no lookup of the old generation is undecided, and
+only then gets its turn. The Bloom unit writes a filter word only in a cycle
+without a lookup at its RAM stage, which admission's bubble provides, so a
+lookup admitted between the filter handshake and the empty admission cycle
+can still test the old word and must be counted. The flip falls in the
+first cycle in which the DELETE is at the head, its read has found the
+entry, the response queue is empty and that empty cycle has passed. Every
+lookup admitted before then is counted, which is more than the ordering
+needs but never blocks on a lookup admitted after the flip. A DELETE that finds nothing retires without a flip, because a
+later flip of the same tenant needs the other generation drained.
+
+The fence keeps a record of tenant and generation for every lookup context
+(a ``swl_ram_1r1w``, written at admission and read at the decision) and two
+counters of undecided lookups per tenant. A lookup admitted in the cycle of
+the flip is counted in the old generation, and a decision is taken off one
+cycle late, so the wait errs on the safe side. The generation taken over by
+a flip is always empty, because the previous DELETE of that tenant waited
+for it to drain before it could retire.
+
+EPOCH_SWITCH at the head raises ``epoch_req_valid_o`` with its tenant one
+cycle later and holds it until ``epoch_rsp_valid_i``. The response status
+becomes the command's status, with step ``UpdStepSwitch`` when it is an
+error.
+
+Timing and storage
+^^^^^^^^^^^^^^^^^^
+
+With no queueing, counted in cycles:
+
+.. list-table::
+   :header-rows: 1
+
+   * - from
+     - to
+     - cycles
+   * - command handshake
+     - ``upd_rd_valid``
+     - 4
+   * - ``upd_data_valid``
+     - AWVALID of the first write
+     - 3
+   * - write response
+     - AWVALID of the next write
+     - 3
+   * - last write response
+     - filter write and response TVALID
+     - 2 and 3
+
+An ADD into a free entry therefore takes one memory round trip for its
+read and two for its writes, plus about 20 cycles, of which the probe
+scheduler's stages are four. Any DRR wait before the read comes on top. The
+longest paths we expect are the write grant (round-robin pick, ``U``-way
+select of the context record and byte placement) and the decision stage,
+but timing has not been checked in synthesis.
+
+.. list-table::
+   :header-rows: 1
+
+   * - storage
+     - large
+     - small
+   * - context records (command, progress), flops
+     - 32 x 304
+     - 16 x 303
+   * - retirement queue, flops
+     - 64 x 121
+     - 32 x 121
+   * - fence records, ``swl_ram_1r1w``
+     - 512 x 5
+     - 256 x 3
+   * - fence counters and generations, flops
+     - 336
+     - 76
+   * - skid buffer, start stage, write and response queues, flops
+     - about 2,600
+     - about 2,600
+
+That is about 23,000 bits in the large build and 12,000 in the small build,
+counted from the RTL rather than from synthesis. The 128-bit prefix of each
+context is the largest single item. The fence records are below the size at
+which the RAM wrapper maps to macros, so they become flops too.
+
 Register file
 ~~~~~~~~~~~~~
 
 The register file (``swl_regs``) is an APB4 subordinate with one wait state
 on every access. We decode the address in the setup cycle, so the first
 access cycle starts from registered decode fields (region, tenant, bank,
-matrix row, read-only) and from the captured write data and strobes. In that
-cycle the read mux selects the addressed word, every refusal condition is
-evaluated, and an accepted write is committed. PRDATA, PSLVERR and PREADY
-are registered, so the second access cycle answers from flops. Because the
-check and the commit fall in the same cycle, a datapath input such as
-``bank_busy`` or ``idle`` cannot change between them.
+matrix row, read-only) and from the captured write data and strobes. In the
+first access cycle the read mux selects the addressed word, every refusal
+condition is evaluated, and an accepted write is committed. PRDATA, PSLVERR
+and PREADY are registered, so the second access cycle answers from flops.
+Because the check and the commit fall in the same cycle, a datapath input
+such as ``bank_busy`` or ``idle`` cannot change between them.
 
 Each tenant bank is a ``swl_regs_bank`` instance, two per tenant. It keeps
 the written fields and, beside them, the derived values the datapath uses:
@@ -543,12 +905,73 @@ The guarantee check sums, over all tenants, the larger of the guarantee (the
 new value for the written tenant) and the charged count, plus the shared
 contexts in use.
 
-Error causes arrive as one-cycle pulses. Each sets its ``ERR_STATUS`` bit,
-and the tenant of the lowest set cause is recorded in ``ERR_TENANT``. A set
-and a write-1-to-clear in the same cycle leave the bit set. ``irq_o`` is
-registered from the next state of ``ERR_STATUS`` and ``IRQ_MASK``.
+Error causes arrive as one-cycle pulses, ``update_err`` from the update
+engine and the drain ends from the switch logic among them. Each sets its
+``ERR_STATUS`` bit, and the tenant of the lowest set cause is recorded in
+``ERR_TENANT``. A set and a write-1-to-clear in the same cycle leave the bit
+set. ``irq_o`` is registered from the next state of ``ERR_STATUS`` and
+``IRQ_MASK``.
 
-The large build holds about 41,000 flops here: 31,000 in the configuration
-banks, 8,800 in the hash matrix and 1,800 in the live tenant registers.
-About 5,600 of them are the stored masks and slot valid bits, which could be
-replaced by decoders at a small timing cost to the consumers.
+The statistics (``swl_regs_stats``) take lookup, read and false-positive
+events with a tenant and a count of 1 or 2, and stall inputs of one bit per
+tenant. We decode them into a step per counter on entry and register the
+steps, so the adders of the next cycle start from flops whatever the sending
+unit's timing. Each counter is split at bit 32. The lower 32 bits add the
+step, their carry out is registered, and the upper 16 bits add that carry a
+cycle later, so no adder spans all 48 bits and the count is always the upper
+half plus the pending carry, above the lower half. A clear loads the lower
+half with the cycle's step and zeroes the rest, so an event of the same
+cycle survives it.
+
+The statistics read mux is split over the two cycles. The setup cycle
+decodes the address into a one-hot select of the counter, registered with
+the decode, and the first access cycle only ORs the selected words. In that
+cycle a LO read also loads the counter's 16-bit holding register with the
+selected upper half plus its pending carry, through one shared incrementer,
+at the same edge that registers bits 31:0 for PRDATA, so the pair is one
+snapshot. We chose one holding register per counter over one per tenant, so
+that two programs reading different counters of a tenant cannot tear each
+other's values. The clear is decoded from the registered address and strobes
+alone, because ``commit`` carries the guarantee sum and would add it to the
+path into the counters.
+
+Epoch switches (``swl_regs_epoch``) come from the update engine as a
+request held until our one-cycle response. We register the tenant, then
+decide in the next cycle that is not the first access cycle of an APB
+access, which keeps every APB check and commit and every switch in separate
+cycles. The decision uses a second ``swl_regs_check`` instance on the shadow
+bank, plus the renumbering test, which compares the two banks' regions of
+each family with the same mask test as above and their length codes slot by
+slot. An accepted switch inverts ``ACTIVE_BANK`` at the end of the decision
+cycle and the response follows a cycle later, for example:
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - what happens
+   * - 0
+     - request seen, tenant registered
+   * - 1
+     - an APB access is in its first access cycle, the switch waits
+   * - 2
+     - checks pass, ``ACTIVE_BANK`` and ``DRAIN_BUSY`` change at the end of the cycle
+   * - 3
+     - response to the update engine
+   * - 6 or later
+     - old bank seen idle, ``DRAIN_BUSY`` cleared and ``DRAIN_DONE`` raised at the end of the cycle
+
+The drain of a tenant remembers which bank it waits for and looks at a
+registered copy of ``bank_busy`` only after a settle count of three cycles.
+An admission in the flip cycle is stamped with the old bank, and it shows in
+``bank_busy`` one cycle later and in our copy two cycles later, so without
+the wait a drain could end under a lookup that still uses the old bank.
+Drains that become ready together end one per cycle, lowest tenant first,
+because ``ERR_TENANT`` can name only one.
+
+The large build holds about 47,000 flops here: 31,000 in the configuration
+banks, 8,800 in the hash matrix, 5,400 in the statistics (3,920 counter and
+carry bits, 1,280 holding bits, the steps and the read select) and 1,800 in
+the live tenant registers. About 5,600 of them are the stored masks and slot
+valid bits, which could be replaced by decoders at a small timing cost to
+the consumers.
