@@ -359,6 +359,7 @@ module tb_swl_update #(
   int lk_tenant[LookupCtx];
   int lk_adm_cycle[LookupCtx];
   int lk_decide_at[LookupCtx];
+  int lk_free_at[LookupCtx];
   int gap_due = -1;
 
   // Epoch switch responder
@@ -752,6 +753,10 @@ module tb_swl_update #(
     update_status_e s = intake_status(k.c);
     k.accepted = 1'b1;
     k.send_cycle = cycle;
+    if (trace) begin
+      $display("[%0d] command %0d %s %s bucket %h spare %0b %h filter %0b", cycle, k.id, k.c.op.name(),
+               key_text(k.c), k.c.bucket, k.c.spare_valid, k.c.spare_bucket, k.c.filter_valid);
+    end
     k.status = UpdOk;
     k.step = UpdStepNone;
     sent.push_back(k);
@@ -785,9 +790,14 @@ module tb_swl_update #(
     return null;
   endfunction
 
-  function automatic Cmd next_reader();
+  // Started commands may read in any order; two on one bucket never overlap,
+  // so the oldest command of the bucket that has not read yet is the one
+  function automatic Cmd next_reader(update_read_t r);
     foreach (sent[i]) begin
-      if (sent[i].needs_reads && !sent[i].primary_requested) return sent[i];
+      if (sent[i].needs_reads && !sent[i].primary_requested && sent[i].c.bucket == r.bucket &&
+          sent[i].c.tenant == r.tenant) begin
+        return sent[i];
+      end
     end
     return null;
   endfunction
@@ -823,15 +833,13 @@ module tb_swl_update #(
       check(!by_uctx.exists(u), "update context free when reused",
             $sformatf("read with context %0d, still held by command %0d", u,
                       by_uctx.exists(u) ? by_uctx[u].id : -1));
-      k = next_reader();
+      k = next_reader(r);
       if (k == null) begin
         fail("read only for a command that needs one",
-             $sformatf("read of bucket %h with context %0d, no command waits to read", r.bucket, u));
+             $sformatf("read of bucket %h tenant %0d with context %0d, no command waits to read it",
+                       r.bucket, r.tenant, u));
         return;
       end
-      check(r.bucket == k.c.bucket && r.tenant == k.c.tenant, "primary reads in command order",
-            $sformatf("read of bucket %h tenant %0d, next command %0d reads bucket %h tenant %0d",
-                      r.bucket, r.tenant, k.id, k.c.bucket, k.c.tenant));
       begin
         Cmd other = holder_of(k.c.bucket, k);
         check(other == null, "one command per bucket",
@@ -1250,12 +1258,16 @@ module tb_swl_update #(
         decision.ctx = ctx_t'(l * (C / LookupCtx));
         decision.status = StatusHit;
         lk_busy[l] = 1'b0;
+        lk_free_at[l] = cycle + urange(3, 12);
         break;
       end
     end
     if (cycle != gap_due && chance(ph.adm_pct)) begin
       pick = -1;
-      for (int l = 0; l < LookupCtx; l++) if (!lk_busy[l] && (pick < 0 || chance(30))) pick = l;
+      // A context returns to admission only after its result has left
+      for (int l = 0; l < LookupCtx; l++) begin
+        if (!lk_busy[l] && lk_free_at[l] <= cycle && (pick < 0 || chance(30))) pick = l;
+      end
       if (pick >= 0) begin
         lk_busy[pick] = 1'b1;
         lk_tenant[pick] = urange(0, T - 1);
