@@ -1059,14 +1059,15 @@ models at the smallest size at which requests meet:
 
 * ``dv/murphi/update_messages.m`` holds the engine, one lookup with two
   candidate lengths and a memory that writes and serves each 32-byte half
-  at its own time, with reads and writes unordered. Seven command scripts
-  cover the longer route replacing a shorter one, DELETE then ADD on one
-  entry, ADD, DELETE and ADD on one entry, an overflow bucket linked by a
-  spare, emptied and linked again, a spare that an earlier DELETE empties
-  under another primary, an ADD into an entry never written, and a DELETE
-  whose length write fails. It checks every result against the property
-  above, the final buckets, and that every command retires and the lookup
-  is decided from every state (22,966 states, under a second).
+  at its own time, with reads and writes unordered. Eight command scripts
+  cover the longer route replacing a shorter one (also behind a DELETE in
+  another bucket), DELETE then ADD on one entry, ADD, DELETE and ADD on one
+  entry, an overflow bucket linked by a spare, emptied and linked again, a
+  spare that an earlier DELETE empties under another primary, an ADD into
+  an entry never written, and a DELETE whose length write fails. It checks
+  every result against the property above, the final buckets, and that
+  every command retires and the lookup is decided from every state (25,523
+  states, under a second).
 * ``dv/murphi/update_pipeline.m`` steps the engine cycle by cycle with two
   contexts, a retirement queue of three entries and the DELETE fence,
   under every script of four commands on two buckets, any read and write
@@ -1092,6 +1093,12 @@ holds:
 * The fence snapshot holds the lookups admitted in earlier cycles and not
   decided, a decision in the snapshot cycle clears its lookup, and after
   the snapshot lookups only leave it.
+
+``make model`` also checks a variant that the engine does not use, in
+which filter words leave in command order ahead of the responses and a
+DELETE writes its own word before its bucket writes, so that DELETEs
+overlap. It keeps the property when a DELETE brings only the earlier ADDs
+along (16,820 states) and fails without the fence.
 
 The message model takes admission and the filter test as one step, which
 the turn's empty admission cycle makes exact. The models leave out the

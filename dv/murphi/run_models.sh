@@ -15,7 +15,9 @@ only() {
 }
 
 # Each run is NAME:MODEL:EXPECT[:SED], EXPECT pass or fail. A variant
-# weakens one rule through its constants and must be caught.
+# weakens one rule through its constants and must be caught. The pipelined
+# fence writes filter words ahead of the responses, so DELETEs overlap; it
+# must hold with its fence and fail without it.
 runs=(
   "messages:update_messages.m:pass"
   "pipeline:update_pipeline.m:pass"
@@ -24,6 +26,8 @@ runs=(
   "messages_spare_rest_zero:update_messages.m:fail:$(only 5);s/SpareRest: Dead/SpareRest: Zero/;s/FreeNeedsDead: true/FreeNeedsDead: false/"
   "messages_free_any_length:update_messages.m:fail:$(only 7);s/FreeNeedsDead: true/FreeNeedsDead: false/"
   "messages_table_zero:update_messages.m:fail:$(only 6);s/TableFill: Dead/TableFill: Zero/;s/FreeNeedsDead: true/FreeNeedsDead: false/"
+  "messages_pipelined_fence:update_messages.m:pass:s/PipelinedFence: false/PipelinedFence: true/"
+  "messages_pipelined_no_fence:update_messages.m:fail:$(only 8);s/PipelinedFence: false/PipelinedFence: true/;s/DeleteFence: true/DeleteFence: false/"
   "pipeline_queue_at_free:update_pipeline.m:fail:s/QueueAtStart: true/QueueAtStart: false/"
   "pipeline_no_lock_bypass:update_pipeline.m:fail:s/LockBypass: true/LockBypass: false/"
   "pipeline_fence_drops_decision:update_pipeline.m:fail:s/FenceMergesDecision: true/FenceMergesDecision: false/"

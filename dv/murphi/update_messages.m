@@ -2,9 +2,9 @@
 
 const
   NumCmds: 3;
-  NumScenarios: 7;
+  NumScenarios: 8;
   FirstScenario: 1;
-  LastScenario: 7;
+  LastScenario: 8;
 
   -- Entry contents: a deleted entry (length 255), never written bytes (all
   -- zero, which reads as tenant 0, length 0) and routes
@@ -38,6 +38,12 @@ const
 
   -- An ADD takes a free entry only when its length is already 255
   FreeNeedsDead: true;
+
+  -- Filter words leave in command order apart from the responses: an ADD's
+  -- after its last write response, a DELETE's once it has found its entry,
+  -- before its bucket writes. The DELETE fence then starts at its own filter
+  -- turn, and a DELETE brings only the earlier ADDs along.
+  PipelinedFence: false;
 
 type
   bucket_t: 0..2;
@@ -93,6 +99,7 @@ type
     status: status_t;
     fence_armed: boolean;
     fence_wait: boolean;
+    filter_done: boolean;
   end;
 
   write_t: record
@@ -126,6 +133,7 @@ type
 var
   scenario: 1..NumScenarios;
   short_is_zero: boolean;
+  spare_is_primary: boolean;
   spec: array [cmd_t] of spec_t;
   initial: array [bucket_t] of bucket_data_t;
   initial_filter: array [cand_t] of boolean;
@@ -227,7 +235,10 @@ begin
       if ctx[i].phase = PhaseWait & member then closed := false; end;
       if member & spec[i].op = OpDelete then
         for j: cmd_t do
-          if j < i & ((mask >> (j - 1)) & 1) = 0 then closed := false; end;
+          if j < i & ((mask >> (j - 1)) & 1) = 0
+             & (!PipelinedFence | spec[j].op = OpAdd) then
+            closed := false;
+          end;
         end;
       end;
       if member then apply_cmd(t, i); end;
@@ -248,6 +259,14 @@ function earlier_retired(i: cmd_t): boolean;
 begin
   for j: cmd_t do
     if j < i & !cmd_idle(j) then return false; end;
+  end;
+  return true;
+end;
+
+function earlier_filters_done(i: cmd_t): boolean;
+begin
+  for j: cmd_t do
+    if j < i & spec[j].op != OpNone & !ctx[j].filter_done then return false; end;
   end;
   return true;
 end;
@@ -448,6 +467,7 @@ ruleset sc: FirstScenario..LastScenario do
 startstate "scenario"
   scenario := sc;
   short_is_zero := false;
+  spare_is_primary := false;
   for b: bucket_t do empty_bucket(initial[b], Dead); end;
   for i: cmd_t do no_cmd(spec[i]); end;
   initial_filter[0] := false;
@@ -536,6 +556,18 @@ startstate "scenario"
     else
       cmd(spec[2], OpAdd, RouteO2, LongBucket, false, false, 0, false, StatusOk);
     end;
+  case 8:
+    -- DELETE elsewhere, then the longer route replacing the shorter one
+    spare_is_primary := true;
+    initial[LongBucket].header.valid[0] := true;
+    initial[LongBucket].entry[0] := RouteO1;
+    initial[ShortBucket].header.valid[1] := true;
+    initial[ShortBucket].entry[1] := RouteY;
+    initial[SpareBucket].header.valid[0] := true;
+    initial[SpareBucket].entry[0] := RouteO3;
+    cmd(spec[1], OpDelete, RouteO3, SpareBucket, false, false, 0, false, StatusOk);
+    cmd(spec[2], OpAdd, RouteX, LongBucket, false, true, 0, true, StatusOk);
+    cmd(spec[3], OpDelete, RouteY, ShortBucket, false, true, 1, false, StatusOk);
   end;
 
   mem := initial;
@@ -550,6 +582,7 @@ startstate "scenario"
     ctx[i].status := StatusOk;
     ctx[i].fence_armed := false;
     ctx[i].fence_wait := false;
+    ctx[i].filter_done := false;
     clear_write(i);
     bresp[i] := false;
     berror[i] := false;
@@ -602,7 +635,7 @@ ruleset i: cmd_t do
   -- The DELETE turn: every earlier command retired, filter words written
   rule "delete turn"
     ctx[i].phase = PhaseWrite & ctx[i].step = StepClear & !ctx[i].fence_armed
-    & earlier_retired(i)
+    & (PipelinedFence ? ctx[i].filter_done : earlier_retired(i))
   ==>
   begin
     ctx[i].fence_armed := true;
@@ -734,13 +767,26 @@ ruleset i: cmd_t do
     end;
   end;
 
+  -- Filter word in command order, ahead of the response
+  rule "filter turn"
+    PipelinedFence & spec[i].op != OpNone & !ctx[i].filter_done & earlier_filters_done(i)
+    & (ctx[i].phase = PhaseFree
+       | (ctx[i].phase = PhaseWrite & ctx[i].step = StepClear))
+  ==>
+  begin
+    if ctx[i].status = StatusOk & spec[i].filter_valid then
+      filter[spec[i].filter_cand] := spec[i].filter_bit;
+    end;
+    ctx[i].filter_done := true;
+  end;
+
   -- In-order retirement with the filter word and the response
   rule "retire"
-    ctx[i].phase = PhaseFree & earlier_retired(i)
+    ctx[i].phase = PhaseFree & earlier_retired(i) & (!PipelinedFence | ctx[i].filter_done)
   ==>
   begin
     assert ctx[i].status = spec[i].expect "unexpected command status";
-    if ctx[i].status = StatusOk & spec[i].filter_valid then
+    if !PipelinedFence & ctx[i].status = StatusOk & spec[i].filter_valid then
       filter[spec[i].filter_cand] := spec[i].filter_bit;
     end;
     ctx[i].phase := PhaseRetired;
@@ -899,13 +945,17 @@ liveness "every command retires and the lookup is decided"
 -- under its own primary
 
 type
-  count_t: array [0..1] of array [content_t] of 0..3;
+  count_t: array [bucket_t] of array [content_t] of 0..3;
 
 function chain_counts(var m: array [bucket_t] of bucket_data_t): count_t;
 var n: count_t;
 begin
-  for p: 0..1 do
+  for p: bucket_t do
     for c: content_t do n[p][c] := 0; end;
+  end;
+  for p: bucket_t do
+    -- The spare bucket heads a chain only where a script uses it as a primary
+    if p != SpareBucket | spare_is_primary then
     for e: entry_t do
       if m[p].header.valid[e] then n[p][m[p].entry[e]] := n[p][m[p].entry[e]] + 1; end;
       if m[p].header.overflow then
@@ -913,6 +963,7 @@ begin
           n[p][m[m[p].header.pointer].entry[e]] := n[p][m[m[p].header.pointer].entry[e]] + 1;
         end;
       end;
+    end;
     end;
   end;
   return n;
