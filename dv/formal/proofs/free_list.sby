@@ -1,0 +1,27 @@
+# swl_free_list at Depth 32 with two releases per cycle, unbounded (k-induction)
+[options]
+mode prove
+depth 2
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL --top swl_free_list_formal -f props.f swl_free_list_formal.sv
+prep -top swl_free_list_formal
+
+[files]
+../../../rtl/common/swl_assert.svh
+../../../rtl/common/swl_lpm_pkg.sv
+../../../rtl/common/swl_free_list.sv
+../../../rtl/common/swl_fifo.sv
+../../../rtl/common/swl_skid.sv
+../../../rtl/common/swl_rr_arb.sv
+../swl_formal.svh
+../props/swl_free_list_props.sv
+../props/swl_fifo_props.sv
+../props/swl_skid_props.sv
+../props/swl_rr_arb_props.sv
+../props/swl_props_bind.sv
+props.f
+swl_free_list_formal.sv

@@ -1,0 +1,10 @@
+swl_lpm_pkg.sv
+swl_free_list.sv
+swl_fifo.sv
+swl_skid.sv
+swl_rr_arb.sv
+swl_free_list_props.sv
+swl_fifo_props.sv
+swl_skid_props.sv
+swl_rr_arb_props.sv
+swl_props_bind.sv

@@ -1,0 +1,32 @@
+# swl_rr_arb with 4 and 5 requesters, unbounded (PDR)
+[tasks]
+n4
+n5
+
+[options]
+mode prove
+depth 3
+
+[engines]
+abc pdr
+
+[script]
+n4: read_slang -D FORMAL --top swl_rr_arb_formal -G N=4 -f props.f swl_rr_arb_formal.sv
+n5: read_slang -D FORMAL --top swl_rr_arb_formal -G N=5 -f props.f swl_rr_arb_formal.sv
+prep -top swl_rr_arb_formal
+
+[files]
+../../../rtl/common/swl_assert.svh
+../../../rtl/common/swl_lpm_pkg.sv
+../../../rtl/common/swl_free_list.sv
+../../../rtl/common/swl_fifo.sv
+../../../rtl/common/swl_skid.sv
+../../../rtl/common/swl_rr_arb.sv
+../swl_formal.svh
+../props/swl_free_list_props.sv
+../props/swl_fifo_props.sv
+../props/swl_skid_props.sv
+../props/swl_rr_arb_props.sv
+../props/swl_props_bind.sv
+props.f
+swl_rr_arb_formal.sv

@@ -1,0 +1,28 @@
+// Properties proved by the formal tool and checked in simulation
+`ifndef SWL_FORMAL_SVH
+`define SWL_FORMAL_SVH
+
+`include "swl_assert.svh"
+
+// The proof flow reads the sources with SYNTHESIS defined, which empties the
+// SWL_ASSERT macros, and it takes only a clocked assertion of one expression.
+// Under FORMAL we emit exactly that, and in simulation the same expression
+// goes through SWL_ASSERT. Assumptions on the environment become assertions in
+// simulation, so the real neighbours of a block are held to them.
+`ifdef FORMAL
+
+`define SWL_PROVE(__name, __prop) \
+  __name: assert property (@(posedge clk_i) disable iff (!rst_ni) (__prop));
+
+`define SWL_ASSUME(__name, __prop) \
+  __name: assume property (@(posedge clk_i) disable iff (!rst_ni) (__prop));
+
+`else
+
+`define SWL_PROVE(__name, __prop) `SWL_ASSERT(__name, __prop)
+
+`define SWL_ASSUME(__name, __prop) `SWL_ASSERT(__name, __prop)
+
+`endif
+
+`endif
