@@ -52,4 +52,5 @@ formal-sim:
 # Reads the data that make coverage leaves in build/harness
 coverage-check:
 	@python3 $(FORMAL_DIR)/coverage_check.py --data $(SWL_ROOT)/build/harness/coverage.dat \
-	  --exclusions $(FORMAL_DIR)/coverage_exclusions.txt --rtl $(SWL_ROOT)/rtl
+	  --exclusions $(FORMAL_DIR)/coverage_exclusions.txt --rtl $(SWL_ROOT)/rtl \
+	  --out $(FORMAL_OUT)/coverage

@@ -17,11 +17,13 @@ prep -top swl_free_list_formal
 ../../../rtl/common/swl_fifo.sv
 ../../../rtl/common/swl_skid.sv
 ../../../rtl/common/swl_rr_arb.sv
+../../../rtl/units/swl_probe_sched_drr.sv
 ../swl_formal.svh
 ../props/swl_free_list_props.sv
 ../props/swl_fifo_props.sv
 ../props/swl_skid_props.sv
 ../props/swl_rr_arb_props.sv
+../props/swl_probe_sched_drr_props.sv
 ../props/swl_props_bind.sv
 props.f
 swl_free_list_formal.sv

@@ -3,8 +3,10 @@ swl_free_list.sv
 swl_fifo.sv
 swl_skid.sv
 swl_rr_arb.sv
+swl_probe_sched_drr.sv
 swl_free_list_props.sv
 swl_fifo_props.sv
 swl_skid_props.sv
 swl_rr_arb_props.sv
+swl_probe_sched_drr_props.sv
 swl_props_bind.sv

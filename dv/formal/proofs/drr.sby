@@ -1,0 +1,35 @@
+# swl_probe_sched_drr interface rules and hop progress, 3 participants, debt of 2 reads
+[tasks]
+cover
+prove
+
+[options]
+cover: mode cover
+cover: depth 40
+prove: mode prove
+
+[engines]
+cover: smtbmc yices
+prove: abc pdr
+
+[script]
+read_slang -D FORMAL --top swl_probe_sched_drr_formal -f props.f swl_probe_sched_drr_formal.sv
+prep -top swl_probe_sched_drr_formal
+
+[files]
+../../../rtl/common/swl_assert.svh
+../../../rtl/common/swl_lpm_pkg.sv
+../../../rtl/common/swl_free_list.sv
+../../../rtl/common/swl_fifo.sv
+../../../rtl/common/swl_skid.sv
+../../../rtl/common/swl_rr_arb.sv
+../../../rtl/units/swl_probe_sched_drr.sv
+../swl_formal.svh
+../props/swl_free_list_props.sv
+../props/swl_fifo_props.sv
+../props/swl_skid_props.sv
+../props/swl_rr_arb_props.sv
+../props/swl_probe_sched_drr_props.sv
+../props/swl_props_bind.sv
+props.f
+swl_probe_sched_drr_formal.sv
