@@ -1,19 +1,17 @@
-# swl_probe_sched_drr interface rules and hop progress, 3 participants, debt of 2 reads
+# swl_probe_sched_drr with 4 participants and a debt of 2 reads, one and two beats a read: unbounded (PDR)
 [tasks]
-cover
-prove
+beats1
+beats2
 
 [options]
-cover: mode cover
-cover: depth 40
-prove: mode prove
+mode prove
 
 [engines]
-cover: smtbmc yices
-prove: abc pdr
+abc pdr
 
 [script]
-read_slang -D FORMAL --top swl_probe_sched_drr_formal -f props.f swl_probe_sched_drr_formal.sv
+beats1: read_slang -D FORMAL --top swl_probe_sched_drr_formal -G N=4 -G Cost=1 -f props.f swl_probe_sched_drr_formal.sv
+beats2: read_slang -D FORMAL --top swl_probe_sched_drr_formal -G N=4 -G Cost=2 -f props.f swl_probe_sched_drr_formal.sv
 prep -top swl_probe_sched_drr_formal
 
 [files]

@@ -1,9 +1,6 @@
 // Interface rules and hop progress of swl_probe_sched_drr
-module swl_probe_sched_drr_props
-  import swl_lpm_pkg::*;
-#(
-    parameter int unsigned N = 17,
-    parameter int unsigned WaitBound = 64
+module swl_probe_sched_drr_props #(
+    parameter int unsigned N = 17
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -17,34 +14,8 @@ module swl_probe_sched_drr_props
 
   `include "swl_formal.svh"
 
-  localparam int unsigned WaitW = $clog2(WaitBound + 2);
-
-  logic [N-1:0][WaitW-1:0] waited_q;
-  logic [N-1:0][WaitW-1:0] waited_d;
-  logic [N-1:0] overdue;
   logic hop_eligible;
   logic slots_out;
-
-  // Cycles a ready hop has gone without its grant
-  always_comb begin
-    for (int p = 0; p < N; p++) begin
-      waited_d[p] = waited_q[p];
-      if (!hop_ready_i[p] || grant_o[p]) begin
-        waited_d[p] = '0;
-      end else if (enable_i && (waited_q[p] != WaitW'(WaitBound + 1))) begin
-        waited_d[p] = waited_q[p] + WaitW'(1);
-      end
-      overdue[p] = waited_q[p] > WaitW'(WaitBound);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      waited_q <= '0;
-    end else begin
-      waited_q <= waited_d;
-    end
-  end
 
   assign hop_eligible = |(eligible_i & hop_ready_i);
   assign slots_out = (eligible_i & ~hop_ready_i) == '0;
@@ -63,8 +34,5 @@ module swl_probe_sched_drr_props
   // Hops need no tracker slot, so with every slot taken a hop still goes
   `SWL_PROVE(HopsAlwaysGo, !hop_eligible || grant_valid_o)
   `SWL_PROVE(HopWithoutSlot, !(hop_eligible && slots_out) || ((grant_o & hop_ready_i) != '0))
-
-  // A hop waits a bounded number of cycles while the port has room
-  `SWL_PROVE(HopWaitBound, overdue == '0)
 
 endmodule

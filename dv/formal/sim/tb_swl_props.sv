@@ -128,6 +128,35 @@ module tb_swl_props;
       .gnt_idx_o(gnt5_idx)
   );
 
+  // Deficit round robin with four participants
+  logic drr_enable;
+  logic [3:0] drr_backlogged;
+  logic [3:0] drr_hop_ready;
+  logic [3:0] drr_eligible;
+  swl_lpm_pkg::weight_t [3:0] drr_weight;
+  logic [3:0][2:0] drr_arrive;
+  logic drr_grant_valid;
+  logic [3:0] drr_grant;
+  int unsigned hop_grants;
+
+  swl_probe_sched_drr #(
+      .N(4),
+      .Cost(2),
+      .DebtReads(4),
+      .ArriveW(3)
+  ) u_drr (
+      .clk_i(clk),
+      .rst_ni(rst_ni),
+      .enable_i(drr_enable),
+      .backlogged_i(drr_backlogged),
+      .hop_ready_i(drr_hop_ready),
+      .eligible_i(drr_eligible),
+      .weight_i(drr_weight),
+      .arrive_i(drr_arrive),
+      .grant_valid_o(drr_grant_valid),
+      .grant_o(drr_grant)
+  );
+
   // Stimulus
   int unsigned phase_load;
 
@@ -171,6 +200,15 @@ module tb_swl_props;
     end
     advance = {chance(70), chance(70)};
 
+    // Hops are eligible whenever the port has room, primaries only with a slot
+    drr_enable = chance(80);
+    for (int p = 0; p < 4; p++) begin
+      drr_backlogged[p] = chance(phase_load);
+      drr_hop_ready[p] = drr_backlogged[p] && chance(30);
+      drr_eligible[p] = drr_enable && (drr_hop_ready[p] || (drr_backlogged[p] && chance(50)));
+      drr_arrive[p] = 3'(urange(0, 7));
+    end
+
     // Reset under traffic now and then
     rst_ni = !(cycle % 20011 == 20000);
   endtask
@@ -195,6 +233,7 @@ module tb_swl_props;
       if (fifo_out_valid[q] && fifo_out_ready[q]) pops[q]++;
     end
     grants += int'(gnt_valid[0] && advance[0]) + int'(gnt_valid[1] && advance[1]);
+    hop_grants += int'((drr_grant & drr_hop_ready) != '0);
   endtask
 
   task automatic finish();
@@ -203,6 +242,7 @@ module tb_swl_props;
     check(pops[0] > 10_000 && pops[1] > 10_000 && pops[2] > 10_000, "queue traffic",
           $sformatf("%0d, %0d and %0d pops", pops[0], pops[1], pops[2]));
     check(grants > 10_000, "arbiter traffic", $sformatf("%0d grants", grants));
+    check(hop_grants > 10_000, "hop traffic", $sformatf("%0d hop grants", hop_grants));
     close_checks("formal_props");
   endtask
 
@@ -211,6 +251,7 @@ module tb_swl_props;
     if ($value$plusargs("seed=%d", seed)) rng ^= 64'(seed) * 64'h2545_F491_4F6C_DD1D;
     req4 = '0;
     req5 = '0;
+    drr_weight = {8'd1, 8'd4, 8'd16, 8'd2};
     drive();
     rst_ni = 1'b0;
     repeat (3) @(posedge clk);
