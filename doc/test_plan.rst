@@ -68,6 +68,68 @@ decisions, releases, full rate) and of the probe scheduler (issue order,
 addresses, overflow hops, slot use, DRR shares with weights 1, 4 and 16, a
 sparse tenant among backlogged ones, and a bursty light tenant).
 
+Formal proofs
+-------------
+
+We prove the common blocks and the deficit round robin of the probe
+scheduler in SymbiYosys at small sizes. The properties of each block sit in a
+property module in ``dv/formal/props/`` that is bound into every instance of
+the block. The proof reads them with ``FORMAL`` defined, as clocked
+assertions of one expression, and the simulator reads the same expressions
+through ``SWL_ASSERT``. What a proof assumes about the neighbours of a block
+is an assertion in simulation, so the real neighbours are held to it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block and size
+     - properties
+     - engine and result
+   * - ``swl_free_list``, 32 identifiers (the smallest it takes), two
+       releases per cycle
+     - every identifier is free, offered or held by a user, and never two of
+       these; the free count is 32 less the identifiers held; an identifier
+       that is not held is offered within one cycle; the offer stays steady
+       until it is taken
+     - k-induction at depth 2, unbounded
+   * - ``swl_fifo``, depths 3 and 4, and ``swl_skid``, 4-bit data
+     - the output follows a reference queue, so nothing is lost, duplicated
+       or reordered; count, valid and ready follow the occupancy; the head
+       stays steady until it is taken
+     - k-induction at depth 3, unbounded
+   * - ``swl_rr_arb``, 4 and 5 requesters
+     - one grant, only to a requester, whenever there is a request; a
+       request held up is granted after at most 3 (or 4) grants to others
+     - PDR, unbounded
+   * - ``swl_probe_sched_drr``, 4 participants, a debt of 2 reads, reads of
+       one and of two beats, steady weights of 1 and 2
+     - grants go only to eligible participants, one at a time; whenever the
+       port has room and a hop is ready, something is granted, and when no
+       primary can get a tracker slot a hop is granted
+     - PDR, unbounded
+
+The assumptions are the ones the users of each block keep. A user of the free
+list releases only identifiers it holds, and two releases in one cycle name
+different identifiers. The caller of the round robin makes a participant
+eligible only while it is backlogged and the port has room, and makes every
+participant with a ready hop eligible while the port has room.
+
+``make formal`` runs every proof and fails on any result but a pass, so an
+undecided induction or a time-out (ten minutes per proof) fails too. The
+whole run takes about 75 seconds on two cores. ``make formal-sim`` runs the
+property modules in the simulator on random traffic at the proof sizes, with
+a reset every 20,011 cycles. The top-level tests of both builds were also
+run once with ``dv/formal/props/props.f`` added to the harness build, and no
+property failed.
+
+The read tracker's slot ownership, a bound on how long one tenant's hop
+waits, and the ordering rules of the update engine are not proved. A hop
+wait bound does not hold at the interface of the round robin alone: while
+the pointer rests on a participant that waits for a tracker slot, spare
+grants go to the first eligible participant after the pointer, so a
+participant with a new hop every cycle keeps another one's hop waiting. In
+the engine each slot makes at most one hop, which limits that wait.
+
 Planned with the update engine
 ------------------------------
 

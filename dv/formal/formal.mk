@@ -6,7 +6,8 @@ FORMAL_DIR := $(SWL_ROOT)/dv/formal
 FORMAL_OUT := $(SWL_ROOT)/build/formal
 FORMAL_JOBS ?= 2
 
-# Each proof is FILE:TASK, with TASK empty for a file without tasks
+# Each proof is FILE:TASK, with TASK empty for a file without tasks. ABC can
+# hang without a terminal when TMPDIR is a long path, so the proofs use /tmp.
 FORMAL_PROOFS := free_list: fifo:depth3 fifo:depth4 rr_arb:n4 rr_arb:n5 drr:beats1 drr:beats2
 FORMAL_NAME = $(if $(word 2,$(subst :, ,$(1))),$(subst :,_,$(1)),$(subst :,,$(1)))
 FORMAL_STAMPS := $(foreach p,$(FORMAL_PROOFS),$(FORMAL_OUT)/$(call FORMAL_NAME,$(p)).status)
@@ -25,7 +26,7 @@ formal-proofs: $(FORMAL_STAMPS)
 define FORMAL_RULE
 $(FORMAL_OUT)/$(call FORMAL_NAME,$(1)).status:
 	@echo "formal: $(call FORMAL_NAME,$(1))"
-	@cd $(FORMAL_DIR)/proofs && timeout 600 sby -f -d $(FORMAL_OUT)/$(call FORMAL_NAME,$(1)) \
+	@cd $(FORMAL_DIR)/proofs && TMPDIR=/tmp timeout 600 sby -f -d $(FORMAL_OUT)/$(call FORMAL_NAME,$(1)) \
 	  $(word 1,$(subst :, ,$(1))).sby $(word 2,$(subst :, ,$(1))) \
 	  > $(FORMAL_OUT)/$(call FORMAL_NAME,$(1)).log 2>&1; \
 	  echo $$$$? > $$@
