@@ -10,8 +10,8 @@ mode prove
 abc pdr
 
 [script]
-beats1: read_slang -D FORMAL --top swl_probe_sched_drr_formal -G N=4 -G Cost=1 -f props.f swl_probe_sched_drr_formal.sv
-beats2: read_slang -D FORMAL --top swl_probe_sched_drr_formal -G N=4 -G Cost=2 -f props.f swl_probe_sched_drr_formal.sv
+beats1: read_slang -D FORMAL -D SWL_UNIT_DRR --top swl_probe_sched_drr_formal -G N=4 -G Cost=1 -f props.f swl_probe_sched_drr_formal.sv
+beats2: read_slang -D FORMAL -D SWL_UNIT_DRR --top swl_probe_sched_drr_formal -G N=4 -G Cost=2 -f props.f swl_probe_sched_drr_formal.sv
 prep -top swl_probe_sched_drr_formal
 
 [files]
@@ -22,12 +22,16 @@ prep -top swl_probe_sched_drr_formal
 ../../../rtl/common/swl_skid.sv
 ../../../rtl/common/swl_rr_arb.sv
 ../../../rtl/units/swl_probe_sched_drr.sv
+../../../rtl/common/swl_ram_1r1w.sv
+../../../rtl/units/swl_read_tracker_compare.sv
+../../../rtl/units/swl_read_tracker.sv
 ../swl_formal.svh
 ../props/swl_free_list_props.sv
 ../props/swl_fifo_props.sv
 ../props/swl_skid_props.sv
 ../props/swl_rr_arb_props.sv
 ../props/swl_probe_sched_drr_props.sv
+../props/swl_read_tracker_props.sv
 ../props/swl_props_bind.sv
 props.f
 swl_probe_sched_drr_formal.sv

@@ -23,12 +23,16 @@ prep -top swl_fifo_formal
 ../../../rtl/common/swl_skid.sv
 ../../../rtl/common/swl_rr_arb.sv
 ../../../rtl/units/swl_probe_sched_drr.sv
+../../../rtl/common/swl_ram_1r1w.sv
+../../../rtl/units/swl_read_tracker_compare.sv
+../../../rtl/units/swl_read_tracker.sv
 ../swl_formal.svh
 ../props/swl_free_list_props.sv
 ../props/swl_fifo_props.sv
 ../props/swl_skid_props.sv
 ../props/swl_rr_arb_props.sv
 ../props/swl_probe_sched_drr_props.sv
+../props/swl_read_tracker_props.sv
 ../props/swl_props_bind.sv
 props.f
 swl_fifo_formal.sv

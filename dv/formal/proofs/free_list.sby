@@ -7,7 +7,7 @@ depth 2
 smtbmc yices
 
 [script]
-read_slang -D FORMAL --top swl_free_list_formal -f props.f swl_free_list_formal.sv
+read_slang -D FORMAL -D SWL_UNIT_FREE_LIST --top swl_free_list_formal -f props.f swl_free_list_formal.sv
 prep -top swl_free_list_formal
 
 [files]
@@ -18,12 +18,16 @@ prep -top swl_free_list_formal
 ../../../rtl/common/swl_skid.sv
 ../../../rtl/common/swl_rr_arb.sv
 ../../../rtl/units/swl_probe_sched_drr.sv
+../../../rtl/common/swl_ram_1r1w.sv
+../../../rtl/units/swl_read_tracker_compare.sv
+../../../rtl/units/swl_read_tracker.sv
 ../swl_formal.svh
 ../props/swl_free_list_props.sv
 ../props/swl_fifo_props.sv
 ../props/swl_skid_props.sv
 ../props/swl_rr_arb_props.sv
 ../props/swl_probe_sched_drr_props.sv
+../props/swl_read_tracker_props.sv
 ../props/swl_props_bind.sv
 props.f
 swl_free_list_formal.sv

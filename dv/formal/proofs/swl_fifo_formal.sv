@@ -1,7 +1,7 @@
 // Proof harness of swl_fifo and swl_skid with free inputs
 module swl_fifo_formal #(
-    parameter int unsigned Depth = 3,
-    parameter int unsigned Width = 4,
+    parameter  int unsigned Depth  = 3,
+    parameter  int unsigned Width  = 4,
     localparam int unsigned CountW = $clog2(Depth + 1)
 ) (
     input logic clk_i,

@@ -26,7 +26,7 @@ module swl_probe_sched_drr_formal
   // Reset in the first cycle, anywhere after that
   always_ff @(posedge clk_i) begin
     started_q <= 1'b1;
-    weight_q <= weight_i;
+    weight_q  <= weight_i;
   end
 
   always_comb begin

@@ -1,8 +1,8 @@
 // Order and occupancy of swl_fifo against a reference queue
 module swl_fifo_props #(
-    parameter int unsigned Depth = 4,
-    parameter int unsigned Width = 8,
-    localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1,
+    parameter  int unsigned Depth  = 4,
+    parameter  int unsigned Width  = 8,
+    localparam int unsigned PtrW   = (Depth > 1) ? $clog2(Depth) : 1,
     localparam int unsigned CountW = $clog2(Depth + 1)
 ) (
     input logic clk_i,
@@ -21,6 +21,8 @@ module swl_fifo_props #(
 
   `include "swl_formal.svh"
 
+  logic stalled_q;
+  logic [Width-1:0] stalled_data_q;
   logic [Depth-1:0][Width-1:0] ref_q;
   logic [Depth-1:0][Width-1:0] ref_d;
   logic [CountW-1:0] ref_count_q;
@@ -32,7 +34,7 @@ module swl_fifo_props #(
 
   // Reference queue, head in entry 0
   assign push = in_valid_i && in_ready_o;
-  assign pop = out_valid_o && out_ready_i;
+  assign pop  = out_valid_o && out_ready_i;
 
   always_comb begin
     ref_d = ref_q;
@@ -77,20 +79,30 @@ module swl_fifo_props #(
     end
   end
 
+  // Output held back last cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stalled_q <= 1'b0;
+    end else begin
+      stalled_q <= out_valid_o && !out_ready_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    stalled_data_q <= out_data_o;
+  end
+
   // Ports
   `SWL_PROVE(CountInRange, ref_count_q <= CountW'(Depth))
   `SWL_PROVE(CountMatches, count_o == ref_count_q)
   `SWL_PROVE(ValidWhenFilled, out_valid_o == (ref_count_q != '0))
   `SWL_PROVE(ReadyWhenRoom, in_ready_o == (ref_count_q != CountW'(Depth)))
   `SWL_PROVE(HeadInOrder, !out_valid_o || (out_data_o == ref_q[0]))
-  `SWL_PROVE(OutStable,
-             !$past(out_valid_o && !out_ready_i) ||
-             (out_valid_o && (out_data_o == $past(out_data_o))))
+  `SWL_PROVE(OutStable, !stalled_q || (out_valid_o && (out_data_o == stalled_data_q)))
 
   // Pointers and storage
   `SWL_PROVE(StorageInOrder, stored_ok == '1)
   `SWL_PROVE(PointersApart, wr_ptr_q == wr_expected[PtrW-1:0])
-  `SWL_PROVE(PointersInRange,
-             (int'(rd_ptr_q) < int'(Depth)) && (int'(wr_ptr_q) < int'(Depth)))
+  `SWL_PROVE(PointersInRange, (int'(rd_ptr_q) < int'(Depth)) && (int'(wr_ptr_q) < int'(Depth)))
 
 endmodule

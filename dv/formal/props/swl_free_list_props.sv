@@ -19,6 +19,15 @@ module swl_free_list_props #(
 
   `include "swl_formal.svh"
 
+  // Set by the proof of this block alone
+`ifdef SWL_UNIT_FREE_LIST
+  localparam bit AssumeInputs = 1'b1;
+`else
+  localparam bit AssumeInputs = 1'b0;
+`endif
+
+  logic stalled_q;
+  logic [IdW-1:0] stalled_id_q;
   logic [Depth-1:0] held_q;
   logic [Depth-1:0] held_d;
   logic [Depth-1:0] offered;
@@ -54,6 +63,19 @@ module swl_free_list_props #(
     end
   end
 
+  // Offer left waiting last cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stalled_q <= 1'b0;
+    end else begin
+      stalled_q <= alloc_valid_o && !alloc_ready_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    stalled_id_q <= alloc_id_o;
+  end
+
   // Users release only what they hold, two different identifiers at most
   `SWL_ASSUME(ReleaseHeld0, !release_valid_i[0] || held_q[release_id_i[0]])
   `SWL_ASSUME(ReleaseHeld1, !release_valid_i[1] || held_q[release_id_i[1]])
@@ -68,8 +90,6 @@ module swl_free_list_props #(
   // Count and offer at the ports
   `SWL_PROVE(CountMatchesHeld, free_count_o == CountW'(Depth - $countones(held_q)))
   `SWL_PROVE(OfferWithinOneCycle, !(waiting && waiting_q))
-  `SWL_PROVE(OfferStable,
-             !$past(alloc_valid_o && !alloc_ready_i) ||
-             (alloc_valid_o && (alloc_id_o == $past(alloc_id_o))))
+  `SWL_PROVE(OfferStable, !stalled_q || (alloc_valid_o && (alloc_id_o == stalled_id_q)))
 
 endmodule

@@ -14,6 +14,13 @@ module swl_probe_sched_drr_props #(
 
   `include "swl_formal.svh"
 
+  // Set by the proof of this block alone
+`ifdef SWL_UNIT_DRR
+  localparam bit AssumeInputs = 1'b1;
+`else
+  localparam bit AssumeInputs = 1'b0;
+`endif
+
   logic hop_eligible;
   logic slots_out;
 

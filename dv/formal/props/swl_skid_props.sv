@@ -17,6 +17,8 @@ module swl_skid_props #(
 
   `include "swl_formal.svh"
 
+  logic stalled_q;
+  logic [Width-1:0] stalled_data_q;
   logic [1:0][Width-1:0] ref_q;
   logic [1:0][Width-1:0] ref_d;
   logic [1:0] ref_count_q;
@@ -26,7 +28,7 @@ module swl_skid_props #(
 
   // Reference queue, head in entry 0
   assign push = in_valid_i && in_ready_o;
-  assign pop = out_valid_o && out_ready_i;
+  assign pop  = out_valid_o && out_ready_i;
 
   always_comb begin
     ref_d = ref_q;
@@ -53,14 +55,25 @@ module swl_skid_props #(
     ref_q <= ref_d;
   end
 
+  // Output held back last cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stalled_q <= 1'b0;
+    end else begin
+      stalled_q <= out_valid_o && !out_ready_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    stalled_data_q <= out_data_o;
+  end
+
   // Ports
   `SWL_PROVE(CountInRange, ref_count_q <= 2'd2)
   `SWL_PROVE(ValidWhenFilled, out_valid_o == (ref_count_q != 2'd0))
   `SWL_PROVE(ReadyWhenRoom, in_ready_o == (ref_count_q != 2'd2))
   `SWL_PROVE(HeadInOrder, !out_valid_o || (out_data_o == ref_q[0]))
-  `SWL_PROVE(OutStable,
-             !$past(out_valid_o && !out_ready_i) ||
-             (out_valid_o && (out_data_o == $past(out_data_o))))
+  `SWL_PROVE(OutStable, !stalled_q || (out_valid_o && (out_data_o == stalled_data_q)))
 
   // Spare entry
   `SWL_PROVE(SpareBehindOut, !spare_valid_q || out_valid_q)

@@ -186,8 +186,8 @@ module tb_swl_props;
     end
 
     for (int q = 0; q < 3; q++) begin
-      fifo_in_valid[q] = chance(phase_load);
-      fifo_in_data[q] = Width'(rand32());
+      fifo_in_valid[q]  = chance(phase_load);
+      fifo_in_data[q]   = Width'(rand32());
       fifo_out_ready[q] = chance(100 - phase_load / 2);
     end
 
@@ -213,7 +213,7 @@ module tb_swl_props;
     rst_ni = !(cycle % 20011 == 20000);
   endtask
 
-  task automatic sample();
+  task automatic sample ();
     if (!rst_ni) begin
       foreach (held[i]) held[i] = 0;
       return;
@@ -237,10 +237,10 @@ module tb_swl_props;
   endtask
 
   task automatic finish();
-    check(takes > 10_000 && releases > 10_000, "free list traffic",
-          $sformatf("%0d takes, %0d releases", takes, releases));
-    check(pops[0] > 10_000 && pops[1] > 10_000 && pops[2] > 10_000, "queue traffic",
-          $sformatf("%0d, %0d and %0d pops", pops[0], pops[1], pops[2]));
+    check(takes > 10_000 && releases > 10_000, "free list traffic", $sformatf(
+          "%0d takes, %0d releases", takes, releases));
+    check(pops[0] > 10_000 && pops[1] > 10_000 && pops[2] > 10_000, "queue traffic", $sformatf(
+          "%0d, %0d and %0d pops", pops[0], pops[1], pops[2]));
     check(grants > 10_000, "arbiter traffic", $sformatf("%0d grants", grants));
     check(hop_grants > 10_000, "hop traffic", $sformatf("%0d hop grants", hop_grants));
     close_checks("formal_props");
