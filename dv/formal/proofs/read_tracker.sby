@@ -1,11 +1,16 @@
-# swl_read_tracker at 32 slots, one and two beats a bucket: bounded (BMC, 16 cycles)
+# swl_read_tracker at 32 slots, one and two beats a bucket: unbounded (k-induction),
+# and a cover run that reaches a hop's release and a slot taken twice
 [tasks]
 beats1
 beats2
+reach
 
 [options]
-mode bmc
-depth 16
+beats1: mode prove
+beats2: mode prove
+depth 4
+reach: mode cover
+reach: depth 16
 
 [engines]
 smtbmc yices
@@ -13,6 +18,7 @@ smtbmc yices
 [script]
 beats1: read_slang -D FORMAL -D SWL_UNIT_READ_TRACKER --top swl_read_tracker_formal -G Beats=1 -f props.f swl_read_tracker_formal.sv
 beats2: read_slang -D FORMAL -D SWL_UNIT_READ_TRACKER --top swl_read_tracker_formal -G Beats=2 -f props.f swl_read_tracker_formal.sv
+reach: read_slang -D FORMAL -D SWL_UNIT_READ_TRACKER --top swl_read_tracker_formal -G Beats=2 -f props.f swl_read_tracker_formal.sv
 prep -top swl_read_tracker_formal
 
 [files]

@@ -56,6 +56,25 @@ module swl_read_tracker_formal
     end
   end
 
+  // A hop that returns and releases its slot, and a slot taken twice, must be
+  // reachable, or the assumptions have ruled out what the proof is about
+  logic first_taken_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_taken_q <= 1'b0;
+    end else if (slot_take_i && slot_avail && (slot_id == '0)) begin
+      first_taken_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      cover (fp_read.valid && (fp_read.count == 2'd2));
+      cover (slot_take_i && slot_avail && (slot_id == '0) && first_taken_q);
+    end
+  end
+
   swl_read_tracker #(
       .Cfg(Cfg)
   ) u_dut (

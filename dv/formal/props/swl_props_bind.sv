@@ -7,4 +7,14 @@ bind swl_fifo swl_fifo_props #(
 bind swl_skid swl_skid_props #(.Width(Width)) u_skid_props (.*);
 bind swl_rr_arb swl_rr_arb_props #(.N(N)) u_rr_arb_props (.*);
 bind swl_probe_sched_drr swl_probe_sched_drr_props #(.N(N)) u_drr_props (.*);
-bind swl_read_tracker swl_read_tracker_props #(.Cfg(Cfg)) u_read_tracker_props (.*);
+bind swl_read_tracker swl_read_tracker_props #(
+    .Cfg(Cfg)
+) u_read_tracker_props (
+    .s2_last(s2_q.last),
+    .s2_hop(s2_q.hop),
+    .s2_rid(s2_q.rid),
+    .list_free(u_free_list.free_q),
+    .list_out_valid(u_free_list.out_valid_q),
+    .list_out_id(u_free_list.out_id_q),
+    .*
+);

@@ -21,7 +21,20 @@ module swl_read_tracker_props
     input logic outcome_valid_o,
     input logic upd_data_valid_o,
     input logic release_valid,
-    input logic [IdW-1:0] release_id_q
+    input logic [IdW-1:0] release_id_q,
+
+    // Pipeline and slot state inside the tracker
+    input logic s1_valid_q,
+    input logic s1_last_q,
+    input logic [IdW-1:0] s1_rid_q,
+    input logic s2_valid_q,
+    input logic s2_last,
+    input logic s2_hop,
+    input logic [IdW-1:0] s2_rid,
+    input logic [Cfg.num_reads-1:0] hop_q,
+    input logic [Cfg.num_reads-1:0] list_free,
+    input logic list_out_valid,
+    input logic [IdW-1:0] list_out_id
 );
 
   `include "swl_formal.svh"
@@ -139,6 +152,46 @@ module swl_read_tracker_props
   `SWL_PROVE(ReleaseOwnSlot,
              !release_valid || (owned_q[release_id_q] && (release_id_q == final_id_q[Latency-1])))
   `SWL_PROVE(HopOwnSlot, !ovf_valid_o || (owned_q[hop_id] && (hop_id == final_id_q[Latency-1])))
+
+  // Pipeline stages and slot flags against the reference, for the induction
+  logic [R-1:0] list_offered;
+  logic [R-1:0] hop_expected;
+  logic [R-1:0] in_flight;
+
+  assign list_offered = list_out_valid ? (R'(1) << list_out_id) : '0;
+
+  always_comb begin
+    hop_expected = hopped_q;
+    if (release_valid) begin
+      hop_expected[release_id_q] = 1'b0;
+    end
+    if (ovf_valid_o) begin
+      hop_expected[hop_id] = 1'b1;
+    end
+    in_flight = '0;
+    for (int i = 0; i < Latency; i++) begin
+      if (final_q[i]) begin
+        in_flight[final_id_q[i]] = 1'b1;
+      end
+    end
+  end
+
+  `SWL_PROVE(OwnedNotFree, (owned_q & (list_free | list_offered)) == '0)
+  `SWL_PROVE(FreeNotOwned, (owned_q | list_free | list_offered) == '1)
+  `SWL_PROVE(FlagsOwned, ((issued_q | awaited_q | hopped_q | in_flight) & ~owned_q) == '0)
+  `SWL_PROVE(AwaitedIssued, ((awaited_q | in_flight) & ~issued_q) == '0)
+  `SWL_PROVE(HoppedIssued, (hopped_q & ~issued_q) == '0)
+  `SWL_PROVE(FirstAwaited, (first_q & ~awaited_q) == '0)
+  `SWL_PROVE(InFlightNotAwaited, (in_flight & awaited_q) == '0)
+  `SWL_PROVE(StageOne, (s1_valid_q && s1_last_q) == final_q[0])
+  `SWL_PROVE(StageOneSlot, !final_q[0] || (s1_rid_q == final_id_q[0]))
+  `SWL_PROVE(StageTwo, (s2_valid_q && s2_last) == final_q[1])
+  `SWL_PROVE(StageTwoSlot, !final_q[1] || (s2_rid == final_id_q[1]))
+  `SWL_PROVE(
+      InFlightApart,
+      !(final_q[0] && final_q[1] && (final_id_q[0] == final_id_q[1])) && !(final_q[0] && final_q[2] && (final_id_q[0] == final_id_q[2])) && !(final_q[1] && final_q[2] && (final_id_q[1] == final_id_q[2])))
+  `SWL_PROVE(HopFlags, hop_q == hop_expected)
+  `SWL_PROVE(StageTwoHop, !final_q[1] || (s2_hop == hop_q[s2_rid]))
 
   // A hop keeps its slot and is taken once per slot
   `SWL_PROVE(HopOnce, !ovf_valid_o || !hopped_q[hop_id])
