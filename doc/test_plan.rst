@@ -71,13 +71,14 @@ sparse tenant among backlogged ones, and a bursty light tenant).
 Formal proofs
 -------------
 
-We prove the common blocks and the deficit round robin of the probe
-scheduler in SymbiYosys at small sizes. The properties of each block sit in a
-property module in ``dv/formal/props/`` that is bound into every instance of
-the block. The proof reads them with ``FORMAL`` defined, as clocked
-assertions of one expression, and the simulator reads the same expressions
-through ``SWL_ASSERT``. What a proof assumes about the neighbours of a block
-is an assertion in simulation, so the real neighbours are held to it.
+We prove the common blocks, the deficit round robin of the probe scheduler
+and the read tracker in SymbiYosys at small sizes. The properties of each
+block sit in a property module in ``dv/formal/props/`` that is bound into
+every instance of the block. The proof reads them with ``FORMAL`` defined, as
+clocked assertions of one expression, and the simulator reads the same
+expressions through ``SWL_ASSERT``. What a block needs from its neighbours is
+assumed only in the proof of that block. Inside another unit under proof, and
+in simulation, it is asserted, so the real neighbours are held to it.
 
 .. list-table::
    :header-rows: 1
@@ -107,28 +108,45 @@ is an assertion in simulation, so the real neighbours are held to it.
        port has room and a hop is ready, something is granted, and when no
        primary can get a tracker slot a hop is granted
      - PDR, unbounded
+   * - ``swl_read_tracker``, 32 slots, 2 tenants, buckets of one and of two
+       beats
+     - every last beat is delivered exactly once, three cycles later, for
+       its own slot, as an outcome, a hop or update data; a slot is released
+       only while it is held and after its last beat; a hop keeps its slot
+       and happens at most once per slot; the slot offered is never one that
+       is held; the free list properties hold inside the tracker
+     - k-induction at depth 4, unbounded; a cover run of 16 cycles reaches a
+       hop that returns and releases its slot, and a slot taken twice
 
-The assumptions are the ones the users of each block keep. A user of the free
-list releases only identifiers it holds, and two releases in one cycle name
-different identifiers. The caller of the round robin makes a participant
-eligible only while it is backlogged and the port has room, and makes every
-participant with a ready hop eligible while the port has room.
+The assumptions are the ones the neighbours of each block keep:
+
+* A user of the free list releases only identifiers it holds, and two
+  releases in one cycle name different identifiers.
+* The caller of the round robin makes a participant eligible only while it
+  is backlogged and the port has room, and makes every participant with a
+  ready hop eligible while the port has room.
+* The scheduler takes a slot only when one is offered and issues one primary
+  per slot it holds. The memory returns beats only for a slot whose primary
+  or hop is outstanding, and in the small build the first beat of a bucket
+  before its last.
 
 ``make formal`` runs every proof and fails on any result but a pass, so an
-undecided induction or a time-out (ten minutes per proof) fails too. The
-whole run takes about 75 seconds on two cores. ``make formal-sim`` runs the
-property modules in the simulator on random traffic at the proof sizes, with
-a reset every 20,011 cycles. The top-level tests of both builds were also
-run once with ``dv/formal/props/props.f`` added to the harness build, and no
-property failed.
+undecided induction, an unreached cover or a time-out (ten minutes per proof)
+fails too. The whole run takes about three minutes on two cores, most of it
+in the free list and read tracker proofs. ``make formal-sim`` runs the
+property modules of the common blocks and of the round robin in the
+simulator on random traffic at the proof sizes, with a reset every 20,011
+cycles. The top-level tests of both builds were also run with
+``dv/formal/props/props.f`` added to the harness build, and no property
+failed.
 
-The read tracker's slot ownership, a bound on how long one tenant's hop
-waits, and the ordering rules of the update engine are not proved. A hop
-wait bound does not hold at the interface of the round robin alone: while
-the pointer rests on a participant that waits for a tracker slot, spare
-grants go to the first eligible participant after the pointer, so a
-participant with a new hop every cycle keeps another one's hop waiting. In
-the engine each slot makes at most one hop, which limits that wait.
+A bound on how long one tenant's hop waits and the ordering rules of the
+update engine are not proved. The hop wait bound does not hold at the
+interface of the round robin alone. While the pointer rests on a participant
+that waits for a tracker slot, spare grants go to the first eligible
+participant after the pointer, so a participant with a new hop every cycle
+keeps another one's hop waiting. In the engine each slot makes at most one
+hop, which limits that wait.
 
 Planned with the update engine
 ------------------------------
