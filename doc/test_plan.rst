@@ -88,35 +88,35 @@ in simulation, it is asserted, so the real neighbours are held to it.
      - engine and result
    * - ``swl_free_list``, 32 identifiers (the smallest it takes), two
        releases per cycle
-     - every identifier is free, offered or held by a user, and never two of
-       these; the free count is 32 less the identifiers held; an identifier
-       that is not held is offered within one cycle; the offer stays steady
-       until it is taken
+     - Every identifier is free, offered or held by a user, and never two of
+       these. The free count is 32 less the identifiers held. An identifier
+       that is not held is offered within one cycle, and the offer stays
+       steady until it is taken.
      - k-induction at depth 2, unbounded
    * - ``swl_fifo``, depths 3 and 4, and ``swl_skid``, 4-bit data
-     - the output follows a reference queue, so nothing is lost, duplicated
-       or reordered; count, valid and ready follow the occupancy; the head
-       stays steady until it is taken
+     - The output follows a reference queue, so nothing is lost, duplicated
+       or reordered. Count, valid and ready follow the occupancy, and the
+       head stays steady until it is taken.
      - k-induction at depth 3, unbounded
    * - ``swl_rr_arb``, 4 and 5 requesters
-     - one grant, only to a requester, whenever there is a request; a
-       request held up is granted after at most 3 (or 4) grants to others
+     - There is one grant, only to a requester, whenever there is a request.
+       A request held up is granted after at most 3 (or 4) grants to others.
      - PDR, unbounded
    * - ``swl_probe_sched_drr``, 4 participants, a debt of 2 reads, reads of
        one and of two beats, steady weights of 1 and 2
-     - grants go only to eligible participants, one at a time; whenever the
+     - Grants go only to eligible participants, one at a time. Whenever the
        port has room and a hop is ready, something is granted, and when no
-       primary can get a tracker slot a hop is granted
+       primary can get a tracker slot a hop is granted.
      - PDR, unbounded
    * - ``swl_read_tracker``, 32 slots, 2 tenants, buckets of one and of two
        beats
-     - every last beat is delivered exactly once, three cycles later, for
-       its own slot, as an outcome, a hop or update data; a slot is released
-       only while it is held and after its last beat; a hop keeps its slot
-       and happens at most once per slot; the slot offered is never one that
-       is held; the free list properties hold inside the tracker
-     - k-induction at depth 4, unbounded; a cover run of 16 cycles reaches a
-       hop that returns and releases its slot, and a slot taken twice
+     - Every last beat is delivered exactly once, three cycles later and for
+       its own slot, as an outcome, a hop or update data. A slot is released
+       only while it is held and after its last beat. A hop keeps its slot
+       and happens at most once per slot. The slot offered is never one that
+       is held, and the free list properties hold inside the tracker.
+     - k-induction at depth 4, unbounded. A cover run of 16 cycles reaches a
+       hop that returns and releases its slot, and a slot taken twice.
 
 The assumptions are the ones the neighbours of each block keep:
 
