@@ -132,11 +132,11 @@ The assumptions are the ones the neighbours of each block keep:
 
 ``make formal`` runs every proof and fails on any result but a pass, so an
 undecided induction, an unreached cover or a time-out (ten minutes per proof)
-fails too. The whole run takes about three minutes on two cores, most of it
-in the free list and read tracker proofs. ``make formal-sim`` runs the
-property modules of the common blocks and of the round robin in the
-simulator on random traffic at the proof sizes, with a reset every 20,011
-cycles. The top-level tests of both builds were also run with
+fails too. The whole run takes three to four minutes on two cores, most of it
+in the free list and read tracker proofs. It then runs the property modules
+of the common blocks and of the round robin in the simulator on random
+traffic at the proof sizes, with a reset every 20,011 cycles (``make
+formal-sim`` runs this part alone). The top-level tests of both builds were also run with
 ``dv/formal/props/props.f`` added to the harness build, and no property
 failed.
 

@@ -15,12 +15,14 @@ FORMAL_STAMPS := $(foreach p,$(FORMAL_PROOFS),$(FORMAL_OUT)/$(call FORMAL_NAME,$
 
 .PHONY: formal formal-proofs formal-sim coverage-check
 
-# Every proof runs, then the summary fails on any status but PASS
+# Every proof runs, then the summary fails on any status but PASS, and the
+# same properties run in the simulator
 formal:
 	@mkdir -p $(FORMAL_OUT)
 	@rm -f $(FORMAL_STAMPS)
 	-@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) -f $(FORMAL_DIR)/formal.mk formal-proofs
 	@$(FORMAL_DIR)/formal_summary.sh $(FORMAL_STAMPS)
+	@$(MAKE) --no-print-directory -f $(FORMAL_DIR)/formal.mk formal-sim
 
 formal-proofs: $(FORMAL_STAMPS)
 
