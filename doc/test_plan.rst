@@ -19,9 +19,11 @@ Top-level tests
    * - ``random``
      - random tables and traffic with random latency, reordering, split
        32-byte halves, interleaved beats (small build) and backpressure on
-       every port, per-tenant read totals
+       every port, ``WEIGHT`` and ``SHARED_MAX`` rewritten under traffic,
+       per-tenant read totals and statistics
    * - ``false_positive``
-     - every candidate a false positive, so lookups fall to the default route
+     - every candidate a false positive, so lookups fall to the default
+       route, and the false-positive read counters
    * - ``prefix_lengths``
      - /0, /32 and /128 prefixes
    * - ``zero_candidates``, ``disabled_tenant``
@@ -42,23 +44,257 @@ Top-level tests
      - ARREADY held low while decided lookups have queued reads
    * - ``slot_exhaustion``
      - every bucket linked with the read slot pool used up
-   * - ``credit_backpressure``, ``credit_quota``
-     - a tenant without credits holding its quota, guarantee checks,
-       credit saturation
-   * - ``reset_first_cycle``, ``reset_mid_traffic``, ``random_init``
-     - an access on every port in the first cycle after reset, reset under
-       traffic, and a random start state
+   * - ``credit_backpressure``
+     - a tenant without credits, first with one result and then with its
+       whole quota, while the other tenants' results keep leaving
+   * - ``credit_quota``
+     - a tenant without credits holding its whole quota admits nothing more
+       while 400 lookups of the other tenants are admitted and answered,
+       guarantee checks, a credit counter brought to 65,535 exactly, a
+       transfer in the cycle of a result handshake, and saturation with
+       ``CREDIT_OVERFLOW``
+   * - ``quota_changes``
+     - ``SHARED_MAX`` and ``GUARANTEE`` raised and lowered under traffic
+       against the contexts a tenant without credits holds, then ``WEIGHT``
+       and ``GUARANTEE`` rewritten under a full backlog against the
+       tenant's share of the read beats
+   * - ``reset_first_cycle``
+     - a lookup, a credit, an APB access and an update command offered at
+       the release of ``rst_ni`` and in the first open cycle, and lookups
+       that read memory from the first cycles after reset until long after
+       any free-list initialization
+   * - ``reset_mid_traffic``
+     - four resets under traffic with reads outstanding, the memory model
+       and the stream partners reset with the block, every port used in its
+       first possible cycle afterwards
+   * - ``random_init``
+     - random traffic from a random start state
    * - ``registers``
-     - programming from reset, every register and every PSLVERR case
+     - programming from reset, every register, the statistics space and
+       every PSLVERR case
+   * - ``statistics``
+     - the per-tenant counters from a random start state, listed below
    * - ``perf_throughput``
-     - lookups per cycle against the memory bound, 16 tenants backlogged,
-       memory latency 200 to 400 cycles
+     - lookups per cycle against the memory bound, listed below
    * - ``perf_fairness``
-     - read-beat shares over 100,000 cycles with equal and unequal weights,
-       and with one tenant's filters loaded and its buckets linked
+     - read-beat shares against the weights, listed below
    * - ``perf_latency``
-     - a tenant under its share against 15 backlogged ones, cycles past its
-       memory latency
+     - a tenant under its share against the memory latency, listed below
+
+Statistics
+----------
+
+After the traffic of ``random``, ``false_positive`` and ``statistics`` has
+drained, the testbench reads every tenant's lookup, read and false-positive
+read counters and compares them with the reference model, which counts
+each admitted lookup's predicted reads and the reads of its candidates that
+resolved as MISS. The ``statistics`` test adds these checks:
+
+* every counter reads zero after reset, after a clear and after a reset in
+  mid-traffic, and a clear written with 0 changes nothing;
+* a tenant that is never given a credit has no credit stall before its
+  first result is decided and one every cycle after it, and once its quota
+  is held with lookups queued, one admission stall every cycle. Two reads
+  of a counter 1,000 cycles apart must differ by exactly the cycles between
+  them;
+* tenants that always hold credits and never run out of contexts have no
+  stall of either kind;
+* LO and HI words are read back to back under traffic, with the other
+  counter's LO read between a LO read and its HI read. Every lookup count
+  must lie between the results already sent and the lookups accepted,
+  every read count between the ARs seen eight cycles before the read and
+  those seen after it, and neither may fall.
+
+Note that no counter can reach bit 32 in simulation, so the HI word under
+traffic is only shown to return the zero that its LO read captured.
+
+Performance targets
+-------------------
+
+Each target is measured on a fixed seed in both builds, printed beside its
+target, and fails its test when missed. Every tenant that is backlogged
+keeps two requests waiting at the source, has credits to spare, and holds a
+guarantee in proportion to its weight with nothing shared. The memory draws
+each read's latency uniformly from 200 to 400 cycles and serves the reads
+that are due in random order, one beat a cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - measured
+     - target
+   * - ``perf_throughput``
+     - results per cycle over 50,000 cycles, all tenants backlogged
+     - 90% of the memory bound: 1 / (mean reads per lookup), capped at 1
+       (large), and 1 / (2 x mean reads per lookup), capped at 0.5 (small),
+       with the mean taken from the model's prediction of every lookup
+       admitted in the window
+   * - ``perf_fairness``
+     - each tenant's share of the read beats over 100,000 cycles, with equal
+       weights, with weights 16, 4 and 1 and 2 for the rest, and with equal
+       weights and one tenant whose every bucket is linked and which draws
+       five times the others' share of keys that are false at every length
+     - between 0.95 and 1.05 of its weight share. The loaded tenant must
+       show at least four times the others' false positives per lookup
+   * - ``perf_latency``
+     - the last tenant sends one lookup at a time, each with at least one
+       read and no overflow read, while every other tenant is backlogged.
+       Its time from request handshake to result TVALID is compared with the
+       memory latency of its last needed read: the latency the memory drew
+       for that read plus one cycle a beat. A wait for the R channel
+       therefore counts against the block
+     - at most 24 cycles over the memory latency
+
+The needed reads of a lookup are the primaries of every candidate up to
+the one that decides it, and the last of them is the one that an idle
+memory would return last. ``perf_latency`` prints the distribution of the
+excess and its parts (request to AR, R channel wait, last beat to result),
+and every performance test prints the reads outstanding between AR and last
+R beat, which is the occupancy of the read slot pool seen at the ports, and
+the reads that are due and wait for the R channel, each as mean and
+maximum.
+
+Known failures
+--------------
+
+A test that fails because of a design fault stays in the list and is named,
+with its reason, in ``dv/tb/known_failures.txt``. At the time of writing
+these are ``perf_latency`` in both builds, where reads wait for the R
+channel behind the block's own reads, ``perf_fairness`` and
+``quota_changes`` in the small build, and the statistics checks of
+``random``, ``false_positive``, ``registers`` and ``statistics``, which
+need the per-tenant counters of the register file. Run against a register
+file that has the counters, these four passed in both builds. The second simulator ran
+``credit_quota``, ``quota_changes``, ``reset_first_cycle`` and
+``reset_mid_traffic`` in both builds and ``perf_latency`` in the large
+build, with the same results as the first; the other tests were run with
+the first simulator only.
+
+Updates
+-------
+
+The update tests drive the command stream with the update agents of
+``dv/tb/tb_agents.cpp`` beside the lookup traffic. The memory model takes
+AW, W and B with random ready, random latency and B responses reordered
+across AWIDs (in order within one AWID). WSTRB is applied byte by byte, and
+each 32-byte half of a write reaches the memory at its own cycle between the
+last W beat and BVALID. Each half of a read is taken from the memory at its
+own cycle between AR and the data, so a read can be torn between halves
+around a write. A test can pick those cycles for one bucket (upper half at
+the AR, header half last), and it can answer any chosen write with SLVERR,
+which then changes nothing.
+
+The update model (``dv/model/swl_model_update.cpp``) applies each command
+when its response arrives, in command order, to its own memory image, the
+filter words, the trie and the active bank. It gives the expected status
+and step of every command. After a test the memory must match the model in
+every header bit, every valid entry and the length of every free entry.
+
+A lookup *overlaps* a command when it is accepted before the command's
+response and its result leaves after the command was accepted. A lookup
+that overlaps nothing must give exactly the transaction model's result and
+read count. Otherwise the result must be the longest match over some set of
+the overlapping commands that cover its key, where a DELETE in the set
+brings every earlier command with it, since a DELETE waits for its
+retirement turn and for the lookups admitted before it. When an
+EPOCH_SWITCH of the tenant overlaps, either bank is allowed, unless the test
+has seen the lookup take a context before the switch. Read counts of
+overlapping lookups cannot be exact, so each tenant's reads are checked
+against a range: exact for the lookups that overlap nothing and for the
+commands' own bucket reads, and for each overlapping lookup between the
+smaller and the larger prediction from the tables at its acceptance and at
+its result, widened by three reads for every overlapping command of its
+tenant. The update tests use budgets of ``B_MAX``, so one round covers every
+candidate and the widening holds.
+
+Where the specification is silent, the tests assume the following:
+
+* the command's prefix has the layout of a lookup key, so an IPv4 prefix is
+  in bits 127:96;
+* a refused switch reports step ``UpdStepSwitch``, and drain busy is judged
+  before the configuration check;
+* the switch check refuses a family whose slot lengths change while its new
+  region overlaps its active region;
+* the step of ``UpdErrFull``, ``UpdErrNotFound`` and of an overflow pointer
+  outside the window is not checked;
+* the update target is met when the lookup rate with updates is at least the
+  rate without them times ``1 - UPDATE_WEIGHT / (UPDATE_WEIGHT + sum of the
+  tenant weights)``, which is 1/17 with 16 tenants of weight 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - ``update_random``
+     - ADD, next-hop change and DELETE streams beside random lookups, with
+       backpressure and random latency on every port
+   * - ``update_bucket_race``
+     - commands on the buckets that a steady stream of lookups is reading
+   * - ``update_torn_slot``
+     - DELETE X then ADD Y into the same entry, lookups of X with the entry
+       half read before the header half; X is never found once the DELETE
+       has answered
+   * - ``update_overflow``
+     - full bucket with and without a spare, spare linked, overflow inserts,
+       full overflow, next hop in the overflow bucket, overflow emptied and
+       unlinked, relinked
+   * - ``update_longer_add``, ``update_delete_fence``
+     - ADD of a longer prefix and DELETE of the shorter one back to back,
+       the second with the ADD's write responses held for 300 cycles; no
+       lookup under the key falls to the default route
+   * - ``update_spare_reuse``
+     - a DELETE that empties and unlinks an overflow bucket, then an ADD
+       that takes it as its spare under another primary; the spare is
+       written after the unlink's write response and the route survives
+   * - ``update_spare_unused``
+     - the free entries of a new spare carry length 255, and a /0 route
+       added there is never seen with next hop 0 by torn reads
+   * - ``update_unwritten_entry``
+     - an all-zero entry is not free (``UpdErrFull``, nothing written), one
+       with length 255 is
+   * - ``update_length_write_error``
+     - a DELETE whose length write fails leaves an entry that is not free,
+       and the deleted key is never found
+   * - ``update_same_bucket``
+     - two ADDs of one key in consecutive cycles; the second reads the
+       bucket only after the first's last write response
+   * - ``update_slow_head``
+     - a bucket read held for 2,000 cycles ahead of 3 ``U`` fast commands;
+       command TREADY drops, nothing hangs, responses stay in order
+   * - ``update_fence_liveness``
+     - ADD and DELETE pairs while the tenant's lookups stop at random; every
+       command answers within 2,000 cycles of the last result
+   * - ``update_reset``
+     - reset with commands, writes and lookups in flight, then fresh tables
+       and traffic
+   * - ``update_epoch_renumber``
+     - fresh region and buckets for a new length, then a switch with up to
+       500 lookups in flight (``C`` - 8 in the small build); lookups keep
+       the bank they were admitted with
+   * - ``update_epoch_credits``
+     - a switch of a tenant without credits while other tenants' commands
+       and lookups complete, a second switch refused as drain busy, a
+       switch after the drain
+   * - ``update_epoch_refused``
+     - a switch during a drain, a switch that renumbers lengths in the
+       active region, a switch to a bank failing its checks
+   * - ``update_errors``
+     - every refusal: opcode, tenant, bucket and overflow pointer outside
+       the window, spare outside the window or in a table, filter word
+       outside the regions, length, full buckets, entry not found, drain
+       busy, configuration check, read error responses
+   * - ``update_write_errors``
+     - SLVERR on every write of ADD, spare and DELETE: status, step, later
+       writes and the filter word skipped, then a retry
+   * - ``update_rsp_backpressure``
+     - update response TREADY held low: no response, commands stop being
+       taken, lookups keep completing
+   * - ``perf_update``
+     - the update target, 16 tenants backlogged at memory latency 200 to
+       400 cycles, one command per 64 lookups, a quarter of the buckets
+       linked
 
 Unit testbenches
 ----------------

@@ -1,9 +1,11 @@
 #include "tb_tests.h"
+#include "tb_update_tests.h"
 
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
 #include <map>
+#include <memory>
 #include <set>
 
 using swl::Key;
@@ -189,7 +191,7 @@ void start(Bench& b, const swl::Config& config) {
 }
 
 // Random traffic with backpressure everywhere, checking results and read totals
-void random_traffic(Bench& b, unsigned count, bool every_filter_word) {
+void random_traffic(Bench& b, unsigned count, bool every_filter_word, bool statistics) {
   std::mt19937_64 rng(b.env.rng()());
   start(b, swl::random_config(b.build, rng(), default_options()));
   RouteSet routes = add_routes(b, 24, rng);
@@ -232,6 +234,7 @@ void random_traffic(Bench& b, unsigned count, bool every_filter_word) {
   send_all(b, requests);
   finish_traffic(b);
   b.check_err_status();
+  if (statistics) b.check_statistics();
   uint64_t stress_lookups = b.lookups.accepted;
   size_t stress_peak = b.memory.peak_outstanding;
 
@@ -248,6 +251,7 @@ void random_traffic(Bench& b, unsigned count, bool every_filter_word) {
   send_all(b, requests);
   finish_traffic(b);
   b.check_err_status();
+  if (statistics) b.check_statistics();
   b.checks.note("%zu routes, %llu lookups at short latency (peak %zu reads outstanding), %llu at "
                 "200 to 400 cycles (peak %zu), %llu reads",
                 routes.size, static_cast<unsigned long long>(stress_lookups), stress_peak,
@@ -257,9 +261,9 @@ void random_traffic(Bench& b, unsigned count, bool every_filter_word) {
 
 // Tests
 
-void test_random(Bench& b) { random_traffic(b, b.build == swl::Build::Large ? 8000 : 6000, false); }
+void test_random(Bench& b) { random_traffic(b, b.build == swl::Build::Large ? 8000 : 6000, false, true); }
 
-void test_random_init(Bench& b) { random_traffic(b, 2000, true); }
+void test_random_init(Bench& b) { random_traffic(b, 2000, true, false); }
 
 void test_false_positive(Bench& b) {
   std::mt19937_64 rng(b.env.rng()());
@@ -326,6 +330,7 @@ void test_false_positive(Bench& b) {
   send_all(b, requests);
   finish_traffic(b);
   b.check_err_status();
+  b.check_statistics();
   b.checks.note("%u serial lookups with every candidate false, %u of them to a default route", serial,
                 defaults);
 }
@@ -1094,6 +1099,31 @@ void test_credit_quota(Bench& b) {
   b.read(swl::reg::kStatus, 2u, false, "STATUS with lookups held");
   b.checks.check(!(b.env.pins().ingress_space & 1), "tenant 0 ingress_space high with a full queue");
 
+  // The other tenants keep being admitted and answered, and tenant 0 admits
+  // nothing more
+  const uint64_t held_alone = b.scoreboard->pending(0);
+  const unsigned other_count = 400;
+  for (unsigned t = 1; t < b.tenants(); t++) b.credits.grant(t, other_count);
+  for (unsigned i = 0; i < other_count; i++) {
+    LookupRequest request = random_request(b, routes, rng, 0.6);
+    if (request.tenant == 0) request.tenant = 1 + static_cast<unsigned>(rng() % (b.tenants() - 1));
+    b.send(request);
+  }
+  auto others_done = [&b] {
+    uint64_t accepted = 0;
+    for (unsigned t = 1; t < b.tenants(); t++) {
+      if (b.scoreboard->pending(t)) return false;
+      accepted += b.scoreboard->statistics(t).lookups;
+    }
+    return accepted == other_count;
+  };
+  b.env.wait_until(others_done, 200000, "other tenants beside a tenant holding its quota without credits");
+  b.checks.check(b.scoreboard->pending(0) == held_alone && b.scoreboard->statistics(0).lookups == held_alone,
+                 "tenant 0 went from %llu to %zu lookups held, %llu accepted, while the others ran",
+                 static_cast<unsigned long long>(held_alone), b.scoreboard->pending(0),
+                 static_cast<unsigned long long>(b.scoreboard->statistics(0).lookups));
+  b.read(swl::reg::tenant(0, swl::reg::kCharged), tc0.guarantee, false, "CHARGED of tenant 0 after the others");
+
   // Guarantee raises are checked against the shared contexts in use
   uint32_t others = guarantee_sum - tc0.guarantee - b.config.tenant[1].guarantee;
   uint32_t room = contexts - shared - tc0.guarantee - others;
@@ -1115,15 +1145,215 @@ void test_credit_quota(Bench& b) {
   b.read(swl::reg::kSharedInUse, 0u, false, "SHARED_IN_USE when idle");
   b.read(swl::reg::tenant(0, swl::reg::kCharged), 0u, false, "CHARGED when idle");
 
-  // Credit counter saturation
-  b.credits.grant(2, 65535);
-  b.credits.push(2, 200);
+  // Credit counter saturation. Tenant 2's counter is brought to 65,535
+  // exactly, which is no overflow, and a transfer of one in the cycle of a
+  // result handshake keeps it there.
+  b.env.tick = nullptr;
+  const unsigned full = 2;
+  b.credits.grant(full, 65535 - b.credits.counter(full));
+  b.env.wait_until([&b] { return b.credits.idle(); }, 2000, "credit transfers");
+  b.checks.check(!b.credits.overflowed && b.credits.counter(full) == 65535, "bench counter of tenant %u at %u",
+                 full, b.credits.counter(full));
+  b.results.hold_low = true;
+  b.send(b.request(full, 0, swl::random_key(0, rng)));
+  b.env.wait_until([&b] { return b.env.pins().result_valid; }, 4000, "result held by TREADY");
+  b.results.hold_low = false;
+  b.credits.push(full, 1);
+  b.env.step();
+  b.checks.check(b.credits.transfers && b.results.received && b.credits.counter(full) == 65535,
+                 "credit transfer and result handshake in one cycle, bench counter %u", b.credits.counter(full));
+  b.drain(20000);
+  b.check_err_status();
+
+  // A transfer past 65,535 saturates: 250 more results must leave, where a
+  // counter that wrapped would hold 199
+  b.credits.push(full, 200);
   b.env.wait_until([&b] { return b.credits.idle(); }, 2000, "credit transfers");
   b.checks.check(b.credits.overflowed, "bench saw no credit saturation");
-  b.read(swl::reg::kErrTenant, 2u, false, "ERR_TENANT after credit overflow");
+  b.read(swl::reg::kErrTenant, full, false, "ERR_TENANT after credit overflow");
   b.write(swl::reg::kIrqMask, swl::kErrCreditOverflow, false, "IRQ_MASK");
   b.check_err_status(swl::kErrCreditOverflow);
   b.checks.check(!b.env.pins().irq, "irq_o high after ERR_STATUS was cleared");
+  uint64_t before = b.results.received;
+  for (unsigned i = 0; i < 250; i++) {
+    const std::vector<Route>* list = routes.find(full, i % 2);
+    Key key = list && i % 4 < 2 ? swl::random_key_under((*list)[rng() % list->size()], rng)
+                                : swl::random_key(i % 2, rng);
+    b.send(b.request(full, i % 2, key));
+  }
+  finish_traffic(b);
+  b.checks.check(b.results.received == before + 250, "%llu results after the saturation, expected 250",
+                 static_cast<unsigned long long>(b.results.received - before));
+}
+
+// An update command offered from the first cycle after reset and held until
+// it is taken or the next reset. The command has no valid opcode, so an
+// update engine answers it with an error and changes nothing.
+class UpdateOffer : public Agent {
+ public:
+  explicit UpdateOffer(Env& env) : env_(env) {}
+  void drive(Pins& pins) override {
+    if (!offering) return;
+    pins.update_valid = true;
+    pins.update_data.fill(0);
+    pins.update_data[0] = 0x5A5Au << 4;
+  }
+  void sample(const Pins& pins) override {
+    if (!offering || !ports_open(env_) || !pins.update_ready) return;
+    offering = false;
+    accepted_edge = env_.edges_since_reset();
+  }
+  void reset() override { offering = false; }
+
+  bool offering = false;
+  uint64_t accepted_edge = 0;
+
+ private:
+  Env& env_;
+};
+
+// Credits, an APB read, lookups of one tenant and an update command, offered
+// at the release of rst_ni or in the first cycle the ports may accept. Each
+// must complete in its first possible cycle.
+void first_transfers(Bench& b, UpdateOffer& update, std::mt19937_64& rng, unsigned tenant, unsigned credits,
+                     bool at_release, const std::string& what) {
+  if (!at_release) {
+    while (b.env.edges_since_reset() < 3) b.env.step();
+  }
+  uint64_t offer_edge = b.env.edges_since_reset();
+  b.credits.push(tenant, credits);
+  ApbOp op;
+  op.address = swl::reg::kId;
+  op.expect_data = id_value(b.params);
+  op.expect_error = false;
+  op.exact_wait = !at_release;
+  op.early = true;
+  op.what = what + ": ID read";
+  uint64_t apb_edge = 0;
+  op.done = [&b, &apb_edge](bool, uint32_t) { apb_edge = b.env.edges_since_reset(); };
+  b.apb.push(op);
+  uint64_t accept_edge = 0;
+  auto accept = b.lookups.on_accept;
+  b.lookups.on_accept = [&](const LookupRequest& request, uint64_t cycle) {
+    if (accept_edge == 0) accept_edge = b.env.edges_since_reset();
+    accept(request, cycle);
+  };
+  // The ingress queue holds four; no context is granted before GUARANTEE
+  // or SHARED_MAX is written
+  for (unsigned i = 0; i < 4; i++) b.send(b.request(tenant, i % 2, swl::random_key(i % 2, rng)));
+  update.offering = true;
+  update.accepted_edge = 0;
+
+  b.env.wait_until([&b] { return b.apb.idle() && b.lookups.idle() && b.credits.idle(); }, 200,
+                   "first transfers");
+  b.lookups.on_accept = accept;
+  b.env.run(8);
+  b.checks.check(b.credits.first_transfer_edge == 3, "%s: credit transfer at edge %llu after reset, expected 3",
+                 what.c_str(), static_cast<unsigned long long>(b.credits.first_transfer_edge));
+  b.checks.check(accept_edge == 3, "%s: first lookup accepted at edge %llu, expected 3", what.c_str(),
+                 static_cast<unsigned long long>(accept_edge));
+  if (!at_release) {
+    b.checks.check(apb_edge == offer_edge + 2, "%s: APB access done at edge %llu, expected %llu", what.c_str(),
+                   static_cast<unsigned long long>(apb_edge), static_cast<unsigned long long>(offer_edge + 2));
+  }
+  // Without an update engine the command port stays not ready; with one it
+  // takes the command in its first open cycle like every other port
+  if (!update.offering) {
+    b.checks.check(update.accepted_edge == 3, "%s: update command accepted at edge %llu, expected 3",
+                   what.c_str(), static_cast<unsigned long long>(update.accepted_edge));
+    b.expected_errors |= swl::kErrUpdate;
+  }
+}
+
+// Lookups that read memory from the first cycles after reset, while the
+// block may still be filling its free lists, and for long after. Only the
+// registers that tenant 1 needs are written, with the matrix left at zero.
+void reads_from_reset(Bench& b, std::mt19937_64& rng) {
+  b.reset(4);
+  swl::Config config(b.build);
+  swl::TenantConfig& tc = config.tenant[1];
+  tc.window_base = uint64_t{1} << 32;
+  tc.window_log2 = 32;
+  tc.guarantee = b.params.contexts / 2;
+  swl::FamilyConfig& v4 = tc.bank[0].family[0];
+  v4.lengths[0] = 32;
+  v4.lengths[1] = 24;
+  v4.table_base = tc.window_base;
+  v4.table_log2 = 2;
+  v4.salt = rng();
+  tc.bank[0].budget = 1;
+  tc.enable = true;
+  config.enable = true;
+  b.use_config(config);
+  RouteSet routes;
+  for (unsigned i = 0; i < 3; i++) {
+    Route route = swl::random_route(b.config, 1, 0, rng);
+    if (placed(b.tables->add(route))) routes.add(route);
+  }
+  b.load_filters(false);
+
+  const std::vector<swl::ApbWrite> writes = {
+      {swl::reg::tenant(1, swl::reg::kWindowHi), 1},
+      {swl::reg::tenant(1, swl::reg::kWindowLog2), 32},
+      {swl::reg::family(1, 0, 0, swl::reg::kLengths), 0xFFFF1820u},
+      {swl::reg::family(1, 0, 0, swl::reg::kTableHi), 1},
+      {swl::reg::family(1, 0, 0, swl::reg::kTableLog2), 2},
+      {swl::reg::family(1, 0, 0, swl::reg::kSaltLo), static_cast<uint32_t>(v4.salt)},
+      {swl::reg::family(1, 0, 0, swl::reg::kSaltHi), static_cast<uint32_t>(v4.salt >> 32)},
+      {swl::reg::budget(1, 0), 1},
+      {swl::reg::tenant(1, swl::reg::kGuarantee), tc.guarantee},
+      {swl::reg::tenant(1, swl::reg::kTenantCtrl), 1},
+      {swl::reg::kCtrl, 1},
+  };
+  for (const swl::ApbWrite& write : writes) {
+    ApbOp op;
+    op.write = true;
+    op.address = write.address;
+    op.data = write.data;
+    op.expect_error = false;
+    op.what = "programming from reset";
+    b.apb.push(op);
+  }
+  b.apb_wait();
+  const uint64_t first_edge = b.env.edges_since_reset();
+
+  // Credit transfers and APB reads keep going beside the lookups
+  credits_follow(b, 1.0, 4);
+  auto credit_tick = b.env.tick;
+  b.env.tick = [&b, credit_tick] {
+    credit_tick();
+    if (!b.apb.idle()) return;
+    ApbOp op;
+    op.address = swl::reg::tenant(1, swl::reg::kCharged);
+    op.expect_error = false;
+    op.what = "CHARGED beside lookups from reset";
+    b.apb.push(op);
+  };
+  uint64_t first_ar_edge = 0;
+  auto on_ar = b.memory.on_ar;
+  b.memory.on_ar = [&](const ArRecord& record) {
+    if (!first_ar_edge) first_ar_edge = b.env.edges_since_reset();
+    on_ar(record);
+  };
+  std::vector<LookupRequest> requests;
+  const std::vector<Route>* list = routes.find(1, 0);
+  for (unsigned i = 0; i < 1500; i++) {
+    Key key = list && i % 3 != 0 ? swl::random_key_under((*list)[rng() % list->size()], rng)
+                                 : swl::random_key(0, rng);
+    requests.push_back(b.request(1, 0, key));
+  }
+  send_all(b, requests);
+  finish_traffic(b);
+  b.memory.on_ar = on_ar;
+  // With the matrix at zero every key is a candidate, so the first lookup
+  // reads within the 12 cycles of an empty pipeline
+  b.checks.check(first_ar_edge > 0 && first_ar_edge <= first_edge + 12,
+                 "first read at edge %llu after reset, first lookup offered at edge %llu",
+                 static_cast<unsigned long long>(first_ar_edge), static_cast<unsigned long long>(first_edge));
+  b.checks.note("lookups from edge %llu after reset, first read at edge %llu, %llu reads up to edge %llu",
+                static_cast<unsigned long long>(first_edge), static_cast<unsigned long long>(first_ar_edge),
+                static_cast<unsigned long long>(b.memory.ar_count),
+                static_cast<unsigned long long>(b.env.edges_since_reset()));
 }
 
 // Transfers on every port in the first cycles after reset
@@ -1133,7 +1363,8 @@ void test_reset_first_cycle(Bench& b) {
   b.results.ready_rate = 1.0;
   zero_latency_memory(b);
   b.ports.check_bready = true;
-  const swl::BuildParams& p = b.params;
+  UpdateOffer update(b.env);
+  b.env.add(&update);
 
   for (unsigned round = 0; round < 2; round++) {
     b.reset(4);
@@ -1141,44 +1372,7 @@ void test_reset_first_cycle(Bench& b) {
     // Round 0 offers everything from the first cycle with rst_ni high and
     // holds it until accepted; round 1 offers it in the first cycle the
     // ports may accept
-    if (round == 1) {
-      while (b.env.edges_since_reset() < 3) b.env.step();
-    }
-    uint64_t offer_edge = b.env.edges_since_reset();
-    b.credits.push(0, 3);
-    ApbOp op;
-    op.address = swl::reg::kId;
-    op.expect_data = id_value(p);
-    op.expect_error = false;
-    op.exact_wait = round == 1;
-    op.early = true;
-    op.what = round == 0 ? "ID read started during reset" : "ID read in the first open cycle";
-    uint64_t apb_edge = 0;
-    op.done = [&b, &apb_edge](bool, uint32_t) { apb_edge = b.env.edges_since_reset(); };
-    b.apb.push(op);
-    uint64_t accept_edge = 0;
-    auto accept = b.lookups.on_accept;
-    b.lookups.on_accept = [&](const LookupRequest& request, uint64_t cycle) {
-      if (accept_edge == 0) accept_edge = b.env.edges_since_reset();
-      accept(request, cycle);
-    };
-    // The ingress queue holds four; no context is granted before GUARANTEE
-    // or SHARED_MAX is written
-    for (unsigned i = 0; i < 4; i++) b.send(b.request(0, i % 2, swl::random_key(i % 2, rng)));
-
-    b.env.wait_until([&b] { return b.apb.idle() && b.lookups.idle() && b.credits.idle(); }, 200,
-                     "first transfers");
-    b.lookups.on_accept = accept;
-    b.checks.check(b.credits.first_transfer_edge == 3,
-                   "round %u: credit transfer at edge %llu after reset, expected 3", round,
-                   static_cast<unsigned long long>(b.credits.first_transfer_edge));
-    b.checks.check(accept_edge == 3, "round %u: first lookup accepted at edge %llu, expected 3",
-                   round, static_cast<unsigned long long>(accept_edge));
-    if (round == 1) {
-      b.checks.check(apb_edge == offer_edge + 2, "round %u: APB access done at edge %llu, expected %llu",
-                     round, static_cast<unsigned long long>(apb_edge),
-                     static_cast<unsigned long long>(offer_edge + 2));
-    }
+    first_transfers(b, update, rng, 0, 3, round == 0, "round " + std::to_string(round));
 
     // Tenant 0 stays disabled: ERROR results, three for the first credits,
     // then two more once two further credits arrive
@@ -1195,8 +1389,13 @@ void test_reset_first_cycle(Bench& b) {
     b.results.received = 0;
   }
 
+  // Reads from the first cycles after reset, through the end of any
+  // free-list initialization
+  reads_from_reset(b, rng);
+
   // Normal operation afterwards
   start(b, swl::random_config(b.build, rng(), default_options()));
+  b.env.remove(&update);
   RouteSet routes = add_routes(b, 16, rng);
   b.program();
   stress_memory(b);
@@ -1210,6 +1409,8 @@ void test_reset_first_cycle(Bench& b) {
 // Reset in the middle of traffic, then the same block is used again
 void test_reset_mid_traffic(Bench& b) {
   std::mt19937_64 rng(b.env.rng()());
+  UpdateOffer update(b.env);
+  b.env.add(&update);
   swl::Config config = swl::random_config(b.build, rng(), default_options());
   start(b, config);
   RouteSet routes = add_routes(b, 20, rng);
@@ -1228,17 +1429,17 @@ void test_reset_mid_traffic(Bench& b) {
                   b.memory.outstanding(), b.scoreboard->pending());
     b.env.tick = nullptr;
 
-    // Everything in flight is discarded, configuration included
+    // Everything in flight is discarded, configuration included. The
+    // memory and the stream partners are reset with the block.
     b.reset(3 + round);
     swl::Config saved = b.config;
     b.config = swl::Config(b.build);
-    // Lookups see the reset configuration: the tenant is disabled and has
-    // no context until GUARANTEE is written
-    b.credits.push(1, 2);
+    // Every port is used in its first possible cycle. Lookups see the reset
+    // configuration: the tenant is disabled and has no context until
+    // GUARANTEE is written.
+    first_transfers(b, update, rng, 1, 4, round % 2 == 0, "reset " + std::to_string(round));
     b.config.tenant[1].guarantee = 2;
     b.write(swl::reg::tenant(1, swl::reg::kGuarantee), 2, false, "GUARANTEE after reset");
-    b.send(b.request(1, 0, swl::random_key(0, rng)));
-    b.send(b.request(1, 1, swl::random_key(1, rng)));
     b.drain(5000);
     b.read(swl::reg::kCtrl, 0u, false, "CTRL after reset");
     b.read(swl::reg::tenant(1, swl::reg::kTenantCtrl), 0u, false, "TENANT_CTRL after reset");
@@ -1255,6 +1456,281 @@ void test_reset_mid_traffic(Bench& b) {
   send_all(b, requests);
   finish_traffic(b);
   b.check_err_status();
+  b.env.remove(&update);
+}
+
+// Every counter of every tenant reads zero
+void expect_zero_statistics(Bench& b, const char* when) {
+  for (unsigned t = 0; t < b.tenants(); t++) {
+    for (unsigned counter = 0; counter < swl::kStatCount; counter++) {
+      swl::Stat stat = static_cast<swl::Stat>(counter);
+      uint64_t value = b.read_counter(t, stat);
+      b.checks.check(value == 0, "tenant %u %s counter %llu %s, expected 0", t, swl::to_string(stat),
+                     static_cast<unsigned long long>(value), when);
+    }
+  }
+}
+
+// A counter's LO word with the cycle after its access; the HI word follows
+uint64_t timed_counter(Bench& b, unsigned tenant, swl::Stat stat, uint64_t& cycle) {
+  uint16_t address = swl::reg::stat(tenant, swl::stat_offset(stat));
+  uint32_t low = b.read(address, {}, false, swl::to_string(stat));
+  cycle = b.env.cycle();
+  uint32_t high = b.read(static_cast<uint16_t>(address + 4), {}, false, swl::to_string(stat));
+  return (static_cast<uint64_t>(high & 0xFFFF) << 32) | low;
+}
+
+// Per-tenant statistics: lookups, reads and false-positive reads against the
+// model, the clear, LO and HI words read under traffic, the stall counters
+// by bounds the testbench can see, and a reset in mid-traffic
+void test_statistics(Bench& b) {
+  std::mt19937_64 rng(b.env.rng()());
+  const unsigned tenants = b.tenants();
+  swl::Config config = swl::random_config(b.build, rng(), default_options());
+  // Tenant 0 holds at most eight contexts
+  const unsigned quota = 8;
+  config.tenant[0].guarantee = quota / 2;
+  config.tenant[0].shared_max = quota / 2;
+  start(b, config);
+  RouteSet routes = add_routes(b, 16, rng);
+  add_false_positives(b, 3, rng);
+  std::vector<uint64_t> addresses;
+  for (const auto& [address, bucket] : b.tables->memory().buckets()) addresses.push_back(address);
+  for (size_t i = 0; i < addresses.size(); i += 41) b.tables->mark_error(addresses[i]);
+  // Tenant 1's buckets all link to an empty overflow bucket, so each of its
+  // false positives costs two reads
+  const swl::TenantConfig& linked = b.config.tenant[1];
+  uint64_t spare = linked.window_base + (uint64_t{1} << (linked.window_log2 - 1));
+  for (unsigned f = 0; f < 2; f++) {
+    const swl::FamilyConfig& fc = linked.bank[linked.active_bank].family[f];
+    for (uint64_t i = 0; i < (uint64_t{1} << fc.table_log2); i++) {
+      uint64_t address = fc.table_base + 64 * i;
+      if (swl::get_header(b.tables->memory().read(address)).overflow_valid) continue;
+      b.tables->link(address, spare);
+      spare += 64;
+    }
+  }
+  // The run starts from a random state, so every filter word is loaded
+  b.program(true);
+  expect_zero_statistics(b, "from reset");
+
+  // Exact counts after random traffic
+  stress_memory(b);
+  b.lookups.gap = 0.2;
+  b.results.ready_rate = 0.8;
+  credits_follow(b, 0.4);
+  std::vector<LookupRequest> requests;
+  for (unsigned i = 0; i < 800; i++) requests.push_back(random_request(b, routes, rng, 0.6));
+  send_all(b, requests);
+  finish_traffic(b);
+  b.check_err_status();
+  b.check_statistics();
+  for (unsigned t = 0; t < tenants; t++) {
+    for (swl::Stat stat : {swl::Stat::AdmissionStalls, swl::Stat::CreditStalls}) {
+      uint64_t value = b.read_counter(t, stat);
+      b.checks.check(value <= b.env.edges_since_reset(), "tenant %u %s %llu, more than the %llu cycles since reset",
+                     t, swl::to_string(stat), static_cast<unsigned long long>(value),
+                     static_cast<unsigned long long>(b.env.edges_since_reset()));
+    }
+  }
+
+  // Clear: written with 1 it zeroes the tenant's counters, written with 0 it
+  // changes nothing
+  b.clear_statistics(1);
+  b.write(swl::reg::stat(2, swl::reg::kStatClear), 0, false, "statistics clear written with 0");
+  for (swl::Stat stat : {swl::Stat::AdmissionStalls, swl::Stat::CreditStalls}) {
+    uint64_t value = b.read_counter(1, stat);
+    b.checks.check(value == 0, "tenant 1 %s %llu after its clear", swl::to_string(stat),
+                   static_cast<unsigned long long>(value));
+  }
+  b.check_statistics();
+
+  // Tenant 0 uses up the credits it has left, then every tenant is cleared
+  b.env.tick = nullptr;
+  for (unsigned i = b.credits.counter(0); i > 0; i--) b.send(random_request(b, routes, rng, 0.6, 1));
+  finish_traffic(b);
+  b.checks.check(b.credits.counter(0) == 0, "tenant 0 still has %u credits", b.credits.counter(0));
+  for (unsigned t = 0; t < tenants; t++) b.clear_statistics(t);
+  expect_zero_statistics(b, "after the clear");
+
+  // Stall counters. Tenant 0 never gets a credit; the others always hold
+  // plenty and never run out of contexts, so they never stall.
+  b.env.tick = nullptr;
+  zero_latency_memory(b);
+  b.memory.options.latency_max = 20;
+  b.lookups.gap = 0.0;
+  b.results.ready_rate = 1.0;
+  b.lookups.respect_space = true;
+  for (unsigned t = 1; t < tenants; t++) b.credits.grant(t, 4000);
+  b.env.wait_until([&b] { return b.credits.idle(); }, 10000, "credit transfers");
+  b.env.tick = [&] {
+    if (b.lookups.queued() == 0 && b.env.uniform() < 0.3) {
+      LookupRequest request = random_request(b, routes, rng, 0.6);
+      if (request.tenant == 0) request.tenant = 1 + static_cast<unsigned>(rng() % (tenants - 1));
+      b.send(request);
+    }
+  };
+
+  // One lookup of tenant 0 with one read. It is decided after the read's
+  // last beat and within the 8 cycles of the fixed path, and from then on
+  // every cycle is a credit stall.
+  LookupRequest first = random_request(b, routes, rng, 0.6, 1);
+  for (unsigned attempt = 0; attempt < 1000; attempt++) {
+    if (swl::predict(b.config, b.tables->filters(), b.tables->memory(), first).reads.size() == 1) break;
+    first = random_request(b, routes, rng, 0.6, 1);
+  }
+  int first_id = -1;
+  uint64_t first_beat = 0;
+  auto on_ar = b.memory.on_ar;
+  auto on_beat = b.memory.on_beat;
+  b.memory.on_ar = [&](const ArRecord& record) {
+    if (b.tenant_of(record.address) == 0) first_id = static_cast<int>(record.id);
+    on_ar(record);
+  };
+  b.memory.on_beat = [&](unsigned id, uint64_t address, bool last, uint64_t cycle) {
+    if (last && static_cast<int>(id) == first_id && !first_beat) first_beat = cycle;
+    if (on_beat) on_beat(id, address, last, cycle);
+  };
+  b.send(first);
+  b.env.run(300);
+  b.memory.on_ar = on_ar;
+  b.memory.on_beat = on_beat;
+  uint64_t cycle_a = 0;
+  uint64_t cycle_b = 0;
+  const uint64_t credit_first = timed_counter(b, 0, swl::Stat::CreditStalls, cycle_a);
+  const uint64_t since = first_beat ? cycle_a - first_beat : 0;
+  // The count a read returns stops two cycles before its setup cycle, and
+  // cycle_a comes three cycles after that setup cycle
+  b.checks.check(first_beat && credit_first + 3 <= since && credit_first + 8 + 6 >= since,
+                 "tenant 0 credit stalls %llu, %llu cycles after the last beat of its only read",
+                 static_cast<unsigned long long>(credit_first), static_cast<unsigned long long>(since));
+  uint64_t admission_a = b.read_counter(0, swl::Stat::AdmissionStalls);
+  b.checks.check(admission_a == 0, "tenant 0 admission stalls %llu with one lookup in flight",
+                 static_cast<unsigned long long>(admission_a));
+
+  // Its whole quota, then three more that wait in its ingress queue
+  for (unsigned i = 0; i < quota + 2; i++) b.send(random_request(b, routes, rng, 0.6, 1));
+  b.env.wait_until([&b] { return b.scoreboard->statistics(0).lookups == quota + 3; }, 20000,
+                   "tenant 0 past its quota");
+  b.env.run(400);
+  admission_a = timed_counter(b, 0, swl::Stat::AdmissionStalls, cycle_a);
+  uint64_t credit_a = timed_counter(b, 0, swl::Stat::CreditStalls, cycle_b);
+  uint64_t credit_cycle_a = cycle_b;
+  b.env.run(1000);
+  uint64_t admission_b = timed_counter(b, 0, swl::Stat::AdmissionStalls, cycle_b);
+  b.checks.check(admission_a > 0 && admission_b - admission_a == cycle_b - cycle_a,
+                 "tenant 0 admission stalls rose by %llu in %llu cycles with its quota held and lookups queued",
+                 static_cast<unsigned long long>(admission_b - admission_a),
+                 static_cast<unsigned long long>(cycle_b - cycle_a));
+  uint64_t credit_b = timed_counter(b, 0, swl::Stat::CreditStalls, cycle_b);
+  b.checks.check(credit_b - credit_a == cycle_b - credit_cycle_a,
+                 "tenant 0 credit stalls rose by %llu in %llu cycles without a credit",
+                 static_cast<unsigned long long>(credit_b - credit_a),
+                 static_cast<unsigned long long>(cycle_b - credit_cycle_a));
+  b.checks.check(b.scoreboard->pending(0) == quota + 3, "tenant 0 holds %zu lookups, expected %u",
+                 b.scoreboard->pending(0), quota + 3);
+  b.checks.note("tenant 0 without credits: %llu credit stalls %llu cycles after its first read returned, admission "
+                "stalls up by %llu and credit stalls by %llu between two reads of each, 1,000 cycles apart",
+                static_cast<unsigned long long>(credit_first), static_cast<unsigned long long>(since),
+                static_cast<unsigned long long>(admission_b - admission_a),
+                static_cast<unsigned long long>(credit_b - credit_a));
+
+  // Credits at last; afterwards nothing stalls
+  b.env.tick = nullptr;
+  b.credits.grant(0, quota + 3);
+  finish_traffic(b);
+  admission_a = timed_counter(b, 0, swl::Stat::AdmissionStalls, cycle_a);
+  credit_a = timed_counter(b, 0, swl::Stat::CreditStalls, cycle_a);
+  b.env.run(200);
+  b.checks.check(b.read_counter(0, swl::Stat::AdmissionStalls) == admission_a &&
+                     b.read_counter(0, swl::Stat::CreditStalls) == credit_a,
+                 "tenant 0 stall counters moved while it was idle");
+  for (unsigned t = 1; t < tenants; t++) {
+    for (swl::Stat stat : {swl::Stat::AdmissionStalls, swl::Stat::CreditStalls}) {
+      uint64_t value = b.read_counter(t, stat);
+      b.checks.check(value == 0, "tenant %u never waited and has %llu %s", t,
+                     static_cast<unsigned long long>(value), swl::to_string(stat));
+    }
+  }
+  b.check_statistics();
+  b.lookups.respect_space = false;
+
+  // LO and HI words read back to back under traffic. Each value must lie
+  // between what the testbench has seen and never fall; the counters cannot
+  // reach bit 32 here, so every HI word must return the zero its LO read
+  // captured, even with another counter's LO read in between.
+  for (unsigned t = 0; t < tenants; t++) b.clear_statistics(t);
+  std::vector<uint64_t> reads_base = b.reads_seen;
+  stress_memory(b);
+  b.lookups.gap = 0.1;
+  b.results.ready_rate = 0.8;
+  credits_follow(b, 0.5);
+  auto credit_tick = b.env.tick;
+  std::vector<uint64_t> last_lookups(tenants, 0);
+  std::vector<uint64_t> last_reads(tenants, 0);
+  unsigned samples = 0;
+  b.env.tick = [&] {
+    credit_tick();
+    if (!b.apb.idle()) return;
+    unsigned t = static_cast<unsigned>(b.env.range(0, tenants - 1));
+    uint64_t results_before = b.scoreboard->statistics(t).lookups - b.scoreboard->pending(t);
+    uint64_t reads_before = b.reads_seen[t] - reads_base[t];
+    auto words = std::make_shared<std::array<uint32_t, 4>>();
+    const uint16_t lookups_lo = swl::reg::stat(t, swl::reg::kStatLookups);
+    const uint16_t reads_lo = swl::reg::stat(t, swl::reg::kStatReads);
+    const uint16_t order[4] = {lookups_lo, reads_lo, static_cast<uint16_t>(lookups_lo + 4),
+                               static_cast<uint16_t>(reads_lo + 4)};
+    for (unsigned i = 0; i < 4; i++) {
+      ApbOp op;
+      op.address = order[i];
+      op.expect_error = false;
+      op.what = "statistics under traffic";
+      op.done = [&, t, i, words, results_before, reads_before](bool, uint32_t data) {
+        (*words)[i] = data;
+        if (i < 3) return;
+        samples++;
+        uint64_t lookups = (static_cast<uint64_t>((*words)[2]) << 32) | (*words)[0];
+        uint64_t reads = (static_cast<uint64_t>((*words)[3]) << 32) | (*words)[1];
+        uint64_t accepted = b.scoreboard->statistics(t).lookups;
+        uint64_t reads_now = b.reads_seen[t] - reads_base[t];
+        b.checks.check((*words)[2] == 0 && (*words)[3] == 0, "tenant %u HI words 0x%x 0x%x under traffic", t,
+                       (*words)[2], (*words)[3]);
+        b.checks.check(lookups >= results_before && lookups <= accepted && lookups >= last_lookups[t],
+                       "tenant %u lookups counter %llu: %llu results sent before, %llu accepted, %llu read last",
+                       t, static_cast<unsigned long long>(lookups), static_cast<unsigned long long>(results_before),
+                       static_cast<unsigned long long>(accepted), static_cast<unsigned long long>(last_lookups[t]));
+        b.checks.check(reads + 8 >= reads_before && reads <= reads_now && reads >= last_reads[t],
+                       "tenant %u reads counter %llu: %llu ARs before, %llu after, %llu read last", t,
+                       static_cast<unsigned long long>(reads), static_cast<unsigned long long>(reads_before),
+                       static_cast<unsigned long long>(reads_now), static_cast<unsigned long long>(last_reads[t]));
+        last_lookups[t] = lookups;
+        last_reads[t] = reads;
+      };
+      b.apb.push(op);
+    }
+  };
+  requests.clear();
+  for (unsigned i = 0; i < 1500; i++) requests.push_back(random_request(b, routes, rng, 0.6));
+  send_all(b, requests);
+  finish_traffic(b);
+  b.check_err_status();
+  b.check_statistics();
+  b.checks.check(samples >= 100, "only %u counter pairs read under traffic", samples);
+
+  const uint64_t linked_fp = b.scoreboard->statistics(1).fp_reads;
+  const uint64_t linked_reads = b.scoreboard->statistics(1).reads;
+
+  // Reset in mid-traffic clears every counter
+  credits_follow(b, 0.4);
+  for (unsigned i = 0; i < 400; i++) b.send(random_request(b, routes, rng, 0.6));
+  b.env.run(600);
+  b.env.tick = nullptr;
+  b.reset(4);
+  b.config = swl::Config(b.build);
+  expect_zero_statistics(b, "after a reset in mid-traffic");
+  b.checks.note("%u counter pairs read under traffic", samples);
+  b.checks.note("tenant 1 had %llu false-positive reads in %llu reads before the reset",
+                static_cast<unsigned long long>(linked_fp), static_cast<unsigned long long>(linked_reads));
 }
 
 // Register map against the register model, and every PSLVERR case
@@ -1298,6 +1774,11 @@ void test_registers(Bench& b) {
         }
         addresses.push_back(swl::reg::budget(t, bank));
       }
+      for (unsigned counter = 0; counter < swl::kStatCount; counter++) {
+        uint16_t offset = swl::stat_offset(static_cast<swl::Stat>(counter));
+        addresses.push_back(swl::reg::stat(t, offset));
+        addresses.push_back(swl::reg::stat(t, static_cast<uint16_t>(offset + 4)));
+      }
     }
     for (uint16_t address : addresses) access(false, address, 0, 0, what);
   };
@@ -1311,10 +1792,14 @@ void test_registers(Bench& b) {
                                     swl::reg::family(0, 0, 0, 0x3C), swl::reg::family(0, 1, 1, 0x7C),
                                     static_cast<uint16_t>(swl::reg::budget(0, 0) + 4),
                                     static_cast<uint16_t>(swl::reg::budget(0, 1) + 0xFC),
-                                    0x8000, 0x8040, 0xC000, 0xFFFC};
+                                    swl::reg::stat(0, 0x2C), swl::reg::stat(1, 0x3C),
+                                    static_cast<uint16_t>(swl::reg::stat(0, swl::reg::kStatLookups) + 2),
+                                    0xC000, 0xFFFC};
   if (p.tenants < 16) {
     unlisted.push_back(swl::reg::tenant(p.tenants, 0));
     unlisted.push_back(swl::reg::budget(p.tenants, 0));
+    unlisted.push_back(swl::reg::stat(p.tenants, swl::reg::kStatLookups));
+    unlisted.push_back(swl::reg::stat(p.tenants, swl::reg::kStatClear));
     unlisted.push_back(swl::reg::family(0, 0, 0, 0x10));
     unlisted.push_back(swl::reg::family(0, 0, 1, 0x1C));
   }
@@ -1328,8 +1813,17 @@ void test_registers(Bench& b) {
   const uint16_t read_only[] = {swl::reg::kId, swl::reg::kStatus, swl::reg::kErrTenant,
                                 swl::reg::kDrainBusy, swl::reg::kSharedInUse,
                                 swl::reg::tenant(0, swl::reg::kCharged),
-                                swl::reg::tenant(p.tenants - 1, swl::reg::kTenantStatus)};
+                                swl::reg::tenant(p.tenants - 1, swl::reg::kTenantStatus),
+                                swl::reg::stat(0, swl::reg::kStatLookups),
+                                swl::reg::stat(p.tenants - 1, swl::reg::kStatCreditStalls + 4),
+                                swl::reg::stat(1, swl::reg::kStatFpReads)};
   for (uint16_t address : read_only) access(true, address, 0xFFFFFFFF, 0xF, "read-only");
+
+  // Statistics clear, with every strobe pattern
+  for (unsigned t = 0; t < p.tenants; t++) {
+    access(true, swl::reg::stat(t, swl::reg::kStatClear), t % 2 ? 1u : 0u, 0xF, "statistics clear");
+  }
+  access(true, swl::reg::stat(0, swl::reg::kStatClear), 1, 0x1, "partial PSTRB");
 
   // Partial strobes
   for (unsigned strb : {0x0u, 0x1u, 0x7u, 0xEu, 0x8u}) {
@@ -1453,10 +1947,11 @@ void test_registers(Bench& b) {
   // Random accesses
   for (unsigned i = 0; i < 2000; i++) {
     uint16_t address;
-    switch (rng() % 4) {
+    switch (rng() % 5) {
       case 0: address = static_cast<uint16_t>(rng() % 0x40) & ~3u; break;
       case 1: address = swl::reg::tenant(rng() % 16, (rng() % 16) * 4); break;
       case 2: address = swl::reg::family(rng() % 16, rng() % 2, rng() % 2, (rng() % 32) * 4); break;
+      case 3: address = swl::reg::stat(rng() % 16, (rng() % 16) * 4); break;
       default: address = static_cast<uint16_t>(0x400 + (rng() % 0x120) * 4); break;
     }
     if (address == swl::reg::kErrStatus) continue;
@@ -1509,6 +2004,20 @@ void test_registers(Bench& b) {
 
 // Performance measurements
 
+// Running maximum and mean of a per-cycle count
+struct Occupancy {
+  uint64_t samples = 0;
+  uint64_t sum = 0;
+  uint64_t peak = 0;
+
+  void add(uint64_t value) {
+    samples++;
+    sum += value;
+    peak = std::max(peak, value);
+  }
+  double mean() const { return samples ? static_cast<double>(sum) / static_cast<double>(samples) : 0.0; }
+};
+
 // Keeps chosen tenants backlogged at 200 to 400 cycles of memory latency and
 // counts lookups, reads and results inside a measurement window
 class Backlog {
@@ -1524,8 +2033,8 @@ class Backlog {
     uint64_t lookup_cycles = 0;
   };
 
-  // Weights of zero act as one; heavy names a tenant with four times the
-  // false-positive keys and every bucket linked to an overflow bucket
+  // Weights of zero act as one; heavy names a tenant with at least four
+  // times the false positives and every bucket linked to an overflow bucket
   Backlog(Bench& b, std::vector<uint32_t> weights, int heavy = -1, int light = -1);
   ~Backlog();
 
@@ -1536,6 +2045,7 @@ class Backlog {
 
   uint64_t total(uint64_t Counts::*field, bool backlogged_only = true) const;
   double weight_share(unsigned tenant) const;
+  void note_occupancy(const char* name) const;
 
   Bench& b;
   std::mt19937_64 rng;
@@ -1548,6 +2058,10 @@ class Backlog {
   std::vector<Counts> counts;
   uint64_t window_start = 0;
   uint64_t window_end = 0;
+  // Reads between AR and their last R beat, and reads whose data is due but
+  // waits for the R channel, sampled every cycle of the window
+  Occupancy reads_outstanding;
+  Occupancy r_queue;
 
   // Hooks of the measurement that owns the run
   std::function<void()> on_tick;
@@ -1613,9 +2127,11 @@ Backlog::Backlog(Bench& bench, std::vector<uint32_t> weights_in, int heavy, int 
   }
 
   // Heavy tenant: every primary bucket of its tables points to an empty
-  // overflow bucket in the upper half of its window
+  // overflow bucket in the upper half of its window. Its share of all-false
+  // keys is five times the others', because four times left it short of
+  // four times their false positives in some runs.
   if (heavy >= 0) {
-    false_share[heavy] = 0.2;
+    false_share[heavy] = 0.25;
     const swl::TenantConfig& tc = b.config.tenant[heavy];
     uint64_t spare = tc.window_base + (uint64_t{1} << (tc.window_log2 - 1));
     for (unsigned f = 0; f < 2; f++) {
@@ -1712,6 +2228,10 @@ Backlog::Backlog(Bench& bench, std::vector<uint32_t> weights_in, int heavy, int 
         if (b.credits.counter(t) < 2000) b.credits.grant(t, 4000);
       }
     }
+    if (in_window(b.env.cycle())) {
+      reads_outstanding.add(b.memory.outstanding());
+      r_queue.add(b.memory.waiting());
+    }
     if (on_tick) on_tick();
   };
 }
@@ -1761,6 +2281,14 @@ uint64_t Backlog::total(uint64_t Counts::*field, bool backlogged_only) const {
   return sum;
 }
 
+void Backlog::note_occupancy(const char* name) const {
+  b.checks.note("%s: reads outstanding at the ports %.1f on average, %llu at most, of %u slots", name,
+                reads_outstanding.mean(), static_cast<unsigned long long>(reads_outstanding.peak),
+                b.params.reads);
+  b.checks.note("%s: reads due and waiting for the R channel %.1f on average, %llu at most", name,
+                r_queue.mean(), static_cast<unsigned long long>(r_queue.peak));
+}
+
 double Backlog::weight_share(unsigned tenant) const {
   double sum = 0;
   for (unsigned t = 0; t < weights.size(); t++) {
@@ -1807,6 +2335,7 @@ void test_perf_throughput(Bench& b) {
                 mean_reads, read_rate, b.tenants(), cycles);
   b.checks.note("%.0f cycles from request to result on average, %.0f lookups in flight", in_flight,
                 in_flight * rate);
+  backlog.note_occupancy("throughput");
 }
 
 // Beat shares of every backlogged tenant against its weight share
@@ -1832,6 +2361,7 @@ void fairness_run(Bench& b, const char* name, const std::vector<uint32_t>& weigh
   b.checks.check(all_reads > 0, "%s: no reads in the measurement window", name);
   b.checks.note("%s: worst beat share over weight share %.3f, target 0.95 to 1.05", name, worst);
   b.checks.note("%s: ratio by tenant%s", name, shares.c_str());
+  backlog.note_occupancy(name);
 
   // Read mix and reads in flight per tenant
   for (unsigned t = 0; t < b.tenants(); t++) {
@@ -1842,6 +2372,25 @@ void fairness_run(Bench& b, const char* name, const std::vector<uint32_t>& weigh
                   "reads per lookup, %.1f reads outstanding on average",
                   name, t, static_cast<unsigned long long>(c.lookups), c.predicted_reads / lookups,
                   c.miss_reads / lookups, c.overflow_reads / lookups, c.read_cycles / window);
+  }
+
+  // The loaded tenant must see four times the false positives of the others
+  if (heavy >= 0) {
+    uint64_t other_misses = 0;
+    uint64_t other_lookups = 0;
+    for (unsigned t = 0; t < b.tenants(); t++) {
+      if (static_cast<int>(t) == heavy) continue;
+      other_misses += backlog.counts[t].miss_reads;
+      other_lookups += backlog.counts[t].lookups;
+    }
+    const Backlog::Counts& c = backlog.counts[heavy];
+    double loaded = c.lookups ? static_cast<double>(c.miss_reads) / static_cast<double>(c.lookups) : 0.0;
+    double others = other_lookups ? static_cast<double>(other_misses) / static_cast<double>(other_lookups) : 0.0;
+    double factor = others > 0 ? loaded / others : 0.0;
+    b.checks.check(factor >= 4.0, "%s: tenant %d has %.2f false positives per lookup, %.2f times the "
+                   "others' %.2f, expected at least 4", name, heavy, loaded, factor, others);
+    b.checks.note("%s: tenant %d has %.2f false positives per lookup, %.2f times the others' %.2f", name,
+                  heavy, loaded, factor, others);
   }
   backlog.finish();
 }
@@ -1860,23 +2409,174 @@ void test_perf_fairness(Bench& b) {
   fairness_run(b, "false positives", std::vector<uint32_t>(tenants, 1), 0);
 }
 
-// A sparse tenant with one single-read lookup at a time among backlogged ones
+// Quotas and weights rewritten while lookups run. A tenant without credits
+// shows each new quota in the contexts it holds; under a full backlog a new
+// weight with its guarantee moves the tenant's share of the read beats.
+void test_quota_changes(Bench& b) {
+  std::mt19937_64 rng(b.env.rng()());
+  const unsigned tenants = b.tenants();
+  swl::Config config = swl::random_config(b.build, rng(), default_options());
+  config.tenant[0].guarantee = 8;
+  config.tenant[0].shared_max = 0;
+  start(b, config);
+  RouteSet routes = add_routes(b, 16, rng);
+  b.program();
+  zero_latency_memory(b);
+  b.memory.options.latency_max = 30;
+  b.memory.options.reorder = true;
+  b.lookups.respect_space = true;
+  for (unsigned t = 1; t < tenants; t++) b.credits.grant(t, 3000);
+  b.env.wait_until([&b] { return b.credits.idle(); }, 20000, "credit transfers");
+
+  // Light traffic of the other tenants throughout, far below their guarantees
+  uint64_t others_sent = 0;
+  auto others_accepted = [&b, tenants] {
+    uint64_t accepted = 0;
+    for (unsigned t = 1; t < tenants; t++) accepted += b.scoreboard->statistics(t).lookups;
+    return accepted;
+  };
+  b.env.tick = [&] {
+    if (others_sent - others_accepted() < 2 && b.env.uniform() < 0.15) {
+      LookupRequest request = random_request(b, routes, rng, 0.6);
+      if (request.tenant == 0) request.tenant = 1 + static_cast<unsigned>(rng() % (tenants - 1));
+      b.send(request);
+      others_sent++;
+    }
+  };
+
+  // Tenant 0 offers more lookups than any of its quotas and has no credit
+  for (unsigned i = 0; i < 80; i++) b.send(random_request(b, routes, rng, 0.6, 1));
+  auto expect_held = [&](unsigned held, unsigned charged, unsigned shared, const std::string& step) {
+    b.env.run(600);
+    size_t pending = b.scoreboard->pending(0);
+    b.checks.check(pending >= held + 3 && pending <= held + 4,
+                   "%s: tenant 0 has %zu lookups in the block, expected %u held and 3 or 4 queued",
+                   step.c_str(), pending, held);
+    b.read(swl::reg::tenant(0, swl::reg::kCharged), charged, false, step + ": CHARGED of tenant 0");
+    b.read(swl::reg::kSharedInUse, shared, false, step + ": SHARED_IN_USE");
+  };
+  auto set_quota = [&](uint16_t offset, uint32_t value, const char* what) {
+    uint32_t& field = offset == swl::reg::kGuarantee ? b.config.tenant[0].guarantee : b.config.tenant[0].shared_max;
+    field = value;
+    b.write(swl::reg::tenant(0, offset), value, false, what);
+  };
+
+  // Lookups 1 to 8 take the guarantee, 9 to 14 the shared pool and 15 to 18
+  // the raised guarantee. Lowered quotas take nothing back.
+  expect_held(8, 8, 0, "guarantee 8");
+  set_quota(swl::reg::kSharedMax, 6, "SHARED_MAX raised under traffic");
+  expect_held(14, 8, 6, "shared maximum 6");
+  set_quota(swl::reg::kGuarantee, 12, "GUARANTEE raised under traffic");
+  expect_held(18, 12, 6, "guarantee 12");
+  set_quota(swl::reg::kSharedMax, 2, "SHARED_MAX lowered under traffic");
+  set_quota(swl::reg::kGuarantee, 4, "GUARANTEE lowered under traffic");
+  expect_held(18, 12, 6, "guarantee 4 and shared maximum 2");
+
+  // Six results free guaranteed contexts; the tenant stays above both quotas.
+  // Eight more free the last two guaranteed and all six shared contexts, and
+  // two new lookups take the shared pool back up to its maximum.
+  b.credits.grant(0, 6);
+  expect_held(12, 6, 6, "six results");
+  b.credits.grant(0, 8);
+  expect_held(6, 4, 2, "fourteen results");
+  b.checks.check(b.results.received > 0, "no result left during the quota changes");
+
+  b.credits.grant(0, 80);
+  finish_traffic(b);
+  b.read(swl::reg::tenant(0, swl::reg::kCharged), 0u, false, "CHARGED when idle");
+  b.read(swl::reg::kSharedInUse, 0u, false, "SHARED_IN_USE when idle");
+  b.lookups.respect_space = false;
+  b.env.tick = nullptr;
+
+  // Every tenant backlogged at equal weights, then tenant 0 gets weight 8
+  // with a guarantee to match, written while the backlog runs
+  Backlog backlog(b, std::vector<uint32_t>(tenants, 1));
+  auto share_ratio = [&](double weight_share) {
+    uint64_t all = backlog.total(&Backlog::Counts::reads);
+    double share = all ? static_cast<double>(backlog.counts[0].reads) / static_cast<double>(all) : 0.0;
+    return std::make_pair(share, share / weight_share);
+  };
+  backlog.run(4000, 20000);
+  auto [share_before, ratio_before] = share_ratio(1.0 / tenants);
+
+  const unsigned heavy_weight = 8;
+  const uint32_t sum = heavy_weight + tenants - 1;
+  const uint32_t light_guarantee = b.params.contexts / sum;
+  const uint32_t heavy_guarantee = b.params.contexts - light_guarantee * (tenants - 1);
+  b.config.tenant[0].weight = heavy_weight;
+  b.write(swl::reg::tenant(0, swl::reg::kWeight), heavy_weight, false, "WEIGHT under a backlog");
+  for (unsigned t = 1; t < tenants; t++) {
+    b.config.tenant[t].guarantee = light_guarantee;
+    b.write(swl::reg::tenant(t, swl::reg::kGuarantee), light_guarantee, false, "GUARANTEE lowered under a backlog");
+  }
+  // The raise is refused until the lowered tenants have released what they
+  // hold above their new guarantees
+  auto try_raise = [&] {
+    ApbOp op;
+    op.write = true;
+    op.address = swl::reg::tenant(0, swl::reg::kGuarantee);
+    op.data = heavy_guarantee;
+    op.what = "GUARANTEE raised under a backlog";
+    bool refused = false;
+    op.done = [&refused](bool error, uint32_t) { refused = error; };
+    b.apb.push(op);
+    b.apb_wait();
+    return !refused;
+  };
+  unsigned refusals = 0;
+  while (refusals < 40 && !try_raise()) {
+    refusals++;
+    b.env.run(200);
+  }
+  b.checks.check(refusals < 40, "GUARANTEE raise to %u refused %u times", heavy_guarantee, refusals);
+  b.config.tenant[0].guarantee = heavy_guarantee;
+  backlog.counts.assign(tenants, Backlog::Counts{});
+  backlog.run(4000, 20000);
+  double heavy_share = static_cast<double>(heavy_weight) / sum;
+  auto [share_after, ratio_after] = share_ratio(heavy_share);
+  backlog.finish();
+
+  b.checks.check(ratio_after >= 0.95 && ratio_after <= 1.05,
+                 "tenant 0 at weight %u has %.4f of the read beats, weight share %.4f (ratio %.3f)", heavy_weight,
+                 share_after, heavy_share, ratio_after);
+  b.checks.note("tenant 0 read-beat share %.4f at weight 1 (ratio %.3f), %.4f at weight %u (ratio %.3f); "
+                "the guarantee raise was refused %u times first",
+                share_before, ratio_before, share_after, heavy_weight, ratio_after, refusals);
+}
+
+// A sparse tenant with one lookup at a time among backlogged ones, each
+// lookup with at least one read and no overflow read. Its memory latency is
+// that of its last needed read: the latency the memory drew for the read
+// plus one cycle a beat, so a wait for the R channel counts against the
+// block. The needed reads are the primaries of every candidate up to the
+// one that decides, and the last of them is the one an idle memory would
+// return last.
 void test_perf_latency(Bench& b) {
   const unsigned light = b.tenants() - 1;
+  const unsigned beats = b.params.beats_per_bucket;
   Backlog backlog(b, {}, -1, static_cast<int>(light));
 
+  struct Read {
+    uint64_t address = 0;
+    unsigned id = 0;
+    uint64_t ar = 0;
+    uint64_t memory_latency = 0;
+    uint64_t last_beat = 0;
+  };
   struct Sample {
     uint64_t accept = 0;
-    uint64_t ar = 0;
-    uint64_t r = 0;
-    unsigned id = 0;
+    std::multiset<uint64_t> needed;
+    std::vector<Read> reads;
   };
   Sample current;
   bool in_flight = false;
   uint64_t next_send = 0;
   std::vector<uint64_t> excess;
+  std::vector<uint64_t> single_excess;
   std::vector<uint64_t> to_request;
   std::vector<uint64_t> to_result;
+  std::vector<uint64_t> port_wait;
+  std::vector<uint64_t> observed_excess;
   int64_t worst_excess = 0;
 
   backlog.on_tick = [&] {
@@ -1885,9 +2585,16 @@ void test_perf_latency(Bench& b) {
       LookupRequest request = backlog.next_request(light);
       swl::Prediction prediction =
           swl::predict(b.config, b.tables->filters(), b.tables->memory(), request);
-      if (prediction.reads.size() != 1 || prediction.reads[0].overflow) continue;
-      b.send(request);
+      bool overflow = std::any_of(prediction.reads.begin(), prediction.reads.end(),
+                                  [](const swl::BucketRead& read) { return read.overflow; });
+      if (prediction.reads.empty() || overflow) continue;
       current = Sample{};
+      for (const swl::Candidate& candidate : prediction.candidates) {
+        if (!candidate.probed) break;
+        current.needed.insert(candidate.address);
+        if (candidate.outcome != swl::Outcome::Miss) break;
+      }
+      b.send(request);
       in_flight = true;
       return;
     }
@@ -1897,26 +2604,57 @@ void test_perf_latency(Bench& b) {
   };
   backlog.on_ar = [&](const ArRecord& record, int tenant) {
     if (tenant != static_cast<int>(light)) return;
-    current.ar = record.cycle;
-    current.id = record.id;
+    Read read;
+    read.address = record.address;
+    read.id = record.id;
+    read.ar = record.cycle;
+    read.memory_latency = record.latency - 1 + beats;
+    current.reads.push_back(read);
   };
   backlog.on_beat = [&](unsigned id, bool last, uint64_t cycle) {
-    if (last && in_flight && current.ar && id == current.id) current.r = cycle;
+    if (!last || !in_flight) return;
+    for (Read& read : current.reads) {
+      if (read.id == id && !read.last_beat) read.last_beat = cycle;
+    }
   };
   backlog.on_result = [&](uint64_t word, uint64_t cycle) {
     if (((word >> 16) & 0xF) != light) return;
     in_flight = false;
     next_send = cycle + b.env.range(20, 200);
-    if (!backlog.in_window(current.accept) || !current.ar || !current.r) return;
+    if (!backlog.in_window(current.accept)) return;
+
+    // The last needed read at an idle memory
+    std::multiset<uint64_t> unmatched = current.needed;
+    const Read* last = nullptr;
+    const Read* arrived_last = nullptr;
+    for (const Read& read : current.reads) {
+      auto it = unmatched.find(read.address);
+      if (it == unmatched.end()) continue;
+      unmatched.erase(it);
+      if (!last || read.ar + read.memory_latency > last->ar + last->memory_latency) last = &read;
+      if (!arrived_last || read.last_beat > arrived_last->last_beat) arrived_last = &read;
+    }
+    if (!b.checks.check(unmatched.empty() && last && last->last_beat,
+                        "tenant %u lookup accepted at cycle %llu: %zu of its needed reads not seen", light,
+                        static_cast<unsigned long long>(current.accept), unmatched.size())) {
+      return;
+    }
     uint64_t valid = b.results.first_valid_cycle;
-    int64_t over = static_cast<int64_t>(valid - current.accept) - static_cast<int64_t>(current.r - current.ar);
+    int64_t over = static_cast<int64_t>(valid - current.accept) - static_cast<int64_t>(last->memory_latency);
     worst_excess = excess.empty() ? over : std::max(worst_excess, over);
     excess.push_back(static_cast<uint64_t>(std::max<int64_t>(over, 0)));
-    to_request.push_back(current.ar - current.accept);
-    to_result.push_back(valid - current.r);
-    b.checks.check(over <= 24, "tenant %u lookup accepted at cycle %llu: %lld cycles over its memory "
-                   "latency of %llu, limit 24", light, static_cast<unsigned long long>(current.accept),
-                   static_cast<long long>(over), static_cast<unsigned long long>(current.r - current.ar));
+    if (current.reads.size() == 1) single_excess.push_back(excess.back());
+    to_request.push_back(last->ar - current.accept);
+    to_result.push_back(valid - arrived_last->last_beat);
+    port_wait.push_back(last->last_beat - last->ar - last->memory_latency);
+    int64_t over_observed = static_cast<int64_t>(valid - current.accept) -
+                            static_cast<int64_t>(arrived_last->last_beat - arrived_last->ar);
+    observed_excess.push_back(static_cast<uint64_t>(std::max<int64_t>(over_observed, 0)));
+    b.checks.check(over <= 24, "tenant %u lookup accepted at cycle %llu with %zu reads: %lld cycles over the "
+                   "memory latency of %llu of its last needed read (AR to last beat %llu), limit 24", light,
+                   static_cast<unsigned long long>(current.accept), current.reads.size(),
+                   static_cast<long long>(over), static_cast<unsigned long long>(last->memory_latency),
+                   static_cast<unsigned long long>(last->last_beat - last->ar));
   };
 
   backlog.run(4000, 100000);
@@ -1924,24 +2662,27 @@ void test_perf_latency(Bench& b) {
   double rate = static_cast<double>(backlog.total(&Backlog::Counts::results)) / window;
   backlog.finish();
 
+  auto distribution = [](const std::vector<uint64_t>& values) {
+    char text[96];
+    std::snprintf(text, sizeof text, "50%% %llu, 90%% %llu, 99%% %llu, worst %llu cycles",
+                  static_cast<unsigned long long>(percentile(values, 0.5)),
+                  static_cast<unsigned long long>(percentile(values, 0.9)),
+                  static_cast<unsigned long long>(percentile(values, 0.99)),
+                  static_cast<unsigned long long>(percentile(values, 1.0)));
+    return std::string(text);
+  };
   b.checks.check(excess.size() >= 50, "only %zu lookups of tenant %u measured", excess.size(), light);
-  b.checks.note("%lld cycles over the memory latency at worst, target 24, over %zu lookups",
-                static_cast<long long>(worst_excess), excess.size());
-  b.checks.note("over the memory latency: 50%% %llu, 90%% %llu, 99%% %llu cycles",
-                static_cast<unsigned long long>(percentile(excess, 0.5)),
-                static_cast<unsigned long long>(percentile(excess, 0.9)),
-                static_cast<unsigned long long>(percentile(excess, 0.99)));
-  b.checks.note("result TVALID after the last R beat: 50%% %llu, 90%% %llu, 99%% %llu, worst %llu cycles",
-                static_cast<unsigned long long>(percentile(to_result, 0.5)),
-                static_cast<unsigned long long>(percentile(to_result, 0.9)),
-                static_cast<unsigned long long>(percentile(to_result, 0.99)),
-                static_cast<unsigned long long>(percentile(to_result, 1.0)));
-  b.checks.note("request to AR: 50%% %llu, 90%% %llu, 99%% %llu, worst %llu cycles; %u tenants "
-                "backlogged at %.3f lookups per cycle",
-                static_cast<unsigned long long>(percentile(to_request, 0.5)),
-                static_cast<unsigned long long>(percentile(to_request, 0.9)),
-                static_cast<unsigned long long>(percentile(to_request, 0.99)),
-                static_cast<unsigned long long>(percentile(to_request, 1.0)), b.tenants() - 1, rate);
+  b.checks.note("%lld cycles over the memory latency at worst, target 24, over %zu lookups (%zu with one read)",
+                static_cast<long long>(worst_excess), excess.size(), single_excess.size());
+  b.checks.note("over the memory latency: %s", distribution(excess).c_str());
+  b.checks.note("over the memory latency, lookups with one read: %s", distribution(single_excess).c_str());
+  b.checks.note("request to the AR of the last needed read: %s", distribution(to_request).c_str());
+  b.checks.note("R channel wait past the drawn latency: %s", distribution(port_wait).c_str());
+  b.checks.note("over the AR to last beat time of the needed read that arrived last, seen at the ports: %s",
+                distribution(observed_excess).c_str());
+  b.checks.note("last R beat of the needed reads to result TVALID: %s", distribution(to_result).c_str());
+  b.checks.note("%u tenants backlogged at %.3f lookups per cycle", b.tenants() - 1, rate);
+  backlog.note_occupancy("latency");
 }
 
 const std::vector<TestCase> kTests = {
@@ -1964,9 +2705,32 @@ const std::vector<TestCase> kTests = {
     {"reset_mid_traffic", test_reset_mid_traffic},
     {"random_init", test_random_init, true},
     {"registers", test_registers},
+    {"statistics", test_statistics, true},
+    {"quota_changes", test_quota_changes},
     {"perf_throughput", test_perf_throughput},
     {"perf_fairness", test_perf_fairness},
     {"perf_latency", test_perf_latency},
+    {"update_random", test_update_random},
+    {"update_bucket_race", test_update_bucket_race},
+    {"update_torn_slot", test_update_torn_slot},
+    {"update_overflow", test_update_overflow},
+    {"update_longer_add", test_update_longer_add},
+    {"update_spare_reuse", test_update_spare_reuse},
+    {"update_delete_fence", test_update_delete_fence},
+    {"update_spare_unused", test_update_spare_unused},
+    {"update_unwritten_entry", test_update_unwritten_entry},
+    {"update_length_write_error", test_update_length_write_error},
+    {"update_same_bucket", test_update_same_bucket},
+    {"update_slow_head", test_update_slow_head},
+    {"update_fence_liveness", test_update_fence_liveness},
+    {"update_reset", test_update_reset},
+    {"update_epoch_renumber", test_update_epoch_renumber},
+    {"update_epoch_credits", test_update_epoch_credits},
+    {"update_epoch_refused", test_update_epoch_refused},
+    {"update_errors", test_update_errors},
+    {"update_write_errors", test_update_write_errors},
+    {"update_rsp_backpressure", test_update_rsp_backpressure},
+    {"perf_update", test_perf_update},
 };
 
 }  // namespace

@@ -1,5 +1,8 @@
-// Update engine. Not built yet: it takes no command, sends no response and
-// leaves the write channels idle.
+// Update engine. Commands are checked and started in order, up to one per
+// cycle, each ADD or DELETE on its own update context once no earlier context
+// holds its primary bucket. Every command takes an entry of the retirement
+// queue at start and leaves it in command order with its filter write and
+// response. The fence counts the undecided lookups that a DELETE waits for.
 module swl_update
   import swl_lpm_pkg::*;
 #(
@@ -67,60 +70,263 @@ module swl_update
     output err_event_t update_err_o
 );
 
-  assign s_update_tready_o = 1'b0;
-  assign m_update_tvalid_o = 1'b0;
-  assign m_update_tdata_o = '0;
-  assign upd_rd_valid_o = 1'b0;
-  assign upd_rd_o = '0;
-  assign fw_valid_o = 1'b0;
-  assign fw_o = '0;
-  assign epoch_req_valid_o = 1'b0;
-  assign epoch_req_tenant_o = '0;
-  assign m_axi_awvalid_o = 1'b0;
-  assign m_axi_awid_o = '0;
-  assign m_axi_awaddr_o = '0;
-  assign m_axi_wvalid_o = 1'b0;
-  assign m_axi_wdata_o = '0;
-  assign m_axi_wstrb_o = '0;
-  assign m_axi_wlast_o = 1'b0;
-  assign update_err_o = '0;
+  `include "swl_assert.svh"
 
-  // BREADY rises with the other readies, one edge after the internal reset
+  localparam int unsigned U = Cfg.num_uctx;
+  localparam int unsigned RingDepth = 2 * U;
+  localparam int unsigned RingW = $clog2(RingDepth);
+  localparam int unsigned CmdW = $bits(update_cmd_t);
+
+  // Command intake
+  logic open_q;
   logic bready_q;
+  logic in_ready;
+  logic c_valid;
+  logic c_ready;
+  logic [CmdW-1:0] c_bits;
+  update_cmd_t c_cmd;
+  update_status_e c_status;
+  logic c_filter;
+  logic [U-1:0] c_lock;
 
+  // Start stage
+  logic s_valid_q;
+  update_cmd_t s_cmd_q;
+  update_status_e s_status_q;
+  logic s_filter_q;
+  logic [U-1:0] s_lock_q;
+  logic s_needs_ctx;
+  logic s_in_flight;
+  logic s_fire;
+  filter_write_t s_fw;
+  logic free_valid;
+  uctx_t free_uctx;
+  logic [U-1:0] release_vec;
+  logic ring_ready;
+  logic [RingW-1:0] ring_idx;
+
+  // Contexts, writes and retirement
+  logic wr_valid;
+  logic wr_ready;
+  uctx_t wr_uctx;
+  addr_t wr_addr;
+  logic [BucketW-1:0] wr_data;
+  logic [BucketBytes-1:0] wr_strb;
+  logic [1:0] done_valid;
+  logic [1:0][RingW-1:0] done_ring;
+  update_status_e [1:0] done_status;
+  update_step_e [1:0] done_step;
+  logic turn_valid;
+  logic [RingW-1:0] turn_ring;
+  logic go_valid;
+  uctx_t go_uctx;
+  logic flip_valid;
+  tenant_t flip_tenant;
+  logic [T-1:0] drained;
+
+  // Intake: the command stream opens one edge after reset, like BREADY
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      open_q   <= 1'b0;
       bready_q <= 1'b0;
     end else begin
+      open_q   <= 1'b1;
       bready_q <= 1'b1;
     end
   end
 
+  assign s_update_tready_o = open_q && in_ready;
   assign m_axi_bready_o = bready_q;
 
-  logic unused_inputs;
+  swl_skid #(
+      .Width(CmdW)
+  ) u_intake (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i(s_update_tvalid_i && open_q),
+      .in_ready_o(in_ready),
+      .in_data_i(s_update_tdata_i),
+      .out_valid_o(c_valid),
+      .out_ready_i(c_ready),
+      .out_data_o(c_bits)
+  );
 
-  assign unused_inputs = ^{
-    s_update_tvalid_i,
-    s_update_tdata_i,
-    m_update_tready_i,
-    tenant_cfg_i,
-    bank_cfg_i,
-    upd_rd_ready_i,
-    upd_data_valid_i,
-    upd_data_i,
-    fw_ready_i,
-    adm_valid_i,
-    adm_i,
-    decision_valid_i,
-    decision_i,
-    epoch_rsp_valid_i,
-    epoch_rsp_status_i,
-    m_axi_awready_i,
-    m_axi_wready_i,
-    m_axi_bvalid_i,
-    m_axi_bid_i,
-    m_axi_bresp_i
-  };
+  assign c_cmd = update_cmd_t'(c_bits);
+
+  // Check stage
+  swl_update_check #(
+      .Cfg(Cfg)
+  ) u_check (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .cmd_valid_i(c_valid),
+      .cmd_i(c_cmd),
+      .tenant_cfg_i(tenant_cfg_i),
+      .bank_cfg_i(bank_cfg_i),
+      .status_o(c_status),
+      .filter_o(c_filter)
+  );
+
+  assign c_ready = !s_valid_q || s_fire;
+
+  // The lock vector only loses contexts while the command waits, since the
+  // start stage is the only place a context is taken
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s_valid_q  <= 1'b0;
+      s_status_q <= UpdOk;
+      s_filter_q <= 1'b0;
+      s_lock_q   <= '0;
+    end else begin
+      if (c_ready) begin
+        s_valid_q  <= c_valid;
+        s_status_q <= c_status;
+        s_filter_q <= c_filter;
+        s_lock_q   <= c_lock & ~release_vec;
+      end else begin
+        s_lock_q <= s_lock_q & ~release_vec;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (c_ready && c_valid) begin
+      s_cmd_q <= c_cmd;
+    end
+  end
+
+  // Start: in command order, an ADD or DELETE once a context is free and no
+  // earlier context holds its bucket
+  assign s_needs_ctx = (s_cmd_q.op inside {OpAdd, OpDelete}) && (s_status_q == UpdOk);
+  assign s_in_flight = s_needs_ctx || ((s_cmd_q.op == OpEpochSwitch) && (s_status_q == UpdOk));
+  assign s_fire = s_valid_q && ring_ready && (!s_needs_ctx || (free_valid && (s_lock_q == '0)));
+
+  always_comb begin
+    s_fw = '0;
+    s_fw.bank = s_cmd_q.filter_bank;
+    s_fw.word = s_cmd_q.filter_word;
+    s_fw.data = s_cmd_q.filter_data;
+  end
+
+  swl_update_ctx #(
+      .Cfg  (Cfg),
+      .RingW(RingW)
+  ) u_ctx (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .tenant_cfg_i(tenant_cfg_i),
+      .free_valid_o(free_valid),
+      .free_uctx_o(free_uctx),
+      .start_valid_i(s_fire && s_needs_ctx),
+      .start_cmd_i(s_cmd_q),
+      .start_ring_i(ring_idx),
+      .lock_bucket_i(c_cmd.bucket),
+      .lock_o(c_lock),
+      .release_o(release_vec),
+      .upd_rd_valid_o(upd_rd_valid_o),
+      .upd_rd_ready_i(upd_rd_ready_i),
+      .upd_rd_o(upd_rd_o),
+      .upd_data_valid_i(upd_data_valid_i),
+      .upd_data_i(upd_data_i),
+      .wr_valid_o(wr_valid),
+      .wr_ready_i(wr_ready),
+      .wr_uctx_o(wr_uctx),
+      .wr_addr_o(wr_addr),
+      .wr_data_o(wr_data),
+      .wr_strb_o(wr_strb),
+      .b_valid_i(m_axi_bvalid_i && bready_q),
+      .b_uctx_i(m_axi_bid_i),
+      .b_resp_i(m_axi_bresp_i),
+      .done_valid_o(done_valid),
+      .done_ring_o(done_ring),
+      .done_status_o(done_status),
+      .done_step_o(done_step),
+      .turn_valid_o(turn_valid),
+      .turn_ring_o(turn_ring),
+      .go_valid_i(go_valid),
+      .go_uctx_i(go_uctx)
+  );
+
+  swl_update_write #(
+      .Cfg(Cfg)
+  ) u_write (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .wr_valid_i(wr_valid),
+      .wr_ready_o(wr_ready),
+      .wr_id_i(wr_uctx),
+      .wr_addr_i(wr_addr),
+      .wr_data_i(wr_data),
+      .wr_strb_i(wr_strb),
+      .m_axi_awvalid_o(m_axi_awvalid_o),
+      .m_axi_awready_i(m_axi_awready_i),
+      .m_axi_awid_o(m_axi_awid_o),
+      .m_axi_awaddr_o(m_axi_awaddr_o),
+      .m_axi_wvalid_o(m_axi_wvalid_o),
+      .m_axi_wready_i(m_axi_wready_i),
+      .m_axi_wdata_o(m_axi_wdata_o),
+      .m_axi_wstrb_o(m_axi_wstrb_o),
+      .m_axi_wlast_o(m_axi_wlast_o)
+  );
+
+  swl_update_retire #(
+      .Cfg  (Cfg),
+      .Depth(RingDepth)
+  ) u_retire (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .push_valid_i(s_fire),
+      .push_ready_o(ring_ready),
+      .push_idx_o(ring_idx),
+      .push_tag_i(s_cmd_q.tag),
+      .push_tenant_i(s_cmd_q.tenant),
+      .push_op_i(s_cmd_q.op),
+      .push_filter_i(s_filter_q),
+      .push_fw_i(s_fw),
+      .push_status_i(s_status_q),
+      .push_step_i((s_status_q == UpdOk) ? UpdStepNone : UpdStepCheck),
+      .push_done_i(!s_in_flight),
+      .push_uctx_i(free_uctx),
+      .done_valid_i(done_valid),
+      .done_idx_i(done_ring),
+      .done_status_i(done_status),
+      .done_step_i(done_step),
+      .turn_valid_i(turn_valid),
+      .turn_idx_i(turn_ring),
+      .go_valid_o(go_valid),
+      .go_uctx_o(go_uctx),
+      .flip_valid_o(flip_valid),
+      .flip_tenant_o(flip_tenant),
+      .drained_i(drained),
+      .epoch_req_valid_o(epoch_req_valid_o),
+      .epoch_req_tenant_o(epoch_req_tenant_o),
+      .epoch_rsp_valid_i(epoch_rsp_valid_i),
+      .epoch_rsp_status_i(epoch_rsp_status_i),
+      .fw_valid_o(fw_valid_o),
+      .fw_ready_i(fw_ready_i),
+      .fw_o(fw_o),
+      .m_update_tvalid_o(m_update_tvalid_o),
+      .m_update_tready_i(m_update_tready_i),
+      .m_update_tdata_o(m_update_tdata_o),
+      .update_err_o(update_err_o),
+      .adm_valid_i(adm_valid_i)
+  );
+
+  swl_update_fence #(
+      .Cfg(Cfg)
+  ) u_fence (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .adm_valid_i(adm_valid_i),
+      .adm_i(adm_i),
+      .decision_valid_i(decision_valid_i),
+      .decision_i(decision_i),
+      .flip_valid_i(flip_valid),
+      .flip_tenant_i(flip_tenant),
+      .drained_o(drained)
+  );
+
+  `SWL_ASSERT(BresponseIdInRange, m_axi_bvalid_i && bready_q |-> 32'(m_axi_bid_i) < U)
+  `SWL_ASSERT_KNOWN(ReadiesKnown, {s_update_tready_o, m_axi_bready_o})
 
 endmodule
