@@ -340,9 +340,10 @@ in simulation, it is asserted, so the real neighbours are held to it.
      - PDR, unbounded
    * - ``swl_probe_sched_drr``, 4 participants, a debt of 2 reads, reads of
        one and of two beats, steady weights of 1 and 2
-     - Grants go only to eligible participants, one at a time. Whenever the
-       port has room and a hop is ready, something is granted, and when no
-       primary can get a tracker slot a hop is granted.
+     - Grants go only to eligible participants, one at a time, and only
+       while grants or early grants are enabled. Whenever grants are enabled
+       and a hop is ready, something is granted, and when no primary can get
+       a tracker slot a hop is granted.
      - PDR, unbounded
    * - ``swl_read_tracker``, 32 slots, 2 tenants, buckets of one and of two
        beats
@@ -359,8 +360,8 @@ The assumptions are the ones the neighbours of each block keep:
 * A user of the free list releases only identifiers it holds, and two
   releases in one cycle name different identifiers.
 * The caller of the round robin makes a participant eligible only while it
-  is backlogged and the port has room, and makes every participant with a
-  ready hop eligible while the port has room.
+  is backlogged, enables early grants whenever it enables grants, and makes
+  every participant with a ready hop eligible while grants are enabled.
 * The scheduler takes a slot only when one is offered and issues one primary
   per slot it holds. The memory returns beats only for a slot whose primary
   or hop is outstanding, and in the small build the first beat of a bucket
@@ -368,7 +369,7 @@ The assumptions are the ones the neighbours of each block keep:
 
 ``make formal`` runs every proof and fails on any result but a pass, so an
 undecided induction, an unreached cover or a time-out (ten minutes per proof)
-fails too. The whole run takes three to four minutes on two cores, most of it
+fails too. The whole run takes three to five minutes on two cores, most of it
 in the free list and read tracker proofs. It then runs the property modules
 of the common blocks and of the round robin in the simulator on random
 traffic at the proof sizes, with a reset every 20,011 cycles (``make

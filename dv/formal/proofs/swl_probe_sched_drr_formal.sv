@@ -6,11 +6,13 @@ module swl_probe_sched_drr_formal
     parameter int unsigned Cost = 1,
     parameter int unsigned DebtReads = 2,
     parameter int unsigned ArriveW = 2,
+    parameter int unsigned HopReads = 4,
     parameter int unsigned WeightMax = 2
 ) (
     input logic clk_i,
     input logic rst_ni,
     input logic enable_i,
+    input logic early_enable_i,
     input logic [N-1:0] backlogged_i,
     input logic [N-1:0] hop_ready_i,
     input logic [N-1:0] eligible_i,
@@ -49,11 +51,13 @@ module swl_probe_sched_drr_formal
       .N(N),
       .Cost(Cost),
       .DebtReads(DebtReads),
-      .ArriveW(ArriveW)
+      .ArriveW(ArriveW),
+      .HopReads(HopReads)
   ) u_dut (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .enable_i(enable_i),
+      .early_enable_i(early_enable_i),
       .backlogged_i(backlogged_i),
       .hop_ready_i(hop_ready_i),
       .eligible_i(eligible_i),

@@ -5,6 +5,7 @@ module swl_probe_sched_drr_props #(
     input logic clk_i,
     input logic rst_ni,
     input logic enable_i,
+    input logic early_enable_i,
     input logic [N-1:0] backlogged_i,
     input logic [N-1:0] hop_ready_i,
     input logic [N-1:0] eligible_i,
@@ -30,16 +31,18 @@ module swl_probe_sched_drr_props #(
   // Caller's side
   `SWL_ASSUME(EligibleBacklogged, (eligible_i & ~backlogged_i) == '0)
   `SWL_ASSUME(HopsBacklogged, (hop_ready_i & ~backlogged_i) == '0)
-  `SWL_ASSUME(EligibleEnabled, enable_i || (eligible_i == '0))
+  `SWL_ASSUME(EarlyEnabled, !enable_i || early_enable_i)
   `SWL_ASSUME(HopsEligible, !enable_i || ((hop_ready_i & ~eligible_i) == '0))
 
   // Grant rules
   `SWL_PROVE(GrantOnlyEligible, (grant_o & ~eligible_i) == '0)
   `SWL_PROVE(GrantOneHot, (grant_o & (grant_o - N'(1))) == '0)
   `SWL_PROVE(GrantValidNamed, grant_valid_o == (grant_o != '0))
+  `SWL_PROVE(GrantEnabled, !grant_valid_o || enable_i || early_enable_i)
 
   // Hops need no tracker slot, so with every slot taken a hop still goes
-  `SWL_PROVE(HopsAlwaysGo, !hop_eligible || grant_valid_o)
-  `SWL_PROVE(HopWithoutSlot, !(hop_eligible && slots_out) || ((grant_o & hop_ready_i) != '0))
+  `SWL_PROVE(HopsAlwaysGo, !(enable_i && hop_eligible) || grant_valid_o)
+  `SWL_PROVE(HopWithoutSlot,
+             !(enable_i && hop_eligible && slots_out) || ((grant_o & hop_ready_i) != '0))
 
 endmodule

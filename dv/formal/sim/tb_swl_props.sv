@@ -130,6 +130,7 @@ module tb_swl_props;
 
   // Deficit round robin with four participants
   logic drr_enable;
+  logic drr_early_enable;
   logic [3:0] drr_backlogged;
   logic [3:0] drr_hop_ready;
   logic [3:0] drr_eligible;
@@ -143,11 +144,13 @@ module tb_swl_props;
       .N(4),
       .Cost(2),
       .DebtReads(4),
-      .ArriveW(3)
+      .ArriveW(3),
+      .HopReads(32)
   ) u_drr (
       .clk_i(clk),
       .rst_ni(rst_ni),
       .enable_i(drr_enable),
+      .early_enable_i(drr_early_enable),
       .backlogged_i(drr_backlogged),
       .hop_ready_i(drr_hop_ready),
       .eligible_i(drr_eligible),
@@ -202,10 +205,11 @@ module tb_swl_props;
 
     // Hops are eligible whenever the port has room, primaries only with a slot
     drr_enable = chance(80);
+    drr_early_enable = drr_enable || chance(50);
     for (int p = 0; p < 4; p++) begin
       drr_backlogged[p] = chance(phase_load);
       drr_hop_ready[p] = drr_backlogged[p] && chance(30);
-      drr_eligible[p] = drr_enable && (drr_hop_ready[p] || (drr_backlogged[p] && chance(50)));
+      drr_eligible[p] = drr_early_enable && (drr_hop_ready[p] || (drr_backlogged[p] && chance(50)));
       drr_arrive[p] = 3'(urange(0, 7));
     end
 
