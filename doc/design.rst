@@ -14,9 +14,11 @@ and is stamped with the tenant's active configuration bank. The hash unit
 computes the filter word and three bit positions of every active slot, and
 the Bloom unit reads one word from every bank and forms the candidate vector.
 Priority select splits the candidates into rounds and hands each round to the
-probe scheduler, which issues one bucket read per cycle under deficit round
-robin. The read tracker receives the buckets, compares them against the
-stored masked key and reports one final outcome per requested candidate.
+probe scheduler, which grants bucket reads under deficit round robin at the
+R channel's beat rate. That allows one read per cycle in the large build and
+one every second cycle in the small build, where a bucket takes two beats.
+The read tracker receives the buckets, compares them against the stored
+masked key and reports one final outcome per requested candidate.
 Priority select decides the lookup and completion sends the result in tenant
 order once the tenant has a credit.
 
@@ -27,6 +29,29 @@ order once the tenant has a credit.
        releases ──┘  └──► completion ◄── decision ┘   │  │ issue    │ overflow hops
                             │                         │  └──────────┤
    result ◄─────────────────┘            outcome ◄── read_tracker ◄─┴──── R
+
+The update engine takes the command stream (ADD, DELETE, FILTER_WRITE and
+EPOCH_SWITCH). It reads buckets through the probe scheduler, where it is one
+more DRR participant, and writes them on the AXI write channels. At
+retirement, in command order, it hands the command's filter word to the
+Bloom unit and sends the response.
+
+The register file holds both configuration banks of every tenant and the H3
+matrix, switches a tenant's active bank when the update engine asks, and
+keeps per-tenant counters of lookups, reads, false-positive reads, admission
+stalls and credit stalls from events that the lookup units send it.
+
+.. code-block:: text
+
+   update command ──► update ◄─► AW, W, B
+   update response ◄──┘ ▲ │
+   read_tracker ────────┘ ├──► probe_sched (bucket reads)
+                          ├──► bloom (filter words)
+                          └──► regs (epoch switches)
+
+   APB ◄─► regs ──► configuration of every unit
+            ▲
+            └── statistics events of the lookup units
 
 Every unit takes the build record ``Cfg`` from ``swl_lpm_pkg``. Records
 between units are packed structs of that package, sized for the large build;

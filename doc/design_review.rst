@@ -4,9 +4,16 @@ Design review
 The architecture was reviewed before design work began, by reading it with
 concrete failing cases: operations that meet on the same state, full queues,
 errors and resets in mid-operation, and recomputed budgets. A second reading
-of the plan and the requirements added cases 14 to 18. Each row gives the
-failing case, its severity, the fix now in the design, and the test or run
-that covers it. A row whose test does not exist yet says so.
+of the plan and the requirements added cases 14 to 18. A code review of the
+lookup path, once it ran at the top level, added cases 19 to 25, and cases 26
+to 30 are counterexamples that the Murphi models of the update ordering found
+in the plan before the update engine was written.
+
+Each row gives the failing case, its severity, the fix now in the design, and
+the test or run that covers it. A fix that is not in the design yet is marked
+"not landed". A covering test that still fails is named, with its reason, in
+``dv/tb/known_failures.txt`` or ``dv/unit/known_failures.txt``, and the row
+calls it a listed known failure.
 
 .. list-table::
    :header-rows: 1
@@ -39,7 +46,7 @@ that covers it. A row whose test does not exist yet says so.
      - Top-level test ``slot_exhaustion`` (every bucket linked, the whole
        slot pool in use, cycle watchdog); the scheduler unit testbench's
        ``exhaust`` phase with four slots. The formal progress property is not
-       written yet.
+       in the project yet.
    * - 3
      - Parked overflow slots are unbounded per tenant and cost no beats, so
        one tenant with many false positives and linked buckets takes most of
@@ -50,8 +57,8 @@ that covers it. A row whose test does not exist yet says so.
        or outstanding reads, and every read costs beats.
      - Scheduler unit testbench, ``exhaust`` phase (slots held only by queued
        or outstanding reads); top-level test ``perf_fairness`` with one
-       tenant's filters loaded and its buckets linked, which passes in the
-       large build and fails in the small one (a listed known failure).
+       tenant's filters loaded and its buckets linked, which passes in both
+       builds since the fixes of rows 19 and 20.
    * - 4
      - Renumbered lengths test the wrong bank when a switch keeps the filter
        region, and FILTER_WRITE cannot fill a shadow region.
@@ -59,8 +66,10 @@ that covers it. A row whose test does not exist yet says so.
      - FILTER_WRITE names family, bank and word in either configuration
        bank's region. A switch that keeps the active region while a slot
        changes length is refused.
-     - not built yet: the update engine and its epoch-switch tests come
-       with the update change
+     - Top-level tests ``update_epoch_renumber`` (a fresh region filled by
+       FILTER_WRITE, then a switch that renumbers the lengths with up to 500
+       lookups in flight) and ``update_epoch_refused`` (a switch that
+       renumbers lengths in the active region is refused).
    * - 5
      - The latency budget leaves no room for arbitration. A tenant under its
        share that lost its deficit waits for the DRR pointer.
@@ -69,10 +78,11 @@ that covers it. A row whose test does not exist yet says so.
        served first for its current round and may borrow up to ``B_MAX``
        reads of deficit.
      - Top-level test ``latency`` (12 and 8 cycles measured, both builds);
-       scheduler unit testbench, ``latency`` and ``sparse`` phases;
-       top-level test ``perf_latency`` with 15 tenants backlogged, which
-       misses the target by 1 cycle (large) and 6 cycles (small), a listed
-       known failure.
+       scheduler unit testbench, ``latency``, ``sparse`` and ``contention``
+       phases. Top-level test ``perf_latency`` with every other tenant
+       backlogged misses the target in both builds, a listed known failure.
+       The tenant's reads reach ARVALID in time but then wait for the R
+       channel, which the block keeps fully loaded. No fix has landed.
    * - 6
      - An EPOCH_SWITCH holding in-order retirement for its whole drain stops
        every tenant's updates behind a tenant out of credits, and a second
@@ -80,15 +90,19 @@ that covers it. A row whose test does not exist yet says so.
      - high
      - EPOCH_SWITCH retires at the flip, with a per-tenant drain-busy bit and
        an interrupt cause at its end. A second switch while busy is refused.
-     - not built yet: update change
+     - Top-level tests ``update_epoch_credits`` (a switch of a tenant
+       without credits while other tenants' commands and lookups complete,
+       then a second switch refused as drain busy) and
+       ``update_epoch_refused``. The drain-busy case of ``update_errors`` is
+       answered OK, a listed known failure.
    * - 7
      - A read torn between the two 32-byte halves pairs a new valid bit with
        a deleted entry and returns the deleted route.
      - medium
      - A DELETE overwrites the entry's length with the unused code after the
        valid-bit write is acknowledged.
-     - not built yet: update change. The memory model already serves the
-       two halves of a read at different times.
+     - Top-level test ``update_torn_slot`` (DELETE X then ADD Y into one
+       entry, lookups of X reading the entry half before the header half).
    * - 8
      - Raising a guarantee ignores shared contexts in use, so a tenant whose
        guarantee was raised can admit nothing.
@@ -103,10 +117,11 @@ that covers it. A row whose test does not exist yet says so.
      - Each tenant's head and next context with their request vectors are
        kept in flops. A deficit is lost only when the tenant has nothing
        queued.
-     - Top-level tests ``throughput`` (one AR per cycle) and
-       ``perf_throughput`` (the memory bound at 200 to 400 cycles);
-       scheduler unit testbench, ``fairness`` phase with weights 1, 4 and
-       16.
+     - Top-level tests ``throughput`` (one read per cycle in the large
+       build) and ``perf_throughput`` (the memory bound at 200 to 400
+       cycles); scheduler unit testbench, ``fairness`` phase with weights 1,
+       4 and 16; top-level test ``quota_changes`` (a weight raised under a
+       full backlog).
    * - 10
      - One slot-table read port serves both R returns and overflow issues,
        the small build needs two writes per cycle, and free lists receive
@@ -123,7 +138,8 @@ that covers it. A row whose test does not exist yet says so.
      - medium
      - ``U`` is 32 in the large build and 16 in the small one, freed at the
        last write response.
-     - not built yet: update change
+     - Top-level test ``perf_update``, a listed known failure in both
+       builds: the engine falls behind one update per 64 lookups.
    * - 12
      - The small build cannot reach 90% of a bound stated in reads, since a
        bucket takes two beats.
@@ -147,8 +163,9 @@ that covers it. A row whose test does not exist yet says so.
      - high
      - A DELETE clears its entry only after its retirement turn and after
        every lookup of the tenant admitted before that turn is decided.
-     - not built yet: rule in the interface specification, test planned for
-       the update change in the test plan
+     - Top-level tests ``update_longer_add`` and ``update_delete_fence``
+       (the ADD's write responses held for 300 cycles, lookups of the key
+       every cycle).
    * - 15
      - A DELETE that empties overflow bucket O and a later ADD that takes O
        as its spare under another primary run in parallel; the DELETE's
@@ -156,8 +173,7 @@ that covers it. A row whose test does not exist yet says so.
      - high
      - An ADD writes its spare only after every earlier command has its last
        write response.
-     - not built yet: rule in the interface specification, test planned for
-       the update change in the test plan
+     - Top-level test ``update_spare_reuse``.
    * - 16
      - Result credits sent in the first cycle after reset reach counters
        still held in reset and are lost, so the tenant hangs.
@@ -165,7 +181,9 @@ that covers it. A row whose test does not exist yet says so.
      - The credit port has a ready, low during reset, and a credit counts
        only when valid and ready are both high.
      - Top-level test ``reset_first_cycle`` (a credit transfer offered in the
-       first cycle after reset waits for ready and then counts).
+       first cycle after reset waits for ready and then counts). It is a
+       listed known failure for another reason: it still treats the
+       acceptance of the update command offered after reset as a fault.
    * - 17
      - A lightly loaded tenant served early from idle keeps a negative
        deficit while idle, reaches the borrowing limit after 32 lookups and
@@ -185,3 +203,144 @@ that covers it. A row whose test does not exist yet says so.
        guarantee and the contexts still charged to it.
      - Top-level test ``credit_quota`` (a guarantee lowered below
        ``CHARGED``, then another tenant's raise refused).
+   * - 19
+     - In the small build the scheduler granted a read every cycle, although
+       a read takes two R beats. The backlog moved out of the per-tenant
+       lists, where the weights apply, into the memory's R queue and the slot
+       pool. The pool ran dry, spare grants went to overflow hops, and read
+       beat shares ranged from 0.70 to 1.24 of the weight share.
+     - high
+     - Grants are paced to the R channel: one beat of grant budget a cycle,
+       ``beats_per_bucket`` beats a read, so the small build grants at most
+       one read every second cycle.
+     - Scheduler unit testbench, which checks in every cycle that the AR
+       handshakes stay within one beat a cycle, and the full beat rate in
+       its ``fairness`` and ``update`` phases; top-level tests
+       ``perf_fairness`` and ``quota_changes`` in the small build.
+   * - 20
+     - A spare grant of an overflow hop clamped the deficit at the borrowing
+       floor, so hops below the floor were free. A tenant whose primaries
+       all hop took more than its weight share.
+     - high
+     - Every grant is charged. A participant below the floor sends only its
+       hops until the pointer repays the debt, and an assertion checks that
+       the debt stays within ``(B_MAX + R) x beats_per_bucket`` beats.
+     - Scheduler unit testbench, ``hops`` phase (shares with one tenant whose
+       every primary hops from a pool of 12 slots) and ``debt`` phase (a
+       full round borrowed to the floor whose hops take the deficit below
+       it, and the largest debt against its bound).
+   * - 21
+     - A tenant under its share that came back from idle while other
+       participants were also served early waited for their whole early
+       rounds, because early grants went to the first of them after the DRR
+       pointer.
+     - high
+     - Participants served early take turns, one read each. An early grant
+       may overdraw the grant budget by one read less a beat, so pacing adds
+       no wait. The first read of a round then waits at most
+       ``beats_per_bucket`` cycles for each other participant served early.
+     - Scheduler unit testbench, ``contention`` phase (every round of an
+       idle tenant reaches ARVALID within four cycles plus that bound);
+       top-level test ``perf_latency``, a listed known failure (row 5).
+   * - 22
+     - ``perf_latency`` compared each lookup with the time from AR to the
+       last R beat seen at the ports. A read that waited in the memory's R
+       queue behind the block's own reads counted as memory latency, so the
+       test passed while the target was missed.
+     - high
+     - The test compares with the latency the memory drew for the last
+       needed read plus one cycle a beat, and prints the R channel wait as a
+       part of the excess.
+     - Top-level test ``perf_latency``, now a listed known failure in both
+       builds (row 5).
+   * - 23
+     - With a candidate every cycle and ``round_ready`` low for about 20
+       cycles, the round queue of priority select overflows, because it
+       neither holds every pending round nor holds admission. The scheduler
+       keeps ``round_ready`` high, so the top level cannot reach it.
+     - medium
+     - Not landed.
+     - Priority select unit testbench, ``prio_select_backpressure`` run
+       (long ``round_ready`` stalls at full rate), a listed known failure.
+   * - 24
+     - ``round_ready`` and the scheduler's update read ready were driven from
+       ``rst_ni``, so both followed the asynchronous reset net into the
+       handshakes of other units.
+     - medium
+     - Both come from a flop that is set in the first cycle after reset, and
+       assertions check that ``round_ready`` stays high and that no round is
+       offered while it is low.
+     - Scheduler unit testbench (outputs low in reset, ``round_ready`` high
+       after it).
+   * - 25
+     - The timing report of synthesis misses the 3,125 ps clock period at
+       the slow corner on paths through decodes of high fan-out: from the admitted context
+       number through a 512-way decode into the per-context decided flags
+       of completion, and from the admission records into the in-flight
+       counters.
+     - high
+     - Not landed.
+     - ``make synth`` of both builds, timing report.
+   * - 26
+     - The spare bucket was written with its unused entries all zero, which
+       reads as a tenant 0 entry of length 0. A later ADD into entry 1 of
+       that bucket, with a lookup whose entry half is read before the ADD's
+       entry write and whose header half after its valid-bit write, returns
+       a /0 route with next hop 0 that never existed.
+     - high
+     - Every entry of the spare other than the new one is written with the
+       unused length code 255.
+     - Top-level test ``update_spare_unused``, a listed known failure in the
+       small build, where the /0 route goes to the primary bucket instead of
+       the spare.
+   * - 27
+     - An ADD took the lowest entry with its valid bit clear. A never-written
+       zero entry, or one whose DELETE failed on the length write and still
+       holds its key, then pairs a new valid bit with old contents under a
+       torn read, and returns next hop 0 or the deleted route.
+     - high
+     - An entry is free only when its valid bit is clear and its length is
+       255. Tables must be filled with 255 before use, so a zero-filled table
+       reads as full.
+     - Top-level tests ``update_unwritten_entry`` (an all-zero entry is
+       refused as full, one with length 255 is taken) and
+       ``update_length_write_error``.
+   * - 28
+     - A command that entered the retirement queue only when its context was
+       freed could find the queue full of younger commands, while the oldest
+       still held its context and could never retire. With two contexts and
+       a queue of two, an ADD still waiting for its read, followed by a
+       command without writes and a fast ADD on another bucket, hangs the
+       engine.
+     - high
+     - A command takes its retirement entry in command order when it starts,
+       and starts only when an entry is free. The queue has ``2U`` entries.
+     - Top-level test ``update_slow_head`` (a read held for 2,000 cycles
+       ahead of ``3U`` fast commands). It is a listed known failure in the
+       large build, where a tenant's lookup read count is one below the
+       model's.
+   * - 29
+     - A bucket lock compare registered for timing missed the command
+       started in the cycle of the compare. Two commands on one bucket sent
+       back to back both held it, and the second read the bucket before the
+       first's writes.
+     - high
+     - The compare also takes in the context being started in that cycle.
+     - Top-level test ``update_same_bucket`` (two ADDs of one key in
+       consecutive cycles, the second read only after the first's last write
+       response).
+   * - 30
+     - The DELETE fence's set of undecided lookups went wrong in two ways.
+       Taken in the cycle after the earlier commands retired, it missed a
+       lookup admitted before the Bloom unit had written an earlier ADD's
+       filter word, and that lookup returned DEFAULT. Recomputed from the
+       pending lookups, or not cleared by a decision in its own cycle, it
+       waited for a lookup admitted after the turn, or forever.
+     - high
+     - The DELETE flips its tenant's fence generation only after admission
+       has had an empty cycle following the last earlier filter write, and
+       then waits for the old generation's count of undecided lookups, which
+       only falls.
+     - Top-level tests ``update_delete_fence`` and ``update_longer_add``
+       (never DEFAULT) and ``update_fence_liveness`` (every DELETE answers
+       within 2,000 cycles of the last result).

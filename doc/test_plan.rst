@@ -39,7 +39,9 @@ Top-level tests
    * - ``latency``
      - 12 cycles from request to AR and 8 from the last R beat to the result
    * - ``throughput``
-     - one lookup and one result per cycle, one AR per cycle
+     - one lookup and one result per cycle without reads, and with one read
+       per lookup at least 90% of one result per bucket's beats, so one read
+       per cycle in the large build and one every second cycle in the small
    * - ``arready_hold``
      - ARREADY held low while decided lookups have queued reads
    * - ``slot_exhaustion``
@@ -160,16 +162,25 @@ Known failures
 
 A test that fails because of a design fault stays in the list and is named,
 with its reason, in ``dv/tb/known_failures.txt``. At the time of writing
-these are ``perf_latency`` in both builds, where reads wait for the R
-channel behind the block's own reads, ``perf_fairness`` and
-``quota_changes`` in the small build, and the statistics checks of
-``random``, ``false_positive``, ``registers`` and ``statistics``, which
-need the per-tenant counters of the register file. Run against a register
-file that has the counters, these four passed in both builds. The second simulator ran
-``credit_quota``, ``quota_changes``, ``reset_first_cycle`` and
-``reset_mid_traffic`` in both builds and ``perf_latency`` in the large
-build, with the same results as the first; the other tests were run with
-the first simulator only.
+these are the following:
+
+* ``perf_latency`` in both builds, where the sparse tenant's reads wait for
+  the R channel, which the block keeps fully loaded;
+* ``update_errors``, ``update_write_errors`` and ``perf_update`` in both
+  builds, ``update_spare_unused`` in the small build and
+  ``update_slow_head`` in the large build, where the update engine departs
+  from the specification;
+* ``reset_first_cycle`` and ``reset_mid_traffic``, which still treat the
+  acceptance of the update command offered after reset as a fault.
+
+The statistics checks of ``random``, ``false_positive``, ``registers`` and
+``statistics`` pass in both builds with the register file's counters, and
+``perf_fairness`` and ``quota_changes`` pass in the small build since grants
+are paced to the R channel. On the design before the update engine and
+grant pacing, the second simulator ran ``credit_quota``, ``quota_changes``,
+``reset_first_cycle`` and ``reset_mid_traffic`` in both builds and
+``perf_latency`` in the large build, with the same results as the first. The
+other tests were run with the first simulator only.
 
 Updates
 -------
@@ -299,31 +310,66 @@ Where the specification is silent, the tests assume the following:
 Unit testbenches
 ----------------
 
-``dv/unit/`` holds self-checking testbenches of priority select (rounds,
-decisions, releases, full rate) and of the probe scheduler (issue order,
-addresses, overflow hops, slot use, DRR shares with weights 1, 4 and 16, a
-sparse tenant among backlogged ones, and a bursty light tenant).
+``dv/unit/`` holds self-checking testbenches of the probe scheduler and of
+priority select, built for both builds and run on seed 7 by ``make test``.
+Failures of a unit testbench are listed in ``dv/unit/known_failures.txt``.
 
-Planned with the update engine
-------------------------------
+The scheduler testbench models the read tracker's slot pool, the overflow
+hops and the memory's returns, and checks every AR against the requested
+reads (order, address, slot, issue report). In every cycle it also checks
+that the AR handshakes stay within one R beat a cycle, with room for the
+reads that the AR queue releases at once after a stall, and at the end that
+no deficit fell below ``-(B_MAX + R) x beats_per_bucket`` beats. Its phases
+run in this order:
 
-These tests come with the update engine, because they need its command
-stream:
+.. list-table::
+   :header-rows: 1
 
-* ADD and DELETE streams beside random lookups, every result the route
-  from before or after each overlapping update;
-* an update to the bucket a lookup is reading, and DELETE then ADD on one
-  slot with the two halves of a read served at different times;
-* ADD of a longer prefix followed by DELETE of a shorter one in another
-  bucket, with lookups filtered between the two (a result must never be
-  DEFAULT);
-* DELETE that empties an overflow bucket followed by an ADD that takes the
-  same bucket as its spare under another primary (the new route must
-  survive);
-* full bucket, spare use, overflow insert, overflow emptied and unlinked;
-* an epoch switch that renumbers the active lengths with 500 lookups in
-  flight, a switch while one tenant is out of credits, a second switch
-  during a drain, and a switch refused for an overlapping region;
-* every update error case;
-* the update throughput target.
+   * - phase
+     - stimulus
+     - checks
+   * - ``latency``
+     - lone rounds of idle tenants
+     - round to ARVALID within four cycles
+   * - ``random``
+     - random weights, backpressure, AR stalls of up to 600 cycles, hops,
+       update reads, pool limits from 2 slots
+     - every read issued once, hops ahead of primaries
+   * - ``exhaust``
+     - a pool of four slots, every primary hopping
+     - hops issued with no free slot
+   * - ``fairness``
+     - every tenant backlogged, weights 1, 4 and 16
+     - beat shares within 5% of the weights, reads at the full beat rate
+   * - ``sparse``
+     - a one-read round every 2,000 cycles against backlogged tenants
+     - its first read within four cycles
+   * - ``bursty``
+     - a weight-1 tenant in short bursts against backlogged tenants
+     - its share at most 2.5 times its weight share plus ``B_MAX`` reads
+   * - ``contention``
+     - idle tenants coming back a few cycles apart
+     - first read within four cycles plus ``beats_per_bucket`` cycles for
+       each participant served early meanwhile
+   * - ``hops``
+     - every primary of one tenant hopping, a pool of 12 slots, all
+       backlogged
+     - beat shares within 5% of the weights, hops included
+   * - ``debt``
+     - a full round of ``B_MAX`` reads from idle, every primary hopping
+     - debt below the borrowing floor, and within its bound
+   * - ``update``
+     - update reads always waiting beside backlogged tenants, update
+       weight 8
+     - the update engine's share within 5% of its weight, reads at the full
+       beat rate
 
+The priority select testbench drives candidates, issues, outcomes and sent
+results, and checks rounds, decisions and releases against its own model of
+the lookups. Its phases are mixed traffic, small budgets at full admission
+rate, a gapless candidate stream that needs ``hold_req`` bubbles, error
+ordering with returns in any order, and one candidate, outcome and result
+per cycle. The run ``prio_select_backpressure`` adds short and then long
+``round_ready`` stalls of up to 400 cycles at full rate. The scheduler never
+lowers ``round_ready`` after reset, so this run is kept apart, and it is a
+listed known failure because the round queue overflows.
