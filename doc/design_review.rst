@@ -81,7 +81,7 @@ calls it a listed known failure.
        scheduler unit testbench, ``latency``, ``sparse`` and ``contention``
        phases. Top-level test ``perf_latency`` with every other tenant
        backlogged misses the target in both builds, a listed known failure.
-       The tenant's reads reach ARVALID in time but then wait for the R
+       Most of the excess is the wait of the tenant's reads for the R
        channel, which the block keeps fully loaded. No fix has landed.
    * - 6
      - An EPOCH_SWITCH holding in-order retirement for its whole drain stops

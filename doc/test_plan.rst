@@ -40,8 +40,8 @@ Top-level tests
      - 12 cycles from request to AR and 8 from the last R beat to the result
    * - ``throughput``
      - one lookup and one result per cycle without reads, and with one read
-       per lookup at least 90% of one result per bucket's beats, so one read
-       per cycle in the large build and one every second cycle in the small
+       per lookup at least 90% of one result every ``beats_per_bucket``
+       cycles, the rate of the R channel
    * - ``arready_hold``
      - ARREADY held low while decided lookups have queued reads
    * - ``slot_exhaustion``
@@ -160,9 +160,9 @@ maximum.
 Known failures
 --------------
 
-A test that fails because of a design fault stays in the list and is named,
-with its reason, in ``dv/tb/known_failures.txt``. At the time of writing
-these are the following:
+A failing test stays in the suite and is named, with its reason, in
+``dv/tb/known_failures.txt``. At the time of writing these are the
+following:
 
 * ``perf_latency`` in both builds, where the sparse tenant's reads wait for
   the R channel, which the block keeps fully loaded;
