@@ -4,9 +4,9 @@ Test plan
 Every top-level test drives ``swl_lpm`` from the C++ testbench in
 ``dv/tb/`` against the AXI memory model and checks each result, and the
 reads it caused, against the reference model in ``dv/model/``. Each test
-runs on a fixed seed in both builds, under both simulators, with assertions
-on. ``make test`` runs the list below, and ``make test-one TEST=name
-BUILD=large`` runs one test.
+runs on a fixed seed in both builds with assertions on. ``make test`` runs
+the list below, ``make test-one TEST=name BUILD=large`` runs one test, and
+``make test-sim`` runs the list in the second simulator.
 
 Top-level tests
 ---------------
