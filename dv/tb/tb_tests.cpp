@@ -1147,31 +1147,50 @@ void test_credit_quota(Bench& b) {
 
   // Credit counter saturation. Tenant 2's counter is brought to 65,535
   // exactly, which is no overflow, and a transfer of one in the cycle of a
-  // result handshake keeps it there.
+  // result handshake keeps it there. TREADY is held high for these steps,
+  // because a handshake that misses the transfer's cycle is another case.
   b.env.tick = nullptr;
+  b.results.ready_rate = 1.0;
   const unsigned full = 2;
-  b.credits.grant(full, 65535 - b.credits.counter(full));
-  b.env.wait_until([&b] { return b.credits.idle(); }, 2000, "credit transfers");
-  b.checks.check(!b.credits.overflowed && b.credits.counter(full) == 65535, "bench counter of tenant %u at %u",
-                 full, b.credits.counter(full));
-  b.results.hold_low = true;
-  b.send(b.request(full, 0, swl::random_key(0, rng)));
-  b.env.wait_until([&b] { return b.env.pins().result_valid; }, 4000, "result held by TREADY");
+  auto fill_counter = [&b](unsigned tenant) {
+    b.credits.grant(tenant, 65535 - b.credits.counter(tenant));
+    b.env.wait_until([&b] { return b.credits.idle(); }, 2000, "credit transfers");
+    b.checks.check(!b.credits.overflowed && b.credits.counter(tenant) == 65535,
+                   "bench counter of tenant %u at %u", tenant, b.credits.counter(tenant));
+  };
+  auto hold_result = [&b, &rng](unsigned tenant) {
+    b.results.hold_low = true;
+    b.send(b.request(tenant, 0, swl::random_key(0, rng)));
+    b.env.wait_until([&b] { return b.env.pins().result_valid; }, 4000, "result held by TREADY");
+  };
+  fill_counter(full);
+  hold_result(full);
   b.results.hold_low = false;
   b.credits.push(full, 1);
+  uint64_t transfers = b.credits.transfers;
+  uint64_t received = b.results.received;
   b.env.step();
-  b.checks.check(b.credits.transfers && b.results.received && b.credits.counter(full) == 65535,
-                 "credit transfer and result handshake in one cycle, bench counter %u", b.credits.counter(full));
+  b.checks.check(b.credits.transfers == transfers + 1 && b.results.received == received + 1,
+                 "credit transfer and result handshake not in one cycle");
+  b.checks.check(!b.credits.overflowed && b.credits.counter(full) == 65535,
+                 "bench counter %u after a transfer in the cycle of a handshake", b.credits.counter(full));
   b.drain(20000);
   b.check_err_status();
 
-  // A transfer past 65,535 saturates: 250 more results must leave, where a
-  // counter that wrapped would hold 199
+  // A transfer past 65,535 saturates. No latency is given from the transfer
+  // to its error bit, so we wait for irq_o before reading ERR_TENANT. Then
+  // 250 more results must leave, where a counter that wrapped would hold 199.
+  b.write(swl::reg::kIrqMask, swl::kErrCreditOverflow, false, "IRQ_MASK");
   b.credits.push(full, 200);
   b.env.wait_until([&b] { return b.credits.idle(); }, 2000, "credit transfers");
   b.checks.check(b.credits.overflowed, "bench saw no credit saturation");
+  uint64_t transfer_cycle = b.env.cycle() - 1;
+  while (!b.env.pins().irq && b.env.cycle() - transfer_cycle < 1000) b.env.step();
+  if (b.checks.check(b.env.pins().irq, "irq_o low 1,000 cycles after a saturating credit transfer")) {
+    b.checks.note("irq_o seen %llu cycles after the saturating transfer",
+                  static_cast<unsigned long long>(b.env.cycle() - 1 - transfer_cycle));
+  }
   b.read(swl::reg::kErrTenant, full, false, "ERR_TENANT after credit overflow");
-  b.write(swl::reg::kIrqMask, swl::kErrCreditOverflow, false, "IRQ_MASK");
   b.check_err_status(swl::kErrCreditOverflow);
   b.checks.check(!b.env.pins().irq, "irq_o high after ERR_STATUS was cleared");
   uint64_t before = b.results.received;
