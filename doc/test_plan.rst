@@ -51,8 +51,10 @@ Top-level tests
      - a tenant without credits holding its whole quota admits nothing more
        while 400 lookups of the other tenants are admitted and answered,
        guarantee checks, a credit counter brought to 65,535 exactly, a
-       transfer in the cycle of a result handshake, and saturation with
-       ``CREDIT_OVERFLOW``
+       transfer in the cycle of a result handshake, a transfer one cycle
+       before the handshake that saturates the counter (then exactly 65,534
+       results leave), and saturation with ``CREDIT_OVERFLOW``, whose
+       ``ERR_TENANT`` is read once ``irq_o`` is seen
    * - ``quota_changes``
      - ``SHARED_MAX`` and ``GUARANTEE`` raised and lowered under traffic
        against the contexts a tenant without credits holds, then ``WEIGHT``

@@ -1152,6 +1152,7 @@ void test_credit_quota(Bench& b) {
   b.env.tick = nullptr;
   b.results.ready_rate = 1.0;
   const unsigned full = 2;
+  const unsigned early = 1;
   auto fill_counter = [&b](unsigned tenant) {
     b.credits.grant(tenant, 65535 - b.credits.counter(tenant));
     b.env.wait_until([&b] { return b.credits.idle(); }, 2000, "credit transfers");
@@ -1176,6 +1177,38 @@ void test_credit_quota(Bench& b) {
                  "bench counter %u after a transfer in the cycle of a handshake", b.credits.counter(full));
   b.drain(20000);
   b.check_err_status();
+
+  // A transfer of one in the cycle before the handshake saturates the
+  // counter, and the handshake then leaves 65,534. We count that out with
+  // lookups of the tenant disabled, which need no reads.
+  fill_counter(early);
+  hold_result(early);
+  b.credits.push(early, 1);
+  transfers = b.credits.transfers;
+  received = b.results.received;
+  b.env.step();
+  b.checks.check(b.credits.transfers == transfers + 1 && b.results.received == received,
+                 "credit transfer alone in its cycle");
+  b.results.hold_low = false;
+  b.env.step();
+  b.checks.check(b.results.received == received + 1, "result handshake in the cycle after the transfer");
+  b.checks.check(b.credits.overflowed && b.credits.counter(early) == 65534,
+                 "bench counter %u after a transfer in the cycle before a handshake", b.credits.counter(early));
+  b.drain(20000);
+  b.read(swl::reg::kErrTenant, early, false, "ERR_TENANT after a transfer ahead of a handshake");
+  b.check_err_status();
+  b.write(swl::reg::tenant(early, swl::reg::kTenantCtrl), b.config.tenant[early].active_bank << 1, false,
+          "TENANT_CTRL disable");
+  b.config.tenant[early].enable = false;
+  received = b.results.received;
+  for (unsigned i = 0; i < 65535; i++) b.send(b.request(early, 0, swl::random_key(0, rng)));
+  b.env.wait_until([&] { return b.results.received - received >= 65534; }, 200000,
+                   "results on a saturated counter");
+  b.env.run(500);
+  b.checks.check(b.results.received - received == 65534, "%llu results on a counter of 65,534",
+                 static_cast<unsigned long long>(b.results.received - received));
+  b.credits.push(early, 1);
+  b.drain(20000);
 
   // A transfer past 65,535 saturates. No latency is given from the transfer
   // to its error bit, so we wait for irq_o before reading ERR_TENANT. Then
