@@ -17,6 +17,8 @@ help:
 	@echo "make synth     synthesis and timing of both builds"
 	@echo "make test-sim  top-level tests in the second simulator"
 	@echo "make mutants   mutation run over the committed mutant table"
+	@echo "make formal    proofs of the common blocks, the DRR and the read tracker"
+	@echo "make model     Murphi models of the update ordering (outside CI)"
 
 # Lint
 lint: lint-verilator lint-slang
@@ -45,6 +47,8 @@ include $(SWL_ROOT)/dv/unit/unit.mk
 include $(SWL_ROOT)/dv/tb/tb.mk
 include $(SWL_ROOT)/tools/sim.mk
 include $(SWL_ROOT)/dv/mutants/mutants.mk
+include $(SWL_ROOT)/dv/formal/formal.mk
+include $(SWL_ROOT)/dv/murphi/murphi.mk
 
 # Model self-test, unit testbenches, then the top-level tests, whose closing
 # line counts every top-level check
@@ -53,6 +57,12 @@ test:
 	@$(MAKE) --no-print-directory unit-test
 	@$(MAKE) --no-print-directory tb-test
 
+# Line and branch coverage of the run that make test just made, against the gate
+.PHONY: coverage-gate
+coverage-gate:
+	@verilator_coverage --write $(BUILD_DIR)/harness/coverage.dat $(BUILD_DIR)/harness/*/cov/*.dat
+	@$(MAKE) --no-print-directory coverage-check
+
 # Continuous integration: the command named in the README
 .PHONY: ci
-ci: lint elab test mutants
+ci: lint elab test coverage-gate formal mutants
