@@ -1420,10 +1420,14 @@ void reads_from_reset(Bench& b, std::mt19937_64& rng) {
   finish_traffic(b);
   b.memory.on_ar = on_ar;
   // With the matrix at zero every key is a candidate, so the first lookup
-  // reads within the 12 cycles of an empty pipeline
-  b.checks.check(first_ar_edge > 0 && first_ar_edge <= first_edge + 12,
-                 "first read at edge %llu after reset, first lookup offered at edge %llu",
-                 static_cast<unsigned long long>(first_ar_edge), static_cast<unsigned long long>(first_edge));
+  // reads as soon as an empty pipeline allows. That is 12 cycles with a
+  // budget of at least NB and 13 with the budget of one used here, since
+  // the round then leaves two cycles after the candidates.
+  const uint64_t to_read = tc.bank[0].budget >= b.params.banks ? 12 : 13;
+  b.checks.check(first_ar_edge > 0 && first_ar_edge <= first_edge + to_read,
+                 "first read at edge %llu after reset, first lookup offered at edge %llu, limit %llu",
+                 static_cast<unsigned long long>(first_ar_edge), static_cast<unsigned long long>(first_edge),
+                 static_cast<unsigned long long>(to_read));
   b.checks.note("lookups from edge %llu after reset, first read at edge %llu, %llu reads up to edge %llu",
                 static_cast<unsigned long long>(first_edge), static_cast<unsigned long long>(first_ar_edge),
                 static_cast<unsigned long long>(b.memory.ar_count),
