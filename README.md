@@ -96,7 +96,7 @@ Which tool runs each step, and every tool-specific command, is in `tools/`
 | read-beat shares, weights 1, 4 and 16, all tenants backlogged | within 5% | within 0.1%, scheduler alone | `make test` (probe scheduler unit testbench) |
 | lookups per cycle, 16 tenants backlogged, memory 200 to 400 cycles | 90% of the memory bound | 0.455 at a bound of 0.455 (large), 0.254 at 0.254 (small) | `make test` (`perf_throughput`) |
 | read-beat share over weight share, 100,000 cycles, equal, unequal and fault-loaded | 0.95 to 1.05 | 1.000 in every run (large); 0.69 to 1.25 (small) | `make test` (`perf_fairness`) |
-| lookup of a tenant under its share, cycles past its memory latency | at most 24 | worst 25, 99th percentile 24 (large); worst 30 (small) | `make test` (`perf_latency`) |
+| lookup of a tenant under its share, cycles past its memory latency | at most 24 | worst 174, median 34 (large), worst 203, median 54 (small) | `make test` (`perf_latency`) |
 | line and branch coverage, top-level tests | 90% | 98% of lines, 95% of branches, both builds merged | `make coverage` |
 | timing at 3,125 ps, slow corner, layout estimate | met | met with 6 ps (large) and 50 ps (small) to spare | `make synth` |
 | timing at 3,125 ps, slow corner, timing report | met | worst slack -1,476 ps (large) and -686 ps (small) | `make synth` |
@@ -112,10 +112,13 @@ Which tool runs each step, and every tool-specific command, is in `tools/`
 - The per-tenant statistics counters are not built. Their address space is
   reserved and returns PSLVERR.
 - The latency target is missed: a lookup of a tenant under its share
-  finishes up to 25 cycles (large) and 30 cycles (small) after its memory
-  latency, against 24. The time is lost between the request and AR, which
-  takes up to 17 (large) and 22 (small) cycles against 12 plus 4 for
-  arbitration. `perf_latency` is listed in `dv/tb/known_failures.txt`.
+  finishes up to 174 cycles (large) and 203 cycles (small) after the memory
+  latency of its last needed read, against 24, with medians of 34 and 54.
+  Most of the time is spent by the read waiting for the R channel, which the
+  block's own reads keep fully loaded, for up to 154 (large) and 174 (small)
+  cycles. Request to AR takes up to 18 (large) and 26 (small) cycles against
+  12 plus 4 for arbitration. `perf_latency` is listed in
+  `dv/tb/known_failures.txt`.
 - The fairness target is missed in the small build: read-beat shares range
   from 0.69 to 1.25 of the weight share, the tenant with four times the
   false positives and linked buckets taking the most. The large build meets
