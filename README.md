@@ -94,8 +94,8 @@ Which tool runs each step, and every tool-specific command, is in `tools/`
 | lookups admitted and results sent per cycle, no reads | 1 | 1.000, both builds | `make test` (`throughput`) |
 | results per cycle, one read each, zero-latency memory | 1 (large), 0.5 (small) | 0.987 (large), 0.500 (small) | `make test` (`throughput`) |
 | read-beat shares, weights 1, 4 and 16, all tenants backlogged | within 5% | within 0.1%, scheduler alone | `make test` (probe scheduler unit testbench) |
-| lookups per cycle, 16 tenants backlogged, memory 200 to 400 cycles | 90% of the memory bound | 0.455 at a bound of 0.455 (large), 0.254 at 0.254 (small) | `make test` (`perf_throughput`) |
-| read-beat share over weight share, 100,000 cycles, equal, unequal and fault-loaded | 0.95 to 1.05 | 1.000 in every run (large); 0.69 to 1.25 (small) | `make test` (`perf_fairness`) |
+| lookups per cycle, 16 tenants backlogged, memory 200 to 400 cycles | 90% of the memory bound | 0.455 at a bound of 0.455 (large), 0.262 at 0.262 (small) | `make test` (`perf_throughput`) |
+| read-beat share over weight share, 100,000 cycles, equal, unequal and fault-loaded | 0.95 to 1.05 | 0.998 to 1.000 (large), 1.000 (small) | `make test` (`perf_fairness`) |
 | lookup of a tenant under its share, cycles past its memory latency | at most 24 | worst 174, median 34 (large), worst 203, median 54 (small) | `make test` (`perf_latency`) |
 | line and branch coverage, top-level tests | 90% | 98% of lines, 95% of branches, both builds merged | `make coverage` |
 | timing at 3,125 ps, slow corner, layout estimate | met | met with 6 ps (large) and 50 ps (small) to spare | `make synth` |
@@ -118,11 +118,6 @@ Which tool runs each step, and every tool-specific command, is in `tools/`
   block's own reads keep fully loaded, for up to 154 (large) and 174 (small)
   cycles. Request to AR takes up to 18 (large) and 26 (small) cycles against
   12 plus 4 for arbitration. `perf_latency` is listed in
-  `dv/tb/known_failures.txt`.
-- The fairness target is missed in the small build: read-beat shares range
-  from 0.69 to 1.25 of the weight share, the tenant with four times the
-  false positives and linked buckets taking the most. The large build meets
-  it. `perf_fairness` of the small build is listed in
   `dv/tb/known_failures.txt`.
 - The update target is not measured, since the update engine is not built.
 - The fixed latencies are exactly at their limits (12 and 8 cycles), so no
