@@ -159,30 +159,47 @@ R beat, which is the occupancy of the read slot pool seen at the ports, and
 the reads that are due and wait for the R channel, each as mean and
 maximum.
 
+The memory model keeps every read whose drawn latency has passed, and whose
+two halves have been taken from the memory image, in one pool of due reads.
+Each cycle it presents one beat of a read picked at random from that pool.
+In the small build the two beats of a read are picked separately, so beats
+of different reads interleave. Random order is legal AXI, because reads of
+different IDs may return in any order, and it exercises the read tracker's
+reordering. As a model of how long a read waits it is harsh, though. A due
+read is picked with a chance of one in the pool size each cycle, so its wait
+has a long tail and no bound, where a real memory returns finished reads
+about in the order in which they finish. Serving the due reads oldest-due
+first would therefore be the fairer model for ``perf_latency``. It would not
+meet the target either, because the block issues reads as fast as the R
+channel returns them and about 20 due reads wait in either order, while only
+4 of the 24 cycles are left for waiting. Oldest-due first shortens the tail
+of the wait and lengthens its middle. Every test keeps the random order.
+
 Known failures
 --------------
 
 A failing test stays in the suite and is named, with its reason, in
 ``dv/tb/known_failures.txt``. At the time of writing these are the
-following:
+following, in both builds:
 
-* ``perf_latency`` in both builds, where the sparse tenant's reads wait for
-  the R channel, which the block keeps fully loaded;
-* ``update_errors``, ``update_write_errors`` and ``perf_update`` in both
-  builds, ``update_spare_unused`` in the small build and
-  ``update_slow_head`` in the large build, where the update engine departs
-  from the specification;
-* ``reset_first_cycle`` and ``reset_mid_traffic``, which still treat the
-  acceptance of the update command offered after reset as a fault.
+* ``credit_quota``, where a credit transfer that saturates the counter one
+  cycle before a result handshake of its tenant is counted together with
+  the handshake, so ``CREDIT_OVERFLOW`` is not set and one result too many
+  leaves;
+* ``perf_latency``, where the sparse tenant's reads wait for the R channel,
+  which the block keeps fully loaded;
+* ``perf_update``, where the update engine answers fewer commands than one
+  per 64 lookups.
 
 The statistics checks of ``random``, ``false_positive``, ``registers`` and
 ``statistics`` pass in both builds with the register file's counters, and
 ``perf_fairness`` and ``quota_changes`` pass in the small build since grants
 are paced to the R channel. On the design before the update engine and
-grant pacing, the second simulator ran ``credit_quota``, ``quota_changes``,
+grant pacing, the second simulator ran ``quota_changes``,
 ``reset_first_cycle`` and ``reset_mid_traffic`` in both builds and
-``perf_latency`` in the large build, with the same results as the first. The
-other tests were run with the first simulator only.
+``perf_latency`` in the large build, with the same results as the first.
+The present results, and every other test, come from the first simulator
+only.
 
 Updates
 -------
