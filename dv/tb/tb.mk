@@ -23,7 +23,7 @@ TB_SIM_FLAGS = --cc --exe --build --assert --x-assign unique --x-initial unique 
   -CFLAGS "-std=c++17 -O1 -DTB_BUILD=$(TB_NUMBER_$(1)) -I$(TB_DIR) -I$(SWL_ROOT)/dv/model" \
   $(TB_SRCS) $(TB_MODEL_SRCS) -o harness
 
-TB_COVERAGE_FLAGS := --coverage-line
+TB_COVERAGE_FLAGS := --coverage-line --coverage-user
 
 TB_BINARIES := $(foreach b,$(TB_BUILDS),$(TB_OUT)/$(b)/harness)
 
