@@ -9,7 +9,7 @@ FORMAL_JOBS ?= 2
 # Each proof is FILE:TASK, with TASK empty for a file without tasks. ABC can
 # hang without a terminal when TMPDIR is a long path, so the proofs use /tmp.
 FORMAL_PROOFS := free_list: fifo:depth3 fifo:depth4 rr_arb:n4 rr_arb:n5 drr:beats1 drr:beats2 \
-  read_tracker:beats1 read_tracker:beats2 read_tracker:reach
+  read_tracker:beats1 read_tracker:beats2 read_tracker:reach update:order update:reach
 FORMAL_NAME = $(if $(word 2,$(subst :, ,$(1))),$(subst :,_,$(1)),$(subst :,,$(1)))
 FORMAL_STAMPS := $(foreach p,$(FORMAL_PROOFS),$(FORMAL_OUT)/$(call FORMAL_NAME,$(p)).status)
 

@@ -25,6 +25,13 @@ prep -top swl_probe_sched_drr_formal
 ../../../rtl/common/swl_ram_1r1w.sv
 ../../../rtl/units/swl_read_tracker_compare.sv
 ../../../rtl/units/swl_read_tracker.sv
+../../../rtl/units/swl_update_arb.sv
+../../../rtl/units/swl_update_check.sv
+../../../rtl/units/swl_update_fence.sv
+../../../rtl/units/swl_update_write.sv
+../../../rtl/units/swl_update_retire.sv
+../../../rtl/units/swl_update_ctx.sv
+../../../rtl/units/swl_update.sv
 ../swl_formal.svh
 ../props/swl_free_list_props.sv
 ../props/swl_fifo_props.sv
@@ -32,6 +39,7 @@ prep -top swl_probe_sched_drr_formal
 ../props/swl_rr_arb_props.sv
 ../props/swl_probe_sched_drr_props.sv
 ../props/swl_read_tracker_props.sv
+../props/swl_update_props.sv
 ../props/swl_props_bind.sv
 props.f
 swl_probe_sched_drr_formal.sv

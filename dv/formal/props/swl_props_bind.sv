@@ -18,3 +18,4 @@ bind swl_read_tracker swl_read_tracker_props #(
     .list_out_id(u_free_list.out_id_q),
     .*
 );
+bind swl_update swl_update_props #(.Cfg(Cfg)) u_update_props (.*);
