@@ -307,8 +307,9 @@ sparse tenant among backlogged ones, and a bursty light tenant).
 Formal proofs
 -------------
 
-We prove the common blocks, the deficit round robin of the probe scheduler
-and the read tracker in SymbiYosys at small sizes. The properties of each
+We prove the common blocks, the deficit round robin of the probe scheduler,
+the read tracker and the response order of the update engine in SymbiYosys
+at small sizes. The properties of each
 block sit in a property module in ``dv/formal/props/`` that is bound into
 every instance of the block. The proof reads them with ``FORMAL`` defined, as
 clocked assertions of one expression, and the simulator reads the same
@@ -354,6 +355,13 @@ in simulation, it is asserted, so the real neighbours are held to it.
        is held, and the free list properties hold inside the tracker.
      - k-induction at depth 4, unbounded. A cover run of 16 cycles reaches a
        hop that returns and releases its slot, and a slot taken twice.
+   * - ``swl_update``, 16 update contexts (the fewest its arbiters take), 2
+       tenants, no lookups
+     - Every response answers an accepted command, in command order, with
+       its tag and tenant, and stays steady until it is taken.
+     - BMC, bounded at 10 cycles, which covers commands answered without a
+       bucket write. A cover run reaches an ADD answered after its bucket
+       write in 16 cycles.
 
 The assumptions are the ones the neighbours of each block keep:
 
@@ -366,19 +374,26 @@ The assumptions are the ones the neighbours of each block keep:
   per slot it holds. The memory returns beats only for a slot whose primary
   or hop is outstanding, and in the small build the first beat of a bucket
   before its last.
+* The update engine gets read data only for a context whose read was
+  issued, a write response only for a context whose address and last data
+  beat were sent, and one epoch response per request. Its lookup inputs stay
+  idle in the proof, so a DELETE never waits for lookups there.
 
 ``make formal`` runs every proof and fails on any result but a pass, so an
 undecided induction, an unreached cover or a time-out (ten minutes per proof)
-fails too. The whole run takes three to five minutes on two cores, most of it
-in the free list and read tracker proofs. It then runs the property modules
+fails too. The whole run takes about six minutes on two cores, most of it
+in the free list, read tracker and update engine proofs. It then runs the property modules
 of the common blocks and of the round robin in the simulator on random
 traffic at the proof sizes, with a reset every 20,011 cycles (``make
 formal-sim`` runs this part alone). The top-level tests of both builds were also run with
 ``dv/formal/props/props.f`` added to the harness build, and no property
 failed.
 
-A bound on how long one tenant's hop waits and the ordering rules of the
-update engine are not proved. The hop wait bound does not hold at the
+The update engine's response order is proved only to 10 cycles, because
+the bounded run slows to about a minute a cycle there, and its per-bucket
+serialization and publishing order are not proved at all.
+
+No bound is proved on how long one tenant's hop waits, and none holds at the
 interface of the round robin alone. While the pointer rests on a participant
 that waits for a tracker slot, spare grants go to the first eligible
 participant after the pointer, so a participant with a new hop every cycle
