@@ -46,11 +46,15 @@ module swl_prio_select
   localparam int unsigned CtxIdxW = $clog2(C);
   localparam int unsigned TenantIdxW = (T > 1) ? $clog2(T) : 1;
   localparam int unsigned CountW = $clog2(NB + 1);
-  // A queued round's bubble reaches us about eight cycles after the round was
-  // queued (admission, hash and Bloom), and each queued round has its own
-  // bubble on the way, so with round_ready high the queue holds at most about
-  // eight rounds. Sixteen leaves room for short drops of round_ready.
+  localparam int unsigned ColumnW = 5;
+  localparam int unsigned Columns = 1 << ColumnW;
+  localparam int unsigned Rows = C / Columns;
+  localparam int unsigned RowW = $clog2(Rows);
+  // Arrivals that meet a stalled round port wait in this queue. Admission is
+  // held off once it reaches Depth - FrontCycles - 1 entries, with
+  // FrontCycles counted from an admission to a late first round.
   localparam int unsigned RoundQueueDepth = 16;
+  localparam int unsigned FrontCycles = 7;
 
   typedef logic [NB-1:0] vec_t;
   typedef logic [CountW-1:0] count_t;
@@ -111,6 +115,21 @@ module swl_prio_select
     return region;
   endfunction
 
+  // One flag out of C, read as an AND-OR over a row and column decode of the
+  // index. A mux tree would load each index bit with hundreds of cells.
+  function automatic logic flag_read(logic [C-1:0] flags, ctx_idx_t index);
+    logic [Columns-1:0] column;
+    logic [Rows-1:0] row_hit;
+    for (int unsigned c = 0; c < Columns; c++) begin
+      column[c] = (index[ColumnW-1:0] == ColumnW'(c));
+    end
+    for (int unsigned r = 0; r < Rows; r++) begin
+      row_hit[r] = ((flags[r*Columns+:Columns] & column) != '0) &&
+          (index[CtxIdxW-1:ColumnW] == RowW'(r));
+    end
+    return row_hit != '0;
+  endfunction
+
   // Number of slots in a region, which always starts at slot 0
   function automatic count_t region_end(vec_t region);
     vec_t   last;
@@ -131,7 +150,6 @@ module swl_prio_select
   vec_t arrival_cand;
   logic arrival_reads;
   logic arrival_decide;
-  vec_t arrival_region;
   vec_t arrival_slots;
   round_req_t arrival_round;
   cand_entry_t arrival_entry;
@@ -176,6 +194,8 @@ module swl_prio_select
   logic [C-1:0] sent_q;
   logic [C-1:0] sent_d;
   ctx_idx_t sent_idx;
+  logic fresh_now;
+  logic idle_now;
 
   logic [1:0] release_valid_q;
   ctx_t [1:0] release_ctx_q;
@@ -193,23 +213,85 @@ module swl_prio_select
     end
   end
 
-  assign arrival_region = round_region(arrival_cand, arrival_budget);
-  assign arrival_slots  = arrival_cand & arrival_region;
+  // A budget of at least NB makes every candidate part of the first round,
+  // which then leaves straight from the arrival. A smaller budget needs the
+  // prefix count, which gets a cycle of its own, and every arrival behind it
+  // without a gap takes the same extra cycle so that rounds keep their order
+  // and one round per cycle still leaves.
+  logic [T-1:0][1:0] whole_q;
+  logic arrival_whole;
+  logic arrival_late;
+  logic late_valid_q;
+  logic late_route_q;
+  vec_t late_cand_q;
+  budget_t late_budget_q;
+  round_req_t late_round_q;
+  vec_t late_region;
+  logic round_arrival_valid;
+  round_req_t round_arrival;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      whole_q <= '0;
+    end else begin
+      for (int unsigned t = 0; t < T; t++) begin
+        for (int unsigned b = 0; b < 2; b++) begin
+          whole_q[t][b] <= (budget_i[t][b] >= budget_t'(NB));
+        end
+      end
+    end
+  end
+
+  assign arrival_whole = whole_q[cand_i.tenant[TenantIdxW-1:0]][cand_i.bank];
+  assign arrival_late  = !arrival_whole || late_route_q;
 
   always_comb begin
     arrival_round.ctx = cand_i.ctx;
     arrival_round.tenant = cand_i.tenant;
     arrival_round.family = cand_i.family;
     arrival_round.bank = cand_i.bank;
-    arrival_round.slots = slot_vec_t'(arrival_slots);
+    arrival_round.slots = slot_vec_t'(arrival_cand);
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      late_valid_q <= 1'b0;
+      late_route_q <= 1'b0;
+    end else begin
+      late_valid_q <= arrival_reads;
+      late_route_q <= arrival_reads && arrival_late;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (arrival_reads) begin
+      late_cand_q   <= arrival_cand;
+      late_budget_q <= arrival_budget;
+      late_round_q  <= arrival_round;
+    end
+  end
+
+  // Late stage: the first round of a late arrival and the candidate entry of
+  // every arrival with reads
+  assign late_region   = round_region(late_cand_q, late_budget_q);
+  assign arrival_slots = late_cand_q & late_region;
+
   always_comb begin
-    arrival_entry.cand = arrival_cand;
-    arrival_entry.frontier = region_end(arrival_region);
-    arrival_entry.budget = arrival_budget;
-    arrival_entry.family = cand_i.family;
-    arrival_entry.bank = cand_i.bank;
+    round_arrival = late_round_q;
+    round_arrival.slots = slot_vec_t'(arrival_slots);
+    if (!late_route_q) begin
+      round_arrival = arrival_round;
+    end
+  end
+
+  assign round_arrival_valid = late_route_q || (arrival_reads && !arrival_late);
+
+  always_comb begin
+    arrival_entry.cand = late_cand_q;
+    arrival_entry.frontier = region_end(late_region);
+    arrival_entry.budget = late_budget_q;
+    arrival_entry.family = late_round_q.family;
+    arrival_entry.bank = late_round_q.bank;
   end
 
   swl_ram_1r1w #(
@@ -217,8 +299,8 @@ module swl_prio_select
       .Width($bits(cand_entry_t))
   ) u_cand_ram (
       .clk_i(clk_i),
-      .we_i(arrival_reads),
-      .waddr_i(arrival_idx),
+      .we_i(late_valid_q),
+      .waddr_i(late_round_q.ctx[CtxIdxW-1:0]),
       .wdata_i(arrival_entry),
       .re_i(outcome_valid_i),
       .raddr_i(outcome_idx),
@@ -250,7 +332,7 @@ module swl_prio_select
     end else begin
       s1_valid_q <= outcome_valid_i;
       if (outcome_valid_i) begin
-        s1_fresh_q   <= fresh_q[outcome_idx];
+        s1_fresh_q   <= fresh_now;
         s1_forward_q <= s1_valid_q && (s1_q.ctx == outcome_i.ctx);
       end
     end
@@ -373,12 +455,14 @@ module swl_prio_select
   end
 
   swl_prio_select_rounds #(
-      .Depth(RoundQueueDepth)
+      .Cfg(Cfg),
+      .Depth(RoundQueueDepth),
+      .FrontCycles(FrontCycles)
   ) u_rounds (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .arrival_valid_i(arrival_reads),
-      .arrival_i(arrival_round),
+      .arrival_valid_i(round_arrival_valid),
+      .arrival_i(round_arrival),
       .next_valid_i(next_valid_q),
       .next_i(next_q),
       .round_valid_o(round_valid_o),
@@ -387,25 +471,90 @@ module swl_prio_select
       .hold_req_o(hold_req_o)
   );
 
-  // Flags. Arrival, stage 1 and the sent pulse never name the same context
-  // in one cycle.
+  // Flags. Every write lands one cycle late from a registered row and column
+  // decode, so that no flop drives all the flags, and the three reads bypass
+  // the write still on its way. Arrival, stage 1 and the sent pulse never name
+  // the same context in one cycle.
+  logic [Rows-1:0] arrival_reads_row_q;
+  logic [Rows-1:0] arrival_none_row_q;
+  logic [Columns-1:0] arrival_column_q;
+  logic [Rows-1:0] s1_idle_row_q;
+  logic [Rows-1:0] s1_busy_row_q;
+  logic [Columns-1:0] s1_column_q;
+  logic [Rows-1:0] sent_row_q;
+  logic [Columns-1:0] sent_column_q;
+  logic s1_write_q;
+  ctx_idx_t s1_write_idx_q;
+  logic s1_write_idle_q;
+  logic sent_write_q;
+  ctx_idx_t sent_write_idx_q;
+
   assign sent_idx = sent_ctx_i[CtxIdxW-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arrival_reads_row_q <= '0;
+      arrival_none_row_q <= '0;
+      arrival_column_q <= '0;
+      s1_idle_row_q <= '0;
+      s1_busy_row_q <= '0;
+      s1_column_q <= '0;
+      sent_row_q <= '0;
+      sent_column_q <= '0;
+      s1_write_q <= 1'b0;
+      s1_write_idx_q <= '0;
+      s1_write_idle_q <= 1'b0;
+      sent_write_q <= 1'b0;
+      sent_write_idx_q <= '0;
+    end else begin
+      for (int unsigned r = 0; r < Rows; r++) begin
+        arrival_reads_row_q[r] <= arrival_reads && (arrival_idx[CtxIdxW-1:ColumnW] == RowW'(r));
+        arrival_none_row_q[r] <= arrival_decide && (arrival_idx[CtxIdxW-1:ColumnW] == RowW'(r));
+        s1_idle_row_q[r] <= s1_valid_q && idle && (s1_idx[CtxIdxW-1:ColumnW] == RowW'(r));
+        s1_busy_row_q[r] <= s1_valid_q && !idle && (s1_idx[CtxIdxW-1:ColumnW] == RowW'(r));
+        sent_row_q[r] <= sent_valid_i && (sent_idx[CtxIdxW-1:ColumnW] == RowW'(r));
+      end
+      for (int unsigned c = 0; c < Columns; c++) begin
+        arrival_column_q[c] <= (arrival_idx[ColumnW-1:0] == ColumnW'(c));
+        s1_column_q[c] <= (s1_idx[ColumnW-1:0] == ColumnW'(c));
+        sent_column_q[c] <= (sent_idx[ColumnW-1:0] == ColumnW'(c));
+      end
+      s1_write_q <= s1_valid_q;
+      s1_write_idx_q <= s1_idx;
+      s1_write_idle_q <= idle;
+      sent_write_q <= sent_valid_i;
+      sent_write_idx_q <= sent_idx;
+    end
+  end
 
   always_comb begin
     fresh_d = fresh_q;
     idle_d  = idle_q;
     sent_d  = sent_q;
-    if (cand_valid_i) begin
-      fresh_d[arrival_idx] = arrival_reads;
-      idle_d[arrival_idx]  = !arrival_reads;
-      sent_d[arrival_idx]  = 1'b0;
-    end
-    if (s1_valid_q) begin
-      fresh_d[s1_idx] = 1'b0;
-      idle_d[s1_idx]  = idle;
-    end
-    if (sent_valid_i) begin
-      sent_d[sent_idx] = 1'b1;
+    for (int unsigned r = 0; r < Rows; r++) begin
+      for (int unsigned c = 0; c < Columns; c++) begin
+        if (arrival_column_q[c] && arrival_reads_row_q[r]) begin
+          fresh_d[r*Columns+c] = 1'b1;
+          idle_d[r*Columns+c]  = 1'b0;
+          sent_d[r*Columns+c]  = 1'b0;
+        end
+        if (arrival_column_q[c] && arrival_none_row_q[r]) begin
+          fresh_d[r*Columns+c] = 1'b0;
+          idle_d[r*Columns+c]  = 1'b1;
+          sent_d[r*Columns+c]  = 1'b0;
+        end
+        if (s1_column_q[c] && s1_idle_row_q[r]) begin
+          fresh_d[r*Columns+c] = 1'b0;
+          idle_d[r*Columns+c]  = 1'b1;
+        end
+        if (s1_column_q[c] && s1_busy_row_q[r]) begin
+          fresh_d[r*Columns+c] = 1'b0;
+          idle_d[r*Columns+c]  = 1'b0;
+        end
+        if (sent_column_q[c] && sent_row_q[r]) begin
+          sent_d[r*Columns+c] = 1'b1;
+        end
+      end
     end
   end
 
@@ -421,15 +570,26 @@ module swl_prio_select
     end
   end
 
+  // Reads with the write still on its way. An arrival is never followed by
+  // an outcome or a sent pulse of its context in the next cycle.
+  assign fresh_now = flag_read(
+      fresh_q, outcome_idx
+  ) && !(s1_write_q && (s1_write_idx_q == outcome_idx));
+  assign idle_now = (s1_write_q && (s1_write_idx_q == sent_idx)) ? s1_write_idle_q : flag_read(
+      idle_q, sent_idx
+  );
+
   // Releases. A sent pulse in the same cycle as the last outcome is seen by
   // stage 1 only, so port 1 releases that context and port 0 does not.
-  assign sent_seen = sent_q[s1_idx] || (sent_valid_i && (sent_ctx_i == s1_q.ctx));
+  assign sent_seen = flag_read(
+      sent_q, s1_idx
+  ) || (sent_write_q && (sent_write_idx_q == s1_idx)) || (sent_valid_i && (sent_ctx_i == s1_q.ctx));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       release_valid_q <= '0;
     end else begin
-      release_valid_q[0] <= sent_valid_i && idle_q[sent_idx];
+      release_valid_q[0] <= sent_valid_i && idle_now;
       release_valid_q[1] <= s1_valid_q && idle && sent_seen;
     end
   end

@@ -16,6 +16,8 @@ module tb_swl_prio_select #(
   localparam int DrainLimit = 20000;
   localparam int CandDecisionLimit = 16;
   localparam int StallMax = 16;
+  // Arrivals that meet a stalled round port wait inside the unit, at most this many
+  localparam int WaitingMax = 16;
   localparam string Name = "prio_select";
 
   // DUT
@@ -81,6 +83,7 @@ module tb_swl_prio_select #(
     nexthop_t nexthop[MaxBanks];
     bit hop[MaxBanks];
     int cand_cycle;
+    int round_delay;
     bit at_cand;
     int rounds_done;
     bit round_due;
@@ -155,11 +158,18 @@ module tb_swl_prio_select #(
   read_t sent_pool[$];
   int due_rounds;
   int strict_ctx = -1;
+  int strict_wait;
+  bit late_prev;
+  bit late_arrival;
+  bit arriving;
   int stall_left;
 
   // Coverage and accounting
   int hold_pulses;
   int rounds_needing_bubble;
+  int stall_pulses;
+  int waiting_arrivals;
+  int most_waiting;
   int further_rounds;
   int dual_releases;
   int early_sent;
@@ -407,14 +417,44 @@ module tb_swl_prio_select #(
       check(round_valid && round == prev_round, "round held until ready",
             $sformatf("ctx %0d round dropped or changed", prev_round.ctx));
     end
-    if (strict_ctx >= 0) begin
+    if (strict_ctx >= 0 && --strict_wait == 0) begin
       check(round_valid && int'(round.ctx) == strict_ctx, "round latency",
-            $sformatf("ctx %0d: cand in cycle %0d, no round in the next cycle", strict_ctx, cycle - 1));
+            $sformatf("ctx %0d: cand in cycle %0d, no round %0d cycles later", strict_ctx,
+                      cycle - held[strict_ctx].round_delay, held[strict_ctx].round_delay));
       strict_ctx = -1;
     end
-    if (round_valid && !(prev_round_valid && !prev_round_ready)) begin
+    if (round_valid && !(prev_round_valid && !prev_round_ready) && ph.stall_pct == 0) begin
       l = held[round.ctx];
-      if (!(l != null && l.rounds_done == 0 && cycle == l.cand_cycle + 1)) rounds_needing_bubble++;
+      if (!(l != null && l.rounds_done == 0 && cycle == l.cand_cycle + l.round_delay)) begin
+        rounds_needing_bubble++;
+      end
+    end
+
+    // A first round leaves one cycle after its cand, or two with a budget
+    // below NB and behind such a lookup without a gap
+    arriving = late_arrival;
+    late_arrival = 1'b0;
+    if (cand_valid) begin
+      l = held[cand.ctx];
+      l.round_delay = (l.round_due && (l.budget < NB || late_prev)) ? 2 : 1;
+      late_prev = l.round_due && l.round_delay == 2;
+      if (l.round_due && l.round_delay == 1) arriving = 1'b1;
+      late_arrival = late_prev;
+    end else begin
+      late_prev = 1'b0;
+    end
+
+    // Waiting arrivals: a first round that reaches a stalled port waits, and
+    // one leaves in each free cycle without a first round arriving
+    if (arriving) begin
+      if (round_valid && !round_ready) waiting_arrivals++;
+    end else if (!(round_valid && !round_ready) && waiting_arrivals > 0) begin
+      waiting_arrivals--;
+    end
+    if (waiting_arrivals > most_waiting) most_waiting = waiting_arrivals;
+    if (arriving) begin
+      check(waiting_arrivals <= WaitingMax, "admission held before the round queue fills",
+            $sformatf("%0d arrivals waiting behind a stalled round port", waiting_arrivals));
     end
     if (round_valid && round_ready) accept_round();
 
@@ -453,11 +493,17 @@ module tb_swl_prio_select #(
     // Strict round latency applies only when no other round waits
     if (cand_valid) begin
       l = held[cand.ctx];
-      if (l.round_due && due_rounds == 1) strict_ctx = l.ctx;
+      if (l.round_due && due_rounds == 1) begin
+        strict_ctx = l.ctx;
+        strict_wait = l.round_delay;
+      end
     end
 
+    // Under long round stalls hold_req also keeps admission stopped, so those
+    // pulses are counted apart from the ones for queued rounds
     if (hold_req) begin
-      hold_pulses++;
+      if (ph.stall_pct == 0) hold_pulses++;
+      else stall_pulses++;
       bubbles++;
     end
 
@@ -606,6 +652,8 @@ module tb_swl_prio_select #(
     void'($value$plusargs("name=%s", name));
     $display("hold_req pulses %0d, rounds needing a free cycle %0d, further rounds %0d",
              hold_pulses, rounds_needing_bubble, further_rounds);
+    $display("hold_req pulses under long round stalls %0d, most arrivals waiting %0d",
+             stall_pulses, most_waiting);
     $display("dual releases %0d, sent before the last outcome %0d", dual_releases, early_sent);
     $display("errors with a longer candidate pending %0d", error_after_longer_pending);
     $display("largest decision latency %0d after an outcome, %0d after a cand without reads",
