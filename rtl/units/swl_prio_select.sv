@@ -58,6 +58,7 @@ module swl_prio_select
 
   typedef logic [NB-1:0] vec_t;
   typedef logic [CountW-1:0] count_t;
+  typedef logic [NB-1:0][CountW-1:0] sums_t;
   typedef logic [CtxIdxW-1:0] ctx_idx_t;
 
   // Written at arrival. Slots below `frontier` form the first round.
@@ -69,10 +70,11 @@ module swl_prio_select
     logic bank;
   } cand_entry_t;
 
-  // Written by outcome processing. Slots below `frontier` have been requested.
+  // Written by outcome processing. Once a further round has been requested,
+  // the frontier is read from the frontier RAM instead of the entry.
   typedef struct packed {
     vec_t resolved;
-    count_t frontier;
+    logic advanced;
     logic decided;
     logic best_valid;
     logic best_error;
@@ -94,12 +96,9 @@ module swl_prio_select
     return mask;
   endfunction
 
-  // Slots up to and including the budget-th set bit of vec, or every slot
-  // when vec has fewer. A prefix popcount in log2(NB) levels keeps this
-  // inside one stage.
-  function automatic vec_t round_region(vec_t vec, budget_t budget);
-    count_t [NB-1:0] sum;
-    vec_t region;
+  // Set bits of vec up to and including each slot, in log2(NB) levels
+  function automatic sums_t prefix_count(vec_t vec);
+    sums_t sum;
     for (int unsigned j = 0; j < NB; j++) begin
       sum[j] = count_t'(vec[j]);
     end
@@ -108,6 +107,13 @@ module swl_prio_select
         sum[j] = sum[j] + sum[j-span];
       end
     end
+    return sum;
+  endfunction
+
+  // Slots up to and including the budget-th set bit of a vector, or every
+  // slot when it has fewer, from the vector's prefix count
+  function automatic vec_t round_region(sums_t sum, budget_t budget);
+    vec_t region;
     region[0] = 1'b1;
     for (int unsigned j = 1; j < NB; j++) begin
       region[j] = (BudgetW'(sum[j-1]) < budget);
@@ -133,15 +139,15 @@ module swl_prio_select
   // Number of slots in a region, which always starts at slot 0
   function automatic count_t region_end(vec_t region);
     vec_t   last;
-    count_t frontier;
-    last = region & ~(region >> 1);
-    frontier = '0;
+    count_t count;
+    last  = region & ~(region >> 1);
+    count = '0;
     for (int unsigned j = 0; j < NB; j++) begin
       if (last[j]) begin
-        frontier |= count_t'(j + 1);
+        count |= count_t'(j + 1);
       end
     end
-    return frontier;
+    return count;
   endfunction
 
   // Arrival
@@ -178,9 +184,9 @@ module swl_prio_select
   logic round_done;
   logic trigger;
   logic idle;
+  count_t frontier_rdata;
+  count_t frontier;
   vec_t remaining;
-  vec_t next_region;
-  vec_t next_slots;
   logic sent_seen;
   decision_t s1_decision;
   logic next_valid_q;
@@ -215,15 +221,17 @@ module swl_prio_select
 
   // A budget of at least NB makes every candidate part of the first round,
   // which then leaves straight from the arrival. A smaller budget needs the
-  // prefix count, which gets a cycle of its own, and every arrival behind it
+  // region, which gets a cycle of its own, and every arrival behind it
   // without a gap takes the same extra cycle so that rounds keep their order
-  // and one round per cycle still leaves.
+  // and one round per cycle still leaves. The prefix count is made in the
+  // arrival cycle, which has nothing else on the vector.
   logic [T-1:0][1:0] whole_q;
   logic arrival_whole;
   logic arrival_late;
   logic late_valid_q;
   logic late_route_q;
   vec_t late_cand_q;
+  sums_t late_sum_q;
   budget_t late_budget_q;
   round_req_t late_round_q;
   vec_t late_region;
@@ -266,6 +274,7 @@ module swl_prio_select
   always_ff @(posedge clk_i) begin
     if (arrival_reads) begin
       late_cand_q   <= arrival_cand;
+      late_sum_q    <= prefix_count(arrival_cand);
       late_budget_q <= arrival_budget;
       late_round_q  <= arrival_round;
     end
@@ -273,7 +282,7 @@ module swl_prio_select
 
   // Late stage: the first round of a late arrival and the candidate entry of
   // every arrival with reads
-  assign late_region   = round_region(late_cand_q, late_budget_q);
+  assign late_region   = round_region(late_sum_q, late_budget_q);
   assign arrival_slots = late_cand_q & late_region;
 
   always_comb begin
@@ -355,12 +364,12 @@ module swl_prio_select
       state = wb_q;
     end else if (s1_fresh_q) begin
       state = '0;
-      state.frontier = entry.frontier;
     end else begin
       state = state_rdata;
     end
   end
 
+  assign frontier = state.advanced ? frontier_rdata : entry.frontier;
   assign slot_bit = slot_mask(s1_q.slot);
   assign resolved = state.resolved | slot_bit;
   assign longer   = !state.best_valid || (s1_q.slot < state.best_slot);
@@ -382,13 +391,11 @@ module swl_prio_select
   assign emit = s1_valid_q && decided && !state.decided;
 
   // Further rounds
-  assign requested = entry.cand & below(state.frontier);
+  assign requested = entry.cand & below(frontier);
   assign round_done = ((requested & ~resolved) == '0);
   assign trigger = round_done && !decided;
   assign idle = round_done && decided;
-  assign remaining = entry.cand & ~below(state.frontier);
-  assign next_region = round_region(remaining, entry.budget);
-  assign next_slots = remaining & next_region;
+  assign remaining = entry.cand & ~below(frontier);
 
   always_comb begin
     state_next = state;
@@ -402,7 +409,7 @@ module swl_prio_select
       state_next.best_nexthop = s1_q.nexthop;
     end
     if (trigger) begin
-      state_next.frontier = region_end(next_region);
+      state_next.advanced = 1'b1;
     end
   end
 
@@ -435,24 +442,71 @@ module swl_prio_select
       .decision_o(decision_o)
   );
 
-  // Next round, registered before it meets the arrivals
+  // Next round in two stages off the state loop: the prefix count of the
+  // remaining candidates, then the region. The new frontier goes to its own
+  // RAM, which is safe to write late because no outcome of the context can
+  // arrive before the round has been issued.
+  logic s2_valid_q;
+  vec_t s2_remaining_q;
+  budget_t s2_budget_q;
+  round_req_t s2_round_q;
+  logic s3_valid_q;
+  vec_t s3_remaining_q;
+  sums_t s3_sum_q;
+  budget_t s3_budget_q;
+  round_req_t s3_round_q;
+  vec_t s3_region;
+  vec_t next_slots;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      s2_valid_q   <= 1'b0;
+      s3_valid_q   <= 1'b0;
       next_valid_q <= 1'b0;
     end else begin
-      next_valid_q <= s1_valid_q && trigger;
+      s2_valid_q   <= s1_valid_q && trigger;
+      s3_valid_q   <= s2_valid_q;
+      next_valid_q <= s3_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (s1_valid_q && trigger) begin
-      next_q.ctx <= s1_q.ctx;
-      next_q.tenant <= s1_q.tenant;
-      next_q.family <= entry.family;
-      next_q.bank <= entry.bank;
+      s2_remaining_q <= remaining;
+      s2_budget_q <= entry.budget;
+      s2_round_q.ctx <= s1_q.ctx;
+      s2_round_q.tenant <= s1_q.tenant;
+      s2_round_q.family <= entry.family;
+      s2_round_q.bank <= entry.bank;
+      s2_round_q.slots <= '0;
+    end
+    if (s2_valid_q) begin
+      s3_remaining_q <= s2_remaining_q;
+      s3_sum_q <= prefix_count(s2_remaining_q);
+      s3_budget_q <= s2_budget_q;
+      s3_round_q <= s2_round_q;
+    end
+    if (s3_valid_q) begin
+      next_q <= s3_round_q;
       next_q.slots <= slot_vec_t'(next_slots);
     end
   end
+
+  assign s3_region  = round_region(s3_sum_q, s3_budget_q);
+  assign next_slots = s3_remaining_q & s3_region;
+
+  swl_ram_1r1w #(
+      .Depth(C),
+      .Width(CountW)
+  ) u_frontier_ram (
+      .clk_i(clk_i),
+      .we_i(s3_valid_q),
+      .waddr_i(s3_round_q.ctx[CtxIdxW-1:0]),
+      .wdata_i(region_end(s3_region)),
+      .re_i(outcome_valid_i),
+      .raddr_i(outcome_idx),
+      .rdata_o(frontier_rdata)
+  );
 
   swl_prio_select_rounds #(
       .Cfg(Cfg),
@@ -620,7 +674,14 @@ module swl_prio_select
 
   // Pipeline invariants
   `SWL_ASSERT(OutcomeRequested, s1_valid_q |-> (requested & ~state.resolved & slot_bit) != '0)
-  `SWL_ASSERT(TriggerHasSlots, s1_valid_q && trigger |-> next_slots != '0)
+  `SWL_ASSERT(TriggerHasSlots, s1_valid_q && trigger |-> remaining != '0)
+  `SWL_ASSERT(NextRoundHasSlots, s3_valid_q |-> next_slots != '0)
+  `SWL_ASSERT(OutcomeNotStage1Round,
+              outcome_valid_i && s1_valid_q && trigger |-> outcome_i.ctx != s1_q.ctx)
+  `SWL_ASSERT(OutcomeNotStage2Round,
+              outcome_valid_i && s2_valid_q |-> outcome_i.ctx != s2_round_q.ctx)
+  `SWL_ASSERT(OutcomeNotStage3Round,
+              outcome_valid_i && s3_valid_q |-> outcome_i.ctx != s3_round_q.ctx)
   `SWL_ASSERT(NoRoundAfterDecision, s1_valid_q && state.decided |-> !trigger)
   `SWL_ASSERT(SentOnlyWhenDecided, s1_valid_q && sent_seen |-> state.decided)
 
