@@ -59,22 +59,24 @@ module swl_prio_select
   typedef logic [NB-1:0] vec_t;
   typedef logic [CountW-1:0] count_t;
   typedef logic [NB-1:0][CountW-1:0] sums_t;
+  typedef logic [2**CountW-1:0] count_set_t;
   typedef logic [CtxIdxW-1:0] ctx_idx_t;
 
-  // Written at arrival. Slots below `frontier` form the first round.
+  // Written at arrival. `first` holds the slots of the first round and every
+  // slot below them. Every budget-th candidate is set in `bounds`, so that a
+  // further round ends at the lowest bound above the slots requested so far.
   typedef struct packed {
     vec_t cand;
-    count_t frontier;
-    budget_t budget;
+    vec_t first;
+    vec_t bounds;
     family_e family;
     logic bank;
   } cand_entry_t;
 
-  // Written by outcome processing. Once a further round has been requested,
-  // the frontier is read from the frontier RAM instead of the entry.
+  // Written by outcome processing. Candidates in `region` have been requested.
   typedef struct packed {
     vec_t resolved;
-    logic advanced;
+    vec_t region;
     logic decided;
     logic best_valid;
     logic best_error;
@@ -136,18 +138,31 @@ module swl_prio_select
     return row_hit != '0;
   endfunction
 
-  // Number of slots in a region, which always starts at slot 0
-  function automatic count_t region_end(vec_t region);
-    vec_t   last;
-    count_t count;
-    last  = region & ~(region >> 1);
-    count = '0;
-    for (int unsigned j = 0; j < NB; j++) begin
-      if (last[j]) begin
-        count |= count_t'(j + 1);
+  // Counts from 1 to NB that are multiples of the budget
+  function automatic count_set_t multiples(budget_t budget);
+    count_set_t mask;
+    mask = '0;
+    for (int unsigned step = 1; step <= NB; step++) begin
+      if (budget == budget_t'(step)) begin
+        for (int unsigned count = step; count <= NB; count += step) begin
+          mask[count] = 1'b1;
+        end
       end
     end
-    return count;
+    return mask;
+  endfunction
+
+  // Every slot up to and including the lowest bound, or every slot when
+  // there is none
+  function automatic vec_t through_lowest(vec_t bounds);
+    vec_t region;
+    logic seen;
+    seen = 1'b0;
+    for (int unsigned j = 0; j < NB; j++) begin
+      region[j] = !seen;
+      seen = seen || bounds[j];
+    end
+    return region;
   endfunction
 
   // Arrival
@@ -184,9 +199,9 @@ module swl_prio_select
   logic round_done;
   logic trigger;
   logic idle;
-  count_t frontier_rdata;
-  count_t frontier;
   vec_t remaining;
+  vec_t next_region;
+  vec_t next_slots;
   logic sent_seen;
   decision_t s1_decision;
   logic next_valid_q;
@@ -233,6 +248,8 @@ module swl_prio_select
   vec_t late_cand_q;
   sums_t late_sum_q;
   budget_t late_budget_q;
+  count_set_t late_multiples_q;
+  vec_t late_bounds;
   round_req_t late_round_q;
   vec_t late_region;
   logic round_arrival_valid;
@@ -276,6 +293,7 @@ module swl_prio_select
       late_cand_q   <= arrival_cand;
       late_sum_q    <= prefix_count(arrival_cand);
       late_budget_q <= arrival_budget;
+      late_multiples_q <= multiples(arrival_budget);
       late_round_q  <= arrival_round;
     end
   end
@@ -284,6 +302,12 @@ module swl_prio_select
   // every arrival with reads
   assign late_region   = round_region(late_sum_q, late_budget_q);
   assign arrival_slots = late_cand_q & late_region;
+
+  always_comb begin
+    for (int unsigned j = 0; j < NB; j++) begin
+      late_bounds[j] = late_cand_q[j] && late_multiples_q[late_sum_q[j]];
+    end
+  end
 
   always_comb begin
     round_arrival = late_round_q;
@@ -296,11 +320,11 @@ module swl_prio_select
   assign round_arrival_valid = late_route_q || (arrival_reads && !arrival_late);
 
   always_comb begin
-    arrival_entry.cand = late_cand_q;
-    arrival_entry.frontier = region_end(late_region);
-    arrival_entry.budget = late_budget_q;
+    arrival_entry.cand   = late_cand_q;
+    arrival_entry.first  = late_region;
+    arrival_entry.bounds = late_bounds;
     arrival_entry.family = late_round_q.family;
-    arrival_entry.bank = late_round_q.bank;
+    arrival_entry.bank   = late_round_q.bank;
   end
 
   swl_ram_1r1w #(
@@ -364,12 +388,12 @@ module swl_prio_select
       state = wb_q;
     end else if (s1_fresh_q) begin
       state = '0;
+      state.region = entry.first;
     end else begin
       state = state_rdata;
     end
   end
 
-  assign frontier = state.advanced ? frontier_rdata : entry.frontier;
   assign slot_bit = slot_mask(s1_q.slot);
   assign resolved = state.resolved | slot_bit;
   assign longer   = !state.best_valid || (s1_q.slot < state.best_slot);
@@ -391,11 +415,13 @@ module swl_prio_select
   assign emit = s1_valid_q && decided && !state.decided;
 
   // Further rounds
-  assign requested = entry.cand & below(frontier);
+  assign requested = entry.cand & state.region;
   assign round_done = ((requested & ~resolved) == '0);
   assign trigger = round_done && !decided;
   assign idle = round_done && decided;
-  assign remaining = entry.cand & ~below(frontier);
+  assign remaining = entry.cand & ~state.region;
+  assign next_region = through_lowest(entry.bounds & ~state.region);
+  assign next_slots = remaining & next_region;
 
   always_comb begin
     state_next = state;
@@ -409,7 +435,7 @@ module swl_prio_select
       state_next.best_nexthop = s1_q.nexthop;
     end
     if (trigger) begin
-      state_next.advanced = 1'b1;
+      state_next.region = next_region;
     end
   end
 
@@ -442,71 +468,24 @@ module swl_prio_select
       .decision_o(decision_o)
   );
 
-  // Next round in two stages off the state loop: the prefix count of the
-  // remaining candidates, then the region. The new frontier goes to its own
-  // RAM, which is safe to write late because no outcome of the context can
-  // arrive before the round has been issued.
-  logic s2_valid_q;
-  vec_t s2_remaining_q;
-  budget_t s2_budget_q;
-  round_req_t s2_round_q;
-  logic s3_valid_q;
-  vec_t s3_remaining_q;
-  sums_t s3_sum_q;
-  budget_t s3_budget_q;
-  round_req_t s3_round_q;
-  vec_t s3_region;
-  vec_t next_slots;
-
+  // Next round, registered before it meets the arrivals
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s2_valid_q   <= 1'b0;
-      s3_valid_q   <= 1'b0;
       next_valid_q <= 1'b0;
     end else begin
-      s2_valid_q   <= s1_valid_q && trigger;
-      s3_valid_q   <= s2_valid_q;
-      next_valid_q <= s3_valid_q;
+      next_valid_q <= s1_valid_q && trigger;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (s1_valid_q && trigger) begin
-      s2_remaining_q <= remaining;
-      s2_budget_q <= entry.budget;
-      s2_round_q.ctx <= s1_q.ctx;
-      s2_round_q.tenant <= s1_q.tenant;
-      s2_round_q.family <= entry.family;
-      s2_round_q.bank <= entry.bank;
-      s2_round_q.slots <= '0;
-    end
-    if (s2_valid_q) begin
-      s3_remaining_q <= s2_remaining_q;
-      s3_sum_q <= prefix_count(s2_remaining_q);
-      s3_budget_q <= s2_budget_q;
-      s3_round_q <= s2_round_q;
-    end
-    if (s3_valid_q) begin
-      next_q <= s3_round_q;
+      next_q.ctx <= s1_q.ctx;
+      next_q.tenant <= s1_q.tenant;
+      next_q.family <= entry.family;
+      next_q.bank <= entry.bank;
       next_q.slots <= slot_vec_t'(next_slots);
     end
   end
-
-  assign s3_region  = round_region(s3_sum_q, s3_budget_q);
-  assign next_slots = s3_remaining_q & s3_region;
-
-  swl_ram_1r1w #(
-      .Depth(C),
-      .Width(CountW)
-  ) u_frontier_ram (
-      .clk_i(clk_i),
-      .we_i(s3_valid_q),
-      .waddr_i(s3_round_q.ctx[CtxIdxW-1:0]),
-      .wdata_i(region_end(s3_region)),
-      .re_i(outcome_valid_i),
-      .raddr_i(outcome_idx),
-      .rdata_o(frontier_rdata)
-  );
 
   swl_prio_select_rounds #(
       .Cfg(Cfg),
@@ -674,14 +653,7 @@ module swl_prio_select
 
   // Pipeline invariants
   `SWL_ASSERT(OutcomeRequested, s1_valid_q |-> (requested & ~state.resolved & slot_bit) != '0)
-  `SWL_ASSERT(TriggerHasSlots, s1_valid_q && trigger |-> remaining != '0)
-  `SWL_ASSERT(NextRoundHasSlots, s3_valid_q |-> next_slots != '0)
-  `SWL_ASSERT(OutcomeNotStage1Round,
-              outcome_valid_i && s1_valid_q && trigger |-> outcome_i.ctx != s1_q.ctx)
-  `SWL_ASSERT(OutcomeNotStage2Round,
-              outcome_valid_i && s2_valid_q |-> outcome_i.ctx != s2_round_q.ctx)
-  `SWL_ASSERT(OutcomeNotStage3Round,
-              outcome_valid_i && s3_valid_q |-> outcome_i.ctx != s3_round_q.ctx)
+  `SWL_ASSERT(TriggerHasSlots, s1_valid_q && trigger |-> next_slots != '0)
   `SWL_ASSERT(NoRoundAfterDecision, s1_valid_q && state.decided |-> !trigger)
   `SWL_ASSERT(SentOnlyWhenDecided, s1_valid_q && sent_seen |-> state.decided)
 
