@@ -285,6 +285,17 @@ module swl_probe_sched
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
+  // Slots with a set slot below them, by a prefix OR in log2(NB) levels
+  // rather than the ripple of a subtraction
+  function automatic logic [NB-1:0] above_lowest(logic [NB-1:0] slots);
+    logic [NB-1:0] below;
+    below = slots << 1;
+    for (int unsigned span = 1; span < NB; span = span * 2) begin
+      below = below | (below << span);
+    end
+    return slots & below;
+  endfunction
+
   // Head context: the lowest set slot goes first
   for (genvar t = 0; t < T; t++) begin : gen_head
     primary_t rest;
@@ -292,7 +303,7 @@ module swl_probe_sched
     assign primary_head[t] = primary_t'(primary_payload[t]);
     always_comb begin
       rest = primary_head[t];
-      rest.slots = primary_head[t].slots & (primary_head[t].slots - NB'(1));
+      rest.slots = above_lowest(primary_head[t].slots);
     end
     assign primary_single[t] = (rest.slots == '0);
     assign primary_rest[t]   = rest;

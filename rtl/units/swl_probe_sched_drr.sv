@@ -65,6 +65,8 @@ module swl_probe_sched_drr
   logic [N-1:0] early_last_d;
 
   deficit_t [N-1:0] quantum;
+  deficit_t [N-1:0] quantum_q;
+  deficit_wide_t [N-1:0] threshold_q;
   logic [N-1:0] stay_ok;
   logic [N-1:0] visit_ok;
   logic [N-1:0] borrow_ok;
@@ -88,8 +90,15 @@ module swl_probe_sched_drr
   logic wrap;
   logic target_go;
 
+  // Lowest set bit, by a prefix OR in log2(N) levels rather than the ripple
+  // of an increment
   function automatic logic [N-1:0] lowest(logic [N-1:0] vec);
-    return vec & (~vec + N'(1));
+    logic [N-1:0] below;
+    below = vec << 1;
+    for (int unsigned span = 1; span < N; span = span * 2) begin
+      below = below | (below << span);
+    end
+    return vec & ~below;
   endfunction
 
   // First requester at or after the pointer, wrapping round
@@ -97,14 +106,27 @@ module swl_probe_sched_drr
     return (|(req & from)) ? lowest(req & from) : lowest(req);
   endfunction
 
+  // Quantum and visit threshold from registered weights, so that a weight
+  // reaches the deficit one cycle after it is written. The threshold turns
+  // the visit test into one compare instead of an add and a compare.
+  for (genvar p = 0; p < N; p++) begin : gen_quantum
+    assign quantum[p] = (weight_i[p] == '0) ? deficit_t'(1) : deficit_t'({1'b0, weight_i[p]});
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        quantum_q[p]   <= deficit_t'(1);
+        threshold_q[p] <= deficit_wide_t'(Cost) - deficit_wide_t'(1);
+      end else begin
+        quantum_q[p]   <= quantum[p];
+        threshold_q[p] <= deficit_wide_t'(Cost) - deficit_wide_t'(quantum[p]);
+      end
+    end
+  end
+
   // Per-participant tests
   for (genvar p = 0; p < N; p++) begin : gen_test
-    deficit_wide_t visit_sum;
-
-    assign quantum[p] = (weight_i[p] == '0) ? deficit_t'(1) : deficit_t'({1'b0, weight_i[p]});
-    assign visit_sum = deficit_wide_t'(deficit_q[p]) + deficit_wide_t'(quantum[p]);
-    assign stay_ok[p] = deficit_q[p] >= deficit_t'(Cost);
-    assign visit_ok[p] = visit_sum >= deficit_wide_t'(Cost);
+    assign stay_ok[p]   = deficit_q[p] >= deficit_t'(Cost);
+    assign visit_ok[p]  = deficit_wide_t'(deficit_q[p]) >= threshold_q[p];
     assign borrow_ok[p] = deficit_q[p] >= deficit_t'(BorrowMin);
   end
 
@@ -173,7 +195,7 @@ module swl_probe_sched_drr
 
       sum = deficit_wide_t'(deficit_q[p]);
       if (gain[p]) begin
-        sum = sum + deficit_wide_t'(quantum[p]);
+        sum = sum + deficit_wide_t'(quantum_q[p]);
       end
       if (grant_o[p]) begin
         sum = sum - deficit_wide_t'(Cost);
@@ -185,7 +207,7 @@ module swl_probe_sched_drr
       end
 
       // Idle participants drop credit and repay debt as the pointer wraps
-      repaid = deficit_wide_t'(deficit_q[p]) + deficit_wide_t'(quantum[p]);
+      repaid = deficit_wide_t'(deficit_q[p]) + deficit_wide_t'(quantum_q[p]);
       if (!backlogged_i[p]) begin
         if (deficit_q[p] > 0 || !(|backlogged_i)) begin
           deficit_d[p] = '0;
