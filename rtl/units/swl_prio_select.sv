@@ -153,16 +153,14 @@ module swl_prio_select
   endfunction
 
   // Every slot up to and including the lowest bound, or every slot when
-  // there is none
+  // there is none, by a prefix OR in log2(NB) levels
   function automatic vec_t through_lowest(vec_t bounds);
-    vec_t region;
-    logic seen;
-    seen = 1'b0;
-    for (int unsigned j = 0; j < NB; j++) begin
-      region[j] = !seen;
-      seen = seen || bounds[j];
+    vec_t lower;
+    lower = bounds << 1;
+    for (int unsigned span = 1; span < NB; span = span * 2) begin
+      lower = lower | (lower << span);
     end
-    return region;
+    return ~lower;
   endfunction
 
   // Arrival
