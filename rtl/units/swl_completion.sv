@@ -429,6 +429,12 @@ module swl_completion
 
   assign link_read = ((pop & link_wanted) != '0);
 
+  // The RAM is read whenever some tenant has a link to fetch, which keeps the
+  // grant off the read enable. Only a read by a pop is used.
+  logic link_fetch;
+
+  assign link_fetch = (link_wanted != '0);
+
   swl_ram_1r1w #(
       .Depth(C),
       .Width(IdW)
@@ -437,7 +443,7 @@ module swl_completion
       .we_i(link_write),
       .waddr_i(tail_q[adm_index]),
       .wdata_i(adm_id),
-      .re_i(link_read),
+      .re_i(link_fetch),
       .raddr_i(pick_next),
       .rdata_o(link_rdata)
   );
@@ -632,7 +638,14 @@ module swl_completion
   tenant_idx_t out_index;
   logic credit_sent;
   logic [CreditSumW-1:0] credit_sum;
+  logic [CreditSumW-1:0] credit_sum_less;
   logic credit_over;
+  logic credit_over_less;
+  credit_t credit_new;
+  credit_t credit_new_less;
+  credit_t [T-1:0] credit_keep;
+  credit_t [T-1:0] credit_less;
+  logic [T-1:0] sent_tenant;
   credit_t [T-1:0] credit_d;
   reserved_t [T-1:0] reserved_d;
   logic [T-1:0][OutSlots:0] credit_above_d;
@@ -665,19 +678,36 @@ module swl_completion
   assign credit_index = credit_tenant_q[TenantIdxW-1:0];
   assign out_index = out_q.result.tenant[TenantIdxW-1:0];
   assign credit_sent = handshake && (out_index == credit_index);
-  assign credit_sum = CreditSumW'(credit_q[credit_index]) + CreditSumW'(credit_count_q) -
-      CreditSumW'(credit_sent);
+
+  // Every counter is formed with and without a result sent from its tenant,
+  // and the handshake only selects, which keeps TREADY and the output tenant
+  // off the adders
+  assign credit_sum = CreditSumW'(credit_q[credit_index]) + CreditSumW'(credit_count_q);
+  assign credit_sum_less = CreditSumW'(credit_q[credit_index]) + CreditSumW'(credit_count_q) -
+      CreditSumW'(1);
   assign credit_over = (credit_sum > CreditSumW'(CreditMax));
+  assign credit_over_less = (credit_sum_less > CreditSumW'(CreditMax));
+  assign credit_new = credit_over ? credit_t'(CreditMax) : credit_sum[CreditCountW-1:0];
+  assign credit_new_less = credit_over_less ? credit_t'(CreditMax) :
+      credit_sum_less[CreditCountW-1:0];
 
   always_comb begin
-    credit_d   = credit_q;
+    for (int unsigned t = 0; t < T; t++) begin
+      sent_tenant[t] = handshake && (out_index == tenant_idx_t'(t));
+      credit_keep[t] = credit_q[t];
+      credit_less[t] = credit_q[t] - credit_t'(1);
+      if (credit_take && (credit_index == tenant_idx_t'(t))) begin
+        credit_keep[t] = credit_new;
+        credit_less[t] = credit_new_less;
+      end
+      credit_d[t] = sent_tenant[t] ? credit_less[t] : credit_keep[t];
+    end
+  end
+
+  always_comb begin
     reserved_d = reserved_q;
     if (handshake) begin
-      credit_d[out_index]   = credit_q[out_index] - credit_t'(1);
       reserved_d[out_index] = reserved_q[out_index] - reserved_t'(1);
-    end
-    if (credit_take) begin
-      credit_d[credit_index] = credit_over ? credit_t'(CreditMax) : credit_sum[CreditCountW-1:0];
     end
     for (int unsigned t = 0; t < T; t++) begin
       if (pop[t]) begin
@@ -690,7 +720,8 @@ module swl_completion
   always_comb begin
     for (int unsigned t = 0; t < T; t++) begin
       for (int unsigned k = 0; k <= OutSlots; k++) begin
-        credit_above_d[t][k] = (credit_d[t] > credit_t'(k));
+        credit_above_d[t][k] = sent_tenant[t] ? (credit_less[t] > credit_t'(k)) :
+            (credit_keep[t] > credit_t'(k));
       end
     end
   end
@@ -707,8 +738,8 @@ module swl_completion
       credit_q <= credit_d;
       credit_above_q <= credit_above_d;
       reserved_q <= reserved_d;
-      credit_overflow_o.valid <= credit_take && credit_over;
-      if (credit_take && credit_over) begin
+      credit_overflow_o.valid <= credit_take && (credit_sent ? credit_over_less : credit_over);
+      if (credit_take && (credit_sent ? credit_over_less : credit_over)) begin
         credit_overflow_o.tenant <= credit_tenant_q;
       end
     end
