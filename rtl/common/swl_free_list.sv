@@ -1,6 +1,6 @@
 // Free list of Depth identifiers as a bitmap. Two releases per cycle are
-// taken, and one identifier is held ready at the output; all are free after
-// reset, so no initialization pass is needed.
+// taken, and up to three identifiers wait in a short queue at the output; all
+// are free after reset, so no initialization pass is needed.
 module swl_free_list #(
     parameter int unsigned Depth = 512,
     localparam int unsigned IdW = $clog2(Depth),
@@ -18,10 +18,17 @@ module swl_free_list #(
 
   `include "swl_assert.svh"
 
+  // The bitmap is searched and cleared by the queue level alone, so the
+  // consumer's ready reaches the queue and not the bitmap
+  localparam int unsigned HeldDepth = 3;
+  localparam int unsigned HeldCountW = $clog2(HeldDepth + 1);
+
   logic [Depth-1:0] free_q;
   logic [Depth-1:0] free_d;
-  logic out_valid_q;
-  logic [IdW-1:0] out_id_q;
+  logic [HeldDepth-1:0][IdW-1:0] held_q;
+  logic [HeldDepth-1:0][IdW-1:0] held_d;
+  logic [HeldCountW-1:0] held_count_q;
+  logic [HeldCountW-1:0] held_kept;
   logic [CountW-1:0] count_q;
   logic load;
   logic found;
@@ -64,8 +71,8 @@ module swl_free_list #(
   assign found = |group_any;
   assign first_free = {group_sel, bit_sel};
 
-  assign take = out_valid_q && alloc_ready_i;
-  assign load = (!out_valid_q || take) && found;
+  assign take = (held_count_q != '0) && alloc_ready_i;
+  assign load = (held_count_q < HeldCountW'(HeldDepth)) && found;
 
   always_comb begin
     free_d = free_q;
@@ -79,32 +86,49 @@ module swl_free_list #(
     end
   end
 
+  // Output queue, head in entry 0
+  always_comb begin
+    held_d = held_q;
+    held_kept = held_count_q;
+    if (take) begin
+      for (int unsigned i = 0; i + 1 < HeldDepth; i++) begin
+        held_d[i] = held_q[i+1];
+      end
+      held_kept = held_count_q - HeldCountW'(1);
+    end
+    if (load) begin
+      held_d[held_kept] = first_free;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_q <= '1;
-      out_valid_q <= 1'b0;
-      out_id_q <= '0;
+      held_q <= '0;
+      held_count_q <= '0;
       count_q <= CountW'(Depth);
     end else begin
       free_q <= free_d;
-      if (load) begin
-        out_valid_q <= 1'b1;
-        out_id_q <= first_free;
-      end else if (take) begin
-        out_valid_q <= 1'b0;
-      end
+      held_q <= held_d;
+      held_count_q <= held_kept + HeldCountW'(load);
       count_q <= count_q - CountW'(take) + CountW'(release_valid_i[0]) + CountW'(release_valid_i[1]);
     end
   end
 
-  assign alloc_valid_o = out_valid_q;
-  assign alloc_id_o = out_id_q;
+  assign alloc_valid_o = (held_count_q != '0);
+  assign alloc_id_o = held_q[0];
   assign free_count_o = count_q;
 
   `SWL_ASSERT(ReleaseNotFree0, release_valid_i[0] |-> !free_q[release_id_i[0]])
   `SWL_ASSERT(ReleaseNotFree1, release_valid_i[1] |-> !free_q[release_id_i[1]])
-  `SWL_ASSERT(ReleaseNotHeld0, release_valid_i[0] && out_valid_q |-> release_id_i[0] != out_id_q)
-  `SWL_ASSERT(ReleaseNotHeld1, release_valid_i[1] && out_valid_q |-> release_id_i[1] != out_id_q)
+  for (genvar i = 0; i < HeldDepth; i++) begin : gen_held_check
+    `SWL_ASSERT(
+        ReleaseNotHeld0,
+        release_valid_i[0] && held_count_q > HeldCountW'(i) |-> release_id_i[0] != held_q[i])
+    `SWL_ASSERT(
+        ReleaseNotHeld1,
+        release_valid_i[1] && held_count_q > HeldCountW'(i) |-> release_id_i[1] != held_q[i])
+  end
   `SWL_ASSERT(ReleasesDiffer, &release_valid_i |-> release_id_i[0] != release_id_i[1])
   `SWL_ASSERT(CountInRange, count_q <= CountW'(Depth))
 
