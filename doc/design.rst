@@ -177,6 +177,10 @@ round-robin order and charged its beats. Moving the pointer past a tenant
 that waits for a slot would cost that tenant its turn every time the pool
 runs dry.
 
+The quantum and the threshold of the visit test (the cost of a read less the
+quantum) are registered from the weights, so the visit test is one compare
+of the deficit and a new weight applies one cycle after it is written.
+
 Grants are paced to the R channel. Every cycle adds one beat of grant
 budget, a read spends ``beats_per_bucket`` beats of it, and at most one read's
 worth is banked. The large build can therefore grant a read in every cycle
@@ -420,6 +424,9 @@ output if the tenant is picked again. Its decided flag is read from the flag
 vector at that point, beside the arbiter rather than behind it, so nothing
 after the pick indexes a per-context vector. When the new head is the tail,
 the lookup appended in that cycle, if any, becomes next without a link read.
+The link RAM is read in every cycle in which some tenant has a link to fetch,
+so its read enable does not wait for the grant, and only a read made by a
+pop is used.
 
 The per-context decided flags are read only by that refill. Both writes land
 one cycle late from a registered row and column decode, as in admission, so
@@ -440,7 +447,8 @@ register. A pick is allowed while these hold fewer than three results, so
 the pick never depends on TREADY and one result per cycle is sustained.
 Credits are taken at the handshake. A credit transfer is registered as it
 enters and added one cycle later, so the input port drives nothing but that
-register.
+register. Every counter and its four flags are formed both with and without
+a result of its own tenant sent, and TREADY only selects between the two.
 
 Hashing
 ~~~~~~~
@@ -495,16 +503,20 @@ Priority select
 Priority select holds the state of every context from its candidate vector
 to its release. A lookup of a disabled tenant is decided ERROR at arrival,
 and a lookup without candidates is decided DEFAULT. Neither makes a read.
-Any other lookup writes its candidates, budget, family, bank and the end of
-its first round into the candidate RAM. Its first round is the first
-``budget`` candidates counted from slot 0. A budget of zero acts as one. We
-form rounds with a prefix popcount over the candidate vector. A round is
-then a run of consecutive candidates, and the requested set is kept as one
-count, the frontier.
+Any other lookup writes its candidates, its first round, its round bounds,
+family and bank into the candidate RAM. Its first round is the first
+``budget`` candidates counted from slot 0. A budget of zero acts as one. A
+round is a run of consecutive candidates, so we keep the requested set as a
+mask of every slot up to the last candidate requested. The bounds mark every
+``budget``-th candidate, and a further round runs up to the lowest bound
+above the mask, or to the last candidate when there is none. For example,
+with a budget of 3 and candidates in slots 1, 4, 5, 9, 12 and 20, the bounds
+are slots 5 and 20, the first round is slots 1, 4 and 5, and the second is
+slots 9, 12 and 20.
 
-The prefix popcount and the budget select do not fit in the arrival cycle
-together, so they get a late stage of their own, which also writes the
-candidate RAM. When the budget of the lookup's tenant and bank is at least
+The prefix popcount of the candidate vector is formed in the arrival cycle
+and registered. The budget compare and the bounds get a late stage of their
+own, which also writes the candidate RAM. When the budget of the lookup's tenant and bank is at least
 ``NB`` (a registered flag per tenant and bank), every candidate is in the
 first round, and the round is presented in the cycle after the arrival
 without waiting for the count. Otherwise the round comes from the late
@@ -517,7 +529,8 @@ the candidate RAM and the state RAM of the outcome's context. Stage 1 adds
 the slot to the resolved vector and keeps the lowest hit or error as the
 best. It decides the lookup when every candidate longer than the best has
 resolved, or when every candidate has resolved. When the current round has
-missed in full it forms the next round, and it writes the state back. An
+missed in full it forms the next round from the bounds with a prefix OR,
+which needs no count, and it writes the state back. An
 outcome in cycle 0 gives its decision in cycle 2. A fresh flag per context,
 set at arrival, stands for the initial state, so the state RAM is never
 cleared. Two outcomes of one context in consecutive cycles would read the
@@ -530,11 +543,12 @@ the last write instead.
    * - storage
      - contents
      - written by
-   * - candidate RAM, ``C`` x 46
-     - candidates, first frontier, budget, family, bank
+   * - candidate RAM, ``C`` x 98
+     - candidates, first round mask, bounds, family, bank
      - late stage
-   * - state RAM, ``C`` x 78
-     - resolved vector, frontier, decided, best slot, status, length, next hop
+   * - state RAM, ``C`` x 104
+     - resolved vector, requested mask, decided, best slot, status, length,
+       next hop
      - stage 1
    * - flags, ``C`` flops each
      - fresh, idle (every requested outcome is in), sent
@@ -656,7 +670,9 @@ The read tracker owns the read slots. The scheduler takes a slot from
 the read keeps it through an overflow hop until its final outcome or update
 data leaves. The slot table, written at issue, holds the candidate's
 context, tenant, family, length and masked key, so nothing about the lookup
-travels with the read.
+travels with the read. The free list keeps up to three slots in a queue in
+front of its bitmap and refills it by the queue level alone, so the grant
+reaches only the queue.
 
 Every R beat passes three stages. In the cycle the beat arrives we register
 it and start the slot table read with RID as the address. In the compare
