@@ -335,11 +335,18 @@ module swl_probe_sched
   // Participants: tenants, then the update engine
   assign ar_room = (32'(ar_count) + 32'(cfg_valid_q) + 32'(hash_valid_q)) < ArDepth;
 
+  // Slots of the round, summed as a tree
   always_comb begin
-    round_reads = '0;
-    for (int b = 0; b < NB; b++) begin
-      round_reads = round_reads + ArriveW'(round_i.slots[b]);
+    logic [NB-1:0][ArriveW-1:0] sum;
+    for (int unsigned b = 0; b < NB; b++) begin
+      sum[b] = ArriveW'(round_i.slots[b]);
     end
+    for (int unsigned span = 1; span < NB; span = span * 2) begin
+      for (int unsigned b = 0; b + span < NB; b = b + 2 * span) begin
+        sum[b] = sum[b] + sum[b+span];
+      end
+    end
+    round_reads = sum[0];
   end
 
   for (genvar t = 0; t < T; t++) begin : gen_participant

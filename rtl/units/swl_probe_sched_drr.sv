@@ -101,6 +101,16 @@ module swl_probe_sched_drr
     return vec & ~below;
   endfunction
 
+  // Bits at and above the set bit of a one-hot vector, by a prefix OR
+  function automatic logic [N-1:0] at_or_above(logic [N-1:0] onehot);
+    logic [N-1:0] mask;
+    mask = onehot;
+    for (int unsigned span = 1; span < N; span = span * 2) begin
+      mask = mask | (mask << span);
+    end
+    return mask;
+  endfunction
+
   // First requester at or after the pointer, wrapping round
   function automatic logic [N-1:0] rotate_first(logic [N-1:0] req, logic [N-1:0] from);
     return (|(req & from)) ? lowest(req & from) : lowest(req);
@@ -130,15 +140,15 @@ module swl_probe_sched_drr
     assign borrow_ok[p] = deficit_q[p] >= deficit_t'(BorrowMin);
   end
 
-  assign above_ptr = ~((ptr_q << 1) - N'(1));
-  assign from_ptr  = ~(ptr_q - N'(1));
+  assign above_ptr = at_or_above(ptr_q) << 1;
+  assign from_ptr  = at_or_above(ptr_q);
 
   // Early grants, ahead of the pointer and one read each in turn
   for (genvar p = 0; p < N; p++) begin : gen_early
     assign early_req[p] = early_enable_i && eligible_i[p] && (early_q[p] != '0) && borrow_ok[p];
   end
 
-  assign above_early = ~((early_last_q << 1) - N'(1));
+  assign above_early = at_or_above(early_last_q) << 1;
   assign early = |early_req;
   assign early_pick = rotate_first(early_req, above_early);
   assign early_last_d = early ? early_pick : early_last_q;
