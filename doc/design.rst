@@ -590,9 +590,11 @@ A decision from stage 1 always takes the decision register. A lookup decided
 at arrival sets a pending bit instead, and pending decisions leave in cycles
 without a stage 1 decision. A round robin over the groups of 32 contexts
 with a pending bit chooses a group into a register, and in the next cycle
-the lowest pending context of that group leaves. Context and status are
-taken from the group by AND-OR over its bits, so no context number selects
-out of a flag vector. While outcomes keep deciding lookups, pending
+the lowest pending context of that group is taken into a two-entry queue,
+which feeds the decision register. Context and status are taken from the
+group by AND-OR over its bits, so no context number selects out of a flag
+vector. A pending bit is cleared by the queue level alone, because the stage
+1 decision comes too late in the cycle to reach every bit. While outcomes keep deciding lookups, pending
 decisions can pile up well beyond what a small queue would hold. One bit per
 context bounds them by the context count without any backpressure.
 

@@ -163,6 +163,62 @@ module swl_prio_select
     return ~lower;
   endfunction
 
+  typedef struct packed {
+    ctx_state_t state;
+    logic emit;
+    logic trigger;
+    logic idle;
+    vec_t next_slots;
+  } merge_t;
+
+  // One outcome merged into a context state. The lookup is decided when every
+  // candidate longer than the best has resolved, or every candidate has. Both
+  // possible best slots are checked in parallel to keep the compare off the
+  // path to the decision.
+  function automatic merge_t merge(ctx_state_t state, vec_t cand, vec_t bounds, slot_t slot,
+                                   outcome_e kind, len_t length, nexthop_t nexthop);
+    merge_t result;
+    vec_t   resolved;
+    vec_t   next_region;
+    logic   better;
+    logic   longer_clear;
+    logic   decided;
+    logic   round_done;
+
+    resolved = state.resolved | slot_mask(slot);
+    better   = (kind != OutcomeMiss) && (!state.best_valid || (slot < state.best_slot));
+    if (better) begin
+      longer_clear = (cand & below(count_t'(slot)) & ~resolved) == '0;
+    end else begin
+      longer_clear = state.best_valid &&
+          ((cand & below(count_t'(state.best_slot)) & ~resolved) == '0);
+    end
+    decided = state.decided || ((cand & ~resolved) == '0) || longer_clear;
+
+    // Further rounds
+    round_done = ((cand & state.region & ~resolved) == '0);
+    next_region = through_lowest(bounds & ~state.region);
+    result.emit = decided && !state.decided;
+    result.trigger = round_done && !decided;
+    result.idle = round_done && decided;
+    result.next_slots = cand & ~state.region & next_region;
+
+    result.state = state;
+    result.state.resolved = resolved;
+    result.state.decided = decided;
+    if (better) begin
+      result.state.best_valid = 1'b1;
+      result.state.best_error = (kind == OutcomeError);
+      result.state.best_slot = slot;
+      result.state.best_length = length;
+      result.state.best_nexthop = nexthop;
+    end
+    if (result.trigger) begin
+      result.state.region = next_region;
+    end
+    return result;
+  endfunction
+
   // Arrival
   ctx_idx_t arrival_idx;
   budget_t arrival_budget;
@@ -183,22 +239,15 @@ module swl_prio_select
   cand_entry_t entry;
   ctx_state_t state_rdata;
   ctx_state_t wb_q;
-  ctx_state_t state;
+  ctx_state_t fresh_state;
   ctx_state_t state_next;
-  vec_t slot_bit;
-  vec_t resolved;
-  logic longer;
-  logic better;
-  logic longer_clear;
-  logic all_resolved;
-  logic decided;
+  merge_t merge_forward;
+  merge_t merge_fresh;
+  merge_t merge_read;
+  merge_t merged;
   logic emit;
-  vec_t requested;
-  logic round_done;
   logic trigger;
   logic idle;
-  vec_t remaining;
-  vec_t next_region;
   vec_t next_slots;
   logic sent_seen;
   decision_t s1_decision;
@@ -378,64 +427,42 @@ module swl_prio_select
     end
   end
 
-  // Stage 1: merge the outcome
+  // Stage 1: merge the outcome. The merge is made from each of the three
+  // possible states and the flops that choose the state only select among the
+  // results, because as a select in front of the merge they drive about a
+  // hundred loads each on the longest path of the stage.
   assign s1_idx = s1_q.ctx[CtxIdxW-1:0];
 
   always_comb begin
+    fresh_state = '0;
+    fresh_state.region = entry.first;
+  end
+
+  assign merge_forward = merge(
+      wb_q, entry.cand, entry.bounds, s1_q.slot, s1_q.kind, s1_q.length, s1_q.nexthop
+  );
+  assign merge_fresh = merge(
+      fresh_state, entry.cand, entry.bounds, s1_q.slot, s1_q.kind, s1_q.length, s1_q.nexthop
+  );
+  assign merge_read = merge(
+      state_rdata, entry.cand, entry.bounds, s1_q.slot, s1_q.kind, s1_q.length, s1_q.nexthop
+  );
+
+  always_comb begin
     if (s1_forward_q) begin
-      state = wb_q;
+      merged = merge_forward;
     end else if (s1_fresh_q) begin
-      state = '0;
-      state.region = entry.first;
+      merged = merge_fresh;
     end else begin
-      state = state_rdata;
+      merged = merge_read;
     end
   end
 
-  assign slot_bit = slot_mask(s1_q.slot);
-  assign resolved = state.resolved | slot_bit;
-  assign longer   = !state.best_valid || (s1_q.slot < state.best_slot);
-  assign better   = (s1_q.kind != OutcomeMiss) && longer;
-
-  // Both possible best slots are checked in parallel to keep the compare
-  // off the path to the decision.
-  always_comb begin
-    if (better) begin
-      longer_clear = (entry.cand & below(count_t'(s1_q.slot)) & ~resolved) == '0;
-    end else begin
-      longer_clear = state.best_valid &&
-          ((entry.cand & below(count_t'(state.best_slot)) & ~resolved) == '0);
-    end
-  end
-
-  assign all_resolved = ((entry.cand & ~resolved) == '0);
-  assign decided = state.decided || all_resolved || longer_clear;
-  assign emit = s1_valid_q && decided && !state.decided;
-
-  // Further rounds
-  assign requested = entry.cand & state.region;
-  assign round_done = ((requested & ~resolved) == '0);
-  assign trigger = round_done && !decided;
-  assign idle = round_done && decided;
-  assign remaining = entry.cand & ~state.region;
-  assign next_region = through_lowest(entry.bounds & ~state.region);
-  assign next_slots = remaining & next_region;
-
-  always_comb begin
-    state_next = state;
-    state_next.resolved = resolved;
-    state_next.decided = decided;
-    if (better) begin
-      state_next.best_valid = 1'b1;
-      state_next.best_error = (s1_q.kind == OutcomeError);
-      state_next.best_slot = s1_q.slot;
-      state_next.best_length = s1_q.length;
-      state_next.best_nexthop = s1_q.nexthop;
-    end
-    if (trigger) begin
-      state_next.region = next_region;
-    end
-  end
+  assign state_next = merged.state;
+  assign emit = s1_valid_q && merged.emit;
+  assign trigger = merged.trigger;
+  assign idle = merged.idle;
+  assign next_slots = merged.next_slots;
 
   // Decision
   always_comb begin
@@ -650,10 +677,35 @@ module swl_prio_select
   `SWL_ASSERT(ArrivalNotSent, cand_valid_i && sent_valid_i |-> cand_i.ctx != sent_ctx_i)
 
   // Pipeline invariants
-  `SWL_ASSERT(OutcomeRequested, s1_valid_q |-> (requested & ~state.resolved & slot_bit) != '0)
   `SWL_ASSERT(TriggerHasSlots, s1_valid_q && trigger |-> next_slots != '0)
-  `SWL_ASSERT(NoRoundAfterDecision, s1_valid_q && state.decided |-> !trigger)
-  `SWL_ASSERT(SentOnlyWhenDecided, s1_valid_q && sent_seen |-> state.decided)
+
+`ifndef SYNTHESIS
+  // State merged by stage 1
+  vec_t sim_region;
+  vec_t sim_resolved;
+  logic sim_decided;
+
+  always_comb begin
+    if (s1_forward_q) begin
+      sim_region   = wb_q.region;
+      sim_resolved = wb_q.resolved;
+      sim_decided  = wb_q.decided;
+    end else if (s1_fresh_q) begin
+      sim_region   = entry.first;
+      sim_resolved = '0;
+      sim_decided  = 1'b0;
+    end else begin
+      sim_region   = state_rdata.region;
+      sim_resolved = state_rdata.resolved;
+      sim_decided  = state_rdata.decided;
+    end
+  end
+
+  `SWL_ASSERT(OutcomeRequested, s1_valid_q |-> (entry.cand & sim_region & ~sim_resolved & slot_mask(
+                                s1_q.slot)) != '0)
+  `SWL_ASSERT(NoRoundAfterDecision, s1_valid_q && sim_decided |-> !trigger)
+  `SWL_ASSERT(SentOnlyWhenDecided, s1_valid_q && sent_seen |-> sim_decided)
+`endif
 
   if (NB < MaxBanks) begin : gen_cand_width
     `SWL_ASSERT(CandUpperZero, cand_valid_i |-> cand_i.cand[MaxBanks-1:NB] == '0)

@@ -1,7 +1,8 @@
 // Decision output of priority select. A decision from outcome processing is
 // registered straight to the output. Lookups decided at arrival (no candidate
-// or disabled) set a pending bit of their context instead and leave in cycles
-// without an outcome decision, so they need no queue that could overflow.
+// or disabled) set a pending bit of their context instead, pass a two-entry
+// queue and leave in cycles without an outcome decision, so they need no
+// queue that could overflow.
 module swl_prio_select_decisions
   import swl_lpm_pkg::*;
 #(
@@ -55,6 +56,17 @@ module swl_prio_select_decisions
   logic decision_valid_q;
   decision_t decision_q;
   decision_t pending_decision;
+
+  // Pending decisions are taken by the level of this queue, which keeps the
+  // late outcome decision off the pending bits
+  localparam int unsigned HoldDepth = 2;
+  localparam int unsigned HoldCountW = $clog2(HoldDepth + 1);
+
+  decision_t [HoldDepth-1:0] hold_q;
+  decision_t [HoldDepth-1:0] hold_d;
+  logic [HoldCountW-1:0] hold_count_q;
+  logic [HoldCountW-1:0] hold_kept;
+  logic hold_pop;
 
   assign arrival_idx = arrival_ctx_i[CtxIdxW-1:0];
 
@@ -118,10 +130,19 @@ module swl_prio_select_decisions
     end
   end
 
-  assign take_bit = group_bits & ~(group_bits - GroupW'(1));
+  // Lowest pending bit, by a prefix OR rather than the ripple of a subtraction
+  always_comb begin
+    logic [GroupW-1:0] lower;
+    lower = group_bits << 1;
+    for (int unsigned span = 1; span < GroupW; span = span * 2) begin
+      lower = lower | (lower << span);
+    end
+    take_bit = group_bits & ~lower;
+  end
+
   assign take_error = ((take_bit & group_errors) != '0);
   assign take_idx = {group_idx_q, bit_idx};
-  assign take = group_valid_q && (group_bits != '0) && !outcome_valid_i;
+  assign take = group_valid_q && (group_bits != '0) && (hold_count_q < HoldCountW'(HoldDepth));
 
   // Arrivals land one cycle late from a registered row and column decode,
   // with a copy of the status per row, so that no flop drives every bit.
@@ -193,20 +214,47 @@ module swl_prio_select_decisions
     pending_decision.status = take_error ? StatusError : StatusDefault;
   end
 
+  // Queue of taken decisions, head in entry 0
+  assign hold_pop = (hold_count_q != '0) && !outcome_valid_i;
+
+  always_comb begin
+    hold_d = hold_q;
+    hold_kept = hold_count_q;
+    if (hold_pop) begin
+      for (int unsigned i = 0; i + 1 < HoldDepth; i++) begin
+        hold_d[i] = hold_q[i+1];
+      end
+      hold_kept = hold_count_q - HoldCountW'(1);
+    end
+    if (take) begin
+      hold_d[hold_kept] = pending_decision;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= '0;
+      hold_count_q <= '0;
+    end else begin
+      hold_q <= hold_d;
+      hold_count_q <= hold_kept + HoldCountW'(take);
+    end
+  end
+
   // Output register
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       decision_valid_q <= 1'b0;
     end else begin
-      decision_valid_q <= outcome_valid_i || take;
+      decision_valid_q <= outcome_valid_i || hold_pop;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (outcome_valid_i) begin
       decision_q <= outcome_i;
-    end else if (take) begin
-      decision_q <= pending_decision;
+    end else if (hold_pop) begin
+      decision_q <= hold_q[0];
     end
   end
 
@@ -223,7 +271,8 @@ module swl_prio_select_decisions
   `SWL_ASSERT(TakePending, take |-> pending_q[take_idx])
   `SWL_ASSERT(ArrivalNotDeciding,
               arrival_valid_i |-> !outcome_valid_i || outcome_i.ctx != arrival_ctx_i)
-  `SWL_ASSERT(PendingServed, !outcome_valid_i && group_valid_q && group_bits != '0 |-> take)
+  `SWL_ASSERT(HoldInRange, hold_count_q <= HoldCountW'(HoldDepth))
+  `SWL_ASSERT(HoldServed, hold_count_q != '0 && !outcome_valid_i |=> decision_valid_o)
   `SWL_ASSERT(GroupChosen, pending_q != '0 |-> group_valid)
 
 endmodule
