@@ -535,7 +535,10 @@ outcome in cycle 0 gives its decision in cycle 2. A fresh flag per context,
 set at arrival, stands for the initial state, so the state RAM is never
 cleared. Two outcomes of one context in consecutive cycles would read the
 RAM in the cycle it is written, so stage 1 takes the state from a copy of
-the last write instead.
+the last write instead. Stage 1 merges the outcome into each of the three
+states it may start from (that copy, the initial state and the RAM data) and
+then selects among the results, so the two select flops, which drive about a
+hundred loads each, are off the path through the merge.
 
 .. list-table::
    :header-rows: 1
