@@ -636,11 +636,9 @@ module swl_completion
   logic credit_take;
   tenant_idx_t credit_index;
   tenant_idx_t out_index;
-  logic credit_sent;
   logic [CreditSumW-1:0] credit_sum;
-  logic [CreditSumW-1:0] credit_sum_less;
+  credit_t credit_sum_less;
   logic credit_over;
-  logic credit_over_less;
   credit_t credit_new;
   credit_t credit_new_less;
   credit_t [T-1:0] credit_keep;
@@ -677,19 +675,18 @@ module swl_completion
   assign credit_take = credit_valid_q && credit_known;
   assign credit_index = credit_tenant_q[TenantIdxW-1:0];
   assign out_index = out_q.result.tenant[TenantIdxW-1:0];
-  assign credit_sent = handshake && (out_index == credit_index);
 
   // Every counter is formed with and without a result sent from its tenant,
   // and the handshake only selects, which keeps TREADY and the output tenant
-  // off the adders
+  // off the adders. A registered transfer arrived a cycle before this
+  // cycle's handshake, so it saturates first and the handshake then takes
+  // one from the saturated value.
   assign credit_sum = CreditSumW'(credit_q[credit_index]) + CreditSumW'(credit_count_q);
-  assign credit_sum_less = CreditSumW'(credit_q[credit_index]) + CreditSumW'(credit_count_q) -
-      CreditSumW'(1);
+  assign credit_sum_less = credit_t'(CreditSumW'(credit_q[credit_index]) +
+                                     CreditSumW'(credit_count_q) - CreditSumW'(1));
   assign credit_over = (credit_sum > CreditSumW'(CreditMax));
-  assign credit_over_less = (credit_sum_less > CreditSumW'(CreditMax));
   assign credit_new = credit_over ? credit_t'(CreditMax) : credit_sum[CreditCountW-1:0];
-  assign credit_new_less = credit_over_less ? credit_t'(CreditMax) :
-      credit_sum_less[CreditCountW-1:0];
+  assign credit_new_less = credit_over ? credit_t'(CreditMax - 1) : credit_sum_less;
 
   always_comb begin
     for (int unsigned t = 0; t < T; t++) begin
@@ -738,8 +735,8 @@ module swl_completion
       credit_q <= credit_d;
       credit_above_q <= credit_above_d;
       reserved_q <= reserved_d;
-      credit_overflow_o.valid <= credit_take && (credit_sent ? credit_over_less : credit_over);
-      if (credit_take && (credit_sent ? credit_over_less : credit_over)) begin
+      credit_overflow_o.valid <= credit_take && credit_over;
+      if (credit_take && credit_over) begin
         credit_overflow_o.tenant <= credit_tenant_q;
       end
     end
