@@ -44,7 +44,11 @@ unit-build:
 UNIT_RUNS := $(foreach m,$(UNIT_BUILDS),prio_select:$(m):prio_select \
   prio_select_backpressure:$(m):prio_select:+phase=backpressure \
   probe_sched:$(m):probe_sched \
-  update:$(m):update)
+  update_directed:$(m):update:+phase=basic+checks+free_length+errors \
+  update_meet:$(m):update:+phase=spare_reuse+same_bucket+slow_head \
+  update_random:$(m):update:+phase=random+dense \
+  update_random_errors:$(m):update:+phase=random_errors \
+  update_reset:$(m):update:+phase=reset)
 
 unit-test: unit-build
 	@$(UNIT_DIR)/run_unit.sh $(UNIT_OUT) $(UNIT_SEED) $(UNIT_RUNS)

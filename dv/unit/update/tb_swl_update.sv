@@ -381,8 +381,11 @@ module tb_swl_update #(
   int cmd_stall_cycles;
   bit trace;
 
-  // A drain that times out ends the run: later phases would only wait again
+  // A drain that times out with no response at all ends the run: later
+  // phases would only wait again
   bit hung;
+  int responses_at_drain;
+  bit reset_due;
 
   // Configuration: windows, tables, regions and spare pools
   function automatic addr_t window_base(int t);
@@ -1417,12 +1420,16 @@ module tb_swl_update #(
   // Wait until every command has its response
   task automatic drain(string label);
     int start = cycle;
+    bit stuck;
     if (hung) begin
       pending_send.delete();
       return;
     end
     while ((pending_send.size() > 0 || unanswered.size() > 0) && cycle - start < DrainLimit) step();
-    hung = pending_send.size() > 0 || unanswered.size() > 0;
+    stuck = pending_send.size() > 0 || unanswered.size() > 0;
+    // An engine that took nothing since the last drain ends the run
+    hung = stuck && responses == responses_at_drain;
+    responses_at_drain = responses;
     check(pending_send.size() == 0 && unanswered.size() == 0, "every command answered",
           $sformatf("%s: %0d commands not accepted, %0d without response after %0d cycles", label,
                     pending_send.size(), unanswered.size(), DrainLimit));
@@ -1432,6 +1439,8 @@ module tb_swl_update #(
                k.id, k.c.op.name(), key_text(k.c), k.known, k.primary_requested, k.primary_served,
                k.writes.size(), k.write_open, k.fw_expected, k.fw_done);
     end
+    // The next phase starts from a reset, so that one fault does not hide the rest
+    if (stuck) reset_due = 1'b1;
     repeat (50) step();
     check(!rsp_valid && !rd_valid && !awvalid && !wvalid && !fw_valid && !epoch_req_valid,
           "engine idle after the drain", $sformatf("%s: a valid output is high", label));
@@ -1460,10 +1469,18 @@ module tb_swl_update #(
     drain(label);
   endtask
 
+  // +phase=NAME[+NAME...] runs the phases named
   function automatic bit phase_on(string name);
-    string only;
-    if (!$value$plusargs("phase=%s", only)) return 1'b1;
-    return only == name;
+    string list;
+    int start = 0;
+    if (!$value$plusargs("phase=%s", list)) return 1'b1;
+    for (int i = 0; i <= list.len(); i++) begin
+      if (i == list.len() || list[i] == "+") begin
+        if (list.substr(start, i - 1) == name) return 1'b1;
+        start = i + 1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   function automatic bit same_list(int a[$], int b[$]);
@@ -1786,16 +1803,9 @@ module tb_swl_update #(
     shadow = mem;
   endfunction
 
-  // Reset in mid-traffic: every port idle in reset, a command offered in the
-  // first cycle after it, and the tables as the memory holds them
-  task automatic reset_phase();
-    int start = cycle;
-    if (hung) return;
-    resync();
-    while (cycle - start < 4000) begin
-      if (pending_send.size() < 4) random_cmd(1'b0);
-      step();
-    end
+  // Reset of the engine and its partners: every port idle in reset, and the
+  // tables taken as the memory holds them
+  task automatic reset_engine(string label);
     running = 1'b0;
     @(negedge clk);
     rst_n = 1'b0;
@@ -1815,7 +1825,7 @@ module tb_swl_update #(
       #1;
       check(!cmd_ready && !rsp_valid && !rd_valid && !fw_valid && !awvalid && !wvalid &&
             !epoch_req_valid && !update_err.valid && !bready, "outputs low in reset",
-            "a ready or valid output is high during a reset in mid-traffic");
+            $sformatf("a ready or valid output is high during %s", label));
     end
 
     // The memory and the partners are reset too
@@ -1839,6 +1849,19 @@ module tb_swl_update #(
     for (int l = 0; l < LookupCtx; l++) lk_busy[l] = 1'b0;
     make_pools_model_sync();
     resync();
+  endtask
+
+  // Reset in mid-traffic: every port idle in reset, a command offered in the
+  // first cycle after it, and the tables as the memory holds them
+  task automatic reset_phase();
+    int start = cycle;
+    if (hung) return;
+    resync();
+    while (cycle - start < 4000) begin
+      if (pending_send.size() < 4) random_cmd(1'b0);
+      step();
+    end
+    reset_engine("a reset in mid-traffic");
 
     // A command waits at the port from the first cycle after the reset
     random_cmd(1'b0);
@@ -1862,9 +1885,22 @@ module tb_swl_update #(
     drain(label);
   endtask
 
+  // Reset after a phase that left commands stuck
+  task automatic recover();
+    phase_t saved = ph;
+    reset_engine("the reset after a stuck drain");
+    rst_n = 1'b1;
+    running = 1'b1;
+    reset_due = 1'b0;
+    repeat (10) step();
+    ph = saved;
+  endtask
+
   initial begin
     int seed;
     phase_t p;
+    string directed[$] = '{"basic", "checks", "free_length", "errors", "spare_reuse",
+                           "same_bucket", "slow_head"};
 
     if (!$value$plusargs("seed=%d", seed)) seed = Seed;
     trace = $test$plusargs("trace");
@@ -1902,13 +1938,19 @@ module tb_swl_update #(
     repeat (3) @(negedge clk);
     running = 1'b1;
 
-    if (phase_on("basic")) directed_basic();
-    if (phase_on("checks")) directed_checks();
-    if (phase_on("free_length")) directed_free_length();
-    if (phase_on("errors")) directed_errors();
-    if (phase_on("spare_reuse")) directed_spare_reuse();
-    if (phase_on("same_bucket")) directed_same_bucket();
-    if (phase_on("slow_head")) directed_slow_head();
+    foreach (directed[i]) begin
+      if (!phase_on(directed[i]) || hung) continue;
+      if (reset_due) recover();
+      case (directed[i])
+        "basic": directed_basic();
+        "checks": directed_checks();
+        "free_length": directed_free_length();
+        "errors": directed_errors();
+        "spare_reuse": directed_spare_reuse();
+        "same_bucket": directed_same_bucket();
+        default: directed_slow_head();
+      endcase
+    end
 
     // Random commands with lookups, backpressure everywhere and the fence
     p = '{rd_ready_pct: 70, rd_lat_min: 10, rd_lat_max: 300, rd_err_pct: 0, aw_ready_pct: 70,
@@ -1916,12 +1958,14 @@ module tb_swl_update #(
           rsp_ready_pct: 70, adm_pct: 60, dec_min: 1, dec_max: 800, cmd_pct: 80, spare_pct: 60,
           filter_pct: 50, bad_pct: 3, epoch_pct: 1, epoch_ok_pct: 70};
     if (phase_on("random")) begin
+      if (reset_due) recover();
       ph = p;
       random_run(60000, 1'b1, "random");
     end
 
     // Short latencies, so commands meet on buckets more often
     if (phase_on("dense")) begin
+      if (reset_due) recover();
       ph = p;
       ph.rd_lat_max = 20;
       ph.b_lat_max = 20;
@@ -1933,6 +1977,7 @@ module tb_swl_update #(
     // Read and write errors at random; no spares, since errors leave the
     // generator's view behind
     if (phase_on("random_errors")) begin
+      if (reset_due) recover();
       ph = p;
       ph.rd_err_pct = 3;
       ph.b_err_pct = 3;
@@ -1940,6 +1985,7 @@ module tb_swl_update #(
     end
 
     if (phase_on("reset")) begin
+      if (reset_due) recover();
       ph = p;
       reset_phase();
     end
