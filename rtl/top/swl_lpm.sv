@@ -108,6 +108,7 @@ module swl_lpm
   logic [1:0] hold_req;
   logic adm_valid;
   lookup_t adm;
+  logic hashed_early_valid;
   logic hashed_valid;
   hashed_t hashed;
   logic cand_valid;
@@ -256,6 +257,7 @@ module swl_lpm
       .adm_i(adm),
       .matrix_i(matrix),
       .bank_cfg_i(bank_cfg),
+      .hashed_early_valid_o(hashed_early_valid),
       .hashed_valid_o(hashed_valid),
       .hashed_o(hashed)
   );
@@ -265,6 +267,7 @@ module swl_lpm
   ) u_bloom (
       .clk_i(clk_i),
       .rst_ni(rst_n),
+      .hashed_early_valid_i(hashed_early_valid),
       .hashed_valid_i(hashed_valid),
       .hashed_i(hashed),
       .fw_valid_i(fw_valid),

@@ -1,8 +1,9 @@
 // Bloom filter banks. Each hashed lookup reads one word from every bank that
 // holds a valid slot and tests its three bits, giving the candidate vector two
 // cycles later. A filter write from the update engine waits in a pending
-// register, asks admission for a bubble and takes the bank port in the first
-// cycle without a lookup at the RAM stage.
+// register and asks admission for a bubble. One cycle ahead of the first
+// cycle without a lookup at the RAM stage, it is copied into the flops of its
+// bank, which then drive the write.
 module swl_bloom
   import swl_lpm_pkg::*;
 #(
@@ -11,6 +12,7 @@ module swl_bloom
     input logic clk_i,
     input logic rst_ni,
 
+    input logic hashed_early_valid_i,
     input logic hashed_valid_i,
     input hashed_t hashed_i,
 
@@ -47,9 +49,12 @@ module swl_bloom
   logic fw_take;
   logic fw_fire;
 
+  // The write is decided from the early valid, so the bank port sees only
+  // flops of its own bank. A decision in cycle n writes in cycle n + 1, which
+  // the hash unit guarantees to have no lookup.
   assign fw_ready_o = !fw_pending_q;
   assign fw_take = fw_valid_i && fw_ready_o;
-  assign fw_fire = fw_pending_q && !hashed_valid_i;
+  assign fw_fire = fw_pending_q && !hashed_early_valid_i;
   assign hold_req_o = hold_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -74,28 +79,53 @@ module swl_bloom
 
   // Bank ports
 
+  logic [NB-1:0] bank_hit;
   logic [NB-1:0] bank_read;
-  logic [NB-1:0] bank_write;
+  logic [NB-1:0] bank_write_q;
   logic [NB-1:0][FilterW-1:0] bank_rdata;
 
-  for (genvar j = 0; j < NB; j++) begin : gen_bank
-    bank_addr_t addr;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_write_q <= '0;
+    end else begin
+      bank_write_q <= fw_fire ? bank_hit : '0;
+    end
+  end
 
+  for (genvar j = 0; j < NB; j++) begin : gen_bank
+    bank_addr_t   write_word_q;
+    filter_word_t write_data_q;
+    bank_addr_t   addr;
+
+    assign bank_hit[j]  = (fw_q.bank == slot_t'(j));
     assign bank_read[j] = hashed_valid_i && hashed_i.probe[j].valid;
-    assign bank_write[j] = fw_fire && (fw_q.bank == slot_t'(j));
-    assign addr = bank_write[j] ? fw_q.word[BankAddrW-1:0] : hashed_i.probe[j].word[BankAddrW-1:0];
+
+    // Each bank keeps its own copy of the pending word and address. The copy
+    // is loaded only while the write names this bank, which also keeps
+    // synthesis from merging the copies back into one register.
+    always_ff @(posedge clk_i) begin
+      if (bank_hit[j]) begin
+        write_word_q <= fw_q.word[BankAddrW-1:0];
+        write_data_q <= fw_q.data;
+      end
+    end
+
+    assign addr = bank_write_q[j] ? write_word_q : hashed_i.probe[j].word[BankAddrW-1:0];
 
     swl_ram_1rw #(
         .Depth(Cfg.bank_words),
         .Width(FilterW)
     ) u_ram (
         .clk_i(clk_i),
-        .req_i(bank_read[j] || bank_write[j]),
-        .we_i(bank_write[j]),
+        .req_i(bank_read[j] || bank_write_q[j]),
+        .we_i(bank_write_q[j]),
         .addr_i(addr),
-        .wdata_i(fw_q.data),
+        .wdata_i(write_data_q),
         .rdata_o(bank_rdata[j])
     );
+
+    `SWL_ASSERT(WriteDataCopied, bank_write_q[j] |-> write_data_q == $past(fw_q.data))
+    `SWL_ASSERT(WriteWordCopied, bank_write_q[j] |-> word_t'(write_word_q) == $past(fw_q.word))
   end
 
   // RAM stage
@@ -192,10 +222,13 @@ module swl_bloom
   if (BankAddrW < WordW) begin : gen_word_check
     `SWL_ASSERT(FwWordInRange, fw_valid_i |-> fw_i.word[WordW-1:BankAddrW] == '0)
   end
+  `SWL_ASSERT_KNOWN(HashedEarlyValidKnown, hashed_early_valid_i)
+  `SWL_ASSERT(EarlyValidAhead, hashed_early_valid_i |=> hashed_valid_i)
+  `SWL_ASSERT(EarlyValidNoneAhead, !hashed_early_valid_i |=> !hashed_valid_i)
   `SWL_ASSERT(HoldWithPending, hold_q |-> fw_pending_q)
-  `SWL_ASSERT_ONEHOT0(OneBankWritten, bank_write)
-  `SWL_ASSERT(WriteNotWithRead, bank_write != '0 |-> bank_read == '0 && !hashed_valid_i)
-  `SWL_ASSERT(PendingWritten, fw_pending_q && !hashed_valid_i |-> bank_write != '0)
+  `SWL_ASSERT_ONEHOT0(OneBankWritten, bank_write_q)
+  `SWL_ASSERT(WriteNotWithRead, bank_write_q != '0 |-> bank_read == '0 && !hashed_valid_i)
+  `SWL_ASSERT(PendingWritten, fw_fire |=> bank_write_q != '0)
   `SWL_ASSERT_KNOWN(CandValidKnown, cand_valid_o)
   `SWL_ASSERT_KNOWN(CandKnown, cand_valid_o ? cand_o : '0)
   `SWL_ASSERT(FixedLatency, hashed_valid_i |-> ##2 cand_valid_o)

@@ -18,6 +18,7 @@ module swl_hash
     input matrix_t matrix_i,
     input bank_cfg_t [T-1:0][1:0] bank_cfg_i,
 
+    output logic hashed_early_valid_o,
     output logic hashed_valid_o,
     output hashed_t hashed_o
 );
@@ -256,6 +257,8 @@ module swl_hash
     end
   end
 
+  // One cycle ahead of hashed_valid_o, for the filter write decision
+  assign hashed_early_valid_o = s2_valid_q;
   assign hashed_valid_o = hashed_valid_q;
   assign hashed_o = hashed_q;
 
@@ -295,6 +298,8 @@ module swl_hash
   `SWL_ASSERT_KNOWN(HashedValidKnown, hashed_valid_o)
   `SWL_ASSERT_KNOWN(HashedKnown, hashed_valid_o ? hashed_o : '0)
   `SWL_ASSERT(FixedLatency, adm_valid_i |-> ##3 hashed_valid_o)
+  `SWL_ASSERT(EarlyValidAhead, hashed_early_valid_o |=> hashed_valid_o)
+  `SWL_ASSERT(EarlyValidNoneAhead, !hashed_early_valid_o |=> !hashed_valid_o)
   `SWL_ASSERT(NoSpuriousOutput, !adm_valid_i |-> ##3 !hashed_valid_o)
   `SWL_ASSERT(CtxPassed, adm_valid_i |-> ##3 hashed_o.ctx == $past(adm_i.ctx, 3))
   `SWL_ASSERT(DisabledHasNoProbe, hashed_valid_o && !hashed_o.enabled |-> out_probe_valid == '0)
