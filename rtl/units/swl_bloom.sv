@@ -82,13 +82,20 @@ module swl_bloom
   logic [NB-1:0] bank_hit;
   logic [NB-1:0] bank_read;
   logic [NB-1:0] bank_write_q;
+  logic [NB-1:0] write_select_q;
   logic [NB-1:0][FilterW-1:0] bank_rdata;
 
+  // The address select has its own flop, because the write enable already
+  // drives the enable pin of every macro of the bank. It is set in every
+  // cycle without a lookup, pending or not, which also keeps it distinct from
+  // the write enable so that the two are not merged.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bank_write_q <= '0;
+      bank_write_q   <= '0;
+      write_select_q <= '0;
     end else begin
-      bank_write_q <= fw_fire ? bank_hit : '0;
+      bank_write_q   <= fw_fire ? bank_hit : '0;
+      write_select_q <= hashed_early_valid_i ? '0 : bank_hit;
     end
   end
 
@@ -110,7 +117,7 @@ module swl_bloom
       end
     end
 
-    assign addr = bank_write_q[j] ? write_word_q : hashed_i.probe[j].word[BankAddrW-1:0];
+    assign addr = write_select_q[j] ? write_word_q : hashed_i.probe[j].word[BankAddrW-1:0];
 
     swl_ram_1rw #(
         .Depth(Cfg.bank_words),
@@ -229,6 +236,7 @@ module swl_bloom
   `SWL_ASSERT_ONEHOT0(OneBankWritten, bank_write_q)
   `SWL_ASSERT(WriteNotWithRead, bank_write_q != '0 |-> bank_read == '0 && !hashed_valid_i)
   `SWL_ASSERT(PendingWritten, fw_fire |=> bank_write_q != '0)
+  `SWL_ASSERT(WriteSelected, (bank_write_q & ~write_select_q) == '0)
   `SWL_ASSERT_KNOWN(CandValidKnown, cand_valid_o)
   `SWL_ASSERT_KNOWN(CandKnown, cand_valid_o ? cand_o : '0)
   `SWL_ASSERT(FixedLatency, hashed_valid_i |-> ##2 cand_valid_o)

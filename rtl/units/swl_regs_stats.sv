@@ -41,6 +41,7 @@ module swl_regs_stats
   localparam int unsigned NumCounters = 5;
   localparam int unsigned LowW = 32;
   localparam int unsigned HighW = StatW - LowW;
+  localparam int unsigned SplitW = LowW / 2;
   localparam int unsigned StepW = 2;
 
   localparam int unsigned CounterLookups = StatLookupsOffset / CounterBytes;
@@ -96,9 +97,18 @@ module swl_regs_stats
 
     // A clear replaces the sum by this cycle's step, so that event still counts
     for (genvar k = 0; k < NumCounters; k++) begin : gen_counter
-      logic [LowW:0] low_sum;
+      logic [SplitW:0] bottom_sum;
+      logic [SplitW:0] top_inc;
+      logic [  LowW:0] low_sum;
 
-      assign low_sum = {1'b0, low_q[t][k]} + (LowW + 1)'(step_q[t][k]);
+      // Carry select at bit 16: the top half is incremented beside the bottom
+      // sum and picked by its carry, so no carry ripples through all 32 bits.
+      assign bottom_sum = {1'b0, low_q[t][k][SplitW-1:0]} + (SplitW + 1)'(step_q[t][k]);
+      assign top_inc = {1'b0, low_q[t][k][LowW-1:SplitW]} + (SplitW + 1)'(1);
+      assign low_sum[SplitW-1:0] = bottom_sum[SplitW-1:0];
+      assign low_sum[LowW-1:SplitW] = bottom_sum[SplitW] ? top_inc[SplitW-1:0]
+                                                         : low_q[t][k][LowW-1:SplitW];
+      assign low_sum[LowW] = bottom_sum[SplitW] && top_inc[SplitW];
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
