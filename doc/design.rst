@@ -504,6 +504,10 @@ The third stage forms ``region_base | (h[11:0] & region_mask)``, clears the
 word bits above the bank size and splits bits 29:12 into the three bit
 positions. Slots at or above ``NB`` leave the unit with all fields zero.
 
+The valid of the third stage is also sent out as ``hashed_early_valid``, which
+is high exactly one cycle before ``hashed_valid``. The Bloom unit decides its
+filter writes from it.
+
 Bloom filter banks
 ~~~~~~~~~~~~~~~~~~
 
@@ -515,12 +519,25 @@ bit, and the candidate vector is registered, giving a latency of two cycles.
 
 A filter write from the update engine is taken into a pending register while
 it is free (``fw_ready``). The unit pulses ``hold_req`` once in the cycle
-after the handshake so that admission leaves a bubble, and writes the word
-into bank ``fw.bank`` in the first cycle in which no lookup is at the RAM
-stage. That cycle can come before the requested bubble arrives, because any
-empty cycle will do. A lookup whose read comes after the write cycle sees the
-new word, and an earlier one sees the old word. A write never shares a cycle
-with a lookup read, so the single RAM port needs no arbitration.
+after the handshake so that admission leaves a bubble. The write is decided
+a cycle ahead from the hash unit's ``hashed_early_valid``. In a cycle in
+which that signal is low and a write is pending, the unit sets the write
+enable of bank ``fw.bank`` for the next cycle, which has no lookup at the RAM
+stage, and the word is written then. That cycle can come before the
+requested bubble arrives, because any empty cycle will do. A lookup whose
+read comes after the write cycle sees the new word, and an earlier one sees
+the old word. A write never shares a cycle with a lookup read, so the single
+RAM port needs no arbitration.
+
+Every bank keeps its own copy of the pending word and address, loaded while
+``fw.bank`` names the bank, and its own flops for the write enable and the
+address select. The macros of a bank (sixteen in the large build) load the
+write enable, data and address heavily, so no flop that drives them is shared
+with another bank, and the address select is kept apart from the write
+enable. The select is set in every cycle without a lookup in which
+``fw.bank`` names the bank, whether or not a write is pending, so synthesis
+does not merge it with the write enable. This costs 78 flops per bank, about
+2,500 in the large build.
 
 Priority select
 ~~~~~~~~~~~~~~~
@@ -1118,6 +1135,12 @@ cycle later, so no adder spans all 48 bits and the count is always the upper
 half plus the pending carry, above the lower half. A clear loads the lower
 half with the cycle's step and zeroes the rest, so an event of the same
 cycle survives it.
+
+Even 32 bits are too long for one carry chain at our clock, so the lower
+half is a carry-select adder. Bits 15:0 add the step while bits 31:16 are
+incremented beside them, and the carry out of bit 15 picks the incremented
+or the unchanged top. The carry out of bit 31 is that carry ANDed with the
+carry of the increment.
 
 The statistics read mux is split over the two cycles. The setup cycle
 decodes the address into a one-hot select of the counter, registered with
