@@ -98,33 +98,40 @@ module swl_regs_stats
     // A clear replaces the sum by this cycle's step, so that event still counts
     for (genvar k = 0; k < NumCounters; k++) begin : gen_counter
       logic [SplitW:0] bottom_sum;
-      logic [SplitW:0] top_inc;
-      logic [  LowW:0] low_sum;
+      logic bottom_carry;
+      logic [SplitW:0] top_sum;
+      logic top_near_q;
 
-      // Carry select at bit 16: the top half is incremented beside the bottom
-      // sum and picked by its carry, so no carry ripples through all 32 bits.
+      // The carry out of bit 15 comes from a flag registered beside the
+      // count (bits 15:1 all ones) rather than from the bottom adder. Synthesis
+      // rebuilt the carry select of the two halves into one 32-bit ripple, and
+      // the flag keeps bit 0 out of the top half's path. It relies on steps of
+      // at most 2.
       assign bottom_sum = {1'b0, low_q[t][k][SplitW-1:0]} + (SplitW + 1)'(step_q[t][k]);
-      assign top_inc = {1'b0, low_q[t][k][LowW-1:SplitW]} + (SplitW + 1)'(1);
-      assign low_sum[SplitW-1:0] = bottom_sum[SplitW-1:0];
-      assign low_sum[LowW-1:SplitW] = bottom_sum[SplitW] ? top_inc[SplitW-1:0]
-                                                         : low_q[t][k][LowW-1:SplitW];
-      assign low_sum[LowW] = bottom_sum[SplitW] && top_inc[SplitW];
+      assign bottom_carry = top_near_q && (step_q[t][k][1] || (step_q[t][k][0] && low_q[t][k][0]));
+      assign top_sum = {1'b0, low_q[t][k][LowW-1:SplitW]} + (SplitW + 1)'(bottom_carry);
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           low_q[t][k]   <= '0;
           high_q[t][k]  <= '0;
           carry_q[t][k] <= 1'b0;
+          top_near_q    <= 1'b0;
         end else if (clear) begin
           low_q[t][k]   <= stat_low_t'(step_q[t][k]);
           high_q[t][k]  <= '0;
           carry_q[t][k] <= 1'b0;
+          top_near_q    <= 1'b0;
         end else begin
-          low_q[t][k]   <= low_sum[LowW-1:0];
+          low_q[t][k]   <= {top_sum[SplitW-1:0], bottom_sum[SplitW-1:0]};
           high_q[t][k]  <= high_q[t][k] + stat_high_t'(carry_q[t][k]);
-          carry_q[t][k] <= low_sum[LowW];
+          carry_q[t][k] <= top_sum[SplitW];
+          top_near_q    <= &bottom_sum[SplitW-1:1];
         end
       end
+
+      `SWL_ASSERT(NearFlagMatches, top_near_q == &low_q[t][k][SplitW-1:1])
+      `SWL_ASSERT(BottomCarryMatches, bottom_carry == bottom_sum[SplitW])
     end
   end
 
