@@ -1136,11 +1136,14 @@ half plus the pending carry, above the lower half. A clear loads the lower
 half with the cycle's step and zeroes the rest, so an event of the same
 cycle survives it.
 
-Even 32 bits are too long for one carry chain at our clock, so the lower
-half is a carry-select adder. Bits 15:0 add the step while bits 31:16 are
-incremented beside them, and the carry out of bit 15 picks the incremented
-or the unchanged top. The carry out of bit 31 is that carry ANDed with the
-carry of the increment.
+Even 32 bits are too long for one carry chain at our clock, and synthesis
+merges a carry-select split back into one chain. The lower half therefore
+keeps a flag beside it, registered when bits 15:1 of the new count are all
+ones. Bits 15:0 add the step, and bits 31:16 add the carry out of bit 15,
+which is taken from the flag, bit 0 and the step instead of from the bottom
+adder. For example, a count ending in 0xFFFE carries on a step of 2 but not
+on a step of 1. This relies on steps of at most 2, which assertions on the
+event inputs check.
 
 The statistics read mux is split over the two cycles. The setup cycle
 decodes the address into a one-hot select of the counter, registered with
