@@ -536,8 +536,8 @@ write enable, data and address heavily, so no flop that drives them is shared
 with another bank, and the address select is kept apart from the write
 enable. The select is set in every cycle without a lookup in which
 ``fw.bank`` names the bank, whether or not a write is pending, so synthesis
-does not merge it with the write enable. This costs 78 flops per bank, about
-2,500 in the large build.
+does not merge it with the write enable. This costs 78 flops per bank in
+the large build, about 2,500 in all.
 
 Priority select
 ~~~~~~~~~~~~~~~
@@ -1192,8 +1192,8 @@ Drains that become ready together end one per cycle, lowest tenant first,
 because ``ERR_TENANT`` can name only one.
 
 The large build holds about 47,000 flops here: 31,000 in the configuration
-banks, 8,800 in the hash matrix, 5,400 in the statistics (3,920 counter and
-carry bits, 1,280 holding bits, the steps and the read select) and 1,800 in
+banks, 8,800 in the hash matrix, 5,500 in the statistics (4,000 counter, carry
+and flag bits, 1,280 holding bits, the steps and the read select) and 1,800 in
 the live tenant registers. About 5,600 of them are the stored masks and slot
 valid bits, which could be replaced by decoders at a small timing cost to
 the consumers.
