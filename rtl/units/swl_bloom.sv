@@ -87,8 +87,8 @@ module swl_bloom
 
   // The address select has its own flop, because the write enable already
   // drives the enable pin of every macro of the bank. It is set in every
-  // cycle without a lookup, pending or not, which also keeps it distinct from
-  // the write enable so that the two are not merged.
+  // cycle without a lookup in which fw_q names the bank, pending or not, which
+  // keeps it distinct from the write enable so that the two are not merged.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bank_write_q   <= '0;
