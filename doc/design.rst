@@ -504,6 +504,10 @@ The third stage forms ``region_base | (h[11:0] & region_mask)``, clears the
 word bits above the bank size and splits bits 29:12 into the three bit
 positions. Slots at or above ``NB`` leave the unit with all fields zero.
 
+The valid of the third stage is also sent out as ``hashed_early_valid``, which
+is high exactly one cycle before ``hashed_valid``. The Bloom unit decides its
+filter writes from it.
+
 Bloom filter banks
 ~~~~~~~~~~~~~~~~~~
 
@@ -515,12 +519,25 @@ bit, and the candidate vector is registered, giving a latency of two cycles.
 
 A filter write from the update engine is taken into a pending register while
 it is free (``fw_ready``). The unit pulses ``hold_req`` once in the cycle
-after the handshake so that admission leaves a bubble, and writes the word
-into bank ``fw.bank`` in the first cycle in which no lookup is at the RAM
-stage. That cycle can come before the requested bubble arrives, because any
-empty cycle will do. A lookup whose read comes after the write cycle sees the
-new word, and an earlier one sees the old word. A write never shares a cycle
-with a lookup read, so the single RAM port needs no arbitration.
+after the handshake so that admission leaves a bubble. The write is decided
+a cycle ahead from the hash unit's ``hashed_early_valid``. In a cycle in
+which that signal is low and a write is pending, the unit sets the write
+enable of bank ``fw.bank`` for the next cycle, which has no lookup at the RAM
+stage, and the word is written then. That cycle can come before the
+requested bubble arrives, because any empty cycle will do. A lookup whose
+read comes after the write cycle sees the new word, and an earlier one sees
+the old word. A write never shares a cycle with a lookup read, so the single
+RAM port needs no arbitration.
+
+Every bank keeps its own copy of the pending word and address, loaded while
+``fw.bank`` names the bank, and its own flops for the write enable and the
+address select. The macros of a bank (sixteen in the large build) load the
+write enable, data and address heavily, so no flop that drives them is shared
+with another bank, and the address select is kept apart from the write
+enable. The select is set in every cycle without a lookup in which
+``fw.bank`` names the bank, whether or not a write is pending, so synthesis
+does not merge it with the write enable. This costs 78 flops per bank in
+the large build, about 2,500 in all.
 
 Priority select
 ~~~~~~~~~~~~~~~
@@ -1119,6 +1136,15 @@ half plus the pending carry, above the lower half. A clear loads the lower
 half with the cycle's step and zeroes the rest, so an event of the same
 cycle survives it.
 
+Even 32 bits are too long for one carry chain at our clock, and synthesis
+merges a carry-select split back into one chain. The lower half therefore
+keeps a flag beside it, registered when bits 15:1 of the new count are all
+ones. Bits 15:0 add the step, and bits 31:16 add the carry out of bit 15,
+which is taken from the flag, bit 0 and the step instead of from the bottom
+adder. For example, a count ending in 0xFFFE carries on a step of 2 but not
+on a step of 1. This relies on steps of at most 2, which assertions on the
+event inputs check.
+
 The statistics read mux is split over the two cycles. The setup cycle
 decodes the address into a one-hot select of the counter, registered with
 the decode, and the first access cycle only ORs the selected words. In that
@@ -1166,8 +1192,8 @@ Drains that become ready together end one per cycle, lowest tenant first,
 because ``ERR_TENANT`` can name only one.
 
 The large build holds about 47,000 flops here: 31,000 in the configuration
-banks, 8,800 in the hash matrix, 5,400 in the statistics (3,920 counter and
-carry bits, 1,280 holding bits, the steps and the read select) and 1,800 in
+banks, 8,800 in the hash matrix, 5,500 in the statistics (4,000 counter, carry
+and flag bits, 1,280 holding bits, the steps and the read select) and 1,800 in
 the live tenant registers. About 5,600 of them are the stored masks and slot
 valid bits, which could be replaced by decoders at a small timing cost to
 the consumers.
