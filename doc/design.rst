@@ -3,8 +3,8 @@ Swellendam-LPM microarchitecture
 
 This document describes how the block is built inside: the units, the
 records that pass between them, their pipeline stages and the cycle budgets
-that they share. What is seen at the ports is specified in the interface
-specification (``doc/interface.rst``).
+that they share. What is seen at the ports is specified in the
+Swellendam-LPM interface specification.
 
 Overview
 --------
@@ -63,18 +63,22 @@ Inter-unit contracts
 Admitted lookup (``adm_valid``, ``lookup_t``)
    Admission broadcasts each admitted lookup for one cycle. The hash unit
    starts on it, completion appends the context to the tenant's order list and
-   stores the tag, and the probe scheduler writes the key into its key store
-   at the context's address. Tenant, family and bank reach the scheduler with
-   each round. There is no backpressure.
+   stores the tag, the probe scheduler writes the key into its key store
+   at the context's address, and the update engine's fence records the
+   tenant. Tenant, family and bank reach the scheduler with each round.
+   There is no backpressure.
 
 Bubble requests (``hold_req``)
    The front pipeline never stalls. A unit that needs a cycle without a
    lookup at its stage (Bloom for a filter write, priority select for a
    further round) pulses its ``hold_req`` bit once per cycle wanted.
-   Admission keeps a count of requested bubbles and leaves one admission slot
-   empty for each. Any empty cycle pays a bubble, whatever its cause. A unit
-   takes the first empty cycle that reaches it, so one bubble can serve a
-   filter write and then a round request as it passes.
+   Admission keeps a count of requested bubbles, admits nothing while the
+   count is non-zero and takes one off for every cycle without an admission.
+   Any empty cycle pays a bubble, whatever its cause. A unit takes the first
+   empty cycle that reaches it, so one bubble can serve a filter write and
+   then a round request as it passes. A unit that keeps ``hold_req`` high
+   stops admission from the next cycle on for as long as it does, which is
+   the hold path that priority select uses while ``round_ready`` is low.
 
 Hashed lookup (``hashed_t``)
    One ``filter_probe_t`` per slot: valid (slot valid and lookup enabled),
@@ -89,9 +93,12 @@ Rounds (``round_req_t``)
    A set of slots of one context whose primaries are to be read. The
    scheduler issues every slot of every accepted round exactly once, the
    lowest slot index first, and keeps the rounds of one tenant in acceptance
-   order. The scheduler holds ``round_ready`` high after reset. Priority
-   select queues rounds only while it waits for a bubble, and it can absorb
-   a drop of a few cycles.
+   order. ``round_ready`` may stay low for any length of time. Priority
+   select then keeps further rounds in a queue with room for one per
+   context, and it holds admission through the hold path before its queue
+   of 16 first rounds can fill, so no round is lost. The scheduler holds
+   ``round_ready`` high after reset, so at the top level rounds wait only
+   for a bubble.
 
 Issues (``issue_t``)
    One per lookup AR, primary or overflow, in the cycle the AR handshake
@@ -106,7 +113,7 @@ Slot table (``slot_wr``)
 Overflow hops (``overflow_req_t``)
    The tracker requests the hop of a primary that found no match and whose
    header holds an overflow pointer inside the tenant's window. The scheduler
-   always takes it; its storage is indexed by slot, so it cannot overflow.
+   always takes it. Its storage is indexed by slot, so it cannot overflow.
 
 Outcomes (``outcome_t``)
    Exactly one final outcome per requested candidate: HIT with the entry's
@@ -118,7 +125,7 @@ Outcomes (``outcome_t``)
 
 Decisions (``decision_t``)
    One per admitted lookup. Status is HIT, ERROR, or DEFAULT meaning no
-   match; completion turns DEFAULT into MISS when the lookup's bank has no
+   match. Completion turns DEFAULT into MISS when the lookup's bank has no
    default route. Length and next hop are those of the hit, otherwise zero.
 
 Sent (``sent_valid``, ``sent_ctx``)
@@ -127,12 +134,65 @@ Sent (``sent_valid``, ``sent_ctx``)
 Releases (``release_valid[1:0]``)
    Priority select releases a context when its result has been sent and
    every requested candidate has its final outcome. Two releases can happen
-   in one cycle (one found from the sent pulse, one from an outcome); they
+   in one cycle, one found from the sent pulse and one from an outcome. They
    never name the same context, and every admitted context is released
    exactly once.
 
-Read-data to the update engine (``update_data_t``)
-   The whole bucket with the error flag, once its last beat has arrived.
+Update reads (``upd_rd``, ``update_read_t``)
+   The update engine offers a bucket read with its update context, tenant
+   and bucket index, at most one per cycle, and holds it until
+   ``upd_rd_ready``. The scheduler queues it in two entries, serves it as
+   the update participant of the deficit round robin with weight
+   ``UPDATE_WEIGHT``, and reads the bucket at byte address index x 64 with
+   a tracker slot as ARID. Update reads make no issue report, so they count
+   in no tenant's statistics.
+
+Update data (``upd_data``, ``update_data_t``)
+   The read tracker returns the whole bucket with the update context for
+   every update read, once its last beat has arrived, three cycles after
+   that beat. The error flag is set when any beat had an error response.
+   The tracker never follows the overflow pointer of an update read, and
+   the engine has no backpressure on this path.
+
+Filter writes (``fw``, ``filter_write_t``)
+   Bank, word and the whole 64-bit word, held until ``fw_ready``. The Bloom
+   unit takes one write while its pending register is free, pulses
+   ``hold_req`` once and writes the word in a cycle without a lookup at its
+   RAM stage. A lookup whose filter read comes after that cycle sees the new
+   word. The engine sends a command's word only after the command's last
+   write response and after every earlier command of the same tenant has
+   passed its filter step.
+
+Lookups seen by the fence (``adm_valid``, ``decision_valid``)
+   The update engine watches the admitted-lookup broadcast and the
+   decisions without backpressure. It uses the context and tenant of each
+   admission and the context of each decision, and it relies on exactly one
+   decision per admitted context, never in the cycle of that context's
+   admission. It also takes from ``adm_valid`` the empty admission cycle
+   that follows a filter write.
+
+Epoch switches (``epoch_req``, ``epoch_rsp``)
+   The update engine raises ``epoch_req_valid`` with a tenant and holds both
+   until the register file answers with a one-cycle ``epoch_rsp_valid``
+   pulse and a status of ``UpdOk``, ``UpdErrDrainBusy`` or
+   ``UpdErrConfig``. One request is outstanding at a time. An accepted
+   switch inverts ``ACTIVE_BANK`` at the end of the cycle before the
+   response, and that cycle is never the first access cycle of an APB
+   access.
+
+Update errors (``update_err``, ``err_event_t``)
+   One pulse with the tenant, one cycle after a command with an error status
+   leaves the retirement queue. The register file sets
+   ``ERR_STATUS.UPDATE`` from it.
+
+Statistics events (``stat_event_t``, stall vectors)
+   Admission sends one lookup event per admitted lookup and the scheduler
+   one read event per lookup AR handshake, each with a count of 1. The read
+   tracker sends a false-positive event for each candidate that resolves as
+   MISS, with a count of 2 when an overflow read followed the primary.
+   Admission and completion raise a tenant's stall bit in every cycle in
+   which that tenant stalls. There is no backpressure. An event shows in a counter read whose first
+   access cycle comes two or more cycles after the event.
 
 Latency budget
 --------------

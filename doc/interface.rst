@@ -252,10 +252,24 @@ A value above 65,535 saturates at 65,535 and sets
 is ignored. ``credit_ready_o`` is low during reset and high at all other
 times, so a consumer must hold its credit transfer until it sees ready.
 
+Results are chosen for the output one per cycle, and at most two chosen
+results wait ahead of the one being chosen. A tenant is *ready* while its
+oldest lookup whose result has not been chosen is decided and its counter
+exceeds the number of its results chosen and not yet sent. The choice is
+round robin among the ready tenants, except for tenants that were idle. A
+tenant is marked when one of its lookups takes a context while every
+earlier lookup of the tenant already has its result chosen. A marked ready
+tenant is chosen ahead of the round-robin order, and its mark is cleared
+when it is chosen. Two marked tenants are never chosen one after the other
+while an unmarked tenant is ready. From the cycle in which it is ready, a
+marked tenant is chosen after at most 2E + 1 choices of other tenants,
+where E is the number of other marked tenants that are ready, so after at
+most one when it is the only one. An unmarked tenant is chosen after at
+most 2T - 1 choices of other tenants.
+
 A tenant without credits keeps its lookups in flight and stops admitting new
-ones once its contexts are used up. Other tenants are not affected, since
-results are chosen in round-robin order among the tenants whose oldest
-lookup is decided and which hold a credit.
+ones once its contexts are used up. Other tenants are not affected, since a
+tenant without a credit is never ready.
 
 Lookup procedure
 ----------------
@@ -1116,7 +1130,7 @@ Requests that meet
    * - case
      - outcome
    * - two lookups read one bucket
-     - both reads are made; their order at the memory is free
+     - both reads are made, in either order at the memory
    * - a credit transfer and a result of one tenant in one cycle
      - both count
    * - APB write to a bank in use or active
@@ -1128,4 +1142,15 @@ Requests that meet
    * - a filter word written while a lookup reads it
      - a lookup whose filter read comes after the write sees the new word
    * - results of several tenants ready in one cycle
-     - round-robin among the tenants with a credit
+     - round robin among the ready tenants, with marked tenants ahead of
+       it (see Result credits)
+   * - an ``EPOCH_SWITCH`` and an APB write to the same tenant
+     - when the switch would be decided in the write's first access cycle,
+       it waits one cycle, so the write takes effect first and the switch's
+       checks see it. A write whose first access cycle comes after the flip
+       sees the new ``ACTIVE_BANK`` and a busy drain, so a write to either
+       bank returns PSLVERR until the drain ends
+   * - a ``STAT_CLEAR`` write and an event of the same tenant's counter
+     - an event that reaches the counter in the clear's first access cycle
+       is counted after the clear, so the counter holds 1 (2 for
+       ``FP_READS``). Earlier events are cleared
