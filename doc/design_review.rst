@@ -7,11 +7,13 @@ errors and resets in mid-operation, and recomputed budgets. A second reading
 of the plan and the requirements added cases 14 to 18. A code review of the
 lookup path, once it ran at the top level, added cases 19 to 25, and cases 26
 to 30 are counterexamples that the Murphi models of the update ordering found
-in the plan before the update engine was written.
+in the plan before the update engine was written. Case 31 is a fault that
+the update throughput test showed once the update engine ran at the top
+level.
 
 Each row gives the failing case, its severity, the fix now in the design, and
 the test or run that covers it. A fix that is not in the design yet is marked
-"not landed". A covering test that still fails is named, with its reason, in
+"not landed", and one that is in only in part "partly landed". A covering test that still fails is named, with its reason, in
 ``dv/tb/known_failures.txt`` or ``dv/unit/known_failures.txt``, and the row
 calls it a listed known failure.
 
@@ -44,9 +46,10 @@ calls it a listed known failure.
      - Overflow reads reuse their slot, wait in a per-tenant overflow queue
        served ahead of primaries and never wait for a slot.
      - Top-level test ``slot_exhaustion`` (every bucket linked, the whole
-       slot pool in use, cycle watchdog); the scheduler unit testbench's
-       ``exhaust`` phase with four slots. The formal progress property is not
-       in the project yet.
+       slot pool in use, cycle watchdog), the scheduler unit testbench's
+       ``exhaust`` phase with four slots, and the unbounded proof of the
+       DRR, which shows that a hop is granted whenever grants are enabled
+       and no primary can get a tracker slot.
    * - 3
      - Parked overflow slots are unbounded per tenant and cost no beats, so
        one tenant with many false positives and linked buckets takes most of
@@ -92,9 +95,8 @@ calls it a listed known failure.
        an interrupt cause at its end. A second switch while busy is refused.
      - Top-level tests ``update_epoch_credits`` (a switch of a tenant
        without credits while other tenants' commands and lookups complete,
-       then a second switch refused as drain busy) and
-       ``update_epoch_refused``. The drain-busy case of ``update_errors`` is
-       answered OK, a listed known failure.
+       then a second switch refused as drain busy), ``update_epoch_refused``
+       and ``update_errors`` (a second switch that meets a drain).
    * - 7
      - A read torn between the two 32-byte halves pairs a new valid bit with
        a deleted entry and returns the deleted route.
@@ -161,8 +163,13 @@ calls it a listed known failure.
        is written flags only /16, finds the entry already cleared and returns
        DEFAULT, which was never correct.
      - high
-     - A DELETE clears its entry only after its retirement turn and after
-       every lookup of the tenant admitted before that turn is decided.
+     - A DELETE makes its first write only after its turn and after every
+       lookup of its tenant admitted before the turn has been decided. The
+       turn is the first cycle in which every earlier command of the same
+       tenant has passed its filter step (its filter word written, or none
+       to write) and admission has left an empty cycle after the last
+       filter write. Commands of other tenants do not hold the turn, because
+       a lookup tests only its own tenant's filters and buckets.
      - Top-level tests ``update_longer_add`` and ``update_delete_fence``
        (the ADD's write responses held for 300 cycles, lookups of the key
        every cycle).
@@ -171,8 +178,10 @@ calls it a listed known failure.
        as its spare under another primary run in parallel; the DELETE's
        late writes destroy the new route.
      - high
-     - An ADD writes its spare only after every earlier command has its last
-       write response.
+     - An ADD writes its spare only after every earlier command of its
+       tenant has its last write response. A DELETE that can empty the
+       spare's bucket is always of the same tenant, since the spare lies in
+       the tenant's window.
      - Top-level test ``update_spare_reuse``.
    * - 16
      - Result credits sent in the first cycle after reset reach counters
@@ -181,9 +190,7 @@ calls it a listed known failure.
      - The credit port has a ready, low during reset, and a credit counts
        only when valid and ready are both high.
      - Top-level test ``reset_first_cycle`` (a credit transfer offered in the
-       first cycle after reset waits for ready and then counts). It is a
-       listed known failure for another reason: it still treats the
-       acceptance of the update command offered after reset as a fault.
+       first cycle after reset waits for ready and then counts).
    * - 17
      - A lightly loaded tenant served early from idle keeps a negative
        deficit while idle, reaches the borrowing limit after 32 lookups and
@@ -259,9 +266,13 @@ calls it a listed known failure.
        neither holds every pending round nor holds admission. The scheduler
        keeps ``round_ready`` high, so the top level cannot reach it.
      - medium
-     - Not landed.
+     - Further rounds wait in a queue with room for one round per context.
+       First rounds that meet a stalled round register wait in a 16-entry
+       queue, and once eight of them wait priority select holds
+       ``hold_req`` high, which stops admission while the lookups still in
+       the front pipeline arrive.
      - Priority select unit testbench, ``prio_select_backpressure`` run
-       (long ``round_ready`` stalls at full rate), a listed known failure.
+       (``round_ready`` stalls of up to 400 cycles at full rate).
    * - 24
      - ``round_ready`` and the scheduler's update read ready were driven from
        ``rst_ni``, so both followed the asynchronous reset net into the
@@ -274,13 +285,24 @@ calls it a listed known failure.
        after it).
    * - 25
      - The timing report of synthesis misses the 3,125 ps clock period at
-       the slow corner on paths through decodes of high fan-out: from the admitted context
-       number through a 512-way decode into the per-context decided flags
-       of completion, and from the admission records into the in-flight
-       counters.
+       the slow corner on paths through decodes of high fan-out: from the
+       admitted context number through a 512-way decode into the
+       per-context decided flags of completion, and from the admission
+       records into the in-flight counters.
      - high
-     - Not landed.
-     - ``make synth`` of both builds, timing report.
+     - Partly landed. Context numbers are decoded into registered rows and
+       columns with a copy of the record per row, completion reads its
+       readiness and credit flags from flops, priority select stores round
+       bounds at arrival, the scheduler picks by prefix OR and the free list
+       offers from a short queue. The worst slack went from -1,476 ps
+       (large) and -686 ps (small) to -942 ps and -377 ps. The worst paths
+       now run from priority select's decision into the update engine's
+       fence record read, from the read tracker's outcome into priority
+       select's outcome stage, from the scheduler's DRR pointer and AR
+       queue count into its list heads and the free list, and from the
+       register file's address decode into its bank registers and read
+       data.
+     - ``make synth`` of both builds, timing report. Timing is not met.
    * - 26
      - The spare bucket was written with its unused entries all zero, which
        reads as a tenant 0 entry of length 0. A later ADD into entry 1 of
@@ -290,9 +312,7 @@ calls it a listed known failure.
      - high
      - Every entry of the spare other than the new one is written with the
        unused length code 255.
-     - Top-level test ``update_spare_unused``, a listed known failure in the
-       small build, where the /0 route goes to the primary bucket instead of
-       the spare.
+     - Top-level test ``update_spare_unused``.
    * - 27
      - An ADD took the lowest entry with its valid bit clear. A never-written
        zero entry, or one whose DELETE failed on the length write and still
@@ -316,9 +336,7 @@ calls it a listed known failure.
      - A command takes its retirement entry in command order when it starts,
        and starts only when an entry is free. The queue has ``2U`` entries.
      - Top-level test ``update_slow_head`` (a read held for 2,000 cycles
-       ahead of ``3U`` fast commands). It is a listed known failure in the
-       large build, where a tenant's lookup read count is one below the
-       model's.
+       ahead of ``3U`` fast commands).
    * - 29
      - A bucket lock compare registered for timing missed the command
        started in the cycle of the compare. Two commands on one bucket sent
@@ -337,10 +355,26 @@ calls it a listed known failure.
        pending lookups, or not cleared by a decision in its own cycle, it
        waited for a lookup admitted after the turn, or forever.
      - high
-     - The DELETE flips its tenant's fence generation only after admission
-       has had an empty cycle following the last earlier filter write, and
-       then waits for the old generation's count of undecided lookups, which
-       only falls.
+     - At its turn (row 14), which comes only after admission has had an
+       empty cycle following the last filter write, the DELETE flips its
+       tenant's fence generation. It then waits for the old generation's
+       count of undecided lookups, which only falls.
      - Top-level tests ``update_delete_fence`` and ``update_longer_add``
        (never DEFAULT) and ``update_fence_liveness`` (every DELETE answers
        within 2,000 cycles of the last result).
+   * - 31
+     - With a third of the commands DELETEs at one update per 64 lookups,
+       each DELETE waited for every earlier command to retire, then for its
+       lookup fence, then made its writes, so DELETEs were served one at a
+       time at about 1,500 cycles each and commands backed up far below the
+       offered rate.
+     - high
+     - Each tenant has its own fence, so DELETEs of different tenants fence
+       and write at the same time, and a DELETE writes as soon as its fence
+       clears, even when it is not the oldest command. Filter words, DELETE
+       turns and spare writes follow command order within each tenant only,
+       and responses keep the global command order. A command that waits for
+       a bucket lock waits in its own context and holds up no later command.
+     - Top-level tests ``perf_update`` and ``update_delete_other_tenant``
+       (a DELETE behind another tenant's ADD whose bucket read takes 2,000
+       cycles writes before that read returns).

@@ -334,9 +334,12 @@ weights)``, which is 1 - 1/17 with 16 tenants of weight 1.
 Unit testbenches
 ----------------
 
-``dv/unit/`` holds self-checking testbenches of the probe scheduler and of
-priority select, built for both builds and run on seed 7 by ``make test``.
-Failures of a unit testbench are listed in ``dv/unit/known_failures.txt``.
+``dv/unit/`` holds self-checking testbenches of the probe scheduler, of
+priority select and of the update engine, built for both builds and run on
+seed 7 by ``make test``. Each build makes eight runs: ``probe_sched``,
+``prio_select``, ``prio_select_backpressure`` and the five runs of the
+update engine testbench. Failures of a unit testbench are listed in
+``dv/unit/known_failures.txt``.
 
 The scheduler testbench models the read tracker's slot pool, the overflow
 hops and the memory's returns, and checks every AR against the requested
@@ -397,6 +400,61 @@ per cycle. The run ``prio_select_backpressure`` adds short and then long
 ``round_ready`` stalls of up to 400 cycles at full rate. It checks that
 the round queue never holds more than it can take, because priority select
 holds admission before the queue fills.
+
+The update engine testbench drives ``swl_update`` alone and plays all of
+its partners: the probe scheduler's read ready, the read tracker's bucket
+data in any order once due, an AXI write subordinate whose B responses leave
+in any order, the Bloom unit's ``fw_ready``, admissions and decisions of 16
+lookup contexts, and the register file's answers to epoch switches (OK,
+drain busy or configuration error, after a delay). A lookup context returns
+to admission only some cycles after its decision, and admission leaves a
+gap after every filter write, as at the top level. The testbench's own
+reference decides each ADD and DELETE from the buckets it served and gives
+the status, the step and the list of writes.
+
+Every read must belong to a command that waits to read that bucket, and
+every write must be the command's next expected write in address, strobes
+and data. The ordering checks are one command per bucket, one write
+outstanding per context, a valid bit set only after the entry write's
+response, a spare linked only after its own write response and written only
+after every earlier command's last write response, a DELETE's first write
+only after its turn and after every lookup of its tenant admitted before the
+turn is decided, a filter word only after the write responses of its own
+command and of every earlier one, and responses in command order with their
+status and step. After each response the bucket chain in memory must match
+the command history, and every failed command must give one error pulse.
+Every output must be low in reset. A drain that leaves a command without
+its response resets the engine before the next phase, so that one fault
+does not hide the rest. The runs are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - stimulus
+   * - ``update_directed``
+     - inserts, next-hop rewrites, a full bucket, a spare, overflow inserts
+       and deletes, an unlink and the reuse of a deleted entry in both
+       families, one command for each check, entries with a clear valid bit
+       and a length other than 255, an overflow pointer outside the window,
+       read errors and a write error at each step of an ADD and a DELETE
+   * - ``update_meet``
+     - a DELETE that empties an overflow bucket and an ADD that takes it as
+       its spare, commands back to back on one bucket, and a slow head read
+       with many fast commands behind it
+   * - ``update_random``
+     - 60,000 cycles of random commands with spares, filter words, epoch
+       switches and a few illegal commands, beside lookups, with random
+       backpressure on every port and read and write latencies up to 300
+       cycles, then 40,000 cycles with latencies up to 20 cycles so that
+       commands meet on buckets more often
+   * - ``update_random_errors``
+     - 30,000 cycles of random commands without spares, with 3% of the reads
+       and writes answered with an error
+   * - ``update_reset``
+     - a reset after 4,000 cycles of traffic, a command offered in the first
+       cycle after it, then 10,000 cycles of traffic on the tables as the
+       memory holds them
 
 Formal proofs
 -------------
