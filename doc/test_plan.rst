@@ -178,18 +178,28 @@ of the wait and lengthens its middle. Every test keeps the random order.
 Known failures
 --------------
 
-A failing test stays in the suite and is named, with its reason, in
-``dv/tb/known_failures.txt``. At the time of writing these are the
-following, in both builds:
+A failing top-level test stays in the suite and is named, with its reason,
+in ``dv/tb/known_failures.txt``, and a failing unit testbench run in
+``dv/unit/known_failures.txt``. At the time of writing these are:
 
-* ``credit_quota``, where a credit transfer that saturates the counter one
-  cycle before a result handshake of its tenant is counted together with
-  the handshake, so ``CREDIT_OVERFLOW`` is not set and one result too many
-  leaves;
-* ``perf_latency``, where the sparse tenant's reads wait for the R channel,
-  which the block keeps fully loaded;
-* ``perf_update``, where the update engine answers fewer commands than one
-  per 64 lookups.
+.. list-table::
+   :header-rows: 1
+
+   * - test or run
+     - builds
+     - reason
+   * - ``perf_latency``
+     - both
+     - the sparse tenant's reads wait for the R channel, which the block
+       keeps fully loaded
+   * - ``perf_update``
+     - both
+     - the update engine answers fewer commands than one per 64 lookups
+   * - ``update_random``, ``update_random_errors``, ``update_reset`` (unit)
+     - both
+     - the testbench still expects a DELETE to wait for every earlier
+       command of any tenant, where the specification now waits only for
+       the earlier commands of its own tenant
 
 The statistics checks of ``random``, ``false_positive``, ``registers`` and
 ``statistics`` pass in both builds with the register file's counters, and
@@ -455,6 +465,29 @@ does not hide the rest. The runs are:
      - a reset after 4,000 cycles of traffic, a command offered in the first
        cycle after it, then 10,000 cycles of traffic on the tables as the
        memory holds them
+
+Coverage and mutants
+--------------------
+
+The harness of the top-level tests is built with line coverage and the
+cover points of the RTL, so every run of the list leaves coverage data.
+``make coverage-gate`` merges the data of both builds and fails when less
+than 90% of the RTL's lines or of its branches were reached, when a cover
+point was never hit, or when an exclusion of
+``dv/formal/coverage_exclusions.txt`` no longer finds its text at its
+place. Every exclusion gives its reason. The cover points sit in the read
+tracker: an overflow hop, an overflow pointer outside the window, a read
+error and, in the small build, a second beat that directly follows its
+first.
+
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
+the tree and runs the test that the row names, which must then fail. The table
+holds 30 one-line faults drawn once across the units before the update
+engine was written, so the update engine has none. One row (m04) no longer
+counts because its line is gone. A row that survives its test passes only
+when its equivalence proof in ``dv/mutants/proofs/`` holds (m03 and m18
+have one) or when it is one of the two waivers of
+``dv/mutants/waivers.tsv``, each with its reason (m12 and m23).
 
 Formal proofs
 -------------
