@@ -469,11 +469,11 @@ does not hide the rest. The runs are:
 Coverage and mutants
 --------------------
 
-The harness of the top-level tests is built with line coverage and the
-cover points of the RTL, so every run of the list leaves coverage data.
-``make coverage-gate`` merges the data of both builds and fails when less
-than 90% of the RTL's lines or of its branches were reached, when a cover
-point was never hit, or when an exclusion of
+The harness of the top-level tests is built with line and branch coverage
+and the cover points of the RTL, so every run of the list leaves coverage
+data. ``make coverage-gate`` merges the data of both builds and fails when
+less than 90% of the RTL's lines or of its branches were reached, when a
+cover point was never hit, or when an exclusion of
 ``dv/formal/coverage_exclusions.txt`` no longer finds its text at its
 place. Every exclusion gives its reason. The cover points sit in the read
 tracker: an overflow hop, an overflow pointer outside the window, a read
@@ -481,9 +481,9 @@ error and, in the small build, a second beat that directly follows its
 first.
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
-the tree and runs the test that the row names, which must then fail. The table
-holds 30 one-line faults drawn once across the units before the update
-engine was written, so the update engine has none. One row (m04) no longer
+the tree and runs the test that the row names, which must then fail. The
+table holds 30 one-line faults drawn once across the units before the
+update engine was written, so the update engine has none. One row (m04) no longer
 counts because its line is gone. A row that survives its test passes only
 when its equivalence proof in ``dv/mutants/proofs/`` holds (m03 and m18
 have one) or when it is one of the two waivers of
