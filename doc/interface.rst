@@ -1131,6 +1131,8 @@ Requests that meet
      - outcome
    * - two lookups read one bucket
      - both reads are made, in either order at the memory
+   * - a lookup and an update command on one bucket or filter word
+     - as in the table of Update ordering rules
    * - a credit transfer and a result of one tenant in one cycle
      - both count
    * - APB write to a bank in use or active
