@@ -252,20 +252,20 @@ A value above 65,535 saturates at 65,535 and sets
 is ignored. ``credit_ready_o`` is low during reset and high at all other
 times, so a consumer must hold its credit transfer until it sees ready.
 
-Results are chosen for the output one per cycle, and at most two chosen
-results wait ahead of the one being chosen. A tenant is *ready* while its
-oldest lookup whose result has not been chosen is decided and its counter
-exceeds the number of its results chosen and not yet sent. The choice is
-round robin among the ready tenants, except for tenants that were idle. A
-tenant is marked when one of its lookups takes a context while every
-earlier lookup of the tenant already has its result chosen. A marked ready
-tenant is chosen ahead of the round-robin order, and its mark is cleared
-when it is chosen. Two marked tenants are never chosen one after the other
-while an unmarked tenant is ready. From the cycle in which it is ready, a
-marked tenant is chosen after at most 2E + 1 choices of other tenants,
-where E is the number of other marked tenants that are ready, so after at
-most one when it is the only one. An unmarked tenant is chosen after at
-most 2T - 1 choices of other tenants.
+Results are chosen for the output at most one per cycle, and at most two
+chosen results wait ahead of the one being chosen. A tenant is *ready*
+while its oldest lookup whose result has not been chosen is decided and its
+counter exceeds the number of its results chosen and not yet sent. The
+choice is round robin among the ready tenants, except for tenants that were
+idle. A tenant is marked when one of its lookups takes a context while
+every earlier lookup of the tenant already has its result chosen. A marked
+ready tenant is chosen ahead of the round-robin order, and its mark is
+cleared when it is chosen. Two marked tenants are never chosen one after
+the other while an unmarked tenant is ready. From the cycle in which it is
+ready, a marked tenant is chosen after at most 2E + 1 choices of other
+tenants, where E is the number of other marked tenants that are ready, so
+after at most one when it is the only one. An unmarked tenant is chosen
+after at most 2T - 1 choices of other tenants.
 
 A tenant without credits keeps its lookups in flight and stops admitting new
 ones once its contexts are used up. Other tenants are not affected, since a
