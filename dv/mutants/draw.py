@@ -2,6 +2,7 @@
 """Draw one-line RTL mutants for mutation testing."""
 
 import argparse
+import fnmatch
 import hashlib
 import os
 import re
@@ -10,13 +11,16 @@ import sys
 import tempfile
 from pathlib import Path
 
-# Test per unit, edited by hand. "harness:BUILD:TEST" is a top-level harness
-# test (make test-one), "unit:BUILD:BENCH" a unit testbench.
+# Test per file or unit, edited by hand. "harness:BUILD:TEST" is a top-level
+# harness test (make test-one), "unit:BUILD:BENCH" a unit testbench.
 TESTS = {
     "default": "harness:small:random",
     "swl_prio_select": "unit:small:prio_select",
     "swl_probe_sched": "unit:small:probe_sched",
     "swl_regs": "harness:small:registers",
+    "swl_regs_epoch": "harness:small:update_epoch_random",
+    "swl_regs_stats": "harness:small:statistics",
+    "swl_update": "harness:small:update_random",
 }
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -567,12 +571,16 @@ def tree_version():
     return f"RTL of {commit}" + (" with uncommitted changes" if changed else "")
 
 
-def candidates():
+def candidates(files=None):
     lines = []
     for pattern in SOURCES:
         for path in sorted(ROOT.glob(pattern)):
-            if path.relative_to(ROOT).as_posix() not in EXCLUDED:
-                lines.extend(scan(path))
+            rel = path.relative_to(ROOT).as_posix()
+            if rel in EXCLUDED:
+                continue
+            if files and not any(fnmatch.fnmatchcase(rel, name) for name in files):
+                continue
+            lines.extend(scan(path))
     return lines
 
 
@@ -594,9 +602,11 @@ def main():
     parser.add_argument("--out", type=Path, default=ROOT / "dv/mutants/mutants.tsv")
     parser.add_argument("--append", action="store_true", help="add rows to an existing table")
     parser.add_argument("--list", action="store_true", help="print the candidate lines only")
+    parser.add_argument("--files", nargs="+", metavar="PATTERN",
+                        help="draw only from these files, as globs relative to the root")
     args = parser.parse_args()
 
-    lines = candidates()
+    lines = candidates(args.files)
     if args.list:
         for line in lines:
             names = list(applicable(line))
@@ -636,12 +646,15 @@ def main():
             "id": f"m{first + index:02d}", "unit": unit, "file": line.path,
             "line": str(line.number), "class": "control" if line.control else "datapath",
             "old": line.text.strip(), "new": text,
-            "test": TESTS.get(unit, TESTS["default"]), "removed": "",
+            "test": TESTS.get(Path(line.path).stem, TESTS.get(unit, TESTS["default"])),
+            "removed": "",
         })
         print(f"{new_rows[-1]['id']} {line.path}:{line.number} {operator}")
 
     record = f"# draw: seed {args.seed}, {len(new_rows)} rows, " \
              f"{new_rows[0]['id']} to {new_rows[-1]['id']}, {tree_version()}"
+    if args.files:
+        record += f", from {' '.join(args.files)}"
     if not comments:
         comments = HEADER.splitlines()
     out = comments + [record, "\t".join(COLUMNS)]
