@@ -110,7 +110,9 @@ resolved as MISS. The ``statistics`` test adds these checks:
   those seen after it, and neither may fall.
 
 Note that no counter can reach bit 32 in simulation, so the HI word under
-traffic is only shown to return the zero that its LO read captured.
+traffic is only shown to return the zero that its LO read captured. The
+carry into the HI word is tested by the statistics unit testbench instead
+(see below).
 
 Performance targets
 -------------------
@@ -203,7 +205,9 @@ The update model (``dv/model/swl_model_update.cpp``) applies each command
 when its response arrives, in command order, to its own memory image, the
 filter words, the trie and the active bank. It gives the expected status
 and step of every command. After a test the memory must match the model in
-every header bit, every valid entry and the length of every free entry.
+every header bit and every valid entry. An entry with length 255 must
+match byte for byte, so a spare's free entries are zero apart from that
+length.
 
 A lookup *overlaps* a command when it is accepted before the command's
 response and its result leaves after the command was accepted. A lookup
@@ -317,8 +321,9 @@ weights)``, which is 1 - 1/17 with 16 tenants of weight 1.
 Unit testbenches
 ----------------
 
-``dv/unit/`` holds self-checking testbenches of the probe scheduler and of
-priority select, built for both builds and run on seed 7 by ``make test``.
+``dv/unit/`` holds self-checking testbenches of the probe scheduler, of
+priority select, of the update engine and of the register file's
+statistics, built for both builds and run on seed 7 by ``make test``.
 Failures of a unit testbench are listed in ``dv/unit/known_failures.txt``.
 
 The scheduler testbench models the read tracker's slot pool, the overflow
@@ -380,6 +385,15 @@ per cycle. The run ``prio_select_backpressure`` adds short and then long
 ``round_ready`` stalls of up to 400 cycles at full rate. It checks that
 the round queue never holds more than it can take, because priority select
 holds admission before the queue fills.
+
+The statistics testbench (``regs_stats``) drives lookup events of one
+tenant into the register file's statistics block every cycle and reads the
+lookup counter as LO then HI. No counter counts to bit 32 in a run, so we
+force every low half to 48 below the carry once after reset. Eight runs
+shift the reads by a cycle each against the events, so the carry meets
+every cycle between a LO read and its HI read. Every 48-bit value must lie
+within four events of those sent and must never fall, and
+each run must read a value past the carry.
 
 Formal proofs
 -------------

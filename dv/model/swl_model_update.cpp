@@ -531,6 +531,14 @@ std::vector<std::string> UpdateModel::compare(const MemoryImage& other) const {
         if (!same) note("valid entry differs");
       } else if (we.length == kLenUnused && ge.length != kLenUnused) {
         note("deleted entry keeps its length");
+      } else if (we.length == kLenUnused) {
+        // Unused and deleted entries match byte for byte, which holds a
+        // spare's unused entries to zero apart from the length byte
+        const unsigned offset = entry_offset(family, index);
+        const unsigned size = family == kFamilyV4 ? 12 : 24;
+        if (!std::equal(want.begin() + offset, want.begin() + offset + size, got.begin() + offset)) {
+          note("unused entry differs");
+        }
       }
     }
   }

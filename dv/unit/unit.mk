@@ -4,7 +4,7 @@ FILELIST ?= $(SWL_ROOT)/rtl/swl_lpm.f
 
 UNIT_DIR := $(SWL_ROOT)/dv/unit
 UNIT_OUT := $(SWL_ROOT)/build/unit
-UNIT_BENCHES := prio_select probe_sched update
+UNIT_BENCHES := prio_select probe_sched update regs_stats
 UNIT_BUILDS := large small
 UNIT_NUMBER_large := 0
 UNIT_NUMBER_small := 1
@@ -44,7 +44,8 @@ unit-build:
 UNIT_RUNS := $(foreach m,$(UNIT_BUILDS),prio_select:$(m):prio_select \
   prio_select_backpressure:$(m):prio_select:+phase=backpressure \
   probe_sched:$(m):probe_sched \
-  update:$(m):update)
+  update:$(m):update \
+  regs_stats:$(m):regs_stats)
 
 unit-test: unit-build
 	@$(UNIT_DIR)/run_unit.sh $(UNIT_OUT) $(UNIT_SEED) $(UNIT_RUNS)

@@ -61,7 +61,7 @@ make ci          # lint, elab, test and mutants
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds |
 | `make elab` | the synthesis tool's read-in: no latch, combinational loop, undriven or multiply driven net |
-| `make test` | model self-test, unit testbenches of priority select and the probe scheduler, top-level tests of both builds |
+| `make test` | model self-test, unit testbenches of priority select, the probe scheduler, the update engine and the register statistics, top-level tests of both builds |
 | `make test-one TEST=random BUILD=small` | one top-level test |
 | `make coverage` | line and branch coverage of the top-level tests |
 | `make test-sim` | the top-level tests in the second simulator |
