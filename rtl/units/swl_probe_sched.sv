@@ -285,6 +285,17 @@ module swl_probe_sched
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
+  // Slots with a set slot below them, by a prefix OR in log2(NB) levels
+  // rather than the ripple of a subtraction
+  function automatic logic [NB-1:0] above_lowest(logic [NB-1:0] slots);
+    logic [NB-1:0] below;
+    below = slots << 1;
+    for (int unsigned span = 1; span < NB; span = span * 2) begin
+      below = below | (below << span);
+    end
+    return slots & below;
+  endfunction
+
   // Head context: the lowest set slot goes first
   for (genvar t = 0; t < T; t++) begin : gen_head
     primary_t rest;
@@ -292,7 +303,7 @@ module swl_probe_sched
     assign primary_head[t] = primary_t'(primary_payload[t]);
     always_comb begin
       rest = primary_head[t];
-      rest.slots = primary_head[t].slots & (primary_head[t].slots - NB'(1));
+      rest.slots = above_lowest(primary_head[t].slots);
     end
     assign primary_single[t] = (rest.slots == '0);
     assign primary_rest[t]   = rest;
@@ -324,11 +335,18 @@ module swl_probe_sched
   // Participants: tenants, then the update engine
   assign ar_room = (32'(ar_count) + 32'(cfg_valid_q) + 32'(hash_valid_q)) < ArDepth;
 
+  // Slots of the round, summed as a tree
   always_comb begin
-    round_reads = '0;
-    for (int b = 0; b < NB; b++) begin
-      round_reads = round_reads + ArriveW'(round_i.slots[b]);
+    logic [NB-1:0][ArriveW-1:0] sum;
+    for (int unsigned b = 0; b < NB; b++) begin
+      sum[b] = ArriveW'(round_i.slots[b]);
     end
+    for (int unsigned span = 1; span < NB; span = span * 2) begin
+      for (int unsigned b = 0; b + span < NB; b = b + 2 * span) begin
+        sum[b] = sum[b] + sum[b+span];
+      end
+    end
+    round_reads = sum[0];
   end
 
   for (genvar t = 0; t < T; t++) begin : gen_participant
