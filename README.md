@@ -66,7 +66,7 @@ make ci          # lint, elab, test and mutants
 | `make coverage` | line and branch coverage of the top-level tests |
 | `make test-sim` | the top-level tests in the second simulator |
 | `make synth` | synthesis and timing of both builds at the ASAP7 slow corner |
-| `make mutants` | the 30 deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree against its test |
+| `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree against its test |
 
 Which tool runs each step, and every tool-specific command, is in `tools/`
 (see `tools/README.rst`).
@@ -102,7 +102,7 @@ Which tool runs each step, and every tool-specific command, is in `tools/`
 | timing at 3,125 ps, slow corner, timing report | met | worst slack -1,476 ps (large) and -686 ps (small) | `make synth` |
 | cells, registers, area (large) | | 446,876 cells, 73,686 registers, 424,600 um2, 512 RAM and 52 register-file macros | `make synth` |
 | cells, registers, area (small) | | 177,826 cells, 31,001 registers, 73,987 um2, 64 RAM and 24 register-file macros | `make synth` |
-| mutants killed or proved equivalent | 30, at most two waived | 26 killed, 2 proved equivalent, 2 waived | `make mutants` |
+| mutants killed or proved equivalent | 30, at most two waived | 41 live of 45 drawn: 38 killed, 1 proved equivalent, 2 waived | `make mutants` |
 
 ## Known issues
 
