@@ -10,6 +10,10 @@ import sys
 TARGET = 90.0
 TYPES = ("line", "branch")
 
+# An exclusion whose text has moved by up to this many lines still applies, at
+# the line that now holds the text
+DRIFT = 5
+
 
 def read_points(path):
     points = []
@@ -28,6 +32,15 @@ def point_lines(fields):
         first, _, last = part.partition("-")
         lines.update(range(int(first), int(last or first) + 1))
     return lines
+
+
+def find_anchor(source_lines, line, anchor):
+    """Nearest line to the listed one that holds the anchor text, or None."""
+    for distance in range(DRIFT + 1):
+        for candidate in sorted({line - distance, line + distance}):
+            if 1 <= candidate <= len(source_lines) and anchor in source_lines[candidate - 1]:
+                return candidate
+    return None
 
 
 def read_exclusions(path, root, errors):
@@ -51,12 +64,19 @@ def read_exclusions(path, root, errors):
             errors.append(f"{path.name}:{number}: {name} does not exist")
             continue
         source_lines = source.read_text().splitlines()
-        if lines[0] > len(source_lines) or anchor not in source_lines[lines[0] - 1]:
-            errors.append(f"{path.name}:{number}: line {first} of {name} no longer holds '{anchor}'")
+        found = find_anchor(source_lines, lines[0], anchor)
+        if found is None:
+            errors.append(f"{path.name}:{number}: no line within {DRIFT} of line {first} of {name} "
+                          f"holds '{anchor}'")
             continue
+        if found != lines[0]:
+            print(f"coverage-check: note: {path.name}:{number}: '{anchor}' is now at line {found} "
+                  f"of {name}")
+            lines = range(found, found + len(lines))
+            location = f"{name}:{found}" + (f"-{found + len(lines) - 1}" if last else "")
         types = TYPES if kind == "both" else (kind,)
         exclusions.append({"file": source.resolve(), "lines": set(lines), "types": types,
-                           "location": location, "kind": kind, "reason": reason, "used": 0})
+                           "location": location, "kind": kind, "reason": reason, "used": 0, "hit": 0})
     return exclusions
 
 
@@ -101,6 +121,7 @@ def main():
                 if (fields["t"] in item["types"] and pathlib.Path(fields["f"]).resolve() == item["file"]
                         and lines & item["lines"]):
                     item["used"] += 1
+                    item["hit"] += int(count > 0)
                     excluded = True
         if not excluded:
             kept.append(text)
@@ -115,6 +136,9 @@ def main():
         print(f"  {item['location']} ({item['kind']}, {item['used']} points): {item['reason']}")
         if not item["used"]:
             errors.append(f"exclusion {item['location']} matches no coverage point")
+        elif item["hit"]:
+            errors.append(f"exclusion {item['location']} matches {item['hit']} points that the "
+                          "tests reach, so it names the wrong line or the point is reachable")
 
     # Line and branch figures with the exclusions applied
     for kind in TYPES:
