@@ -13,3 +13,18 @@ $(TB_SIM_OUT)/%/harness: $(TB_DEPS)
 	@$(POPPY) verilate $(call TB_SIM_FLAGS,$*) -j $(TB_JOBS) --Mdir $(TB_SIM_OUT)/$*/obj \
 	  > $(TB_SIM_OUT)/$*/build.log 2>&1 || { tail -n 40 $(TB_SIM_OUT)/$*/build.log; exit 1; }
 	@cp $(TB_SIM_OUT)/$*/obj/harness $@.new && mv -f $@.new $@
+
+# The property bench of the formal proofs in Poppy, which exits 1 on a failed
+# assertion. make formal runs the target that FORMAL_SIM_SECOND names.
+FORMAL_SIM_SECOND := formal-sim-second
+FORMAL_SIM_SECOND_OUT := $(SWL_ROOT)/build/formal/sim-second
+
+.PHONY: formal-sim-second
+formal-sim-second:
+	@mkdir -p $(FORMAL_SIM_SECOND_OUT)
+	@echo "formal-sim-second: $(POPPY) sim"
+	@cd $(FORMAL_SIM_SECOND_OUT) && $(POPPY) sim -f $(SWL_ROOT)/rtl/swl_lpm.f \
+	  -f $(SWL_ROOT)/dv/formal/props/props.f -I$(SWL_ROOT)/dv/unit --timescale 1ns/1ps \
+	  $(SWL_ROOT)/dv/formal/sim/tb_swl_props.sv --top tb_swl_props +seed=$(FORMAL_SIM_SEED) \
+	  > run.log 2>&1 || { tail -n 20 run.log; exit 1; }
+	@grep -E "^formal_props: " $(FORMAL_SIM_SECOND_OUT)/run.log
