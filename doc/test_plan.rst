@@ -419,10 +419,11 @@ in simulation, it is asserted, so the real neighbours are held to it.
      - engine and result
    * - ``swl_free_list``, 32 identifiers (the smallest it takes), two
        releases per cycle
-     - Every identifier is free, offered or held by a user, and never two of
-       these. The free count is 32 less the identifiers held. An identifier
-       that is not held is offered within one cycle, and the offer stays
-       steady until it is taken.
+     - Every identifier is free, waiting in the three-entry output queue or
+       held by a user, and never two of these. No identifier sits in the
+       queue twice. The free count is 32 less the identifiers held. When an
+       identifier is not held, one is offered within one cycle, and the
+       offer stays steady until it is taken.
      - k-induction at depth 2, unbounded
    * - ``swl_fifo``, depths 3 and 4, and ``swl_skid``, 4-bit data
      - The output follows a reference queue, so nothing is lost, duplicated
@@ -438,15 +439,17 @@ in simulation, it is asserted, so the real neighbours are held to it.
      - Grants go only to eligible participants, one at a time, and only
        while grants or early grants are enabled. Whenever grants are enabled
        and a hop is ready, something is granted, and when no primary can get
-       a tracker slot a hop is granted.
+       a tracker slot a hop is granted. These hold from reset on, while the
+       registered quantum and visit threshold still hold their reset values.
      - PDR, unbounded
    * - ``swl_read_tracker``, 32 slots, 2 tenants, buckets of one and of two
        beats
      - Every last beat is delivered exactly once, three cycles later and for
        its own slot, as an outcome, a hop or update data. A slot is released
        only while it is held and after its last beat. A hop keeps its slot
-       and happens at most once per slot. The slot offered is never one that
-       is held, and the free list properties hold inside the tracker.
+       and happens at most once per slot. No slot that is held is free or
+       waits in the free list's output queue, and the free list properties
+       hold inside the tracker.
      - k-induction at depth 4, unbounded. A cover run of 16 cycles reaches a
        hop that returns and releases its slot, and a slot taken twice.
    * - ``swl_update``, 16 update contexts (the fewest its arbiters take), 2
@@ -475,17 +478,18 @@ The assumptions are the ones the neighbours of each block keep:
 
 ``make formal`` runs every proof and fails on any result but a pass, so an
 undecided induction, an unreached cover or a time-out (ten minutes per proof)
-fails too. The whole run takes about six minutes on two cores, most of it
-in the free list, read tracker and update engine proofs. It then runs the property modules
-of the common blocks and of the round robin in the simulator on random
-traffic at the proof sizes, with a reset every 20,011 cycles (``make
-formal-sim`` runs this part alone). The top-level tests of both builds were also run with
+fails too. The whole run takes about two minutes on two cores, most of it
+in the bounded update engine proof. It then runs the property modules of the
+common blocks and of the deficit round robin on random traffic at the proof
+sizes, with a reset every 20,011 cycles, in both simulators. Each run fails
+on any failed assertion (``make formal-sim`` and ``make formal-sim-second``
+run them alone). The top-level tests of both builds were also run with
 ``dv/formal/props/props.f`` added to the harness build, and no property
 failed.
 
 The update engine's response order is proved only to 10 cycles, because
-the bounded run slows to about a minute a cycle there, and its per-bucket
-serialization and publishing order are not proved at all.
+each further cycle of the bounded run takes half a minute or more, and its
+per-bucket serialization and publishing order are not proved at all.
 
 No bound is proved on how long one tenant's hop waits, and none holds at the
 interface of the round robin alone. While the pointer rests on a participant

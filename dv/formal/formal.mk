@@ -8,21 +8,25 @@ FORMAL_JOBS ?= 2
 
 # Each proof is FILE:TASK, with TASK empty for a file without tasks. ABC can
 # hang without a terminal when TMPDIR is a long path, so the proofs use /tmp.
-FORMAL_PROOFS := free_list: fifo:depth3 fifo:depth4 rr_arb:n4 rr_arb:n5 drr:beats1 drr:beats2 \
-  read_tracker:beats1 read_tracker:beats2 read_tracker:reach update:order update:reach
+# The bounded update proof is the longest, so it starts first.
+FORMAL_PROOFS := update:order free_list: fifo:depth3 fifo:depth4 rr_arb:n4 rr_arb:n5 drr:beats1 \
+  drr:beats2 read_tracker:beats1 read_tracker:beats2 read_tracker:reach update:reach
 FORMAL_NAME = $(if $(word 2,$(subst :, ,$(1))),$(subst :,_,$(1)),$(subst :,,$(1)))
 FORMAL_STAMPS := $(foreach p,$(FORMAL_PROOFS),$(FORMAL_OUT)/$(call FORMAL_NAME,$(p)).status)
 
 .PHONY: formal formal-proofs formal-sim coverage-check
 
 # Every proof runs, then the summary fails on any status but PASS, and the
-# same properties run in the simulator
+# same properties run in both simulators. The second simulator's target is
+# named by the tool make file, so without it make formal fails.
 formal:
 	@mkdir -p $(FORMAL_OUT)
 	@rm -f $(FORMAL_STAMPS)
 	-@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) -f $(FORMAL_DIR)/formal.mk formal-proofs
 	@$(FORMAL_DIR)/formal_summary.sh $(FORMAL_STAMPS)
 	@$(MAKE) --no-print-directory -f $(FORMAL_DIR)/formal.mk formal-sim
+	@$(if $(FORMAL_SIM_SECOND),$(MAKE) --no-print-directory -f $(SWL_ROOT)/Makefile \
+	  $(FORMAL_SIM_SECOND),echo "formal: no target for the second simulator"; exit 1)
 
 formal-proofs: $(FORMAL_STAMPS)
 

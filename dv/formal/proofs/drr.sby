@@ -30,6 +30,7 @@ prep -top swl_probe_sched_drr_formal
 ../../../rtl/units/swl_update_fence.sv
 ../../../rtl/units/swl_update_write.sv
 ../../../rtl/units/swl_update_retire.sv
+../../../rtl/units/swl_update_turn.sv
 ../../../rtl/units/swl_update_ctx.sv
 ../../../rtl/units/swl_update.sv
 ../swl_formal.svh

@@ -4,7 +4,7 @@ mode prove
 depth 2
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL -D SWL_UNIT_FREE_LIST --top swl_free_list_formal -f props.f swl_free_list_formal.sv
@@ -26,6 +26,7 @@ prep -top swl_free_list_formal
 ../../../rtl/units/swl_update_fence.sv
 ../../../rtl/units/swl_update_write.sv
 ../../../rtl/units/swl_update_retire.sv
+../../../rtl/units/swl_update_turn.sv
 ../../../rtl/units/swl_update_ctx.sv
 ../../../rtl/units/swl_update.sv
 ../swl_formal.svh

@@ -12,6 +12,7 @@ swl_update_check.sv
 swl_update_fence.sv
 swl_update_write.sv
 swl_update_retire.sv
+swl_update_turn.sv
 swl_update_ctx.sv
 swl_update.sv
 swl_free_list_props.sv

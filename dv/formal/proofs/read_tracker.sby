@@ -13,7 +13,7 @@ reach: mode cover
 reach: depth 16
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 beats1: read_slang -D FORMAL -D SWL_UNIT_READ_TRACKER --top swl_read_tracker_formal -G Beats=1 -f props.f swl_read_tracker_formal.sv
@@ -37,6 +37,7 @@ prep -top swl_read_tracker_formal
 ../../../rtl/units/swl_update_fence.sv
 ../../../rtl/units/swl_update_write.sv
 ../../../rtl/units/swl_update_retire.sv
+../../../rtl/units/swl_update_turn.sv
 ../../../rtl/units/swl_update_ctx.sv
 ../../../rtl/units/swl_update.sv
 ../swl_formal.svh

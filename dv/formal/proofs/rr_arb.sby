@@ -31,6 +31,7 @@ prep -top swl_rr_arb_formal
 ../../../rtl/units/swl_update_fence.sv
 ../../../rtl/units/swl_update_write.sv
 ../../../rtl/units/swl_update_retire.sv
+../../../rtl/units/swl_update_turn.sv
 ../../../rtl/units/swl_update_ctx.sv
 ../../../rtl/units/swl_update.sv
 ../swl_formal.svh

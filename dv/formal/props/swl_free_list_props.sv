@@ -2,7 +2,9 @@
 module swl_free_list_props #(
     parameter int unsigned Depth = 512,
     localparam int unsigned IdW = $clog2(Depth),
-    localparam int unsigned CountW = $clog2(Depth + 1)
+    localparam int unsigned CountW = $clog2(Depth + 1),
+    localparam int unsigned QueueDepth = 3,
+    localparam int unsigned QueueCountW = $clog2(QueueDepth + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -13,8 +15,8 @@ module swl_free_list_props #(
     input logic [1:0][IdW-1:0] release_id_i,
     input logic [CountW-1:0] free_count_o,
     input logic [Depth-1:0] free_q,
-    input logic out_valid_q,
-    input logic [IdW-1:0] out_id_q
+    input logic [QueueDepth-1:0][IdW-1:0] held_q,
+    input logic [QueueCountW-1:0] held_count_q
 );
 
   `include "swl_formal.svh"
@@ -26,39 +28,57 @@ module swl_free_list_props #(
   localparam bit AssumeInputs = 1'b0;
 `endif
 
+  // The block calls its output queue held_q. Here an identifier is owned
+  // from the cycle a user takes it to the cycle the user releases it.
   logic stalled_q;
   logic [IdW-1:0] stalled_id_q;
-  logic [Depth-1:0] held_q;
-  logic [Depth-1:0] held_d;
-  logic [Depth-1:0] offered;
+  logic [Depth-1:0] owned_q;
+  logic [Depth-1:0] owned_d;
+  logic [Depth-1:0] queued;
+  logic queue_apart;
   logic take;
   logic waiting;
   logic waiting_q;
 
-  // Identifiers the users hold
+  // Identifiers the users own
   assign take = alloc_valid_o && alloc_ready_i;
 
   always_comb begin
-    held_d = held_q;
+    owned_d = owned_q;
     if (take) begin
-      held_d[alloc_id_o] = 1'b1;
+      owned_d[alloc_id_o] = 1'b1;
     end
     for (int p = 0; p < 2; p++) begin
       if (release_valid_i[p]) begin
-        held_d[release_id_i[p]] = 1'b0;
+        owned_d[release_id_i[p]] = 1'b0;
       end
     end
   end
 
-  assign offered = out_valid_q ? (Depth'(1) << out_id_q) : '0;
-  assign waiting = (held_q != '1) && !alloc_valid_o;
+  // Identifiers in the output queue, and no entry twice
+  always_comb begin
+    queued = '0;
+    queue_apart = 1'b1;
+    for (int i = 0; i < QueueDepth; i++) begin
+      if (QueueCountW'(i) < held_count_q) begin
+        queued[held_q[i]] = 1'b1;
+        for (int j = 0; j < i; j++) begin
+          if (held_q[j] == held_q[i]) begin
+            queue_apart = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  assign waiting = (owned_q != '1) && !alloc_valid_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      held_q <= '0;
+      owned_q   <= '0;
       waiting_q <= 1'b0;
     end else begin
-      held_q <= held_d;
+      owned_q   <= owned_d;
       waiting_q <= waiting;
     end
   end
@@ -76,19 +96,22 @@ module swl_free_list_props #(
     stalled_id_q <= alloc_id_o;
   end
 
-  // Users release only what they hold, two different identifiers at most
-  `SWL_ASSUME(ReleaseHeld0, !release_valid_i[0] || held_q[release_id_i[0]])
-  `SWL_ASSUME(ReleaseHeld1, !release_valid_i[1] || held_q[release_id_i[1]])
+  // Users release only what they own, two different identifiers at most
+  `SWL_ASSUME(ReleaseOwned0, !release_valid_i[0] || owned_q[release_id_i[0]])
+  `SWL_ASSUME(ReleaseOwned1, !release_valid_i[1] || owned_q[release_id_i[1]])
   `SWL_ASSUME(ReleasePair, !(&release_valid_i) || (release_id_i[0] != release_id_i[1]))
 
-  // Every identifier is free, offered or held, and only one of them
-  `SWL_PROVE(NoneLost, (free_q | offered | held_q) == '1)
-  `SWL_PROVE(FreeNotOffered, (free_q & offered) == '0)
-  `SWL_PROVE(FreeNotHeld, (free_q & held_q) == '0)
-  `SWL_PROVE(OfferedNotHeld, !alloc_valid_o || !held_q[alloc_id_o])
+  // Every identifier is free, queued or owned, and only one of them
+  `SWL_PROVE(QueueInRange, held_count_q <= QueueCountW'(QueueDepth))
+  `SWL_PROVE(QueueApart, queue_apart)
+  `SWL_PROVE(NoneLost, (free_q | queued | owned_q) == '1)
+  `SWL_PROVE(FreeNotQueued, (free_q & queued) == '0)
+  `SWL_PROVE(FreeNotOwned, (free_q & owned_q) == '0)
+  `SWL_PROVE(QueuedNotOwned, (queued & owned_q) == '0)
+  `SWL_PROVE(OfferedNotOwned, !alloc_valid_o || !owned_q[alloc_id_o])
 
   // Count and offer at the ports
-  `SWL_PROVE(CountMatchesHeld, free_count_o == CountW'(Depth - $countones(held_q)))
+  `SWL_PROVE(CountMatchesOwned, free_count_o == CountW'(Depth - $countones(owned_q)))
   `SWL_PROVE(OfferWithinOneCycle, !(waiting && waiting_q))
   `SWL_PROVE(OfferStable, !stalled_q || (alloc_valid_o && (alloc_id_o == stalled_id_q)))
 

@@ -14,8 +14,8 @@ bind swl_read_tracker swl_read_tracker_props #(
     .s2_hop(s2_q.hop),
     .s2_rid(s2_q.rid),
     .list_free(u_free_list.free_q),
-    .list_out_valid(u_free_list.out_valid_q),
-    .list_out_id(u_free_list.out_id_q),
+    .list_queue(u_free_list.held_q),
+    .list_queue_count(u_free_list.held_count_q),
     .*
 );
 bind swl_update swl_update_props #(.Cfg(Cfg)) u_update_props (.*);

@@ -3,7 +3,9 @@ module swl_read_tracker_props
   import swl_lpm_pkg::*;
 #(
     parameter cfg_t Cfg = CfgLarge,
-    localparam int unsigned IdW = $clog2(Cfg.num_reads)
+    localparam int unsigned IdW = $clog2(Cfg.num_reads),
+    localparam int unsigned ListQueueDepth = 3,
+    localparam int unsigned ListQueueCountW = $clog2(ListQueueDepth + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -33,8 +35,8 @@ module swl_read_tracker_props
     input logic [IdW-1:0] s2_rid,
     input logic [Cfg.num_reads-1:0] hop_q,
     input logic [Cfg.num_reads-1:0] list_free,
-    input logic list_out_valid,
-    input logic [IdW-1:0] list_out_id
+    input logic [ListQueueDepth-1:0][IdW-1:0] list_queue,
+    input logic [ListQueueCountW-1:0] list_queue_count
 );
 
   `include "swl_formal.svh"
@@ -154,11 +156,18 @@ module swl_read_tracker_props
   `SWL_PROVE(HopOwnSlot, !ovf_valid_o || (owned_q[hop_id] && (hop_id == final_id_q[Latency-1])))
 
   // Pipeline stages and slot flags against the reference, for the induction
-  logic [R-1:0] list_offered;
+  logic [R-1:0] list_queued;
   logic [R-1:0] hop_expected;
   logic [R-1:0] in_flight;
 
-  assign list_offered = list_out_valid ? (R'(1) << list_out_id) : '0;
+  always_comb begin
+    list_queued = '0;
+    for (int i = 0; i < ListQueueDepth; i++) begin
+      if (ListQueueCountW'(i) < list_queue_count) begin
+        list_queued[list_queue[i]] = 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     hop_expected = hopped_q;
@@ -176,8 +185,8 @@ module swl_read_tracker_props
     end
   end
 
-  `SWL_PROVE(OwnedNotFree, (owned_q & (list_free | list_offered)) == '0)
-  `SWL_PROVE(FreeNotOwned, (owned_q | list_free | list_offered) == '1)
+  `SWL_PROVE(OwnedNotFree, (owned_q & (list_free | list_queued)) == '0)
+  `SWL_PROVE(FreeNotOwned, (owned_q | list_free | list_queued) == '1)
   `SWL_PROVE(FlagsOwned, ((issued_q | awaited_q | hopped_q | in_flight) & ~owned_q) == '0)
   `SWL_PROVE(AwaitedIssued, ((awaited_q | in_flight) & ~issued_q) == '0)
   `SWL_PROVE(HoppedIssued, (hopped_q & ~issued_q) == '0)
