@@ -44,8 +44,8 @@ unit-build:
 UNIT_RUNS := $(foreach m,$(UNIT_BUILDS),prio_select:$(m):prio_select \
   prio_select_backpressure:$(m):prio_select:+phase=backpressure \
   probe_sched:$(m):probe_sched \
-  update_directed:$(m):update:+phase=basic+checks+free_length+errors \
-  update_meet:$(m):update:+phase=spare_reuse+same_bucket+slow_head \
+  update_directed:$(m):update:+phase=checker+basic+checks+free_length+errors \
+  update_meet:$(m):update:+phase=spare_reuse+same_bucket+slow_head+tenant_pass \
   update_random:$(m):update:+phase=random+dense \
   update_random_errors:$(m):update:+phase=random_errors \
   update_reset:$(m):update:+phase=reset)

@@ -908,16 +908,22 @@ module tb_swl_update #(
     return 1'b1;
   endfunction
 
-  // Earliest cycle at which the DELETE's turn may lie
+  function automatic bit same_tenant_before(Cmd e, Cmd k);
+    return e.id < k.id && e.c.tenant == k.c.tenant;
+  endfunction
+
+  // Earliest cycle at which the DELETE's turn may lie. Only commands of its
+  // own tenant count, because a lookup reads only its tenant's filters and
+  // buckets.
   function automatic int turn_bound(Cmd k);
     int bound = 0;
     foreach (sent[i]) begin
       Cmd e = sent[i];
       if (e.id >= k.id) break;
+      if (!same_tenant_before(e, k)) continue;
       if (e.last_b_cycle + 1 > bound) bound = e.last_b_cycle + 1;
       if (e.fw_expected && e.gap_cycle < 0) bound = cycle + 1;
       else if (e.fw_expected && e.gap_cycle + 1 > bound) bound = e.gap_cycle + 1;
-      if (e.epoch_cycle + 1 > bound) bound = e.epoch_cycle + 1;
     end
     return bound;
   endfunction
@@ -1006,29 +1012,51 @@ module tb_swl_update #(
     end
   endfunction
 
-  // DELETE fence: earlier commands retired, earlier lookups of the tenant decided
-  function automatic void check_fence(Cmd k);
-    string which;
+  // Ordering faults are collected first, so that the checker can be tried
+  // on made-up histories as well as on the engine
+  typedef struct {
+    string name;
+    string detail;
+  } problem_t;
+
+  function automatic void report(string name, problem_t problems[$]);
+    if (problems.size() == 0) check(1'b1, name, "");
+    foreach (problems[i]) fail(problems[i].name, problems[i].detail);
+  endfunction
+
+  // DELETE fence: earlier commands of the tenant done and their filter words
+  // written, earlier lookups of the tenant decided
+  function automatic void fence_problems(Cmd k, ref problem_t problems[$]);
     int bound = turn_bound(k);
-    deletes_fenced++;
-    check(earlier_mem_done(k, which), "DELETE after its turn",
-          $sformatf("command %0d clears a valid bit while %s has writes to come", k.id, which));
+    problems.delete();
     foreach (sent[i]) begin
       Cmd e = sent[i];
       if (e.id >= k.id) break;
-      if (e.fw_expected && !e.fw_done) begin
-        fail("DELETE after its turn",
-             $sformatf("command %0d clears a valid bit before the filter word of command %0d",
-                       k.id, e.id));
+      if (!same_tenant_before(e, k)) continue;
+      if (!e.mem_done) begin
+        problems.push_back('{"DELETE after its turn",
+            $sformatf("command %0d clears a valid bit while command %0d of tenant %0d has writes to come",
+                      k.id, e.id, k.c.tenant)});
+      end else if (e.fw_expected && !e.fw_done) begin
+        problems.push_back('{"DELETE after its turn",
+            $sformatf("command %0d clears a valid bit before the filter word of command %0d of tenant %0d",
+                      k.id, e.id, k.c.tenant)});
       end
     end
     for (int l = 0; l < LookupCtx; l++) begin
       if (lk_busy[l] && lk_tenant[l] == int'(k.c.tenant) && lk_adm_cycle[l] < bound) begin
-        fail("no DELETE write while an earlier lookup is undecided",
-             $sformatf("command %0d writes; lookup context %0d of tenant %0d admitted in cycle %0d, turn no earlier than %0d, undecided",
-                       k.id, l, k.c.tenant, lk_adm_cycle[l], bound));
+        problems.push_back('{"no DELETE write while an earlier lookup is undecided",
+            $sformatf("command %0d writes; lookup context %0d of tenant %0d admitted in cycle %0d, turn no earlier than %0d, undecided",
+                      k.id, l, k.c.tenant, lk_adm_cycle[l], bound)});
       end
     end
+  endfunction
+
+  function automatic void check_fence(Cmd k);
+    problem_t problems[$];
+    deletes_fenced++;
+    fence_problems(k, problems);
+    report("DELETE after its turn", problems);
   endfunction
 
   // Write response delivered to the engine
@@ -1049,34 +1077,57 @@ module tb_swl_update #(
     end
   endfunction
 
-  // Filter write handshake
-  function automatic void filter_write(filter_write_t f);
-    Cmd k = null;
-    string which;
-    filter_writes++;
+  // Words of different tenants may pass each other, so a filter write is
+  // matched by its contents among the commands that wait for one
+  function automatic Cmd filter_owner(filter_write_t f);
+    Cmd first = null;
     foreach (sent[i]) begin
-      if (sent[i].fw_expected && !sent[i].fw_done) begin
-        k = sent[i];
-        break;
+      Cmd k = sent[i];
+      if (!k.fw_expected || k.fw_done) continue;
+      if (f.bank == k.c.filter_bank && f.word == k.c.filter_word && f.data == k.c.filter_data) begin
+        return k;
+      end
+      if (first == null) first = k;
+    end
+    return first;
+  endfunction
+
+  // Filter word after the bucket writes of its command and of every earlier
+  // command of the tenant, and after the earlier filter words of the tenant
+  function automatic void filter_problems(Cmd k, ref problem_t problems[$]);
+    problems.delete();
+    if (!k.known || !k.mem_done) begin
+      problems.push_back('{"filter word after the write responses of its tenant",
+          $sformatf("command %0d writes its filter word while its own writes are open", k.id)});
+    end
+    foreach (sent[i]) begin
+      Cmd e = sent[i];
+      if (e.id >= k.id) break;
+      if (!same_tenant_before(e, k)) continue;
+      if (!e.mem_done) begin
+        problems.push_back('{"filter word after the write responses of its tenant",
+            $sformatf("command %0d writes its filter word while command %0d of tenant %0d has writes to come",
+                      k.id, e.id, k.c.tenant)});
+      end else if (e.fw_expected && !e.fw_done) begin
+        problems.push_back('{"filter words of a tenant in command order",
+            $sformatf("command %0d writes its filter word before that of command %0d of tenant %0d",
+                      k.id, e.id, k.c.tenant)});
       end
     end
+  endfunction
+
+  // Filter write handshake
+  function automatic void filter_write(filter_write_t f);
+    Cmd k = filter_owner(f);
+    problem_t problems[$];
+    filter_writes++;
     if (k == null) begin
       fail("filter write only for a command that succeeded",
            $sformatf("filter write bank %0d word %0d, none expected", f.bank, f.word));
       return;
     end
-    check(k.known && k.mem_done && earlier_mem_done(k, which),
-          "filter word after every earlier write response",
-          $sformatf("command %0d writes its filter word while %s", k.id,
-                    k.mem_done ? which : "its own writes are open"));
-    foreach (sent[i]) begin
-      if (sent[i].id >= k.id) break;
-      if (!sent[i].known) begin
-        fail("filter word after every earlier write response",
-             $sformatf("command %0d writes its filter word before command %0d decided", k.id,
-                       sent[i].id));
-      end
-    end
+    filter_problems(k, problems);
+    report("filter word after the write responses of its tenant", problems);
     check(f.bank == k.c.filter_bank && f.word == k.c.filter_word && f.data == k.c.filter_data,
           "filter write content",
           $sformatf("command %0d: bank %0d word %0d data %h, expected %0d %0d %h", k.id, f.bank,
@@ -1758,6 +1809,141 @@ module tb_swl_update #(
     make_pools_model_sync();
   endtask
 
+  // Directed: a DELETE is not held by a slow command of another tenant
+  task automatic directed_tenant_pass();
+    phase_t saved = ph;
+    int slow_tenant = 1 % T;
+    int tenant = 2 % T;
+    int start;
+    update_cmd_t c;
+    Cmd slow;
+    Cmd victim;
+
+    send_wait(key_cmd(tenant, 0, 1, 0, OpAdd), "entry to delete");
+    ph.rd_lat_min = 2000;
+    ph.rd_lat_max = 2000;
+    slow = make_cmd(key_cmd(slow_tenant, 0, 1, 0, OpAdd));
+    queue_cmd(slow);
+    start = cycle;
+    while (!hung && !slow.primary_requested && cycle - start < DrainLimit) step();
+    ph.rd_lat_min = 1;
+    ph.rd_lat_max = 4;
+    c = key_cmd(tenant, 0, 1, 0, OpDelete);
+    add_filter(c);
+    victim = make_cmd(c);
+    queue_cmd(victim);
+    while (!hung && victim.first_write_cycle < 0 && !slow.primary_served &&
+           cycle - start < DrainLimit) begin
+      step();
+    end
+    check(victim.first_write_cycle >= 0 && !slow.primary_served, "DELETE not held by another tenant",
+          $sformatf("command %0d of tenant %0d made no write while command %0d of tenant %0d waited for its read",
+                    victim.id, tenant, slow.id, slow_tenant));
+    drain("tenant pass");
+    ph = saved;
+  endtask
+
+  // The ordering checks on made-up histories: a fault of the tenant's own
+  // commands or lookups is flagged, traffic of another tenant is not
+  function automatic Cmd history_cmd(int id, int tenant, update_op_e op);
+    Cmd k = new();
+    k.id = id;
+    k.c = '0;
+    k.c.op = op;
+    k.c.tenant = tenant_t'(tenant);
+    k.accepted = 1'b1;
+    k.known = 1'b1;
+    k.needs_reads = 1'b1;
+    k.mem_done = 1'b1;
+    k.last_b_cycle = 100 + id;
+    return k;
+  endfunction
+
+  function automatic bit flagged(problem_t problems[$], string name);
+    foreach (problems[i]) if (problems[i].name == name) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task automatic checker_phase();
+    string turn = "DELETE after its turn";
+    string undecided = "no DELETE write while an earlier lookup is undecided";
+    string writes_first = "filter word after the write responses of its tenant";
+    string in_order = "filter words of a tenant in command order";
+    int own = 0;
+    int other = 1;
+    Cmd earlier;
+    Cmd foreign;
+    Cmd later;
+    problem_t problems[$];
+
+    cycle = 1000;
+
+    // DELETE behind its tenant's open writes, then its filter word
+    earlier = history_cmd(1, own, OpAdd);
+    earlier.mem_done = 1'b0;
+    earlier.last_b_cycle = -1;
+    later = history_cmd(2, own, OpDelete);
+    sent = '{earlier, later};
+    fence_problems(later, problems);
+    check(flagged(problems, turn), "checker flags a DELETE before its tenant's writes",
+          "no fault for a DELETE while an earlier command of its tenant has writes to come");
+    earlier.mem_done = 1'b1;
+    earlier.last_b_cycle = 900;
+    earlier.fw_expected = 1'b1;
+    fence_problems(later, problems);
+    check(flagged(problems, turn), "checker flags a DELETE before its tenant's filter word",
+          "no fault for a DELETE ahead of an earlier filter word of its tenant");
+
+    // Lookup admitted before the empty cycle after that filter word
+    earlier.fw_done = 1'b1;
+    earlier.fw_cycle = 950;
+    earlier.gap_cycle = 952;
+    lk_busy[0] = 1'b1;
+    lk_tenant[0] = own;
+    lk_adm_cycle[0] = 951;
+    fence_problems(later, problems);
+    check(flagged(problems, undecided), "checker flags a DELETE before an earlier lookup",
+          "no fault for a DELETE while a lookup of its tenant from before the turn is undecided");
+    lk_adm_cycle[0] = 953;
+    fence_problems(later, problems);
+    check(problems.size() == 0, "checker lets a DELETE pass later lookups",
+          $sformatf("faults for a lookup admitted after the turn: %p", problems));
+
+    // Another tenant's open command and lookup hold nothing
+    foreign = history_cmd(0, other, OpAdd);
+    foreign.mem_done = 1'b0;
+    foreign.last_b_cycle = -1;
+    foreign.fw_expected = 1'b1;
+    lk_busy[1] = 1'b1;
+    lk_tenant[1] = other;
+    lk_adm_cycle[1] = 10;
+    sent = '{foreign, earlier, later};
+    fence_problems(later, problems);
+    check(problems.size() == 0, "checker lets a DELETE pass another tenant",
+          $sformatf("faults from another tenant's traffic: %p", problems));
+
+    // Filter words: tenant order and bucket writes first
+    earlier.fw_done = 1'b0;
+    later.c.op = OpAdd;
+    later.fw_expected = 1'b1;
+    filter_problems(later, problems);
+    check(flagged(problems, in_order), "checker flags filter words out of order",
+          "no fault for a filter word ahead of an earlier one of its tenant");
+    earlier.fw_expected = 1'b0;
+    earlier.mem_done = 1'b0;
+    filter_problems(later, problems);
+    check(flagged(problems, writes_first), "checker flags a filter word before its tenant's writes",
+          "no fault for a filter word while an earlier command of its tenant has writes to come");
+    earlier.c.tenant = tenant_t'(other);
+    filter_problems(later, problems);
+    check(problems.size() == 0, "checker lets a filter word pass another tenant",
+          $sformatf("faults from another tenant's commands: %p", problems));
+
+    sent.delete();
+    for (int l = 0; l < LookupCtx; l++) lk_busy[l] = 1'b0;
+    cycle = 0;
+  endtask
+
   // The generator's view and the spare pools from the memory after a drain
   function automatic void resync();
     bit linked[bucket_idx_t];
@@ -1900,7 +2086,7 @@ module tb_swl_update #(
     int seed;
     phase_t p;
     string directed[$] = '{"basic", "checks", "free_length", "errors", "spare_reuse",
-                           "same_bucket", "slow_head"};
+                           "same_bucket", "slow_head", "tenant_pass"};
 
     if (!$value$plusargs("seed=%d", seed)) seed = Seed;
     trace = $test$plusargs("trace");
@@ -1928,6 +2114,7 @@ module tb_swl_update #(
     configure();
     make_pools();
     ph = quiet_phase();
+    if (phase_on("checker")) checker_phase();
 
     // Reset
     repeat (5) @(negedge clk);
@@ -1948,7 +2135,8 @@ module tb_swl_update #(
         "errors": directed_errors();
         "spare_reuse": directed_spare_reuse();
         "same_bucket": directed_same_bucket();
-        default: directed_slow_head();
+        "slow_head": directed_slow_head();
+        default: directed_tenant_pass();
       endcase
     end
 
