@@ -334,8 +334,9 @@ weights)``, which is 1 - 1/17 with 16 tenants of weight 1.
 Unit testbenches
 ----------------
 
-``dv/unit/`` holds self-checking testbenches of the probe scheduler and of
-priority select, built for both builds and run on seed 7 by ``make test``.
+``dv/unit/`` holds self-checking testbenches of the probe scheduler, of
+priority select and of the update engine, built for both builds and run on
+seed 7 by ``make test``.
 Failures of a unit testbench are listed in ``dv/unit/known_failures.txt``.
 
 The scheduler testbench models the read tracker's slot pool, the overflow
@@ -397,6 +398,67 @@ per cycle. The run ``prio_select_backpressure`` adds short and then long
 ``round_ready`` stalls of up to 400 cycles at full rate. It checks that
 the round queue never holds more than it can take, because priority select
 holds admission before the queue fills.
+
+The update engine testbench stands in for every partner of the engine. Its
+memory serves the engine's reads from a bucket image, its AXI subordinate
+lands writes and answers them late and in any order, and it takes filter
+writes, admits and decides lookups of every tenant and answers epoch
+switches. It decides each ADD and DELETE itself from the buckets it served,
+and checks every write (address, strobes, data), filter word and response
+against that decision. The ordering checks follow the update ordering rules:
+
+* Two commands in flight never hold one bucket, and a spare is written only
+  after every earlier command's last write response.
+* A DELETE makes its first write only after every earlier command of its
+  tenant has had its last write response and its filter word, and after
+  every lookup of its tenant admitted before that turn has been decided.
+* Filter words of one tenant are written in command order, each after the
+  write responses of its own command and of every earlier command of the
+  tenant.
+* Responses are sent in command order, each after its command's last write
+  response and filter word.
+
+Commands and lookups of other tenants never hold a DELETE, and the
+``tenant_pass`` phase requires the engine to let one through. Before the
+engine starts, the ``checker`` phase gives the ordering checks made-up
+histories. It expects a fault for each of the tenant's own open writes,
+missing filter words and undecided early lookups, and none for another
+tenant's traffic.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - phases
+     - stimulus
+   * - ``update_directed``
+     - ``checker``, ``basic``, ``checks``, ``free_length``, ``errors``
+     - made-up histories for the checks, then insert, next-hop rewrite,
+       fill, spare, overflow insert and delete and unlink, every intake
+       check, entries with a clear valid bit and a length other than 255,
+       an overflow pointer outside the window, read errors and a write
+       error at each step
+   * - ``update_meet``
+     - ``spare_reuse``, ``same_bucket``, ``slow_head``, ``tenant_pass``
+     - a DELETE that empties an overflow bucket which the next ADD takes as
+       its spare, write responses 150 to 250 cycles late, back-to-back
+       commands on one bucket, a read held 2,000 cycles ahead of 3 ``U`` fast
+       commands, and a DELETE behind another tenant's ADD whose read is
+       held 2,000 cycles, which must write before that read returns
+   * - ``update_random``
+     - ``random``, ``dense``
+     - random commands of every tenant with spares and filter words,
+       lookups admitted in up to 60% of the cycles and decided up to 800
+       cycles later, every ready at 60 to 70%, for 60,000 cycles and then
+       40,000 cycles with latencies of at most 20 cycles
+   * - ``update_random_errors``
+     - ``random_errors``
+     - random traffic without spares, 3% of the reads and writes answered
+       with an error, 30,000 cycles
+   * - ``update_reset``
+     - ``reset``
+     - reset in mid-traffic, a command offered from the first cycle after
+       it, then 10,000 cycles of random traffic
 
 Formal proofs
 -------------
