@@ -110,7 +110,9 @@ resolved as MISS. The ``statistics`` test adds these checks:
   those seen after it, and neither may fall.
 
 Note that no counter can reach bit 32 in simulation, so the HI word under
-traffic is only shown to return the zero that its LO read captured.
+traffic is only shown to return the zero that its LO read captured. The
+carry into the HI word is tested by the statistics unit testbench instead
+(see below).
 
 Performance targets
 -------------------
@@ -180,12 +182,13 @@ Known failures
 
 A failing top-level test stays in the suite and is named, with its reason,
 in ``dv/tb/known_failures.txt``, and a failing unit testbench run in
-``dv/unit/known_failures.txt``. At the time of writing these are:
+``dv/unit/known_failures.txt``. At the time of writing no unit testbench
+run is listed, and these top-level tests are:
 
 .. list-table::
    :header-rows: 1
 
-   * - test or run
+   * - test
      - builds
      - reason
    * - ``perf_latency``
@@ -195,11 +198,6 @@ in ``dv/tb/known_failures.txt``, and a failing unit testbench run in
    * - ``perf_update``
      - both
      - the update engine answers fewer commands than one per 64 lookups
-   * - ``update_random``, ``update_random_errors``, ``update_reset`` (unit)
-     - both
-     - the testbench still expects a DELETE to wait for every earlier
-       command of any tenant, where the specification now waits only for
-       the earlier commands of its own tenant
 
 The statistics checks of ``random``, ``false_positive``, ``registers`` and
 ``statistics`` pass in both builds with the register file's counters, and
@@ -230,7 +228,9 @@ The update model (``dv/model/swl_model_update.cpp``) applies each command
 when its response arrives, in command order, to its own memory image, the
 filter words, the trie and the active bank. It gives the expected status
 and step of every command. After a test the memory must match the model in
-every header bit, every valid entry and the length of every free entry.
+every header bit and every valid entry. An entry with length 255 must
+match byte for byte, so a spare's free entries are zero apart from that
+length.
 
 A lookup *overlaps* a command when it is accepted before the command's
 response and its result leaves after the command was accepted. A lookup
@@ -345,10 +345,11 @@ Unit testbenches
 ----------------
 
 ``dv/unit/`` holds self-checking testbenches of the probe scheduler, of
-priority select and of the update engine, built for both builds and run on
-seed 7 by ``make test``. Each build makes eight runs: ``probe_sched``,
-``prio_select``, ``prio_select_backpressure`` and the five runs of the
-update engine testbench. Failures of a unit testbench are listed in
+priority select, of the update engine and of the register file's
+statistics, built for both builds and run on seed 7 by ``make test``.
+Each build makes nine runs: ``probe_sched``, ``prio_select``,
+``prio_select_backpressure``, ``regs_stats`` and the five runs of the update
+engine testbench. Failures of a unit testbench are listed in
 ``dv/unit/known_failures.txt``.
 
 The scheduler testbench models the read tracker's slot pool, the overflow
@@ -411,60 +412,75 @@ per cycle. The run ``prio_select_backpressure`` adds short and then long
 the round queue never holds more than it can take, because priority select
 holds admission before the queue fills.
 
-The update engine testbench drives ``swl_update`` alone and plays all of
-its partners: the probe scheduler's read ready, the read tracker's bucket
-data in any order once due, an AXI write subordinate whose B responses leave
-in any order, the Bloom unit's ``fw_ready``, admissions and decisions of 16
-lookup contexts, and the register file's answers to epoch switches (OK,
-drain busy or configuration error, after a delay). A lookup context returns
-to admission only some cycles after its decision, and admission leaves a
-gap after every filter write, as at the top level. The testbench's own
-reference decides each ADD and DELETE from the buckets it served and gives
-the status, the step and the list of writes.
+The statistics testbench (``regs_stats``) drives lookup events of one
+tenant into the register file's statistics block every cycle and reads the
+lookup counter as LO then HI. No counter counts to bit 32 in a run, so we
+force every low half to 48 below the carry once after reset. Eight passes
+shift the reads by a cycle each against the events, so the carry meets
+every cycle between a LO read and its HI read. Every 48-bit value must lie
+within four events of those sent and must never fall, and each pass must
+read a value past the carry.
 
-Every read must belong to a command that waits to read that bucket, and
-every write must be the command's next expected write in address, strobes
-and data. The ordering checks are one command per bucket, one write
-outstanding per context, a valid bit set only after the entry write's
-response, a spare linked only after its own write response and written only
-after every earlier command's last write response, a DELETE's first write
-only after its turn and after every lookup of its tenant admitted before the
-turn is decided, a filter word only after the write responses of its own
-command and of every earlier one, and responses in command order with their
-status and step. After each response the bucket chain in memory must match
-the command history, and every failed command must give one error pulse.
-Every output must be low in reset. A drain that leaves a command without
-its response resets the engine before the next phase, so that one fault
-does not hide the rest. The runs are:
+The update engine testbench stands in for every partner of the engine. Its
+memory serves the engine's reads from a bucket image, its AXI subordinate
+lands writes and answers them late and in any order, and it takes filter
+writes, admits and decides lookups of every tenant and answers epoch
+switches. It decides each ADD and DELETE itself from the buckets it served,
+and checks every write (address, strobes, data), filter word and response
+against that decision. The ordering checks follow the update ordering rules:
+
+* Two commands in flight never hold one bucket, and a spare is written only
+  after every earlier command's last write response.
+* A DELETE makes its first write only after every earlier command of its
+  tenant has had its last write response and its filter word, and after
+  every lookup of its tenant admitted before that turn has been decided.
+* Filter words of one tenant are written in command order, each after the
+  write responses of its own command and of every earlier command of the
+  tenant.
+* Responses are sent in command order, each after its command's last write
+  response and filter word.
+
+Commands and lookups of other tenants never hold a DELETE, and the
+``tenant_pass`` phase requires the engine to let one through. Before the
+engine starts, the ``checker`` phase gives the ordering checks made-up
+histories. It expects a fault for each of the tenant's own open writes,
+missing filter words and undecided early lookups, and none for another
+tenant's traffic.
 
 .. list-table::
    :header-rows: 1
 
    * - run
+     - phases
      - stimulus
    * - ``update_directed``
-     - inserts, next-hop rewrites, a full bucket, a spare, overflow inserts
-       and deletes, an unlink and the reuse of a deleted entry in both
-       families, one command for each check, entries with a clear valid bit
-       and a length other than 255, an overflow pointer outside the window,
-       read errors and a write error at each step of an ADD and a DELETE
+     - ``checker``, ``basic``, ``checks``, ``free_length``, ``errors``
+     - made-up histories for the checks, then insert, next-hop rewrite,
+       fill, spare, overflow insert and delete and unlink, every intake
+       check, entries with a clear valid bit and a length other than 255,
+       an overflow pointer outside the window, read errors and a write
+       error at each step
    * - ``update_meet``
-     - a DELETE that empties an overflow bucket and an ADD that takes it as
-       its spare, commands back to back on one bucket, and a slow head read
-       with many fast commands behind it
+     - ``spare_reuse``, ``same_bucket``, ``slow_head``, ``tenant_pass``
+     - a DELETE that empties an overflow bucket which the next ADD takes as
+       its spare, write responses 150 to 250 cycles late, back-to-back
+       commands on one bucket, a read held 2,000 cycles ahead of 3 ``U`` fast
+       commands, and a DELETE behind another tenant's ADD whose read is
+       held 2,000 cycles, which must write before that read returns
    * - ``update_random``
-     - 60,000 cycles of random commands with spares, filter words, epoch
-       switches and a few illegal commands, beside lookups, with random
-       backpressure on every port and read and write latencies up to 300
-       cycles, then 40,000 cycles with latencies up to 20 cycles so that
-       commands meet on buckets more often
+     - ``random``, ``dense``
+     - random commands of every tenant with spares and filter words,
+       lookups admitted in up to 60% of the cycles and decided up to 800
+       cycles later, every ready at 60 to 70%, for 60,000 cycles and then
+       40,000 cycles with latencies of at most 20 cycles
    * - ``update_random_errors``
-     - 30,000 cycles of random commands without spares, with 3% of the reads
-       and writes answered with an error
+     - ``random_errors``
+     - random traffic without spares, 3% of the reads and writes answered
+       with an error, 30,000 cycles
    * - ``update_reset``
-     - a reset after 4,000 cycles of traffic, a command offered in the first
-       cycle after it, then 10,000 cycles of traffic on the tables as the
-       memory holds them
+     - ``reset``
+     - reset in mid-traffic, a command offered from the first cycle after
+       it, then 10,000 cycles of random traffic
 
 Coverage and mutants
 --------------------
@@ -472,22 +488,25 @@ Coverage and mutants
 The harness of the top-level tests is built with line and branch coverage
 and the cover points of the RTL, so every run of the list leaves coverage
 data. ``make coverage-gate`` merges the data of both builds and fails when
-less than 90% of the RTL's lines or of its branches were reached, when a
-cover point was never hit, or when an exclusion of
-``dv/formal/coverage_exclusions.txt`` no longer finds its text at its
-place. Every exclusion gives its reason. The cover points sit in the read
-tracker: an overflow hop, an overflow pointer outside the window, a read
-error and, in the small build, a second beat that directly follows its
-first.
+less than 90% of the RTL's lines or of its branches were reached or when a
+cover point was never hit. Every exclusion in
+``dv/formal/coverage_exclusions.txt`` gives its place, the text found
+there and its reason. The gate fails when that text is not within five
+lines of the place, or when an exclusion covers a point that the tests
+reach. The cover points sit in the read tracker: an overflow hop, an
+overflow pointer outside the window, a read error and, in the small build,
+a second beat that directly follows its first.
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
 the tree and runs the test that the row names, which must then fail. The
-table holds 30 one-line faults drawn once across the units before the
-update engine was written, so the update engine has none. One row (m04) no longer
-counts because its line is gone. A row that survives its test passes only
-when its equivalence proof in ``dv/mutants/proofs/`` holds (m03 and m18
-have one) or when it is one of the two waivers of
-``dv/mutants/waivers.tsv``, each with its reason (m12 and m23).
+table holds 45 one-line faults. The first 30 were drawn once across the
+units before the update engine was written, and later draws added 9 on the
+update engine and 6 on the statistics and epoch switch modules of the
+register file. Five rows (m04, m06, m09, m18 and m28) no longer count,
+because their line is gone or their text can no longer be placed. A row
+that survives its test passes only when its equivalence proof in
+``dv/mutants/proofs/`` holds (m03 has one) or when it is one of the two
+waivers of ``dv/mutants/waivers.tsv``, each with its reason (m12 and m23).
 
 Formal proofs
 -------------
@@ -510,10 +529,11 @@ in simulation, it is asserted, so the real neighbours are held to it.
      - engine and result
    * - ``swl_free_list``, 32 identifiers (the smallest it takes), two
        releases per cycle
-     - Every identifier is free, offered or held by a user, and never two of
-       these. The free count is 32 less the identifiers held. An identifier
-       that is not held is offered within one cycle, and the offer stays
-       steady until it is taken.
+     - Every identifier is free, waiting in the three-entry output queue or
+       held by a user, and never two of these. No identifier sits in the
+       queue twice. The free count is 32 less the identifiers held. When an
+       identifier is not held, one is offered within one cycle, and the
+       offer stays steady until it is taken.
      - k-induction at depth 2, unbounded
    * - ``swl_fifo``, depths 3 and 4, and ``swl_skid``, 4-bit data
      - The output follows a reference queue, so nothing is lost, duplicated
@@ -529,15 +549,17 @@ in simulation, it is asserted, so the real neighbours are held to it.
      - Grants go only to eligible participants, one at a time, and only
        while grants or early grants are enabled. Whenever grants are enabled
        and a hop is ready, something is granted, and when no primary can get
-       a tracker slot a hop is granted.
+       a tracker slot a hop is granted. These hold from reset on, while the
+       registered quantum and visit threshold still hold their reset values.
      - PDR, unbounded
    * - ``swl_read_tracker``, 32 slots, 2 tenants, buckets of one and of two
        beats
      - Every last beat is delivered exactly once, three cycles later and for
        its own slot, as an outcome, a hop or update data. A slot is released
        only while it is held and after its last beat. A hop keeps its slot
-       and happens at most once per slot. The slot offered is never one that
-       is held, and the free list properties hold inside the tracker.
+       and happens at most once per slot. No slot that is held is free or
+       waits in the free list's output queue, and the free list properties
+       hold inside the tracker.
      - k-induction at depth 4, unbounded. A cover run of 16 cycles reaches a
        hop that returns and releases its slot, and a slot taken twice.
    * - ``swl_update``, 16 update contexts (the fewest its arbiters take), 2
@@ -566,17 +588,18 @@ The assumptions are the ones the neighbours of each block keep:
 
 ``make formal`` runs every proof and fails on any result but a pass, so an
 undecided induction, an unreached cover or a time-out (ten minutes per proof)
-fails too. The whole run takes about six minutes on two cores, most of it
-in the free list, read tracker and update engine proofs. It then runs the property modules
-of the common blocks and of the round robin in the simulator on random
-traffic at the proof sizes, with a reset every 20,011 cycles (``make
-formal-sim`` runs this part alone). The top-level tests of both builds were also run with
+fails too. The whole run takes about two minutes on two cores, most of it
+in the bounded update engine proof. It then runs the property modules of the
+common blocks and of the deficit round robin on random traffic at the proof
+sizes, with a reset every 20,011 cycles, in both simulators. Each run fails
+on any failed assertion (``make formal-sim`` and ``make formal-sim-second``
+run them alone). The top-level tests of both builds were also run with
 ``dv/formal/props/props.f`` added to the harness build, and no property
 failed.
 
 The update engine's response order is proved only to 10 cycles, because
-the bounded run slows to about a minute a cycle there, and its per-bucket
-serialization and publishing order are not proved at all.
+each further cycle of the bounded run takes half a minute or more, and its
+per-bucket serialization and publishing order are not proved at all.
 
 No bound is proved on how long one tenant's hop waits, and none holds at the
 interface of the round robin alone. While the pointer rests on a participant
