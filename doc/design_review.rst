@@ -48,8 +48,8 @@ calls it a listed known failure.
      - Top-level test ``slot_exhaustion`` (every bucket linked, the whole
        slot pool in use, cycle watchdog), the scheduler unit testbench's
        ``exhaust`` phase with four slots, and the unbounded proof of the
-       DRR, which shows that a hop is granted whenever grants are enabled
-       and no primary can get a tracker slot.
+       DRR, which shows that a hop is granted whenever grants are enabled,
+       a hop is ready and no primary can get a tracker slot.
    * - 3
      - Parked overflow slots are unbounded per tenant and cost no beats, so
        one tenant with many false positives and linked buckets takes most of
