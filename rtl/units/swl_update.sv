@@ -1,9 +1,10 @@
 // Update engine. Commands are checked and started in order, up to one per
 // cycle, each ADD or DELETE on its own update context once no earlier context
 // holds its primary bucket. Every command takes an entry of the retirement
-// queue at start and leaves it in command order with its filter write and
-// response. A DELETE writes once every earlier command of its tenant has
-// retired and its tenant's lookups from before that point are decided.
+// queue at start. Filter words leave in command order per tenant and
+// responses in global command order. A DELETE writes once every earlier
+// command of its tenant is past its filter word and its tenant's lookups
+// from before that point are decided.
 module swl_update
   import swl_lpm_pkg::*;
 #(
@@ -102,7 +103,6 @@ module swl_update
   logic s_fire;
   filter_write_t s_fw;
   logic free_valid;
-  uctx_t free_uctx;
   logic [U-1:0] release_vec;
   logic ring_ready;
   logic [RingW-1:0] ring_idx;
@@ -118,21 +118,18 @@ module swl_update
   logic [1:0][RingW-1:0] done_ring;
   update_status_e [1:0] done_status;
   update_step_e [1:0] done_step;
-  logic turn_valid;
-  logic [RingW-1:0] turn_ring;
-  logic go_valid;
-  uctx_t go_uctx;
   logic flip_valid;
   tenant_t flip_tenant;
   logic [T-1:0] drained;
   logic [SeqW-1:0] push_seq;
-  logic [T-1:0][SeqW-1:0] retired_seq;
-  logic rsp_empty;
+  logic [T-1:0][SeqW-1:0] filtered_seq;
+  logic fw_idle;
   logic fw_landed;
-  logic [U-1:0] del_waiting;
-  tenant_t [U-1:0] del_tenant;
-  logic [U-1:0][SeqW-1:0] del_seq;
-  logic [U-1:0] del_go;
+  logic [U-1:0] turn_waiting;
+  logic [U-1:0] turn_delete;
+  tenant_t [U-1:0] turn_tenant;
+  logic [U-1:0][SeqW-1:0] turn_seq;
+  logic [U-1:0] turn_go;
 
   // Intake: the command stream opens one edge after reset, like BREADY
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -227,7 +224,6 @@ module swl_update
       .rst_ni(rst_ni),
       .tenant_cfg_i(tenant_cfg_i),
       .free_valid_o(free_valid),
-      .free_uctx_o(free_uctx),
       .start_valid_i(s_fire && s_needs_ctx),
       .start_cmd_i(s_cmd_q),
       .start_ring_i(ring_idx),
@@ -253,14 +249,11 @@ module swl_update
       .done_ring_o(done_ring),
       .done_status_o(done_status),
       .done_step_o(done_step),
-      .turn_valid_o(turn_valid),
-      .turn_ring_o(turn_ring),
-      .go_valid_i(go_valid),
-      .go_uctx_i(go_uctx),
-      .del_waiting_o(del_waiting),
-      .del_tenant_o(del_tenant),
-      .del_seq_o(del_seq),
-      .del_go_i(del_go)
+      .turn_waiting_o(turn_waiting),
+      .turn_delete_o(turn_delete),
+      .turn_tenant_o(turn_tenant),
+      .turn_seq_o(turn_seq),
+      .turn_go_i(turn_go)
   );
 
   swl_update_write #(
@@ -302,18 +295,13 @@ module swl_update
       .push_status_i(s_status_q),
       .push_step_i((s_status_q == UpdOk) ? UpdStepNone : UpdStepCheck),
       .push_done_i(!s_in_flight),
-      .push_uctx_i(free_uctx),
       .push_seq_o(push_seq),
       .done_valid_i(done_valid),
       .done_idx_i(done_ring),
       .done_status_i(done_status),
       .done_step_i(done_step),
-      .turn_valid_i(turn_valid),
-      .turn_idx_i(turn_ring),
-      .go_valid_o(go_valid),
-      .go_uctx_o(go_uctx),
-      .retired_seq_o(retired_seq),
-      .rsp_empty_o(rsp_empty),
+      .filtered_seq_o(filtered_seq),
+      .fw_idle_o(fw_idle),
       .fw_landed_o(fw_landed),
       .epoch_req_valid_o(epoch_req_valid_o),
       .epoch_req_tenant_o(epoch_req_tenant_o),
@@ -335,16 +323,17 @@ module swl_update
   ) u_turn (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .waiting_i(del_waiting),
-      .tenant_i(del_tenant),
-      .seq_i(del_seq),
-      .retired_seq_i(retired_seq),
-      .rsp_empty_i(rsp_empty),
+      .waiting_i(turn_waiting),
+      .delete_i(turn_delete),
+      .tenant_i(turn_tenant),
+      .seq_i(turn_seq),
+      .filtered_seq_i(filtered_seq),
+      .fw_idle_i(fw_idle),
       .fw_landed_i(fw_landed),
       .flip_valid_o(flip_valid),
       .flip_tenant_o(flip_tenant),
       .drained_i(drained),
-      .go_o(del_go)
+      .go_o(turn_go)
   );
 
   swl_update_fence #(

@@ -2,8 +2,8 @@
 // its last write response. It reads the primary bucket and any linked
 // overflow bucket, decides its writes from the returned data, and issues them
 // one at a time, each after the previous write's response. A DELETE and a
-// spare-bucket ADD wait for their turn from the retirement queue before the
-// first write.
+// spare-bucket ADD wait in the context for their turn before the first
+// write.
 module swl_update_ctx
   import swl_lpm_pkg::*;
 #(
@@ -20,7 +20,6 @@ module swl_update_ctx
 
     // Start of a command on the lowest free context
     output logic free_valid_o,
-    output uctx_t free_uctx_o,
     input logic start_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
     // Status, tag and filter fields stay in the retirement queue
@@ -58,17 +57,12 @@ module swl_update_ctx
     output update_status_e [1:0] done_status_o,
     output update_step_e [1:0] done_step_o,
 
-    // Turn of a spare-bucket ADD, asked for and given
-    output logic turn_valid_o,
-    output logic [RingW-1:0] turn_ring_o,
-    input logic go_valid_i,
-    input uctx_t go_uctx_i,
-
-    // DELETEs waiting for their turn, and turns given
-    output logic [U-1:0] del_waiting_o,
-    output tenant_t [U-1:0] del_tenant_o,
-    output logic [U-1:0][SeqW-1:0] del_seq_o,
-    input logic [U-1:0] del_go_i
+    // DELETEs and spare-bucket ADDs waiting for their turn, and turns given
+    output logic [U-1:0] turn_waiting_o,
+    output logic [U-1:0] turn_delete_o,
+    output tenant_t [U-1:0] turn_tenant_o,
+    output logic [U-1:0][SeqW-1:0] turn_seq_o,
+    input logic [U-1:0] turn_go_i
 );
 
   `include "swl_assert.svh"
@@ -279,7 +273,6 @@ module swl_update_ctx
   ctx_rec_t d_ctx;
   ctx_rec_t dec;
   logic dec_done;
-  logic dec_turn;
   update_status_e dec_status;
   update_step_e dec_step;
   logic [U-1:0] dec_hit;
@@ -307,8 +300,6 @@ module swl_update_ctx
   update_step_e b_step;
   logic [U-1:0] b_hit;
 
-  logic [U-1:0] go_hit;
-
   for (genvar u = 0; u < U; u++) begin : gen_live
     assign live[u] = (ctx_q[u].state != CtxIdle);
   end
@@ -316,7 +307,6 @@ module swl_update_ctx
   // Start on the lowest free context
   assign free_valid_o = (live != '1);
   assign free_idx = lowest_index(~live);
-  assign free_uctx_o = uctx_t'(free_idx);
 
   for (genvar u = 0; u < U; u++) begin : gen_start
     assign start_hit[u] = start_valid_i && (free_idx == uidx_t'(u));
@@ -486,7 +476,6 @@ module swl_update_ctx
     dec = d_ctx;
     dec.state = CtxIdle;
     dec_done = 1'b0;
-    dec_turn = 1'b0;
     dec_status = UpdOk;
     dec_step = UpdStepNone;
 
@@ -536,7 +525,6 @@ module swl_update_ctx
     end else if (primary && d_rec.spare_valid) begin
       dec.state = CtxTurn;
       dec.kind  = WrSpare;
-      dec_turn  = 1'b1;
     end else begin
       dec_done   = 1'b1;
       dec_status = UpdErrFull;
@@ -719,11 +707,6 @@ module swl_update_ctx
     assign b_hit[u] = b_valid_q && (b_idx_q == uidx_t'(u));
   end
 
-  // Turn from the head of the retirement queue
-  for (genvar u = 0; u < U; u++) begin : gen_go_hit
-    assign go_hit[u] = (go_valid_i && (go_uctx_i[UIdxW-1:0] == uidx_t'(u))) || del_go_i[u];
-  end
-
   // Context state, one event per context and cycle
   for (genvar u = 0; u < U; u++) begin : gen_ctx
     assign release_o[u] = (dec_hit[u] && dec_done) || (b_hit[u] && b_done);
@@ -749,31 +732,30 @@ module swl_update_ctx
         if (b_hit[u]) begin
           ctx_q[u] <= b_next;
         end
-        if (go_hit[u]) begin
+        if (turn_go_i[u]) begin
           ctx_q[u].state <= CtxWriteReq;
         end
       end
     end
 
     `SWL_ASSERT_ONEHOT0(OneEvent, {
-                        start_hit[u], rd_hit[u], dec_hit[u], wr_hit[u], b_hit[u], go_hit[u]})
+                        start_hit[u], rd_hit[u], dec_hit[u], wr_hit[u], b_hit[u], turn_go_i[u]})
   end
 
-  // DELETEs waiting for their turn
-  for (genvar u = 0; u < U; u++) begin : gen_del_waiting
-    assign del_waiting_o[u] = (ctx_q[u].state == CtxTurn) && rec_q[u].is_delete;
-    assign del_tenant_o[u]  = rec_q[u].tenant;
-    assign del_seq_o[u]     = rec_q[u].seq;
+  // Commands waiting for their turn
+  for (genvar u = 0; u < U; u++) begin : gen_turn_waiting
+    assign turn_waiting_o[u] = (ctx_q[u].state == CtxTurn);
+    assign turn_delete_o[u]  = rec_q[u].is_delete;
+    assign turn_tenant_o[u]  = rec_q[u].tenant;
+    assign turn_seq_o[u]     = rec_q[u].seq;
   end
 
-  // Finished commands and turns, registered to the retirement queue
+  // Finished commands, registered to the retirement queue
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       done_valid_o <= '0;
-      turn_valid_o <= 1'b0;
     end else begin
       done_valid_o <= {b_valid_q && b_done, r_valid_q && dec_done};
-      turn_valid_o <= r_valid_q && dec_turn;
     end
   end
 
@@ -781,7 +763,6 @@ module swl_update_ctx
     done_ring_o   <= {rec_q[b_idx_q].ring, d_rec.ring};
     done_status_o <= {b_error_q ? UpdErrWriteResp : UpdOk, dec_status};
     done_step_o   <= {b_error_q ? b_step : UpdStepNone, dec_step};
-    turn_ring_o   <= d_rec.ring;
   end
 
   // Invariants
@@ -789,16 +770,12 @@ module swl_update_ctx
               upd_data_valid_i |-> ctx_q[r0_idx].state inside {CtxPrimaryWait, CtxOverflowWait})
   `SWL_ASSERT(WriteResponseForWriter, b_valid_q |-> ctx_q[b_idx_q].state == CtxWriteWait)
   `SWL_ASSERT(BuiltForWriter, w_valid_q |-> ctx_q[w_idx_q].state == CtxWriteWait)
-  `SWL_ASSERT(
-      GoForSpare,
-      go_valid_i |-> ctx_q[go_uctx_i[UIdxW-1:0]].state == CtxTurn && !rec_q[go_uctx_i[UIdxW-1:0]].is_delete)
-  `SWL_ASSERT(GoForDelete, (del_go_i & ~del_waiting_o) == '0)
+  `SWL_ASSERT(GoForWaiting, (turn_go_i & ~turn_waiting_o) == '0)
   `SWL_ASSERT(ReadIdInRange, upd_data_valid_i |-> 32'(upd_data_i.uctx) < U)
   `SWL_ASSERT(WriteIdInRange, b_valid_i |-> 32'(b_uctx_i) < U)
-  `SWL_ASSERT(GoIdInRange, go_valid_i |-> 32'(go_uctx_i) < U)
   `SWL_ASSERT(StartOnFree, start_valid_i |-> free_valid_o)
   `SWL_ASSERT_HANDSHAKE(ReadStable, upd_rd_valid_o, upd_rd_ready_i, upd_rd_o)
-  `SWL_ASSERT_KNOWN(ValidsKnown, {upd_rd_valid_o, wr_valid_o, done_valid_o, turn_valid_o})
+  `SWL_ASSERT_KNOWN(ValidsKnown, {upd_rd_valid_o, wr_valid_o, done_valid_o})
 
 `ifndef SYNTHESIS
   // No two update contexts ever hold one primary bucket

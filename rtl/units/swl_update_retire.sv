@@ -1,9 +1,9 @@
 // Retirement queue of the update engine. Every command takes an entry in
-// command order and leaves from the head once it is done, writing its filter
-// word and sending its response in the same cycle. The head also hands a
-// spare-bucket ADD its turn to write and holds an EPOCH_SWITCH request until
-// it is answered. Per-tenant counts of pushed and retired commands tell a
-// DELETE when every earlier command of its tenant has retired.
+// command order at start. Filter words leave in command order per tenant, so
+// a command's word goes out once its own writes and the earlier words of its
+// tenant are done, whatever other tenants are waiting for. Responses leave
+// from the head in global command order, each after its command's filter
+// word, and the head also holds an EPOCH_SWITCH request until it is answered.
 module swl_update_retire
   import swl_lpm_pkg::*;
 #(
@@ -28,7 +28,6 @@ module swl_update_retire
     input update_status_e push_status_i,
     input update_step_e push_step_i,
     input logic push_done_i,
-    input uctx_t push_uctx_i,
     output logic [SeqW-1:0] push_seq_o,
 
     // Commands finished by their update context
@@ -37,16 +36,10 @@ module swl_update_retire
     input update_status_e [1:0] done_status_i,
     input update_step_e [1:0] done_step_i,
 
-    // Spare-bucket ADDs wait for their turn at the head
-    input logic turn_valid_i,
-    input logic [IdxW-1:0] turn_idx_i,
-    output logic go_valid_o,
-    output uctx_t go_uctx_o,
-
-    // For the DELETE turn: commands retired per tenant, no response waiting
-    // and an empty admission cycle since the last filter write
-    output logic [T-1:0][SeqW-1:0] retired_seq_o,
-    output logic rsp_empty_o,
+    // For the turns: commands per tenant past their filter word, the filter
+    // output empty and an empty admission cycle since the last filter write
+    output logic [T-1:0][SeqW-1:0] filtered_seq_o,
+    output logic fw_idle_o,
     output logic fw_landed_o,
 
     // Epoch switch
@@ -77,77 +70,158 @@ module swl_update_retire
   localparam int unsigned TenantIdxW = $clog2(T);
   localparam int unsigned RspW = $bits(update_rsp_t);
 
-  typedef enum logic {
-    HeadReady = 1'b0,
-    HeadWork  = 1'b1
-  } head_state_e;
+  typedef logic [IdxW-1:0] idx_t;
+  typedef logic [SeqW-1:0] seq_t;
+  typedef logic [TenantIdxW-1:0] tenant_idx_t;
 
-  // Written at push, read at the head
+  // Written at push, read at the filter pick and at the head
   typedef struct packed {
     tag_t tag;
     tenant_t tenant;
     update_op_e op;
     logic filter;
     filter_write_t fw;
-    uctx_t uctx;
+    seq_t seq;
   } entry_t;
 
   entry_t [Depth-1:0] entry_q;
+  logic [Depth-1:0] valid_q;
   logic [Depth-1:0] done_q;
-  logic [Depth-1:0] turn_q;
+  logic [Depth-1:0] filtered_q;
+  logic [Depth-1:0] ready_q;
   update_status_e [Depth-1:0] status_q;
   update_step_e [Depth-1:0] step_q;
 
-  logic [IdxW-1:0] head_q;
-  logic [IdxW-1:0] tail_q;
+  idx_t head_q;
+  idx_t tail_q;
   logic [CountW-1:0] count_q;
-  head_state_e head_state_q;
   logic epoch_req_q;
   err_event_t err_q;
+  logic fw_valid_q;
+  filter_write_t fw_q;
+  idx_t fw_idx_q;
+  logic fw_landed_q;
+  seq_t [T-1:0] pushed_seq_q;
+  seq_t [T-1:0] filtered_seq_q;
 
   logic push;
+  logic push_counted;
   logic head_valid;
-  entry_t head;
-  logic head_done;
-  logic head_turn;
   update_status_e head_status;
   update_step_e head_step;
   logic head_is_epoch;
-  logic needs_fw;
   logic rsp_ready;
-  logic [1:0] rsp_count;
-  logic fw_landed_q;
   logic retire;
   logic epoch_done;
   update_rsp_t rsp;
 
+  logic [Depth-1:0] in_order;
+  logic [Depth-1:0] needs_fw;
+  logic fw_free;
+  logic [Depth-1:0] pick_req;
+  logic pick_valid;
+  idx_t pick_idx;
+
+  // The head and the pick each read only some fields of the entry
+  /* verilator lint_off UNUSEDSIGNAL */
+  entry_t head;
+  entry_t pick;
+  logic [Depth-1:0] pick_gnt;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic pick_fw;
+  logic pick_counted;
+
   assign push = push_valid_i && push_ready_o;
   assign push_ready_o = (count_q != CountW'(Depth));
   assign push_idx_o = tail_q;
+  assign push_counted = (32'(push_tenant_i) < T);
+  assign push_seq_o = push_counted ? pushed_seq_q[push_tenant_i[TenantIdxW-1:0]] : '0;
 
-  // Head
+  // Oldest entry of its tenant not yet past its filter word. A tenant of T or
+  // above counts nowhere and never has a word.
+  for (genvar i = 0; i < Depth; i++) begin : gen_in_order
+    tenant_idx_t tenant;
+
+    assign tenant = entry_q[i].tenant[TenantIdxW-1:0];
+    assign in_order[i] = (32'(entry_q[i].tenant) >= T) || (entry_q[i].seq == filtered_seq_q[tenant]);
+    assign needs_fw[i] = entry_q[i].filter && (status_q[i] == UpdOk);
+  end
+
+  // Filter pick, one entry per cycle. The ready vector is registered for
+  // timing, so an entry picked in the previous cycle is masked by its
+  // filtered bit, and the next entry of a tenant comes a cycle later.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= '0;
+    end else begin
+      ready_q <= valid_q & done_q & ~filtered_q & in_order;
+    end
+  end
+
+  assign fw_free  = !fw_valid_q || fw_ready_i;
+  assign pick_req = ready_q & ~filtered_q & (~needs_fw | {Depth{fw_free}});
+
+  swl_update_arb #(
+      .N(Depth)
+  ) u_pick (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .req_i(pick_req),
+      .advance_i(pick_valid),
+      .gnt_valid_o(pick_valid),
+      .gnt_o(pick_gnt),
+      .gnt_idx_o(pick_idx)
+  );
+
+  assign pick = entry_q[pick_idx];
+  assign pick_fw = pick_valid && needs_fw[pick_idx];
+  assign pick_counted = (32'(pick.tenant) < T);
+
+  // Filter write, held in a register until the Bloom unit takes it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fw_valid_q  <= 1'b0;
+      fw_landed_q <= 1'b1;
+    end else begin
+      if (pick_fw) begin
+        fw_valid_q <= 1'b1;
+      end else if (fw_ready_i) begin
+        fw_valid_q <= 1'b0;
+      end
+
+      if (fw_valid_q && fw_ready_i) begin
+        fw_landed_q <= 1'b0;
+      end else if (!adm_valid_i) begin
+        fw_landed_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pick_fw) begin
+      fw_q <= pick.fw;
+      fw_idx_q <= pick_idx;
+    end
+  end
+
+  assign fw_valid_o = fw_valid_q;
+  assign fw_o = fw_q;
+  assign fw_idle_o = !fw_valid_q;
+  assign fw_landed_o = fw_landed_q;
+
+  // Head: the response leaves once the filter word has been taken
   assign head_valid = (count_q != '0);
   assign head = entry_q[head_q];
-  assign head_done = done_q[head_q];
-  assign head_turn = turn_q[head_q];
   assign head_status = status_q[head_q];
   assign head_step = step_q[head_q];
   assign head_is_epoch = (head.op == OpEpochSwitch);
-  assign needs_fw = head.filter && (head_status == UpdOk);
+  assign retire = head_valid && filtered_q[head_q] && !(fw_valid_q && (fw_idx_q == head_q)) &&
+      rsp_ready;
 
-  // Turn of a spare-bucket ADD, once every earlier command has retired
-  assign go_valid_o = head_valid && head_turn && (head_state_q == HeadReady);
-  assign go_uctx_o = head.uctx;
-
-  // Epoch switch
+  // Epoch switch, once every earlier command has retired
   assign epoch_req_valid_o = epoch_req_q;
   assign epoch_req_tenant_o = head.tenant;
   assign epoch_done = epoch_req_q && epoch_rsp_valid_i;
-
-  // Filter write and response leave together
-  assign fw_valid_o = head_valid && head_done && needs_fw && rsp_ready;
-  assign fw_o = head.fw;
-  assign retire = head_valid && head_done && rsp_ready && (!needs_fw || fw_ready_i);
 
   always_comb begin
     rsp = '0;
@@ -169,7 +243,9 @@ module swl_update_retire
       .out_valid_o(m_update_tvalid_o),
       .out_ready_i(m_update_tready_i),
       .out_data_o(m_update_tdata_o),
-      .count_o(rsp_count)
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count_o()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // Pointers and head state
@@ -178,10 +254,8 @@ module swl_update_retire
       head_q <= '0;
       tail_q <= '0;
       count_q <= '0;
-      head_state_q <= HeadReady;
       epoch_req_q <= 1'b0;
       err_q <= '0;
-      fw_landed_q <= 1'b1;
     end else begin
       if (push) begin
         tail_q <= tail_q + IdxW'(1);
@@ -191,30 +265,10 @@ module swl_update_retire
       end
       count_q <= count_q + CountW'(push) - CountW'(retire);
 
-      unique case (head_state_q)
-        HeadReady: begin
-          if (go_valid_o) begin
-            head_state_q <= HeadWork;
-          end
-        end
-        HeadWork: begin
-          if (retire) begin
-            head_state_q <= HeadReady;
-          end
-        end
-        default: head_state_q <= HeadReady;
-      endcase
-
       if (epoch_done) begin
         epoch_req_q <= 1'b0;
-      end else if (head_valid && head_is_epoch && !head_done && !epoch_req_q) begin
+      end else if (head_valid && head_is_epoch && !done_q[head_q] && !epoch_req_q) begin
         epoch_req_q <= 1'b1;
-      end
-
-      if (fw_valid_o && fw_ready_i) begin
-        fw_landed_q <= 1'b0;
-      end else if (!adm_valid_i) begin
-        fw_landed_q <= 1'b1;
       end
 
       err_q.valid  <= retire && (head_status != UpdOk);
@@ -225,34 +279,38 @@ module swl_update_retire
   // Entries
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      valid_q <= '0;
       done_q <= '0;
-      turn_q <= '0;
+      filtered_q <= '0;
       for (int i = 0; i < Depth; i++) begin
         status_q[i] <= UpdOk;
         step_q[i]   <= UpdStepNone;
       end
     end else begin
+      if (retire) begin
+        valid_q[head_q] <= 1'b0;
+      end
       if (push) begin
-        done_q[tail_q]   <= push_done_i;
-        turn_q[tail_q]   <= 1'b0;
-        status_q[tail_q] <= push_status_i;
-        step_q[tail_q]   <= push_step_i;
+        valid_q[tail_q]    <= 1'b1;
+        done_q[tail_q]     <= push_done_i;
+        filtered_q[tail_q] <= 1'b0;
+        status_q[tail_q]   <= push_status_i;
+        step_q[tail_q]     <= push_step_i;
       end
       for (int p = 0; p < 2; p++) begin
         if (done_valid_i[p]) begin
           done_q[done_idx_i[p]]   <= 1'b1;
-          turn_q[done_idx_i[p]]   <= 1'b0;
           status_q[done_idx_i[p]] <= done_status_i[p];
           step_q[done_idx_i[p]]   <= done_step_i[p];
         end
-      end
-      if (turn_valid_i) begin
-        turn_q[turn_idx_i] <= 1'b1;
       end
       if (epoch_done) begin
         done_q[head_q]   <= 1'b1;
         status_q[head_q] <= epoch_rsp_status_i;
         step_q[head_q]   <= (epoch_rsp_status_i == UpdOk) ? UpdStepNone : UpdStepSwitch;
+      end
+      if (pick_valid) begin
+        filtered_q[pick_idx] <= 1'b1;
       end
     end
   end
@@ -266,54 +324,47 @@ module swl_update_retire
           op: push_op_i,
           filter: push_filter_i,
           fw: push_fw_i,
-          uctx: push_uctx_i
+          seq: push_seq_o
       };
     end
   end
 
   assign update_err_o = err_q;
-  assign rsp_empty_o  = (rsp_count == '0);
-  assign fw_landed_o  = fw_landed_q;
 
-  // Commands pushed and retired per tenant; a tenant of T or above counts nowhere
-  logic [T-1:0][SeqW-1:0] pushed_seq_q;
-  logic [T-1:0][SeqW-1:0] retired_seq_q;
-  logic push_counted;
-  logic retire_counted;
-
-  assign push_counted = (32'(push_tenant_i) < T);
-  assign retire_counted = (32'(head.tenant) < T);
-  assign push_seq_o = push_counted ? pushed_seq_q[push_tenant_i[TenantIdxW-1:0]] : '0;
-  assign retired_seq_o = retired_seq_q;
-
+  // Commands pushed and past their filter word, per tenant
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pushed_seq_q  <= '0;
-      retired_seq_q <= '0;
+      pushed_seq_q   <= '0;
+      filtered_seq_q <= '0;
     end else begin
       if (push && push_counted) begin
         pushed_seq_q[push_tenant_i[TenantIdxW-1:0]] <=
             pushed_seq_q[push_tenant_i[TenantIdxW-1:0]] + SeqW'(1);
       end
-      if (retire && retire_counted) begin
-        retired_seq_q[head.tenant[TenantIdxW-1:0]] <=
-            retired_seq_q[head.tenant[TenantIdxW-1:0]] + SeqW'(1);
+      if (pick_valid && pick_counted) begin
+        filtered_seq_q[pick.tenant[TenantIdxW-1:0]] <=
+            filtered_seq_q[pick.tenant[TenantIdxW-1:0]] + SeqW'(1);
       end
     end
   end
 
+  assign filtered_seq_o = filtered_seq_q;
+
   // Entries written by completions are in flight and not done
   for (genvar p = 0; p < 2; p++) begin : gen_done_check
-    `SWL_ASSERT(DoneOnce, done_valid_i[p] |-> !done_q[done_idx_i[p]])
+    `SWL_ASSERT(DoneOnce, done_valid_i[p] |-> valid_q[done_idx_i[p]] && !done_q[done_idx_i[p]])
   end
   `SWL_ASSERT(DonesDiffer, &done_valid_i |-> done_idx_i[0] != done_idx_i[1])
-  `SWL_ASSERT(TurnNotDone, turn_valid_i |-> !done_q[turn_idx_i] && !turn_q[turn_idx_i])
-  `SWL_ASSERT(TurnOnlyForSpares, head_valid && head_turn |-> head.op == OpAdd)
-  `SWL_ASSERT(EpochOnlyAtHead, epoch_req_q |-> head_valid && head_is_epoch && !head_done)
+  `SWL_ASSERT(PickInOrder,
+              pick_valid |-> valid_q[pick_idx] && done_q[pick_idx] && in_order[pick_idx])
+  `SWL_ASSERT(PickOnce, pick_valid |-> !filtered_q[pick_idx])
+  `SWL_ASSERT(RetireFiltered, retire |-> done_q[head_q] && filtered_q[head_q])
+  `SWL_ASSERT(ValidCount, $countones(valid_q) == 32'(count_q))
+  `SWL_ASSERT(EpochOnlyAtHead, epoch_req_q |-> head_valid && head_is_epoch && !done_q[head_q])
   `SWL_ASSERT(RspOnlyWhenAsked, epoch_rsp_valid_i |-> epoch_req_q)
   `SWL_ASSERT_HANDSHAKE(EpochHeld, epoch_req_valid_o, epoch_rsp_valid_i, epoch_req_tenant_o)
   `SWL_ASSERT_HANDSHAKE(FwStable, fw_valid_o, fw_ready_i, fw_o)
   `SWL_ASSERT_HANDSHAKE(RspStable, m_update_tvalid_o, m_update_tready_i, m_update_tdata_o)
-  `SWL_ASSERT_KNOWN(OutputsKnown, {fw_valid_o, m_update_tvalid_o, epoch_req_valid_o, go_valid_o})
+  `SWL_ASSERT_KNOWN(OutputsKnown, {fw_valid_o, m_update_tvalid_o, epoch_req_valid_o})
 
 endmodule

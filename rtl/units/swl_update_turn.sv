@@ -1,9 +1,10 @@
-// DELETE turns, one fence per tenant. A DELETE that found its entry gets its
-// turn once every earlier command of its own tenant has retired, no response
-// waits in the response queue and admission has left an empty cycle since
-// the last filter write. It then flips its tenant's generation and writes
-// once the old generation has drained, so DELETEs of different tenants fence
-// and write at the same time.
+// Turns of the commands that wait in their context before their first write,
+// and one DELETE fence per tenant. Such a command waits until every earlier
+// command of its own tenant is past its filter word. A spare-bucket ADD then
+// writes at once. A DELETE also needs the filter output empty and an empty
+// admission cycle since the last filter write, flips its tenant's generation
+// and writes once the old generation has drained, so DELETEs of different
+// tenants fence and write at the same time.
 module swl_update_turn
   import swl_lpm_pkg::*;
 #(
@@ -15,14 +16,15 @@ module swl_update_turn
     input logic clk_i,
     input logic rst_ni,
 
-    // Contexts of DELETEs waiting for their turn
+    // Contexts waiting for their turn
     input logic [U-1:0] waiting_i,
+    input logic [U-1:0] delete_i,
     input tenant_t [U-1:0] tenant_i,
     input logic [U-1:0][SeqW-1:0] seq_i,
 
-    // Retirement state
-    input logic [T-1:0][SeqW-1:0] retired_seq_i,
-    input logic rsp_empty_i,
+    // Filter state from the retirement queue
+    input logic [T-1:0][SeqW-1:0] filtered_seq_i,
+    input logic fw_idle_i,
     input logic fw_landed_i,
 
     // Fence
@@ -42,6 +44,8 @@ module swl_update_turn
   typedef logic [UIdxW-1:0] uidx_t;
   typedef logic [TenantIdxW-1:0] tenant_idx_t;
 
+  logic [U-1:0] in_order;
+  logic [U-1:0] spare_go;
   logic [U-1:0] eligible;
   logic [T-1:0] fence_busy_q;
   uidx_t [T-1:0] fence_ctx_q;
@@ -49,13 +53,15 @@ module swl_update_turn
   tenant_idx_t pick_tenant;
   logic [T-1:0] fence_clear;
 
-  // Oldest command of its tenant, and no fence of that tenant running
+  // Every earlier command of the tenant is past its filter word
   for (genvar u = 0; u < U; u++) begin : gen_eligible
     tenant_idx_t tenant;
 
     assign tenant = tenant_i[u][TenantIdxW-1:0];
-    assign eligible[u] = waiting_i[u] && (seq_i[u] == retired_seq_i[tenant]) && !fence_busy_q[tenant] &&
-        rsp_empty_i && fw_landed_i;
+    assign in_order[u] = waiting_i[u] && (seq_i[u] == filtered_seq_i[tenant]);
+    assign spare_go[u] = in_order[u] && !delete_i[u];
+    assign eligible[u] = in_order[u] && delete_i[u] && !fence_busy_q[tenant] && fw_idle_i &&
+        fw_landed_i;
   end
 
   // One flip per cycle, lowest context first
@@ -76,7 +82,7 @@ module swl_update_turn
   assign fence_clear   = fence_busy_q & drained_i;
 
   always_comb begin
-    go_o = '0;
+    go_o = spare_go;
     for (int t = 0; t < T; t++) begin
       if (fence_clear[t]) begin
         go_o[fence_ctx_q[t]] = 1'b1;
@@ -101,7 +107,8 @@ module swl_update_turn
   end
 
   for (genvar t = 0; t < T; t++) begin : gen_fence_check
-    `SWL_ASSERT(FenceHolder, fence_busy_q[t] |-> waiting_i[fence_ctx_q[t]])
+    `SWL_ASSERT(FenceHolder,
+                fence_busy_q[t] |-> waiting_i[fence_ctx_q[t]] && delete_i[fence_ctx_q[t]])
   end
   `SWL_ASSERT(WaitingTenantInRange, flip_valid_o |-> 32'(flip_tenant_o) < T)
   `SWL_ASSERT_KNOWN(OutputsKnown, {flip_valid_o, go_o})
