@@ -32,9 +32,10 @@ order once the tenant has a credit.
 
 The update engine takes the command stream (ADD, DELETE, FILTER_WRITE and
 EPOCH_SWITCH). It reads buckets through the probe scheduler, where it is one
-more DRR participant, and writes them on the AXI write channels. At
-retirement, in command order, it hands the command's filter word to the
-Bloom unit and sends the response.
+more DRR participant, and writes them on the AXI write channels. Once a
+command's writes are answered, it hands the command's filter word to the
+Bloom unit in command order within the tenant, and it sends the responses
+in command order.
 
 The register file holds both configuration banks of every tenant and the H3
 matrix, switches a tenant's active bank when the update engine asks, and
@@ -745,11 +746,13 @@ and the linked overflow bucket when it needs one, decides its writes from
 the returned data and issues them one at a time, each after the previous
 write's response. Every command also takes an entry in a retirement queue
 of ``2U`` entries when it starts, so the queue bounds the commands in
-flight. A command leaves the queue in command order once it is done, and
-in that cycle its filter word goes to the Bloom unit and its response to the
-response queue. A DELETE writes earlier, once the earlier commands of its
-own tenant have retired. FILTER_WRITE, EPOCH_SWITCH and a command that fails a check
-take no context.
+flight. Once a command is done, its filter word goes to the Bloom unit as
+soon as every earlier command of the same tenant has passed its own filter
+step, and commands of other tenants do not hold it. Responses leave the
+queue in global command order, each after its filter word. A DELETE writes
+once the earlier commands of its own tenant have passed their filter step
+and its fence has cleared. FILTER_WRITE, EPOCH_SWITCH and a command that
+fails a check take no context.
 
 .. list-table::
    :header-rows: 1
@@ -768,10 +771,10 @@ take no context.
    * - ``swl_update_arb.sv``
      - two-level round-robin arbiter, groups of eight contexts
    * - ``swl_update_retire.sv``
-     - retirement queue, spare turns, per-tenant counts, epoch switch
-       request, filter write, response queue
+     - retirement queue, per-tenant counts, filter pick and filter write,
+       epoch switch request, response queue
    * - ``swl_update_turn.sv``
-     - DELETE turns and one fence per tenant
+     - DELETE and spare turns, one fence per tenant
    * - ``swl_update_fence.sv``
      - undecided lookups per tenant and generation
 
@@ -930,44 +933,65 @@ and leaves with its last beat. Both round-robin arbiters of the contexts
 pick a group of eight first and then a context inside it, which keeps their
 carry chains short.
 
-Retirement, turns and the DELETE fence
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+Filter words, retirement and turns
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The head of the retirement queue leaves when it is done and the response
-queue has room. When it succeeded and carries a filter word, the head also
-needs ``fw_ready`` and hands the word to the Bloom unit in the same cycle.
-Every bucket write of that command and of all earlier ones has its response
-by then. ``update_err_o`` pulses with the tenant one cycle after an error
-leaves. The response queue has two entries, and TREADY low fills it and then
-stops retirement only.
+A lookup of tenant ``t`` tests only ``t``'s filter regions and reads only
+buckets in ``t``'s window, so a filter word only has to wait for the
+earlier commands of its own tenant. Each entry of the retirement queue
+carries its tenant's push count (7 bits in the large build, 6 in the
+small one), and the queue keeps, per tenant, the count of commands that
+have passed their filter step. An entry is ready for that step when it is
+done and its count equals its tenant's filtered count, which makes it the
+oldest unfiltered command of that tenant. All ``2U`` compares run in
+parallel and are registered, so each tenant has at most one ready entry
+and a tenant's next entry is ready two cycles after the previous one was
+picked.
 
-An ADD that needs its spare waits for its turn at the head of the queue,
-where every earlier command has retired, so every earlier write has its
-response. That matters because an earlier DELETE may still be emptying the
-same bucket under another primary.
+A round-robin arbiter of the same two-level kind as the contexts' picks one
+ready entry per cycle. An entry that succeeded and carries a filter word is
+picked only when the filter register is free or is handing its word over
+in that cycle. The word then waits in that register until ``fw_ready``.
+Any other entry, a failed command, EPOCH_SWITCH and FILTER_WRITE among
+them, passes the step without a word. For example, take a slow ADD of
+tenant 1 whose read takes 2,000 cycles, followed by an ADD and a DELETE of
+tenant 2. Tenant 2's ADD writes its filter word as soon as its own last
+write response is in, and its DELETE then takes its turn and makes its
+writes, while tenant 1's ADD still waits for its read. Their responses
+still follow tenant 1's.
 
-A DELETE that found its entry waits in its context for a turn of its own
-tenant. A lookup of tenant ``t`` reads only ``t``'s filters and entries, so
-the turn needs only the earlier commands of the same tenant. The
-retirement queue counts the commands pushed and retired per tenant, and each
-command carries its tenant's push count (7 bits in the large build). The
-DELETE gets its turn in the first cycle in which the retired count of its
-tenant has reached its own count, the response queue is empty and admission
-has had an empty cycle since the last filter write. The Bloom unit writes a
-filter word only in a cycle without a lookup at its RAM stage, which
-admission's bubble provides, so a lookup admitted between the filter
-handshake and the empty admission cycle can still test the old word and
-must be counted. At the turn, ``swl_update_turn`` flips the tenant's
+The head of the queue leaves once it has passed its filter step, its word
+has left the filter register and the response queue has room.
+``update_err_o`` pulses with the tenant one cycle after an error leaves.
+The response queue has two entries, and TREADY low fills it and then stops
+retirement only. With TREADY held low the retirement queue fills, and then
+the start stage and the command stream stop.
+
+An ADD that needs its spare and a DELETE that found its entry wait in
+their contexts for a turn. Each context offers its tenant and push count,
+and the turn is compared against the filtered counts in the same way. A
+spare ADD writes as soon as every earlier command of its tenant has passed
+its filter step, because each of those has had its last write response
+by then. An earlier DELETE may still be emptying the same bucket under
+another primary, and it is always of the same tenant, since the spare and
+every overflow bucket a command may touch lie in its tenant's window.
+
+A DELETE gets its turn in the first cycle in which the earlier commands of
+its tenant have passed their filter step, the filter register is empty
+and admission has had an empty cycle since the last filter write. The
+Bloom unit writes a filter word only in a cycle without a lookup at its RAM
+stage, which admission's bubble provides, so a lookup admitted between the
+filter handshake and the empty admission cycle can still test the old word
+and must be counted. At the turn, ``swl_update_turn`` flips the tenant's
 generation in the fence, and once no lookup of the old generation is
-undecided the DELETE makes its writes, whether or not it is the oldest
-command. Its response and filter word still wait for the retirement of
-every earlier command. One DELETE flips per cycle, and each tenant has its
-own fence, so DELETEs of different tenants fence and write at the same time.
-Two DELETEs of one tenant stay in order, because the second one's turn needs
-the first one retired. A DELETE that finds nothing retires without a flip,
-because a later flip of the same tenant needs the other generation drained.
-The empty response queue and the empty admission cycle are global, which
-can delay a turn by a few cycles but never blocks it for long.
+undecided the DELETE makes its writes. One DELETE flips per cycle, and
+each tenant has its own fence, so DELETEs of different tenants fence and
+write at the same time. Two DELETEs of one tenant stay in order, because
+the second one's turn needs the first one past its filter step, which
+follows its last write response. A DELETE that finds nothing passes its
+filter step without a flip. The empty filter register and the empty
+admission cycle are global, which can delay a turn by a few cycles but
+never blocks it for long.
 
 The fence keeps a record of tenant and generation for every lookup context
 (a ``swl_ram_1r1w``, written at admission and read at the decision) and two
@@ -975,12 +999,13 @@ counters of undecided lookups per tenant. A lookup admitted in the cycle of
 the flip is counted in the old generation, and a decision is taken off one
 cycle late, so the wait errs on the safe side. The generation taken over by
 a flip is always empty, because the previous DELETE of that tenant waited
-for it to drain before it could retire.
+for it to drain before it could make its writes.
 
 EPOCH_SWITCH at the head raises ``epoch_req_valid_o`` with its tenant one
 cycle later and holds it until ``epoch_rsp_valid_i``. The response status
 becomes the command's status, with step ``UpdStepSwitch`` when it is an
-error.
+error. The switch is done only then, so later commands of its tenant pass
+their filter step after the flip.
 
 Timing and storage
 ^^^^^^^^^^^^^^^^^^
@@ -1004,7 +1029,7 @@ With no queueing, counted in cycles:
      - 4
    * - last write response
      - filter write and response TVALID
-     - 3 and 4
+     - 5 and 7
 
 An ADD into a free entry therefore takes one memory round trip for its
 read and two for its writes, plus about 25 cycles, of which the probe
@@ -1012,7 +1037,10 @@ scheduler's stages are four and the read tracker's three. Any DRR wait
 before the read comes on top. The write of a granted context is built in
 the cycle after the grant, and finished commands reach the retirement queue
 through a register, because the round-robin pick, the ``U``-way select of
-the record and the byte placement do not fit one cycle together.
+the record and the byte placement do not fit one cycle together. The
+filter step adds two cycles, one for the registered ready compare and one
+for the filter register, and the response follows the filter handshake by
+one more.
 
 .. list-table::
    :header-rows: 1
@@ -1024,17 +1052,18 @@ the record and the byte placement do not fit one cycle together.
      - 32 x 314
      - 16 x 312
    * - retirement queue, flops
-     - 64 x 121
-     - 32 x 121
+     - 64 x 125
+     - 32 x 124
    * - fence records, ``swl_ram_1r1w``
      - 512 x 5
      - 256 x 3
    * - fence counters and generations, per-tenant counts and fences, flops
      - 656
      - 144
-   * - skid buffer, start stage, write and response queues, flops
-     - about 2,600
-     - about 2,600
+   * - skid buffer, start stage, filter register, write and response
+       queues, flops
+     - about 2,700
+     - about 2,700
 
 That is about 23,000 bits in the large build and 12,000 in the small build.
 The 128-bit prefix of each context is the largest single item. The fence

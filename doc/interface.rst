@@ -859,11 +859,12 @@ left alone, because a read torn between the two halves of the bucket could
 pair it with a valid bit set later. That is the state a DELETE leaves when
 its length write fails, and software repairs such a bucket itself.
 
-An ADD or DELETE with ``filter_valid`` set writes its filter word when it
-retires, only when it succeeded. Filter words are whole words, so software
-computes each from its counting filter in command order. A word of a
-failed command is skipped, but later words are written as sent, so
-software must rewrite every word that a failed command touched.
+An ADD or DELETE with ``filter_valid`` set writes its filter word after its
+last write response, only when it succeeded, and in command order among the
+commands of its tenant (see "Update ordering rules"). Filter words are
+whole words, so software computes each from its counting filter in command
+order. A word of a failed command is skipped, but later words are written
+as sent, so software must rewrite every word that a failed command touched.
 
 Checks and statuses
 ~~~~~~~~~~~~~~~~~~~
@@ -974,7 +975,9 @@ A filter word is written into word ``filter_word`` of Bloom bank
 nothing else. An EPOCH_SWITCH waits until every earlier command has
 retired, so a switch follows the filter words that software sent ahead of
 it. It then retires with the register file's answer, and the drain that
-follows it holds no later command.
+follows it holds no later command. Later commands of the same tenant write
+their filter words, and later DELETEs of that tenant take their turn, only
+after the switch has been answered.
 
 Update ordering rules
 ~~~~~~~~~~~~~~~~~~~~~
@@ -986,9 +989,21 @@ route from before or after each update. Precisely, a result is the longest
 match in the table after some set of the commands that overlap the lookup,
 where the set holds every command that responded before the lookup was
 admitted, holds no command that had not started when the lookup was
-decided, and holds every command earlier than any DELETE it holds. A
-lookup admitted after a DELETE's response therefore never returns the
-deleted entry, unless a later command adds it again.
+decided, and holds every command of the lookup's tenant that is earlier
+than any DELETE it holds. A lookup admitted after a DELETE's response
+therefore never returns the deleted entry, unless a later command adds it
+again.
+
+Filter words and turns are ordered per tenant, while responses stay in
+global command order. This rests on tenant isolation. A lookup of tenant
+``t`` tests only ``t``'s filter regions and reads only buckets in ``t``'s
+window, and a command of another tenant writes only inside its own regions
+and window. Such a command cannot change a result of ``t``, so it may be
+counted in the set above or left out. Software must therefore keep the
+filter regions (in both configuration banks) and the memory windows of
+different tenants apart. The register file does not check this. With
+overlapping regions or windows, a tenant can see another tenant's command
+out of order.
 
 The engine keeps these rules:
 
@@ -998,31 +1013,43 @@ The engine keeps these rules:
   only after that write's response. Only an entry that is free (valid bit
   clear, length 255) is taken.
 * A spare is written whole before the primary's header links it. The write
-  waits until every earlier command has had its last write response,
-  because a DELETE still in flight may be emptying the same bucket under
-  another primary, and its header write would clear the new entry.
+  waits until every earlier command of its tenant has had its last write
+  response, because a DELETE still in flight may be emptying the same
+  bucket under another primary, and its header write would clear the new
+  entry. Such a DELETE is always of the same tenant, since the spare lies
+  in the tenant's window.
 * A DELETE clears the valid bit, overwrites the length with 255 after that
   write's response, and unlinks an emptied overflow bucket after that.
-* A command retires when its last write response is in and every earlier
-  command has retired. The filter word is written at retirement, so a
-  lookup that sees a new filter bit reads a bucket that already holds the
-  entry.
+* A command's filter word is written once its last write response is in
+  and every earlier command of its tenant has had its filter word written.
+  A command with nothing to write, or that failed, passes this step without
+  a word. A lookup that sees a new filter bit therefore reads a bucket that
+  already holds the entry.
+* A command responds after its filter word, and responses leave in command
+  order over all tenants.
 * A DELETE makes its first write only after its turn and after every
   lookup of its tenant admitted before the turn has been decided. The turn
-  is the first cycle in which every earlier command has retired and
-  admission has left an empty cycle after the last filter write of those
-  commands, so every lookup admitted after the turn tests the new filter
-  words.
+  is the first cycle in which every earlier command of its tenant has had
+  its filter word written (or had none to write) and admission has left an
+  empty cycle after the last filter write, so every lookup of the tenant
+  admitted after the turn tests the new filter words. Two DELETEs of one
+  tenant stay in order, because the later one's turn waits for the earlier
+  one's filter step, which follows its last write.
 
 The fence keeps a replacement by a longer route from dropping traffic.
 Take Y = 10.0.0.0/16 in the table, then ADD X = 10.1.0.0/24 with its
 filter bit, then DELETE Y. A lookup of 10.1.2.3 that tested the filters
-before the ADD retired has no /24 candidate. Without the fence it could
+before the ADD's filter word was written has no /24 candidate. Without the fence it could
 probe /16 after the DELETE and return DEFAULT, which is neither Y nor X.
 Only DELETEs are fenced. After ADD X = 10.1.0.0/24 and then ADD Z =
 10.1.0.0/20, a lookup that tested the filters before X's filter word was
 written can return Z, the route after Z and before X. Fencing every write
 would cost a memory round trip per command.
+
+The per-tenant order of filter words, DELETE turns and spare writes was
+argued from tenant isolation as above and has not been model-checked. The
+models below have one tenant, for which the per-tenant order and the
+global order are the same.
 
 The length write of a DELETE matters when the bucket is read in two halves.
 Entries at byte 32 and above do not share their 32 bytes with the header.
@@ -1047,6 +1074,9 @@ they carry length 255.
      - the lookup is decided before the DELETE writes
    * - an ADD's spare is the overflow bucket that an earlier DELETE empties
      - the spare write follows the DELETE's unlink write response
+   * - commands of two tenants
+     - each tenant's filter words and DELETE turns keep their own order;
+       neither waits for the other except for the order of responses
    * - two commands in flight name the same spare
      - not allowed; software names a spare again only after the command
        that was given it has responded and did not use it
