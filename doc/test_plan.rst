@@ -159,30 +159,47 @@ R beat, which is the occupancy of the read slot pool seen at the ports, and
 the reads that are due and wait for the R channel, each as mean and
 maximum.
 
+The memory model keeps every read whose drawn latency has passed, and whose
+two halves have been taken from the memory image, in one pool of due reads.
+Each cycle it presents one beat of a read picked at random from that pool.
+In the small build the two beats of a read are picked separately, so beats
+of different reads interleave. Random order is legal AXI, because reads of
+different IDs may return in any order, and it exercises the read tracker's
+reordering. As a model of how long a read waits it is harsh, though. A due
+read is picked with a chance of one in the pool size each cycle, so its wait
+has a long tail and no bound, where a real memory returns finished reads
+about in the order in which they finish. Serving the due reads oldest-due
+first would therefore be the fairer model for ``perf_latency``. It would not
+meet the target either, because the block issues reads as fast as the R
+channel returns them and about 20 due reads wait in either order, while only
+4 of the 24 cycles are left for waiting. Oldest-due first shortens the tail
+of the wait and lengthens its middle. Every test keeps the random order.
+
 Known failures
 --------------
 
 A failing test stays in the suite and is named, with its reason, in
 ``dv/tb/known_failures.txt``. At the time of writing these are the
-following:
+following, in both builds:
 
-* ``perf_latency`` in both builds, where the sparse tenant's reads wait for
-  the R channel, which the block keeps fully loaded;
-* ``update_errors``, ``update_write_errors`` and ``perf_update`` in both
-  builds, ``update_spare_unused`` in the small build and
-  ``update_slow_head`` in the large build, where the update engine departs
-  from the specification;
-* ``reset_first_cycle`` and ``reset_mid_traffic``, which still treat the
-  acceptance of the update command offered after reset as a fault.
+* ``credit_quota``, where a credit transfer that saturates the counter one
+  cycle before a result handshake of its tenant is counted together with
+  the handshake, so ``CREDIT_OVERFLOW`` is not set and one result too many
+  leaves;
+* ``perf_latency``, where the sparse tenant's reads wait for the R channel,
+  which the block keeps fully loaded;
+* ``perf_update``, where the update engine answers fewer commands than one
+  per 64 lookups.
 
 The statistics checks of ``random``, ``false_positive``, ``registers`` and
 ``statistics`` pass in both builds with the register file's counters, and
 ``perf_fairness`` and ``quota_changes`` pass in the small build since grants
 are paced to the R channel. On the design before the update engine and
-grant pacing, the second simulator ran ``credit_quota``, ``quota_changes``,
+grant pacing, the second simulator ran ``quota_changes``,
 ``reset_first_cycle`` and ``reset_mid_traffic`` in both builds and
-``perf_latency`` in the large build, with the same results as the first. The
-other tests were run with the first simulator only.
+``perf_latency`` in the large build, with the same results as the first.
+The present results, and every other test, come from the first simulator
+only.
 
 Updates
 -------
@@ -384,8 +401,9 @@ holds admission before the queue fills.
 Formal proofs
 -------------
 
-We prove the common blocks, the deficit round robin of the probe scheduler
-and the read tracker in SymbiYosys at small sizes. The properties of each
+We prove the common blocks, the deficit round robin of the probe scheduler,
+the read tracker and the response order of the update engine in SymbiYosys
+at small sizes. The properties of each
 block sit in a property module in ``dv/formal/props/`` that is bound into
 every instance of the block. The proof reads them with ``FORMAL`` defined, as
 clocked assertions of one expression, and the simulator reads the same
@@ -431,6 +449,13 @@ in simulation, it is asserted, so the real neighbours are held to it.
        is held, and the free list properties hold inside the tracker.
      - k-induction at depth 4, unbounded. A cover run of 16 cycles reaches a
        hop that returns and releases its slot, and a slot taken twice.
+   * - ``swl_update``, 16 update contexts (the fewest its arbiters take), 2
+       tenants, no lookups
+     - Every response answers an accepted command, in command order, with
+       its tag and tenant, and stays steady until it is taken.
+     - BMC, bounded at 10 cycles, which covers commands answered without a
+       bucket write. A cover run reaches an ADD answered after its bucket
+       write in 16 cycles.
 
 The assumptions are the ones the neighbours of each block keep:
 
@@ -443,19 +468,26 @@ The assumptions are the ones the neighbours of each block keep:
   per slot it holds. The memory returns beats only for a slot whose primary
   or hop is outstanding, and in the small build the first beat of a bucket
   before its last.
+* The update engine gets read data only for a context whose read was
+  issued, a write response only for a context whose address and last data
+  beat were sent, and one epoch response per request. Its lookup inputs stay
+  idle in the proof, so a DELETE never waits for lookups there.
 
 ``make formal`` runs every proof and fails on any result but a pass, so an
 undecided induction, an unreached cover or a time-out (ten minutes per proof)
-fails too. The whole run takes three to five minutes on two cores, most of it
-in the free list and read tracker proofs. It then runs the property modules
+fails too. The whole run takes about six minutes on two cores, most of it
+in the free list, read tracker and update engine proofs. It then runs the property modules
 of the common blocks and of the round robin in the simulator on random
 traffic at the proof sizes, with a reset every 20,011 cycles (``make
 formal-sim`` runs this part alone). The top-level tests of both builds were also run with
 ``dv/formal/props/props.f`` added to the harness build, and no property
 failed.
 
-A bound on how long one tenant's hop waits and the ordering rules of the
-update engine are not proved. The hop wait bound does not hold at the
+The update engine's response order is proved only to 10 cycles, because
+the bounded run slows to about a minute a cycle there, and its per-bucket
+serialization and publishing order are not proved at all.
+
+No bound is proved on how long one tenant's hop waits, and none holds at the
 interface of the round robin alone. While the pointer rests on a participant
 that waits for a tracker slot, spare grants go to the first eligible
 participant after the pointer, so a participant with a new hop every cycle

@@ -58,21 +58,25 @@ module swl_prio_select
 
   typedef logic [NB-1:0] vec_t;
   typedef logic [CountW-1:0] count_t;
+  typedef logic [NB-1:0][CountW-1:0] sums_t;
+  typedef logic [2**CountW-1:0] count_set_t;
   typedef logic [CtxIdxW-1:0] ctx_idx_t;
 
-  // Written at arrival. Slots below `frontier` form the first round.
+  // Written at arrival. `first` holds the slots of the first round and every
+  // slot below them. Every budget-th candidate is set in `bounds`, so that a
+  // further round ends at the lowest bound above the slots requested so far.
   typedef struct packed {
     vec_t cand;
-    count_t frontier;
-    budget_t budget;
+    vec_t first;
+    vec_t bounds;
     family_e family;
     logic bank;
   } cand_entry_t;
 
-  // Written by outcome processing. Slots below `frontier` have been requested.
+  // Written by outcome processing. Candidates in `region` have been requested.
   typedef struct packed {
     vec_t resolved;
-    count_t frontier;
+    vec_t region;
     logic decided;
     logic best_valid;
     logic best_error;
@@ -94,12 +98,9 @@ module swl_prio_select
     return mask;
   endfunction
 
-  // Slots up to and including the budget-th set bit of vec, or every slot
-  // when vec has fewer. A prefix popcount in log2(NB) levels keeps this
-  // inside one stage.
-  function automatic vec_t round_region(vec_t vec, budget_t budget);
-    count_t [NB-1:0] sum;
-    vec_t region;
+  // Set bits of vec up to and including each slot, in log2(NB) levels
+  function automatic sums_t prefix_count(vec_t vec);
+    sums_t sum;
     for (int unsigned j = 0; j < NB; j++) begin
       sum[j] = count_t'(vec[j]);
     end
@@ -108,6 +109,13 @@ module swl_prio_select
         sum[j] = sum[j] + sum[j-span];
       end
     end
+    return sum;
+  endfunction
+
+  // Slots up to and including the budget-th set bit of a vector, or every
+  // slot when it has fewer, from the vector's prefix count
+  function automatic vec_t round_region(sums_t sum, budget_t budget);
+    vec_t region;
     region[0] = 1'b1;
     for (int unsigned j = 1; j < NB; j++) begin
       region[j] = (BudgetW'(sum[j-1]) < budget);
@@ -130,18 +138,85 @@ module swl_prio_select
     return row_hit != '0;
   endfunction
 
-  // Number of slots in a region, which always starts at slot 0
-  function automatic count_t region_end(vec_t region);
-    vec_t   last;
-    count_t frontier;
-    last = region & ~(region >> 1);
-    frontier = '0;
-    for (int unsigned j = 0; j < NB; j++) begin
-      if (last[j]) begin
-        frontier |= count_t'(j + 1);
+  // Counts from 1 to NB that are multiples of the budget
+  function automatic count_set_t multiples(budget_t budget);
+    count_set_t mask;
+    mask = '0;
+    for (int unsigned step = 1; step <= NB; step++) begin
+      if (budget == budget_t'(step)) begin
+        for (int unsigned count = step; count <= NB; count += step) begin
+          mask[count] = 1'b1;
+        end
       end
     end
-    return frontier;
+    return mask;
+  endfunction
+
+  // Every slot up to and including the lowest bound, or every slot when
+  // there is none, by a prefix OR in log2(NB) levels
+  function automatic vec_t through_lowest(vec_t bounds);
+    vec_t lower;
+    lower = bounds << 1;
+    for (int unsigned span = 1; span < NB; span = span * 2) begin
+      lower = lower | (lower << span);
+    end
+    return ~lower;
+  endfunction
+
+  typedef struct packed {
+    ctx_state_t state;
+    logic emit;
+    logic trigger;
+    logic idle;
+    vec_t next_slots;
+  } merge_t;
+
+  // One outcome merged into a context state. The lookup is decided when every
+  // candidate longer than the best has resolved, or every candidate has. Both
+  // possible best slots are checked in parallel to keep the compare off the
+  // path to the decision.
+  function automatic merge_t merge(ctx_state_t state, vec_t cand, vec_t bounds, slot_t slot,
+                                   outcome_e kind, len_t length, nexthop_t nexthop);
+    merge_t result;
+    vec_t   resolved;
+    vec_t   next_region;
+    logic   better;
+    logic   longer_clear;
+    logic   decided;
+    logic   round_done;
+
+    resolved = state.resolved | slot_mask(slot);
+    better   = (kind != OutcomeMiss) && (!state.best_valid || (slot < state.best_slot));
+    if (better) begin
+      longer_clear = (cand & below(count_t'(slot)) & ~resolved) == '0;
+    end else begin
+      longer_clear = state.best_valid &&
+          ((cand & below(count_t'(state.best_slot)) & ~resolved) == '0);
+    end
+    decided = state.decided || ((cand & ~resolved) == '0) || longer_clear;
+
+    // Further rounds
+    round_done = ((cand & state.region & ~resolved) == '0);
+    next_region = through_lowest(bounds & ~state.region);
+    result.emit = decided && !state.decided;
+    result.trigger = round_done && !decided;
+    result.idle = round_done && decided;
+    result.next_slots = cand & ~state.region & next_region;
+
+    result.state = state;
+    result.state.resolved = resolved;
+    result.state.decided = decided;
+    if (better) begin
+      result.state.best_valid = 1'b1;
+      result.state.best_error = (kind == OutcomeError);
+      result.state.best_slot = slot;
+      result.state.best_length = length;
+      result.state.best_nexthop = nexthop;
+    end
+    if (result.trigger) begin
+      result.state.region = next_region;
+    end
+    return result;
   endfunction
 
   // Arrival
@@ -164,22 +239,15 @@ module swl_prio_select
   cand_entry_t entry;
   ctx_state_t state_rdata;
   ctx_state_t wb_q;
-  ctx_state_t state;
+  ctx_state_t fresh_state;
   ctx_state_t state_next;
-  vec_t slot_bit;
-  vec_t resolved;
-  logic longer;
-  logic better;
-  logic longer_clear;
-  logic all_resolved;
-  logic decided;
+  merge_t merge_forward;
+  merge_t merge_fresh;
+  merge_t merge_read;
+  merge_t merged;
   logic emit;
-  vec_t requested;
-  logic round_done;
   logic trigger;
   logic idle;
-  vec_t remaining;
-  vec_t next_region;
   vec_t next_slots;
   logic sent_seen;
   decision_t s1_decision;
@@ -215,16 +283,20 @@ module swl_prio_select
 
   // A budget of at least NB makes every candidate part of the first round,
   // which then leaves straight from the arrival. A smaller budget needs the
-  // prefix count, which gets a cycle of its own, and every arrival behind it
+  // region, which gets a cycle of its own, and every arrival behind it
   // without a gap takes the same extra cycle so that rounds keep their order
-  // and one round per cycle still leaves.
+  // and one round per cycle still leaves. The prefix count is made in the
+  // arrival cycle, which has nothing else on the vector.
   logic [T-1:0][1:0] whole_q;
   logic arrival_whole;
   logic arrival_late;
   logic late_valid_q;
   logic late_route_q;
   vec_t late_cand_q;
+  sums_t late_sum_q;
   budget_t late_budget_q;
+  count_set_t late_multiples_q;
+  vec_t late_bounds;
   round_req_t late_round_q;
   vec_t late_region;
   logic round_arrival_valid;
@@ -266,15 +338,23 @@ module swl_prio_select
   always_ff @(posedge clk_i) begin
     if (arrival_reads) begin
       late_cand_q   <= arrival_cand;
+      late_sum_q    <= prefix_count(arrival_cand);
       late_budget_q <= arrival_budget;
+      late_multiples_q <= multiples(arrival_budget);
       late_round_q  <= arrival_round;
     end
   end
 
   // Late stage: the first round of a late arrival and the candidate entry of
   // every arrival with reads
-  assign late_region   = round_region(late_cand_q, late_budget_q);
+  assign late_region   = round_region(late_sum_q, late_budget_q);
   assign arrival_slots = late_cand_q & late_region;
+
+  always_comb begin
+    for (int unsigned j = 0; j < NB; j++) begin
+      late_bounds[j] = late_cand_q[j] && late_multiples_q[late_sum_q[j]];
+    end
+  end
 
   always_comb begin
     round_arrival = late_round_q;
@@ -287,11 +367,11 @@ module swl_prio_select
   assign round_arrival_valid = late_route_q || (arrival_reads && !arrival_late);
 
   always_comb begin
-    arrival_entry.cand = late_cand_q;
-    arrival_entry.frontier = region_end(late_region);
-    arrival_entry.budget = late_budget_q;
+    arrival_entry.cand   = late_cand_q;
+    arrival_entry.first  = late_region;
+    arrival_entry.bounds = late_bounds;
     arrival_entry.family = late_round_q.family;
-    arrival_entry.bank = late_round_q.bank;
+    arrival_entry.bank   = late_round_q.bank;
   end
 
   swl_ram_1r1w #(
@@ -347,64 +427,42 @@ module swl_prio_select
     end
   end
 
-  // Stage 1: merge the outcome
+  // Stage 1: merge the outcome. The merge is made from each of the three
+  // possible states and the flops that choose the state only select among the
+  // results, because as a select in front of the merge they drive about a
+  // hundred loads each on the longest path of the stage.
   assign s1_idx = s1_q.ctx[CtxIdxW-1:0];
 
   always_comb begin
+    fresh_state = '0;
+    fresh_state.region = entry.first;
+  end
+
+  assign merge_forward = merge(
+      wb_q, entry.cand, entry.bounds, s1_q.slot, s1_q.kind, s1_q.length, s1_q.nexthop
+  );
+  assign merge_fresh = merge(
+      fresh_state, entry.cand, entry.bounds, s1_q.slot, s1_q.kind, s1_q.length, s1_q.nexthop
+  );
+  assign merge_read = merge(
+      state_rdata, entry.cand, entry.bounds, s1_q.slot, s1_q.kind, s1_q.length, s1_q.nexthop
+  );
+
+  always_comb begin
     if (s1_forward_q) begin
-      state = wb_q;
+      merged = merge_forward;
     end else if (s1_fresh_q) begin
-      state = '0;
-      state.frontier = entry.frontier;
+      merged = merge_fresh;
     end else begin
-      state = state_rdata;
+      merged = merge_read;
     end
   end
 
-  assign slot_bit = slot_mask(s1_q.slot);
-  assign resolved = state.resolved | slot_bit;
-  assign longer   = !state.best_valid || (s1_q.slot < state.best_slot);
-  assign better   = (s1_q.kind != OutcomeMiss) && longer;
-
-  // Both possible best slots are checked in parallel to keep the compare
-  // off the path to the decision.
-  always_comb begin
-    if (better) begin
-      longer_clear = (entry.cand & below(count_t'(s1_q.slot)) & ~resolved) == '0;
-    end else begin
-      longer_clear = state.best_valid &&
-          ((entry.cand & below(count_t'(state.best_slot)) & ~resolved) == '0);
-    end
-  end
-
-  assign all_resolved = ((entry.cand & ~resolved) == '0);
-  assign decided = state.decided || all_resolved || longer_clear;
-  assign emit = s1_valid_q && decided && !state.decided;
-
-  // Further rounds
-  assign requested = entry.cand & below(state.frontier);
-  assign round_done = ((requested & ~resolved) == '0);
-  assign trigger = round_done && !decided;
-  assign idle = round_done && decided;
-  assign remaining = entry.cand & ~below(state.frontier);
-  assign next_region = round_region(remaining, entry.budget);
-  assign next_slots = remaining & next_region;
-
-  always_comb begin
-    state_next = state;
-    state_next.resolved = resolved;
-    state_next.decided = decided;
-    if (better) begin
-      state_next.best_valid = 1'b1;
-      state_next.best_error = (s1_q.kind == OutcomeError);
-      state_next.best_slot = s1_q.slot;
-      state_next.best_length = s1_q.length;
-      state_next.best_nexthop = s1_q.nexthop;
-    end
-    if (trigger) begin
-      state_next.frontier = region_end(next_region);
-    end
-  end
+  assign state_next = merged.state;
+  assign emit = s1_valid_q && merged.emit;
+  assign trigger = merged.trigger;
+  assign idle = merged.idle;
+  assign next_slots = merged.next_slots;
 
   // Decision
   always_comb begin
@@ -619,10 +677,35 @@ module swl_prio_select
   `SWL_ASSERT(ArrivalNotSent, cand_valid_i && sent_valid_i |-> cand_i.ctx != sent_ctx_i)
 
   // Pipeline invariants
-  `SWL_ASSERT(OutcomeRequested, s1_valid_q |-> (requested & ~state.resolved & slot_bit) != '0)
   `SWL_ASSERT(TriggerHasSlots, s1_valid_q && trigger |-> next_slots != '0)
-  `SWL_ASSERT(NoRoundAfterDecision, s1_valid_q && state.decided |-> !trigger)
-  `SWL_ASSERT(SentOnlyWhenDecided, s1_valid_q && sent_seen |-> state.decided)
+
+`ifndef SYNTHESIS
+  // State merged by stage 1
+  vec_t sim_region;
+  vec_t sim_resolved;
+  logic sim_decided;
+
+  always_comb begin
+    if (s1_forward_q) begin
+      sim_region   = wb_q.region;
+      sim_resolved = wb_q.resolved;
+      sim_decided  = wb_q.decided;
+    end else if (s1_fresh_q) begin
+      sim_region   = entry.first;
+      sim_resolved = '0;
+      sim_decided  = 1'b0;
+    end else begin
+      sim_region   = state_rdata.region;
+      sim_resolved = state_rdata.resolved;
+      sim_decided  = state_rdata.decided;
+    end
+  end
+
+  `SWL_ASSERT(OutcomeRequested, s1_valid_q |-> (entry.cand & sim_region & ~sim_resolved & slot_mask(
+                                s1_q.slot)) != '0)
+  `SWL_ASSERT(NoRoundAfterDecision, s1_valid_q && sim_decided |-> !trigger)
+  `SWL_ASSERT(SentOnlyWhenDecided, s1_valid_q && sent_seen |-> sim_decided)
+`endif
 
   if (NB < MaxBanks) begin : gen_cand_width
     `SWL_ASSERT(CandUpperZero, cand_valid_i |-> cand_i.cand[MaxBanks-1:NB] == '0)
