@@ -969,12 +969,12 @@ parallel and are registered, so each tenant has at most one ready entry
 and a tenant's next entry is ready two cycles after the previous one was
 picked.
 
-A round-robin arbiter of the same two-level kind as the contexts' picks one
-ready entry per cycle. An entry that succeeded and carries a filter word is
+A two-level round-robin arbiter, as for the contexts, picks one ready entry
+per cycle. An entry that succeeded and carries a filter word is
 picked only when the filter register is free or is handing its word over
 in that cycle. The word then waits in that register until ``fw_ready``.
-Any other entry, a failed command, EPOCH_SWITCH and FILTER_WRITE among
-them, passes the step without a word. For example, take a slow ADD of
+Any other entry, such as a failed command or an EPOCH_SWITCH, passes the
+step without a word. For example, take a slow ADD of
 tenant 1 whose read takes 2,000 cycles, followed by an ADD and a DELETE of
 tenant 2. Tenant 2's ADD writes its filter word as soon as its own last
 write response is in, and its DELETE then takes its turn and makes its

@@ -1021,17 +1021,18 @@ The engine keeps these rules:
 * A DELETE clears the valid bit, overwrites the length with 255 after that
   write's response, and unlinks an emptied overflow bucket after that.
 * A command's filter word is written once its last write response is in
-  and every earlier command of its tenant has had its filter word written.
-  A command with nothing to write, or that failed, passes this step without
-  a word. A lookup that sees a new filter bit therefore reads a bucket that
-  already holds the entry.
+  and every earlier command of its tenant has passed this filter step. A
+  command without a word, or that failed, passes the step without a word
+  at the same point, and an EPOCH_SWITCH passes it once the switch has
+  been answered. A lookup that sees a new filter bit therefore reads a
+  bucket that already holds the entry.
 * A command responds after its filter word, and responses leave in command
   order over all tenants.
 * A DELETE makes its first write only after its turn and after every
   lookup of its tenant admitted before the turn has been decided. The turn
-  is the first cycle in which every earlier command of its tenant has had
-  its filter word written (or had none to write) and admission has left an
-  empty cycle after the last filter write, so every lookup of the tenant
+  is the first cycle in which every earlier command of its tenant has
+  passed its filter step and admission has left an empty cycle after the
+  last filter write, so every lookup of the tenant
   admitted after the turn tests the new filter words. Two DELETEs of one
   tenant stay in order, because the later one's turn waits for the earlier
   one's filter step, which follows its last write.
@@ -1039,8 +1040,9 @@ The engine keeps these rules:
 The fence keeps a replacement by a longer route from dropping traffic.
 Take Y = 10.0.0.0/16 in the table, then ADD X = 10.1.0.0/24 with its
 filter bit, then DELETE Y. A lookup of 10.1.2.3 that tested the filters
-before the ADD's filter word was written has no /24 candidate. Without the fence it could
-probe /16 after the DELETE and return DEFAULT, which is neither Y nor X.
+before the ADD's filter word was written has no /24 candidate. Without the
+fence it could probe /16 after the DELETE and return DEFAULT, which is
+neither Y nor X.
 Only DELETEs are fenced. After ADD X = 10.1.0.0/24 and then ADD Z =
 10.1.0.0/20, a lookup that tested the filters before X's filter word was
 written can return Z, the route after Z and before X. Fencing every write
