@@ -971,8 +971,9 @@ picked.
 
 A two-level round-robin arbiter, as for the contexts, picks one ready entry
 per cycle. An entry that succeeded and carries a filter word is
-picked only when the filter register is free or is handing its word over
-in that cycle. The word then waits in that register until ``fw_ready``.
+picked only when the filter register is empty, which keeps ``fw_ready``
+off the arbiter path, and waits there until ``fw_ready``. The Bloom unit
+takes at most one word every two cycles, so this costs no rate.
 Any other entry, such as a failed command or an EPOCH_SWITCH, passes the
 step without a word. For example, take a slow ADD of
 tenant 1 whose read takes 2,000 cycles, followed by an ADD and a DELETE of

@@ -117,7 +117,6 @@ module swl_update_retire
 
   logic [Depth-1:0] in_order;
   logic [Depth-1:0] needs_fw;
-  logic fw_free;
   logic [Depth-1:0] pick_req;
   logic pick_valid;
   idx_t pick_idx;
@@ -158,8 +157,10 @@ module swl_update_retire
     end
   end
 
-  assign fw_free  = !fw_valid_q || fw_ready_i;
-  assign pick_req = ready_q & ~filtered_q & (~needs_fw | {Depth{fw_free}});
+  // A word is picked only into an empty filter register, which keeps
+  // fw_ready off the arbiter path. The Bloom unit takes at most one word
+  // every two cycles, so nothing is lost.
+  assign pick_req = ready_q & ~filtered_q & (~needs_fw | {Depth{!fw_valid_q}});
 
   swl_update_arb #(
       .N(Depth)
