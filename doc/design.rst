@@ -845,17 +845,24 @@ Start and bucket locks
 ^^^^^^^^^^^^^^^^^^^^^^
 
 The start stage holds one command. An ADD or DELETE that passed its checks
-starts when a context is free, the retirement queue has room, and no context
-in flight holds the same primary bucket. The overflow bucket of a primary is
-only ever touched under its primary's lock, so the lock covers it too. The
-bucket is compared against all ``U`` context records while the command is in
-the check stage, and the vector of holders is registered with it. While the
-command waits, the vector only loses the contexts that finish, because the
-start stage is the only place a context is taken. The comparison also takes
-in the context being started in that cycle. Starts are in command order, so
-a command that waits for a lock holds up every later command, including
-those that need no context. Other commands start as soon as the queue has
-room. The lowest free context is taken.
+starts when a context is free and the retirement queue has room. Other
+commands start as soon as the queue has room. The lowest free context is
+taken.
+
+A context reads its bucket only once no earlier context holds the same
+primary bucket. The overflow bucket of a primary is only ever touched under
+its primary's lock, so the lock covers it too. The bucket is compared
+against all ``U`` context records while the command is in the check stage,
+and the vector of holders is registered with it. The comparison also takes
+in the context being started in that cycle. The command takes the vector
+into its context, where it waits in its own state until every holder has
+been freed. The vector only loses contexts, because a later command can
+take a context only after this one started. Contexts that wait count as
+holders too, so three commands on one bucket read in command order. A
+command that waits for a lock therefore holds up no later command, and
+only contexts and queue entries bound how many commands wait. For example,
+a DELETE of a route whose ADD is still writing waits in its context while
+the commands behind it on other buckets start and run.
 
 Reads and decisions
 ^^^^^^^^^^^^^^^^^^^
@@ -1070,9 +1077,9 @@ one more.
    * - storage
      - large
      - small
-   * - context records (command, progress), flops
-     - 32 x 314
-     - 16 x 312
+   * - context records (command, progress, lock wait), flops
+     - 32 x 347
+     - 16 x 329
    * - retirement queue, flops
      - 64 x 125
      - 32 x 124
@@ -1087,7 +1094,7 @@ one more.
      - about 2,700
      - about 2,700
 
-That is about 23,000 bits in the large build and 12,000 in the small build.
+That is about 24,000 bits in the large build and 12,000 in the small build.
 The 128-bit prefix of each context is the largest single item. The fence
 records are below the size at which the RAM wrapper maps to macros, so they
 become flops too.

@@ -1,10 +1,10 @@
 // Update engine. Commands are checked and started in order, up to one per
-// cycle, each ADD or DELETE on its own update context once no earlier context
-// holds its primary bucket. Every command takes an entry of the retirement
-// queue at start. Filter words leave in command order per tenant and
-// responses in global command order. A DELETE writes once every earlier
-// command of its tenant is past its filter word and its tenant's lookups
-// from before that point are decided.
+// cycle, each ADD or DELETE on its own update context, where it waits until
+// no earlier context holds its primary bucket. Every command takes an entry
+// of the retirement queue at start. Filter words leave in command order per
+// tenant and responses in global command order. A DELETE writes once every
+// earlier command of its tenant is past its filter word and its tenant's
+// lookups from before that point are decided.
 module swl_update
   import swl_lpm_pkg::*;
 #(
@@ -202,11 +202,12 @@ module swl_update
     end
   end
 
-  // Start: in command order, an ADD or DELETE once a context is free and no
-  // earlier context holds its bucket
+  // Start: in command order, an ADD or DELETE once a context is free. It takes
+  // the lock vector along and waits in its context, so a lock holds up no
+  // later command.
   assign s_needs_ctx = (s_cmd_q.op inside {OpAdd, OpDelete}) && (s_status_q == UpdOk);
   assign s_in_flight = s_needs_ctx || ((s_cmd_q.op == OpEpochSwitch) && (s_status_q == UpdOk));
-  assign s_fire = s_valid_q && ring_ready && (!s_needs_ctx || (free_valid && (s_lock_q == '0)));
+  assign s_fire = s_valid_q && ring_ready && (!s_needs_ctx || free_valid);
 
   always_comb begin
     s_fw = '0;
@@ -228,6 +229,7 @@ module swl_update
       .start_cmd_i(s_cmd_q),
       .start_ring_i(ring_idx),
       .start_seq_i(push_seq),
+      .start_lock_i(s_lock_q),
       .lock_bucket_i(c_cmd.bucket),
       .lock_o(c_lock),
       .release_o(release_vec),

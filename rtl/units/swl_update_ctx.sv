@@ -1,5 +1,6 @@
 // Update contexts. Each ADD or DELETE runs on its own context from start to
-// its last write response. It reads the primary bucket and any linked
+// its last write response. It first waits for the earlier contexts that hold
+// its primary bucket, then reads the primary bucket and any linked
 // overflow bucket, decides its writes from the returned data, and issues them
 // one at a time, each after the previous write's response. A DELETE and a
 // spare-bucket ADD wait in the context for their turn before the first
@@ -27,6 +28,7 @@ module swl_update_ctx
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [RingW-1:0] start_ring_i,
     input logic [SeqW-1:0] start_seq_i,
+    input logic [U-1:0] start_lock_i,
 
     // Contexts that hold a primary bucket, and contexts freed this cycle
     input bucket_idx_t lock_bucket_i,
@@ -81,15 +83,16 @@ module swl_update_ctx
   typedef logic [V4Entries-1:0] entry_vec_t;
   typedef logic [1:0] entry_idx_t;
 
-  typedef enum logic [2:0] {
-    CtxIdle         = 3'd0,
-    CtxPrimaryReq   = 3'd1,
-    CtxPrimaryWait  = 3'd2,
-    CtxOverflowReq  = 3'd3,
-    CtxOverflowWait = 3'd4,
-    CtxTurn         = 3'd5,
-    CtxWriteReq     = 3'd6,
-    CtxWriteWait    = 3'd7
+  typedef enum logic [3:0] {
+    CtxIdle         = 4'd0,
+    CtxPrimaryReq   = 4'd1,
+    CtxPrimaryWait  = 4'd2,
+    CtxOverflowReq  = 4'd3,
+    CtxOverflowWait = 4'd4,
+    CtxTurn         = 4'd5,
+    CtxWriteReq     = 4'd6,
+    CtxWriteWait    = 4'd7,
+    CtxLockWait     = 4'd8
   } ctx_state_e;
 
   // Bucket writes, in the order a context issues them
@@ -232,6 +235,9 @@ module swl_update_ctx
   ctx_rec_t [U-1:0] ctx_q;
   logic [U-1:0] live;
   logic [U-1:0] start_hit;
+  logic [U-1:0] start_wait;
+  logic [U-1:0][U-1:0] wait_q;
+  logic [U-1:0] unlocked;
   uidx_t free_idx;
 
   // Each stage reads only the fields of these records that it needs
@@ -316,6 +322,25 @@ module swl_update_ctx
   for (genvar u = 0; u < U; u++) begin : gen_lock
     assign lock_o[u] = (live[u] && (rec_q[u].bucket == lock_bucket_i)) ||
         (start_hit[u] && (start_cmd_i.bucket == lock_bucket_i));
+  end
+
+  // Contexts that hold the bucket of a starting command, less those freed in
+  // this cycle. The vector only loses contexts afterwards, and the command
+  // reads once it is empty.
+  assign start_wait = start_lock_i & ~release_o;
+
+  for (genvar u = 0; u < U; u++) begin : gen_wait
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wait_q[u] <= '0;
+      end else if (start_hit[u]) begin
+        wait_q[u] <= start_wait;
+      end else begin
+        wait_q[u] <= wait_q[u] & ~release_o;
+      end
+    end
+
+    assign unlocked[u] = (ctx_q[u].state == CtxLockWait) && (wait_q[u] == '0);
   end
 
   // Command of each context
@@ -716,9 +741,12 @@ module swl_update_ctx
         ctx_q[u] <= '{state: CtxIdle, kind: WrEntry, default: '0};
       end else begin
         if (start_hit[u]) begin
-          ctx_q[u].state <= CtxPrimaryReq;
+          ctx_q[u].state <= (start_wait == '0) ? CtxPrimaryReq : CtxLockWait;
           ctx_q[u].primary_free <= 1'b0;
           ctx_q[u].unlink <= 1'b0;
+        end
+        if (unlocked[u]) begin
+          ctx_q[u].state <= CtxPrimaryReq;
         end
         if (rd_hit[u]) begin
           ctx_q[u].state <= (ctx_q[u].state == CtxPrimaryReq) ? CtxPrimaryWait : CtxOverflowWait;
@@ -738,8 +766,11 @@ module swl_update_ctx
       end
     end
 
-    `SWL_ASSERT_ONEHOT0(OneEvent, {
-                        start_hit[u], rd_hit[u], dec_hit[u], wr_hit[u], b_hit[u], turn_go_i[u]})
+    `SWL_ASSERT_ONEHOT0(
+        OneEvent, {
+        start_hit[u], unlocked[u], rd_hit[u], dec_hit[u], wr_hit[u], b_hit[u], turn_go_i[u]})
+    // A context waits only for live contexts other than itself
+    `SWL_ASSERT(WaitOnLive, (wait_q[u] & ~live) == '0 && !wait_q[u][u])
   end
 
   // Commands waiting for their turn
@@ -778,19 +809,26 @@ module swl_update_ctx
   `SWL_ASSERT_KNOWN(ValidsKnown, {upd_rd_valid_o, wr_valid_o, done_valid_o})
 
 `ifndef SYNTHESIS
-  // No two update contexts ever hold one primary bucket
-  logic start_clash;
+  // No two update contexts past their lock wait ever hold one primary bucket
+  logic [U-1:0] holding;
+  logic clash;
+
+  for (genvar u = 0; u < U; u++) begin : gen_holding
+    assign holding[u] = live[u] && (ctx_q[u].state != CtxLockWait);
+  end
 
   always_comb begin
-    start_clash = 1'b0;
+    clash = 1'b0;
     for (int u = 0; u < U; u++) begin
-      if (live[u] && rec_q[u].bucket == start_cmd_i.bucket) begin
-        start_clash = 1'b1;
+      for (int v = u + 1; v < U; v++) begin
+        if (holding[u] && holding[v] && (rec_q[u].bucket == rec_q[v].bucket)) begin
+          clash = 1'b1;
+        end
       end
     end
   end
 
-  `SWL_ASSERT(BucketExclusive, start_valid_i |-> !start_clash)
+  `SWL_ASSERT(BucketExclusive, !clash)
 `endif
 
 endmodule
