@@ -1051,7 +1051,11 @@ would cost a memory round trip per command.
 The per-tenant order of filter words, DELETE turns and spare writes was
 argued from tenant isolation as above and has not been model-checked. The
 models below have one tenant, for which the per-tenant order and the
-global order are the same.
+global order are the same. The pipeline model also holds a command whose
+bucket is locked at the start, while the engine starts it and lets it wait
+in its update context until the earlier holders are freed. The bucket rule
+above is the same either way, but that wait has not been model-checked
+either.
 
 The length write of a DELETE matters when the bucket is read in two halves.
 Entries at byte 32 and above do not share their 32 bytes with the header.
