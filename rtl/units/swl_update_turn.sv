@@ -45,6 +45,7 @@ module swl_update_turn
   typedef logic [TenantIdxW-1:0] tenant_idx_t;
 
   logic [U-1:0] in_order;
+  logic [U-1:0] in_order_q;
   logic [U-1:0] spare_go;
   logic [U-1:0] eligible;
   logic [T-1:0] fence_busy_q;
@@ -53,15 +54,32 @@ module swl_update_turn
   tenant_idx_t pick_tenant;
   logic [T-1:0] fence_clear;
 
-  // Every earlier command of the tenant is past its filter word
-  for (genvar u = 0; u < U; u++) begin : gen_eligible
+  // Every earlier command of the tenant is past its filter word. The compare
+  // is registered for timing. It stays true while the command waits, since
+  // the filtered count moves past it only after this command is done, and a
+  // context that has left its wait is masked by waiting_i.
+  for (genvar u = 0; u < U; u++) begin : gen_in_order
     tenant_idx_t tenant;
 
     assign tenant = tenant_i[u][TenantIdxW-1:0];
     assign in_order[u] = waiting_i[u] && (seq_i[u] == filtered_seq_i[tenant]);
-    assign spare_go[u] = in_order[u] && !delete_i[u];
-    assign eligible[u] = in_order[u] && delete_i[u] && !fence_busy_q[tenant] && fw_idle_i &&
-        fw_landed_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_order_q <= '0;
+    end else begin
+      in_order_q <= in_order;
+    end
+  end
+
+  for (genvar u = 0; u < U; u++) begin : gen_eligible
+    tenant_idx_t tenant;
+
+    assign tenant = tenant_i[u][TenantIdxW-1:0];
+    assign spare_go[u] = in_order_q[u] && waiting_i[u] && !delete_i[u];
+    assign eligible[u] = in_order_q[u] && waiting_i[u] && delete_i[u] && !fence_busy_q[tenant] &&
+        fw_idle_i && fw_landed_i;
   end
 
   // One flip per cycle, lowest context first
@@ -111,6 +129,7 @@ module swl_update_turn
                 fence_busy_q[t] |-> waiting_i[fence_ctx_q[t]] && delete_i[fence_ctx_q[t]])
   end
   `SWL_ASSERT(WaitingTenantInRange, flip_valid_o |-> 32'(flip_tenant_o) < T)
+  `SWL_ASSERT(TurnInOrder, (go_o & ~in_order) == '0)
   `SWL_ASSERT_KNOWN(OutputsKnown, {flip_valid_o, go_o})
 
 endmodule
