@@ -121,14 +121,16 @@ module swl_update_retire
   logic pick_valid;
   idx_t pick_idx;
 
-  // The head and the pick each read only some fields of the entry
+  logic [Depth-1:0] pick_gnt;
+  logic [Depth-1:0][T-1:0] tenant_hot;
+  logic [T-1:0] pick_tenant;
+  filter_write_t pick_word;
+
+  // The head reads only some fields of the entry
   /* verilator lint_off UNUSEDSIGNAL */
   entry_t head;
-  entry_t pick;
-  logic [Depth-1:0] pick_gnt;
   /* verilator lint_on UNUSEDSIGNAL */
   logic pick_fw;
-  logic pick_counted;
 
   assign push = push_valid_i && push_ready_o;
   assign push_ready_o = (count_q != CountW'(Depth));
@@ -144,6 +146,7 @@ module swl_update_retire
     assign tenant = entry_q[i].tenant[TenantIdxW-1:0];
     assign in_order[i] = (32'(entry_q[i].tenant) >= T) || (entry_q[i].seq == filtered_seq_q[tenant]);
     assign needs_fw[i] = entry_q[i].filter && (status_q[i] == UpdOk);
+    assign tenant_hot[i] = (32'(entry_q[i].tenant) < T) ? (T'(1) << tenant) : '0;
   end
 
   // Filter pick, one entry per cycle. The ready vector is registered for
@@ -174,9 +177,20 @@ module swl_update_retire
       .gnt_idx_o(pick_idx)
   );
 
-  assign pick = entry_q[pick_idx];
-  assign pick_fw = pick_valid && needs_fw[pick_idx];
-  assign pick_counted = (32'(pick.tenant) < T);
+  // Fields of the picked entry, selected by the one-hot grant, which comes
+  // earlier than its index
+  always_comb begin
+    pick_tenant = '0;
+    pick_word   = '0;
+    for (int i = 0; i < Depth; i++) begin
+      if (pick_gnt[i]) begin
+        pick_tenant = pick_tenant | tenant_hot[i];
+        pick_word   = pick_word | entry_q[i].fw;
+      end
+    end
+  end
+
+  assign pick_fw = |(pick_gnt & needs_fw);
 
   // Filter write, held in a register until the Bloom unit takes it
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -200,7 +214,7 @@ module swl_update_retire
 
   always_ff @(posedge clk_i) begin
     if (pick_fw) begin
-      fw_q <= pick.fw;
+      fw_q <= pick_word;
       fw_idx_q <= pick_idx;
     end
   end
@@ -288,6 +302,8 @@ module swl_update_retire
         step_q[i]   <= UpdStepNone;
       end
     end else begin
+      // The whole-vector update goes first, so that a push clears its bit
+      filtered_q <= filtered_q | pick_gnt;
       if (retire) begin
         valid_q[head_q] <= 1'b0;
       end
@@ -309,9 +325,6 @@ module swl_update_retire
         done_q[head_q]   <= 1'b1;
         status_q[head_q] <= epoch_rsp_status_i;
         step_q[head_q]   <= (epoch_rsp_status_i == UpdOk) ? UpdStepNone : UpdStepSwitch;
-      end
-      if (pick_valid) begin
-        filtered_q[pick_idx] <= 1'b1;
       end
     end
   end
@@ -342,9 +355,10 @@ module swl_update_retire
         pushed_seq_q[push_tenant_i[TenantIdxW-1:0]] <=
             pushed_seq_q[push_tenant_i[TenantIdxW-1:0]] + SeqW'(1);
       end
-      if (pick_valid && pick_counted) begin
-        filtered_seq_q[pick.tenant[TenantIdxW-1:0]] <=
-            filtered_seq_q[pick.tenant[TenantIdxW-1:0]] + SeqW'(1);
+      for (int t = 0; t < T; t++) begin
+        if (pick_tenant[t]) begin
+          filtered_seq_q[t] <= filtered_seq_q[t] + SeqW'(1);
+        end
       end
     end
   end
