@@ -998,7 +998,9 @@ the start stage and the command stream stop.
 
 An ADD that needs its spare and a DELETE that found its entry wait in
 their contexts for a turn. Each context offers its tenant and push count,
-and the turn is compared against the filtered counts in the same way. A
+and the turn is compared against the filtered counts in the same way. The
+compare is registered for timing, so a turn comes one cycle after the last
+earlier command of the tenant passed its filter step. A
 spare ADD writes as soon as every earlier command of its tenant has passed
 its filter step, because each of those has had its last write response
 by then. An earlier DELETE may still be emptying the same bucket under
@@ -1101,13 +1103,16 @@ become flops too.
 
 The engine has been synthesized on its own at the ASAP7 slow corner with the
 block's constraints, which give every input 900 ps of delay. The large
-build has 88,349 cells with 22,597 registers in 12,449 um2 and meets
-3,125 ps with 157 ps to spare. The small build has 43,202 cells with 11,666
-registers in 6,210 um2 and 53 ps to spare. In both, the worst path is the
-overflow window check from the context number of ``upd_data`` through the
-context's tenant and that tenant's window. At the top that input leaves a
-register of the read tracker instead of arriving 900 ps late. The whole
-block has not been synthesized with the engine in place.
+build has 105,075 cells with 24,642 registers in 14,467 um2 and meets
+3,125 ps with 97 ps to spare, its worst path running from the decision
+input through the fence records. The small build has 47,195 cells with
+12,414 registers in 6,770 um2 and misses by 121 ps on the overflow window
+check, from the read data input through the context's tenant and that
+tenant's window, and by 32 ps from the decision stage into the context
+records. At the top the read data leaves a register of the read tracker
+instead of arriving 900 ps late, which covers the first path but has not
+been timed. The whole block has not been synthesized with the engine in
+place.
 
 Register file
 ~~~~~~~~~~~~~
