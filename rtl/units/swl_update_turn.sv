@@ -46,6 +46,7 @@ module swl_update_turn
 
   logic [U-1:0] in_order;
   logic [U-1:0] in_order_q;
+  logic [U-1:0] fenced_q;
   logic [U-1:0] spare_go;
   logic [U-1:0] eligible;
   logic [T-1:0] fence_busy_q;
@@ -73,12 +74,12 @@ module swl_update_turn
     end
   end
 
+  // Only one DELETE of a tenant is in order at a time, and the fence of its
+  // tenant is free by then, because the previous DELETE's fence cleared
+  // before its writes. So a context only has to remember its own flip.
   for (genvar u = 0; u < U; u++) begin : gen_eligible
-    tenant_idx_t tenant;
-
-    assign tenant = tenant_i[u][TenantIdxW-1:0];
     assign spare_go[u] = in_order_q[u] && waiting_i[u] && !delete_i[u];
-    assign eligible[u] = in_order_q[u] && waiting_i[u] && delete_i[u] && !fence_busy_q[tenant] &&
+    assign eligible[u] = in_order_q[u] && waiting_i[u] && delete_i[u] && !fenced_q[u] &&
         fw_idle_i && fw_landed_i;
   end
 
@@ -110,6 +111,20 @@ module swl_update_turn
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      fenced_q <= '0;
+    end else begin
+      for (int u = 0; u < U; u++) begin
+        if (flip_valid_o && (pick == uidx_t'(u))) begin
+          fenced_q[u] <= 1'b1;
+        end else if (go_o[u]) begin
+          fenced_q[u] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       fence_busy_q <= '0;
       fence_ctx_q  <= '0;
     end else begin
@@ -130,6 +145,8 @@ module swl_update_turn
   end
   `SWL_ASSERT(WaitingTenantInRange, flip_valid_o |-> 32'(flip_tenant_o) < T)
   `SWL_ASSERT(TurnInOrder, (go_o & ~in_order) == '0)
+  `SWL_ASSERT(FlipOnFreeFence, flip_valid_o |-> !fence_busy_q[pick_tenant])
+  `SWL_ASSERT(FencedWaits, (fenced_q & ~(waiting_i & delete_i)) == '0)
   `SWL_ASSERT_KNOWN(OutputsKnown, {flip_valid_o, go_o})
 
 endmodule
