@@ -1019,7 +1019,9 @@ undecided the DELETE makes its writes. One DELETE flips per cycle, and
 each tenant has its own fence, so DELETEs of different tenants fence and
 write at the same time. Two DELETEs of one tenant stay in order, because
 the second one's turn needs the first one past its filter step, which
-follows its last write response. A DELETE that finds nothing passes its
+follows its last write response. Only one DELETE of a tenant can therefore
+wait for its turn, and its tenant's fence is free by then, so each context
+only remembers whether it has flipped and the turn never reads the fence. A DELETE that finds nothing passes its
 filter step without a flip. The empty filter register and the empty
 admission cycle are global, which can delay a turn by a few cycles but
 never blocks it for long.
@@ -1103,16 +1105,13 @@ become flops too.
 
 The engine has been synthesized on its own at the ASAP7 slow corner with the
 block's constraints, which give every input 900 ps of delay. The large
-build has 105,075 cells with 24,642 registers in 14,467 um2 and meets
-3,125 ps with 97 ps to spare, its worst path running from the decision
-input through the fence records. The small build has 47,195 cells with
-12,414 registers in 6,770 um2 and misses by 121 ps on the overflow window
-check, from the read data input through the context's tenant and that
-tenant's window, and by 32 ps from the decision stage into the context
-records. At the top the read data leaves a register of the read tracker
-instead of arriving 900 ps late, which covers the first path but has not
-been timed. The whole block has not been synthesized with the engine in
-place.
+build has 105,877 cells with 24,706 registers in 14,514 um2 and meets
+3,125 ps with 176 ps to spare, its worst path running from the decision
+input through the fence records. The small build has 47,095 cells with
+12,430 registers in 6,771 um2 and misses by 3 ps from the decision stage
+into the context records. Synthesis puts that margin at 26 ps (large) and
+71 ps (small) once it estimates the layout. The whole block has not been
+synthesized with the engine in place.
 
 Register file
 ~~~~~~~~~~~~~
