@@ -140,8 +140,8 @@ calls it a listed known failure.
      - medium
      - ``U`` is 32 in the large build and 16 in the small one, freed at the
        last write response.
-     - Top-level test ``perf_update``, a listed known failure in both
-       builds: the engine falls behind one update per 64 lookups.
+     - Top-level test ``perf_update``, still a listed known failure in both
+       builds: the engine falls behind one update per 64 lookups (row 31).
    * - 12
      - The small build cannot reach 90% of a bound stated in reads, since a
        bucket takes two beats.
@@ -375,6 +375,10 @@ calls it a listed known failure.
        turns and spare writes follow command order within each tenant only,
        and responses keep the global command order. A command that waits for
        a bucket lock waits in its own context and holds up no later command.
-     - Top-level tests ``perf_update`` and ``update_delete_other_tenant``
-       (a DELETE behind another tenant's ADD whose bucket read takes 2,000
-       cycles writes before that read returns).
+       The per-tenant order rests on tenant isolation and has not been
+       model-checked.
+     - Top-level tests ``perf_update``, still a listed known failure in both
+       builds, and ``update_delete_other_tenant`` (a DELETE behind another
+       tenant's ADD whose bucket read takes 2,000 cycles writes before that
+       read returns). Update engine unit testbench, ``tenant_pass`` phase of
+       the ``update_meet`` run.

@@ -237,10 +237,11 @@ response and its result leaves after the command was accepted. A lookup
 that overlaps nothing must give exactly the transaction model's result and
 read count. Otherwise the result must be the longest match over some set of
 the overlapping commands that cover its key, where a DELETE in the set
-brings every earlier command of its tenant with it, since a DELETE waits
-until those have retired and for the tenant's lookups admitted before then. When an
-EPOCH_SWITCH of the tenant overlaps, either bank is allowed, unless the test
-has seen the lookup take a context before the switch. Read counts of
+brings every earlier command of its tenant with it, since a DELETE writes
+only after those have passed their filter step and the tenant's lookups
+admitted before then have been decided. When an EPOCH_SWITCH of the tenant
+overlaps, either bank is allowed, unless the test has seen the lookup take
+a context before the switch. Read counts of
 overlapping lookups cannot be exact, so each tenant's reads are checked
 against a range: exact for the lookups that overlap nothing and for the
 commands' own bucket reads, and for each overlapping lookup between the
@@ -430,7 +431,9 @@ and checks every write (address, strobes, data), filter word and response
 against that decision. The ordering checks follow the update ordering rules:
 
 * Two commands in flight never hold one bucket, and a spare is written only
-  after every earlier command's last write response.
+  after every earlier command's last write response. That is stricter than
+  the specification, which asks it only of the earlier commands of the
+  spare's tenant.
 * A DELETE makes its first write only after every earlier command of its
   tenant has had its last write response and its filter word, and after
   every lookup of its tenant admitted before that turn has been decided.
