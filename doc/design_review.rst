@@ -378,7 +378,8 @@ calls it a listed known failure.
        The per-tenant order rests on tenant isolation and has not been
        model-checked.
      - Top-level tests ``perf_update``, still a listed known failure in both
-       builds, and ``update_delete_other_tenant`` (a DELETE behind another
+       builds although it now passes in the small build (Test plan, Known
+       failures), and ``update_delete_other_tenant`` (a DELETE behind another
        tenant's ADD whose bucket read takes 2,000 cycles writes before that
        read returns). Update engine unit testbench, ``tenant_pass`` phase of
        the ``update_meet`` run.

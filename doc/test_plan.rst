@@ -199,6 +199,17 @@ run is listed, and these top-level tests are:
      - both
      - the update engine answers fewer commands than one per 64 lookups
 
+The lists lag the update engine's per-tenant filter order in two places.
+On that revision ``perf_update`` passes in the small build, with 0.00564
+commands answered per cycle against 0.00616 offered and a lookup rate
+6.6% below the rate without updates, where 20% is allowed. The large
+build of ``perf_update`` was not run. The unit runs ``update_random`` and
+``update_reset`` of the small build fail there, on the testbench's check
+that a spare is written after the last write response of every earlier
+command, which the specification now asks only of the earlier commands of
+the spare's tenant. The other update engine runs of the small build pass,
+and the unit runs of the large build were not repeated.
+
 The statistics checks of ``random``, ``false_positive``, ``registers`` and
 ``statistics`` pass in both builds with the register file's counters, and
 ``perf_fairness`` and ``quota_changes`` pass in the small build since grants
