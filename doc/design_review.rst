@@ -21,7 +21,7 @@ calls it a listed known failure.
    :header-rows: 1
    :widths: 4 34 8 30 24
 
-   * - #
+   * - row
      - failing case
      - severity
      - fix
