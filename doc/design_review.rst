@@ -175,7 +175,7 @@ calls it a listed known failure.
        every cycle).
    * - 15
      - A DELETE that empties overflow bucket O and a later ADD that takes O
-       as its spare under another primary run in parallel; the DELETE's
+       as its spare under another primary run in parallel. The DELETE's
        late writes destroy the new route.
      - high
      - An ADD writes its spare only after every earlier command of its
