@@ -29,14 +29,14 @@ calls it a listed known failure.
    * - 1
      - A context is released while requested reads still wait in the
        scheduler. With a weight-1 tenant and a round of /32 and /24, the /32
-       hits and the result leaves before the /24 read issues; the context is
+       hits and the result leaves before the /24 read issues. The context is
        reused and the /24 read goes out with the new lookup's key.
      - high
      - Every requested read is issued. A context is released only when its
        result was sent and every requested candidate has its final outcome.
      - Top-level test ``arready_hold`` (ARREADY low for over 500 cycles while
        decided lookups have queued reads, then results, read counts and
-       context reuse checked); release checks of the priority select unit
+       context reuse checked). Release checks of the priority select unit
        testbench.
    * - 2
      - Overflow reads wait behind a head that needs a free slot. With four
@@ -59,7 +59,7 @@ calls it a listed known failure.
        returns, also for a decided lookup, so slots are held only by queued
        or outstanding reads, and every read costs beats.
      - Scheduler unit testbench, ``exhaust`` phase (slots held only by queued
-       or outstanding reads); top-level test ``perf_fairness`` with one
+       or outstanding reads). Top-level test ``perf_fairness`` with one
        tenant's filters loaded and its buckets linked, which passes in both
        builds since the fixes of rows 19 and 20.
    * - 4
@@ -80,8 +80,8 @@ calls it a listed known failure.
      - Fixed path of 12 + 8 cycles. A participant returning from idle is
        served first for its current round and may borrow up to ``B_MAX``
        reads of deficit.
-     - Top-level test ``latency`` (12 and 8 cycles measured, both builds);
-       scheduler unit testbench, ``latency``, ``sparse`` and ``contention``
+     - Top-level test ``latency`` (12 and 8 cycles measured, both builds).
+       Scheduler unit testbench, ``latency``, ``sparse`` and ``contention``
        phases. Top-level test ``perf_latency`` with every other tenant
        backlogged misses the target in both builds, a listed known failure.
        Most of the excess is the wait of the tenant's reads for the R
@@ -121,8 +121,8 @@ calls it a listed known failure.
        queued.
      - Top-level tests ``throughput`` (one read per cycle in the large
        build) and ``perf_throughput`` (the memory bound at 200 to 400
-       cycles); scheduler unit testbench, ``fairness`` phase with weights 1,
-       4 and 16; top-level test ``quota_changes`` (a weight raised under a
+       cycles). Scheduler unit testbench, ``fairness`` phase with weights 1,
+       4 and 16. Top-level test ``quota_changes`` (a weight raised under a
        full backlog).
    * - 10
      - One slot-table read port serves both R returns and overflow issues,
@@ -131,7 +131,7 @@ calls it a listed known failure.
      - medium
      - Tracker arrays split by writer, overflow requests carry their
        pointer, and free lists take two releases per cycle.
-     - ``make synth`` of both builds with the RAM mapping; top-level tests
+     - ``make synth`` of both builds with the RAM mapping. Top-level tests
        ``random`` and ``throughput`` in the small build with interleaved
        beats.
    * - 11
@@ -152,10 +152,10 @@ calls it a listed known failure.
      - An error on a shorter candidate decided ERROR at once, so the result
        depended on return order.
      - medium
-     - An error resolves its candidate; the lookup is decided ERROR only
+     - An error resolves its candidate. The lookup is decided ERROR only
        when every longer candidate missed.
      - Top-level test ``read_errors`` (errors on shorter and longer
-       candidates in both return orders); priority select unit testbench,
+       candidates in both return orders). Priority select unit testbench,
        ``errors`` phase.
    * - 14
      - An ADD of 10.1.2.0/24 followed by a DELETE of 10.1.0.0/16 in another
@@ -222,7 +222,7 @@ calls it a listed known failure.
        one read every second cycle.
      - Scheduler unit testbench, which checks in every cycle that the AR
        handshakes stay within one beat a cycle, and the full beat rate in
-       its ``fairness`` and ``update`` phases; top-level tests
+       its ``fairness`` and ``update`` phases. Top-level tests
        ``perf_fairness`` and ``quota_changes`` in the small build.
    * - 20
      - A spare grant of an overflow hop clamped the deficit at the borrowing
@@ -247,8 +247,8 @@ calls it a listed known failure.
        no wait. The first read of a round then waits at most
        ``beats_per_bucket`` cycles for each other participant served early.
      - Scheduler unit testbench, ``contention`` phase (every round of an
-       idle tenant reaches ARVALID within four cycles plus that bound);
-       top-level test ``perf_latency``, a listed known failure (row 5).
+       idle tenant reaches ARVALID within four cycles plus that bound).
+       Top-level test ``perf_latency``, a listed known failure (row 5).
    * - 22
      - ``perf_latency`` compared each lookup with the time from AR to the
        last R beat seen at the ports. A read that waited in the memory's R
