@@ -421,7 +421,7 @@ and checks every write (address, strobes, data), filter word and response
 against that decision. The ordering checks follow the update ordering rules:
 
 * Two commands in flight never hold one bucket, and a spare is written only
-  after every earlier command's last write response.
+  after the last write response of every earlier command of its tenant.
 * A DELETE makes its first write only after every earlier command of its
   tenant has had its last write response and its filter word, and after
   every lookup of its tenant admitted before that turn has been decided.

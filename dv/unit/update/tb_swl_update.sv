@@ -897,9 +897,11 @@ module tb_swl_update #(
   endfunction
 
   // Commands earlier than k
-  function automatic bit earlier_mem_done(Cmd k, ref string which);
+  // With own_tenant set, only earlier commands of the same tenant count
+  function automatic bit earlier_mem_done(Cmd k, bit own_tenant, ref string which);
     foreach (sent[i]) begin
       if (sent[i].id >= k.id) break;
+      if (own_tenant && sent[i].c.tenant != k.c.tenant) continue;
       if (!sent[i].mem_done) begin
         which = $sformatf("command %0d", sent[i].id);
         return 1'b0;
@@ -947,7 +949,8 @@ module tb_swl_update #(
     string which;
     if (k == null || !k.known || k.writes.size() == 0) return;
     if (k.writes[0].kind == WriteSpare) begin
-      check(earlier_mem_done(k, which), "spare written after every earlier write response",
+      // Only the spare's own tenant can write its window
+      check(earlier_mem_done(k, 1'b1, which), "spare written after every earlier write response of its tenant",
             $sformatf("command %0d writes spare %h while %s has writes to come", k.id,
                       k.c.spare_bucket, which));
     end
@@ -1438,7 +1441,7 @@ module tb_swl_update #(
         check(epoch_req_tenant == k.c.tenant, "switch request names the tenant",
               $sformatf("command %0d: request for tenant %0d, expected %0d", k.id,
                         epoch_req_tenant, k.c.tenant));
-        check(earlier_mem_done(k, which), "switch at its retirement turn",
+        check(earlier_mem_done(k, 1'b0, which), "switch at its retirement turn",
               $sformatf("command %0d requests the switch while %s has writes to come", k.id, which));
         foreach (sent[i]) begin
           if (sent[i].id >= k.id) break;
