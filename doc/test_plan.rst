@@ -196,19 +196,13 @@ run is listed, and these top-level tests are:
      - the sparse tenant's reads wait for the R channel, which the block
        keeps fully loaded
    * - ``perf_update``
-     - both
-     - the update engine answers fewer commands than one per 64 lookups
+     - large
+     - with one update per 64 lookups the lookup rate falls by 8.7% against
+       the update share of 5.9%, and the cause of the fall beyond the update
+       reads and the filter-write bubbles is not found
 
-The lists lag the update engine's per-tenant filter order in two places.
-On that revision ``perf_update`` passes in the small build, with 0.00564
-commands answered per cycle against 0.00616 offered and a lookup rate
-6.6% below the rate without updates, where 20% is allowed. The large
-build of ``perf_update`` was not run. The unit runs ``update_random`` and
-``update_reset`` of the small build fail there, on the testbench's check
-that a spare is written after the last write response of every earlier
-command, which the specification now asks only of the earlier commands of
-the spare's tenant. The other update engine runs of the small build pass,
-and the unit runs of the large build were not repeated.
+``perf_update`` passes in the small build since filter words follow command
+order within each tenant.
 
 The statistics checks of ``random``, ``false_positive``, ``registers`` and
 ``statistics`` pass in both builds with the register file's counters, and
@@ -442,9 +436,7 @@ and checks every write (address, strobes, data), filter word and response
 against that decision. The ordering checks follow the update ordering rules:
 
 * Two commands in flight never hold one bucket, and a spare is written only
-  after every earlier command's last write response. That is stricter than
-  the specification, which asks it only of the earlier commands of the
-  spare's tenant.
+  after the last write response of every earlier command of its tenant.
 * A DELETE makes its first write only after every earlier command of its
   tenant has had its last write response and its filter word, and after
   every lookup of its tenant admitted before that turn has been decided.
