@@ -7,11 +7,13 @@ errors and resets in mid-operation, and recomputed budgets. A second reading
 of the plan and the requirements added cases 14 to 18. A code review of the
 lookup path, once it ran at the top level, added cases 19 to 25, and cases 26
 to 30 are counterexamples that the Murphi models of the update ordering found
-in the plan before the update engine was written.
+in the plan before the update engine was written. Case 31 is a fault that
+the update throughput test showed once the update engine ran at the top
+level.
 
 Each row gives the failing case, its severity, the fix now in the design, and
 the test or run that covers it. A fix that is not in the design yet is marked
-"not landed". A covering test that still fails is named, with its reason, in
+"not landed", and one that is in only in part "partly landed". A covering test that still fails is named, with its reason, in
 ``dv/tb/known_failures.txt`` or ``dv/unit/known_failures.txt``, and the row
 calls it a listed known failure.
 
@@ -19,7 +21,7 @@ calls it a listed known failure.
    :header-rows: 1
    :widths: 4 34 8 30 24
 
-   * - #
+   * - row
      - failing case
      - severity
      - fix
@@ -27,14 +29,14 @@ calls it a listed known failure.
    * - 1
      - A context is released while requested reads still wait in the
        scheduler. With a weight-1 tenant and a round of /32 and /24, the /32
-       hits and the result leaves before the /24 read issues; the context is
+       hits and the result leaves before the /24 read issues. The context is
        reused and the /24 read goes out with the new lookup's key.
      - high
      - Every requested read is issued. A context is released only when its
        result was sent and every requested candidate has its final outcome.
      - Top-level test ``arready_hold`` (ARREADY low for over 500 cycles while
        decided lookups have queued reads, then results, read counts and
-       context reuse checked); release checks of the priority select unit
+       context reuse checked). Release checks of the priority select unit
        testbench.
    * - 2
      - Overflow reads wait behind a head that needs a free slot. With four
@@ -44,9 +46,10 @@ calls it a listed known failure.
      - Overflow reads reuse their slot, wait in a per-tenant overflow queue
        served ahead of primaries and never wait for a slot.
      - Top-level test ``slot_exhaustion`` (every bucket linked, the whole
-       slot pool in use, cycle watchdog); the scheduler unit testbench's
-       ``exhaust`` phase with four slots. The formal progress property is not
-       in the project yet.
+       slot pool in use, cycle watchdog), the scheduler unit testbench's
+       ``exhaust`` phase with four slots, and the unbounded proof of the
+       DRR, which shows that a hop is granted whenever grants are enabled,
+       a hop is ready and no primary can get a tracker slot.
    * - 3
      - Parked overflow slots are unbounded per tenant and cost no beats, so
        one tenant with many false positives and linked buckets takes most of
@@ -56,7 +59,7 @@ calls it a listed known failure.
        returns, also for a decided lookup, so slots are held only by queued
        or outstanding reads, and every read costs beats.
      - Scheduler unit testbench, ``exhaust`` phase (slots held only by queued
-       or outstanding reads); top-level test ``perf_fairness`` with one
+       or outstanding reads). Top-level test ``perf_fairness`` with one
        tenant's filters loaded and its buckets linked, which passes in both
        builds since the fixes of rows 19 and 20.
    * - 4
@@ -77,8 +80,8 @@ calls it a listed known failure.
      - Fixed path of 12 + 8 cycles. A participant returning from idle is
        served first for its current round and may borrow up to ``B_MAX``
        reads of deficit.
-     - Top-level test ``latency`` (12 and 8 cycles measured, both builds);
-       scheduler unit testbench, ``latency``, ``sparse`` and ``contention``
+     - Top-level test ``latency`` (12 and 8 cycles measured, both builds).
+       Scheduler unit testbench, ``latency``, ``sparse`` and ``contention``
        phases. Top-level test ``perf_latency`` with every other tenant
        backlogged misses the target in both builds, a listed known failure.
        Most of the excess is the wait of the tenant's reads for the R
@@ -92,9 +95,8 @@ calls it a listed known failure.
        an interrupt cause at its end. A second switch while busy is refused.
      - Top-level tests ``update_epoch_credits`` (a switch of a tenant
        without credits while other tenants' commands and lookups complete,
-       then a second switch refused as drain busy) and
-       ``update_epoch_refused``. The drain-busy case of ``update_errors`` is
-       answered OK, a listed known failure.
+       then a second switch refused as drain busy), ``update_epoch_refused``
+       and ``update_errors`` (a second switch that meets a drain).
    * - 7
      - A read torn between the two 32-byte halves pairs a new valid bit with
        a deleted entry and returns the deleted route.
@@ -119,8 +121,8 @@ calls it a listed known failure.
        queued.
      - Top-level tests ``throughput`` (one read per cycle in the large
        build) and ``perf_throughput`` (the memory bound at 200 to 400
-       cycles); scheduler unit testbench, ``fairness`` phase with weights 1,
-       4 and 16; top-level test ``quota_changes`` (a weight raised under a
+       cycles). Scheduler unit testbench, ``fairness`` phase with weights 1,
+       4 and 16. Top-level test ``quota_changes`` (a weight raised under a
        full backlog).
    * - 10
      - One slot-table read port serves both R returns and overflow issues,
@@ -129,7 +131,7 @@ calls it a listed known failure.
      - medium
      - Tracker arrays split by writer, overflow requests carry their
        pointer, and free lists take two releases per cycle.
-     - ``make synth`` of both builds with the RAM mapping; top-level tests
+     - ``make synth`` of both builds with the RAM mapping. Top-level tests
        ``random`` and ``throughput`` in the small build with interleaved
        beats.
    * - 11
@@ -138,8 +140,8 @@ calls it a listed known failure.
      - medium
      - ``U`` is 32 in the large build and 16 in the small one, freed at the
        last write response.
-     - Top-level test ``perf_update``, a listed known failure in both
-       builds: the engine falls behind one update per 64 lookups.
+     - Top-level test ``perf_update``, which passes in the small build and
+       is a listed known failure in the large build (row 31).
    * - 12
      - The small build cannot reach 90% of a bound stated in reads, since a
        bucket takes two beats.
@@ -150,10 +152,10 @@ calls it a listed known failure.
      - An error on a shorter candidate decided ERROR at once, so the result
        depended on return order.
      - medium
-     - An error resolves its candidate; the lookup is decided ERROR only
+     - An error resolves its candidate. The lookup is decided ERROR only
        when every longer candidate missed.
      - Top-level test ``read_errors`` (errors on shorter and longer
-       candidates in both return orders); priority select unit testbench,
+       candidates in both return orders). Priority select unit testbench,
        ``errors`` phase.
    * - 14
      - An ADD of 10.1.2.0/24 followed by a DELETE of 10.1.0.0/16 in another
@@ -161,18 +163,25 @@ calls it a listed known failure.
        is written flags only /16, finds the entry already cleared and returns
        DEFAULT, which was never correct.
      - high
-     - A DELETE clears its entry only after its retirement turn and after
-       every lookup of the tenant admitted before that turn is decided.
+     - A DELETE makes its first write only after its turn and after every
+       lookup of its tenant admitted before the turn has been decided. The
+       turn is the first cycle in which every earlier command of the same
+       tenant has passed its filter step (its filter word written, or none
+       to write) and admission has left an empty cycle after the last
+       filter write. Commands of other tenants do not hold the turn, because
+       a lookup tests only its own tenant's filters and buckets.
      - Top-level tests ``update_longer_add`` and ``update_delete_fence``
        (the ADD's write responses held for 300 cycles, lookups of the key
        every cycle).
    * - 15
      - A DELETE that empties overflow bucket O and a later ADD that takes O
-       as its spare under another primary run in parallel; the DELETE's
+       as its spare under another primary run in parallel. The DELETE's
        late writes destroy the new route.
      - high
-     - An ADD writes its spare only after every earlier command has its last
-       write response.
+     - An ADD writes its spare only after every earlier command of its
+       tenant has its last write response. A DELETE that can empty the
+       spare's bucket is always of the same tenant, since the spare lies in
+       the tenant's window.
      - Top-level test ``update_spare_reuse``.
    * - 16
      - Result credits sent in the first cycle after reset reach counters
@@ -181,9 +190,7 @@ calls it a listed known failure.
      - The credit port has a ready, low during reset, and a credit counts
        only when valid and ready are both high.
      - Top-level test ``reset_first_cycle`` (a credit transfer offered in the
-       first cycle after reset waits for ready and then counts). It is a
-       listed known failure for another reason: it still treats the
-       acceptance of the update command offered after reset as a fault.
+       first cycle after reset waits for ready and then counts).
    * - 17
      - A lightly loaded tenant served early from idle keeps a negative
        deficit while idle, reaches the borrowing limit after 32 lookups and
@@ -215,7 +222,7 @@ calls it a listed known failure.
        one read every second cycle.
      - Scheduler unit testbench, which checks in every cycle that the AR
        handshakes stay within one beat a cycle, and the full beat rate in
-       its ``fairness`` and ``update`` phases; top-level tests
+       its ``fairness`` and ``update`` phases. Top-level tests
        ``perf_fairness`` and ``quota_changes`` in the small build.
    * - 20
      - A spare grant of an overflow hop clamped the deficit at the borrowing
@@ -240,8 +247,8 @@ calls it a listed known failure.
        no wait. The first read of a round then waits at most
        ``beats_per_bucket`` cycles for each other participant served early.
      - Scheduler unit testbench, ``contention`` phase (every round of an
-       idle tenant reaches ARVALID within four cycles plus that bound);
-       top-level test ``perf_latency``, a listed known failure (row 5).
+       idle tenant reaches ARVALID within four cycles plus that bound).
+       Top-level test ``perf_latency``, a listed known failure (row 5).
    * - 22
      - ``perf_latency`` compared each lookup with the time from AR to the
        last R beat seen at the ports. A read that waited in the memory's R
@@ -259,9 +266,13 @@ calls it a listed known failure.
        neither holds every pending round nor holds admission. The scheduler
        keeps ``round_ready`` high, so the top level cannot reach it.
      - medium
-     - Not landed.
+     - Further rounds wait in a queue with room for one round per context.
+       First rounds that meet a stalled round register wait in a 16-entry
+       queue, and once eight of them wait priority select holds
+       ``hold_req`` high, which stops admission while the lookups still in
+       the front pipeline arrive.
      - Priority select unit testbench, ``prio_select_backpressure`` run
-       (long ``round_ready`` stalls at full rate), a listed known failure.
+       (``round_ready`` stalls of up to 400 cycles at full rate).
    * - 24
      - ``round_ready`` and the scheduler's update read ready were driven from
        ``rst_ni``, so both followed the asynchronous reset net into the
@@ -274,13 +285,24 @@ calls it a listed known failure.
        after it).
    * - 25
      - The timing report of synthesis misses the 3,125 ps clock period at
-       the slow corner on paths through decodes of high fan-out: from the admitted context
-       number through a 512-way decode into the per-context decided flags
-       of completion, and from the admission records into the in-flight
-       counters.
+       the slow corner on paths through decodes of high fan-out: from the
+       admitted context number through a 512-way decode into the
+       per-context decided flags of completion, and from the admission
+       records into the in-flight counters.
      - high
-     - Not landed.
-     - ``make synth`` of both builds, timing report.
+     - Partly landed. Context numbers are decoded into registered rows and
+       columns with a copy of the record per row, completion reads its
+       readiness and credit flags from flops, priority select stores round
+       bounds at arrival, the scheduler picks by prefix OR and the free list
+       offers from a short queue. The worst slack went from -1,476 ps
+       (large) and -686 ps (small) to -942 ps and -377 ps. The worst paths
+       now run from priority select's decision into the update engine's
+       fence record read, from the read tracker's outcome into priority
+       select's outcome stage, from the scheduler's DRR pointer and AR
+       queue count into its list heads and the free list, and from the
+       register file's address decode into its bank registers and read
+       data.
+     - ``make synth`` of both builds, timing report. Timing is not met.
    * - 26
      - The spare bucket was written with its unused entries all zero, which
        reads as a tenant 0 entry of length 0. A later ADD into entry 1 of
@@ -290,9 +312,7 @@ calls it a listed known failure.
      - high
      - Every entry of the spare other than the new one is written with the
        unused length code 255.
-     - Top-level test ``update_spare_unused``, a listed known failure in the
-       small build, where the /0 route goes to the primary bucket instead of
-       the spare.
+     - Top-level test ``update_spare_unused``.
    * - 27
      - An ADD took the lowest entry with its valid bit clear. A never-written
        zero entry, or one whose DELETE failed on the length write and still
@@ -316,9 +336,7 @@ calls it a listed known failure.
      - A command takes its retirement entry in command order when it starts,
        and starts only when an entry is free. The queue has ``2U`` entries.
      - Top-level test ``update_slow_head`` (a read held for 2,000 cycles
-       ahead of ``3U`` fast commands). It is a listed known failure in the
-       large build, where a tenant's lookup read count is one below the
-       model's.
+       ahead of ``3U`` fast commands).
    * - 29
      - A bucket lock compare registered for timing missed the command
        started in the cycle of the compare. Two commands on one bucket sent
@@ -337,10 +355,32 @@ calls it a listed known failure.
        pending lookups, or not cleared by a decision in its own cycle, it
        waited for a lookup admitted after the turn, or forever.
      - high
-     - The DELETE flips its tenant's fence generation only after admission
-       has had an empty cycle following the last earlier filter write, and
-       then waits for the old generation's count of undecided lookups, which
-       only falls.
+     - At its turn (row 14), which comes only after admission has had an
+       empty cycle following the last filter write, the DELETE flips its
+       tenant's fence generation. It then waits for the old generation's
+       count of undecided lookups, which only falls.
      - Top-level tests ``update_delete_fence`` and ``update_longer_add``
        (never DEFAULT) and ``update_fence_liveness`` (every DELETE answers
        within 2,000 cycles of the last result).
+   * - 31
+     - With a third of the commands DELETEs at one update per 64 lookups,
+       each DELETE waited for every earlier command to retire, then for its
+       lookup fence, then made its writes, so DELETEs were served one at a
+       time at about 1,500 cycles each and commands backed up far below the
+       offered rate.
+     - high
+     - Each tenant has its own fence, so DELETEs of different tenants fence
+       and write at the same time, and a DELETE writes as soon as its fence
+       clears, even when it is not the oldest command. Filter words, DELETE
+       turns and spare writes follow command order within each tenant only,
+       and responses keep the global command order. A command that waits for
+       a bucket lock waits in its own context and holds up no later command.
+       The per-tenant order rests on tenant isolation and has not been
+       model-checked.
+     - Top-level tests ``perf_update``, which passes in the small build and
+       is a listed known failure in the large build, where the lookup rate
+       falls by 8.7% against an update share of 5.9% for a cause not yet
+       found, and ``update_delete_other_tenant`` (a DELETE behind another
+       tenant's ADD whose bucket read takes 2,000 cycles writes before that
+       read returns). Update engine unit testbench, ``tenant_pass`` phase of
+       the ``update_meet`` run.

@@ -180,18 +180,29 @@ of the wait and lengthens its middle. Every test keeps the random order.
 Known failures
 --------------
 
-A failing test stays in the suite and is named, with its reason, in
-``dv/tb/known_failures.txt``. At the time of writing these are the
-following, in both builds:
+A failing top-level test stays in the suite and is named, with its reason,
+in ``dv/tb/known_failures.txt``, and a failing unit testbench run in
+``dv/unit/known_failures.txt``. At the time of writing no unit testbench
+run is listed, and these top-level tests are:
 
-* ``credit_quota``, where a credit transfer that saturates the counter one
-  cycle before a result handshake of its tenant is counted together with
-  the handshake, so ``CREDIT_OVERFLOW`` is not set and one result too many
-  leaves;
-* ``perf_latency``, where the sparse tenant's reads wait for the R channel,
-  which the block keeps fully loaded;
-* ``perf_update``, where the update engine answers fewer commands than one
-  per 64 lookups.
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - builds
+     - reason
+   * - ``perf_latency``
+     - both
+     - the sparse tenant's reads wait for the R channel, which the block
+       keeps fully loaded
+   * - ``perf_update``
+     - large
+     - with one update per 64 lookups the lookup rate falls by 8.7% against
+       the update share of 5.9%, and the cause of the fall beyond the update
+       reads and the filter-write bubbles is not found
+
+``perf_update`` passes in the small build since filter words follow command
+order within each tenant.
 
 The statistics checks of ``random``, ``false_positive``, ``registers`` and
 ``statistics`` pass in both builds with the register file's counters, and
@@ -231,10 +242,11 @@ response and its result leaves after the command was accepted. A lookup
 that overlaps nothing must give exactly the transaction model's result and
 read count. Otherwise the result must be the longest match over some set of
 the overlapping commands that cover its key, where a DELETE in the set
-brings every earlier command of its tenant with it, since a DELETE waits
-until those have retired and for the tenant's lookups admitted before then. When an
-EPOCH_SWITCH of the tenant overlaps, either bank is allowed, unless the test
-has seen the lookup take a context before the switch. Read counts of
+brings every earlier command of its tenant with it, since a DELETE writes
+only after those have passed their filter step and the tenant's lookups
+admitted before then have been decided. When an EPOCH_SWITCH of the tenant
+overlaps, either bank is allowed, unless the test has seen the lookup take
+a context before the switch. Read counts of
 overlapping lookups cannot be exact, so each tenant's reads are checked
 against a range: exact for the lookups that overlap nothing and for the
 commands' own bucket reads, and for each overlapping lookup between the
@@ -341,7 +353,10 @@ Unit testbenches
 ``dv/unit/`` holds self-checking testbenches of the probe scheduler, of
 priority select, of the update engine and of the register file's
 statistics, built for both builds and run on seed 7 by ``make test``.
-Failures of a unit testbench are listed in ``dv/unit/known_failures.txt``.
+Each build makes nine runs: ``probe_sched``, ``prio_select``,
+``prio_select_backpressure``, ``regs_stats`` and the five runs of the update
+engine testbench. Failures of a unit testbench are listed in
+``dv/unit/known_failures.txt``.
 
 The scheduler testbench models the read tracker's slot pool, the overflow
 hops and the memory's returns, and checks every AR against the requested
@@ -406,11 +421,11 @@ holds admission before the queue fills.
 The statistics testbench (``regs_stats``) drives lookup events of one
 tenant into the register file's statistics block every cycle and reads the
 lookup counter as LO then HI. No counter counts to bit 32 in a run, so we
-force every low half to 48 below the carry once after reset. Eight runs
+force every low half to 48 below the carry once after reset. Eight passes
 shift the reads by a cycle each against the events, so the carry meets
 every cycle between a LO read and its HI read. Every 48-bit value must lie
-within four events of those sent and must never fall, and
-each run must read a value past the carry.
+within four events of those sent and must never fall, and each pass must
+read a value past the carry.
 
 The update engine testbench stands in for every partner of the engine. Its
 memory serves the engine's reads from a bucket image, its AXI subordinate
@@ -472,6 +487,32 @@ tenant's traffic.
      - ``reset``
      - reset in mid-traffic, a command offered from the first cycle after
        it, then 10,000 cycles of random traffic
+
+Coverage and mutants
+--------------------
+
+The harness of the top-level tests is built with line and branch coverage
+and the cover points of the RTL, so every run of the list leaves coverage
+data. ``make coverage-gate`` merges the data of both builds and fails when
+less than 90% of the RTL's lines or of its branches were reached or when a
+cover point was never hit. Every exclusion in
+``dv/formal/coverage_exclusions.txt`` gives its place, the text found
+there and its reason. The gate fails when that text is not within five
+lines of the place, or when an exclusion covers a point that the tests
+reach. The cover points sit in the read tracker: an overflow hop, an
+overflow pointer outside the window, a read error and, in the small build,
+a second beat that directly follows its first.
+
+``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
+the tree and runs the test that the row names, which must then fail. The
+table holds 45 one-line faults. The first 30 were drawn once across the
+units before the update engine was written, and later draws added 9 on the
+update engine and 6 on the statistics and epoch switch modules of the
+register file. Five rows (m04, m06, m09, m18 and m28) no longer count,
+because their line is gone or their text can no longer be placed. A row
+that survives its test passes only when its equivalence proof in
+``dv/mutants/proofs/`` holds (m03 has one) or when it is one of the two
+waivers of ``dv/mutants/waivers.tsv``, each with its reason (m12 and m23).
 
 Formal proofs
 -------------
