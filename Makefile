@@ -14,10 +14,11 @@ help:
 	@echo "make elab      synthesis read-in: no latch, loop, undriven or multiply driven net"
 	@echo "make test      unit and top-level tests on both builds"
 	@echo "make coverage  line and branch coverage of the top-level tests"
+	@echo "make coverage-gate  coverage of the last make test against the gate"
 	@echo "make synth     synthesis and timing of both builds"
 	@echo "make test-sim  top-level tests in the second simulator"
 	@echo "make mutants   mutation run over the committed mutant table"
-	@echo "make formal    proofs of the common blocks, the DRR and the read tracker"
+	@echo "make formal    proofs of the common blocks, the DRR, the read tracker and the update engine"
 	@echo "make model     Murphi models of the update ordering (outside CI)"
 
 # Lint

@@ -295,13 +295,12 @@ calls it a listed known failure.
        readiness and credit flags from flops, priority select stores round
        bounds at arrival, the scheduler picks by prefix OR and the free list
        offers from a short queue. The worst slack went from -1,476 ps
-       (large) and -686 ps (small) to -942 ps and -377 ps. The worst paths
-       now run from priority select's decision into the update engine's
-       fence record read, from the read tracker's outcome into priority
-       select's outcome stage, from the scheduler's DRR pointer and AR
-       queue count into its list heads and the free list, and from the
-       register file's address decode into its bank registers and read
-       data.
+       (large) and -686 ps (small) to -1,052 ps and -406 ps. The worst
+       paths now run from the read tracker's outcome into priority
+       select's outcome stage, from the scheduler's deficits, DRR pointer
+       and AR queue count into its list heads and the free list, from the
+       update engine's filter register, and from the register file's
+       address decode into its bank registers and read data.
      - ``make synth`` of both builds, timing report. Timing is not met.
    * - 26
      - The spare bucket was written with its unused entries all zero, which

@@ -8,7 +8,7 @@ small Bloom filter per active prefix length on chip. A lookup tests every
 active length's filter at once and reads buckets only for the lengths whose
 filters answer, longest first. This document specifies everything that is
 seen at the ports and registers. The microarchitecture is described in the
-design document (``doc/design.rst``).
+Swellendam-LPM microarchitecture document.
 
 Builds
 ------
