@@ -508,8 +508,9 @@ the tree and runs the test that the row names, which must then fail. The
 table holds 45 one-line faults. The first 30 were drawn once across the
 units before the update engine was written, and later draws added 9 on the
 update engine and 6 on the statistics and epoch switch modules of the
-register file. Five rows (m04, m06, m09, m18 and m28) no longer count,
-because their line is gone or their text can no longer be placed. A row
+register file. Nine rows (m04, m06, m09, m18, m28, m33, m34, m35 and
+m40) no longer count, because their line is gone or their text can no
+longer be placed, which leaves 36. A row
 that survives its test passes only when its equivalence proof in
 ``dv/mutants/proofs/`` holds (m03 has one) or when it is one of the two
 waivers of ``dv/mutants/waivers.tsv``, each with its reason (m12 and m23).

@@ -111,7 +111,7 @@ Which tool runs each step, and every tool-specific command, is in `tools/`
 | lookup rate fall at one update per 64 lookups | at most the update share | 8.7% against 5.9% (large); within 20% (small) | `make test` (`perf_update`) |
 | line, branch and cover-point coverage, top-level tests, both builds merged | 90% | 99.8% of lines, 98.5% of branches, 4 of 4 cover points | `make coverage-gate` |
 | formal proofs | pass | 10 proofs pass, 9 of them unbounded and the update engine's response order bounded at 10 cycles, and 2 cover runs reach their targets | `make formal` |
-| mutants killed or proved equivalent | 30, at most two waived | 40 live of 45 drawn: 37 killed, 1 proved equivalent, 2 waived | `make mutants` |
+| mutants killed or proved equivalent | 30, at most two waived | 36 live of 45 drawn: 33 killed, 1 proved equivalent, 2 waived | `make mutants` |
 | timing at 3,125 ps, slow corner, timing report | met | worst slack -1,052 ps (large), -406 ps (small) | `make synth` |
 | cells, registers, area (large) | | 616,171 cells, 108,876 registers, 449,201 um2, with 512 RAM and 60 register-file macros | `make synth` |
 | cells, registers, area (small) | | 251,136 cells, 50,660 registers, 85,630 um2, with 64 RAM and 28 register-file macros | `make synth` |
