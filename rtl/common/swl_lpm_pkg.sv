@@ -403,6 +403,29 @@ package swl_lpm_pkg;
     tenant_t tenant;
   } err_event_t;
 
+  // Per-context flag vectors are decoded by rows of 32 columns, so each
+  // context number bit loads a few comparators only
+  localparam int unsigned CtxColumnW = 5;
+  localparam int unsigned CtxColumns = 1 << CtxColumnW;
+  localparam int unsigned CtxRows = MaxCtx / CtxColumns;
+  localparam int unsigned CtxRowW = $clog2(CtxRows);
+
+  // One flag out of MaxCtx, read as an AND-OR over a row and column decode
+  // of the context number. A mux tree would load each index bit with
+  // hundreds of cells. Flags above the build's context count read as zero.
+  function automatic logic ctx_flag_read(logic [MaxCtx-1:0] flags, ctx_t index);
+    logic [CtxColumns-1:0] column;
+    logic [CtxRows-1:0] row_hit;
+    for (int unsigned c = 0; c < CtxColumns; c++) begin
+      column[c] = (index[CtxColumnW-1:0] == CtxColumnW'(c));
+    end
+    for (int unsigned r = 0; r < CtxRows; r++) begin
+      row_hit[r] = ((flags[r*CtxColumns+:CtxColumns] & column) != '0) &&
+          (index[CtxW-1:CtxColumnW] == CtxRowW'(r));
+    end
+    return row_hit != '0;
+  endfunction
+
   // H3 input: key masked to the length, then the length, then the family
   localparam int unsigned HashInW = KeyW + LenW + 1;
 

@@ -54,7 +54,7 @@ module swl_admission
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
   localparam int unsigned SumW = QuotaW + TenantIdxW;
-  localparam int unsigned ColumnW = 5;
+  localparam int unsigned ColumnW = CtxColumnW;
   localparam int unsigned Columns = 1 << ColumnW;
   localparam int unsigned Rows = C / Columns;
   localparam int unsigned RowW = $clog2(Rows);

@@ -57,7 +57,7 @@ module swl_completion
   localparam int unsigned SpareDepth = 2;
   localparam int unsigned SpareCountW = $clog2(SpareDepth + 1);
   localparam int unsigned ReservedW = $clog2(OutSlots + 1);
-  localparam int unsigned ColumnW = 5;
+  localparam int unsigned ColumnW = CtxColumnW;
   localparam int unsigned Columns = 1 << ColumnW;
   localparam int unsigned Rows = C / Columns;
   localparam int unsigned RowW = $clog2(Rows);
@@ -284,23 +284,8 @@ module swl_completion
   logic link_write;
   logic link_read;
 
-  // One flag out of C, read as an AND-OR over a row and column decode of the
-  // index, which keeps the load on each index bit small
-  function automatic logic flag_read(logic [C-1:0] flags, id_t index);
-    logic [Columns-1:0] column;
-    logic [Rows-1:0] row_hit;
-    for (int unsigned c = 0; c < Columns; c++) begin
-      column[c] = (index[ColumnW-1:0] == ColumnW'(c));
-    end
-    for (int unsigned r = 0; r < Rows; r++) begin
-      row_hit[r] = ((flags[r*Columns+:Columns] & column) != '0) &&
-          (index[IdW-1:ColumnW] == RowW'(r));
-    end
-    return row_hit != '0;
-  endfunction
-
-  assign refill_done = flag_read(
-      decided_q, link_rdata
+  assign refill_done = ctx_flag_read(
+      MaxCtx'(decided_q), ctx_t'(link_rdata)
   ) || (set_valid_q && (set_id_q == link_rdata)) ||
       (decision_valid_i && (decision_id == link_rdata));
 

@@ -46,7 +46,7 @@ module swl_prio_select
   localparam int unsigned CtxIdxW = $clog2(C);
   localparam int unsigned TenantIdxW = (T > 1) ? $clog2(T) : 1;
   localparam int unsigned CountW = $clog2(NB + 1);
-  localparam int unsigned ColumnW = 5;
+  localparam int unsigned ColumnW = CtxColumnW;
   localparam int unsigned Columns = 1 << ColumnW;
   localparam int unsigned Rows = C / Columns;
   localparam int unsigned RowW = $clog2(Rows);
@@ -121,21 +121,6 @@ module swl_prio_select
       region[j] = (BudgetW'(sum[j-1]) < budget);
     end
     return region;
-  endfunction
-
-  // One flag out of C, read as an AND-OR over a row and column decode of the
-  // index. A mux tree would load each index bit with hundreds of cells.
-  function automatic logic flag_read(logic [C-1:0] flags, ctx_idx_t index);
-    logic [Columns-1:0] column;
-    logic [Rows-1:0] row_hit;
-    for (int unsigned c = 0; c < Columns; c++) begin
-      column[c] = (index[ColumnW-1:0] == ColumnW'(c));
-    end
-    for (int unsigned r = 0; r < Rows; r++) begin
-      row_hit[r] = ((flags[r*Columns+:Columns] & column) != '0) &&
-          (index[CtxIdxW-1:ColumnW] == RowW'(r));
-    end
-    return row_hit != '0;
   endfunction
 
   // Counts from 1 to NB that are multiples of the budget
@@ -630,17 +615,17 @@ module swl_prio_select
 
   // Reads with the write still on its way. An arrival is never followed by
   // an outcome or a sent pulse of its context in the next cycle.
-  assign fresh_now = flag_read(
-      fresh_q, outcome_idx
+  assign fresh_now = ctx_flag_read(
+      MaxCtx'(fresh_q), ctx_t'(outcome_idx)
   ) && !(s1_write_q && (s1_write_idx_q == outcome_idx));
-  assign idle_now = (s1_write_q && (s1_write_idx_q == sent_idx)) ? s1_write_idle_q : flag_read(
-      idle_q, sent_idx
+  assign idle_now = (s1_write_q && (s1_write_idx_q == sent_idx)) ? s1_write_idle_q : ctx_flag_read(
+      MaxCtx'(idle_q), ctx_t'(sent_idx)
   );
 
   // Releases. A sent pulse in the same cycle as the last outcome is seen by
   // stage 1 only, so port 1 releases that context and port 0 does not.
-  assign sent_seen = flag_read(
-      sent_q, s1_idx
+  assign sent_seen = ctx_flag_read(
+      MaxCtx'(sent_q), ctx_t'(s1_idx)
   ) || (sent_write_q && (sent_write_idx_q == s1_idx)) || (sent_valid_i && (sent_ctx_i == s1_q.ctx));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
