@@ -416,6 +416,10 @@ Registers
 
 The APB4 port has a 16-bit byte address and 32-bit data. Every access takes
 one wait state: PREADY is asserted in the second cycle of the access phase.
+The one exception is a ``TENANT_CTRL`` write that sets ``ENABLE`` from 0,
+which compares the tenant with every other tenant (see Isolation checks)
+and is answered with PREADY in the ``T + 3``-th cycle of its access phase
+at the latest.
 Writes must have all four PSTRB bits set. PPROT is ignored. PSLVERR is
 returned, and nothing changes, for the cases listed under each register and
 for:
@@ -477,6 +481,10 @@ Global registers
      - ``SHARED_IN_USE``
      - RO
      - 9:0, contexts charged to the shared pool
+   * - 0x0024
+     - ``CHECK_STATUS``
+     - RO
+     - the last refused configuration check, listed below
    * - 0x0400 + 8i
      - ``MATRIX_LO[i]``
      - RW
@@ -546,10 +554,12 @@ following writes return PSLVERR:
 * ``TENANT_CTRL`` that changes ``ACTIVE_BANK`` while ``ENABLE`` is set, or in
   the same write that sets it;
 * ``TENANT_CTRL`` that sets ``ENABLE`` from 0 when the tenant's window or the
-  bank named by ``ACTIVE_BANK`` fails a configuration check;
-* ``WINDOW_LO``, ``WINDOW_HI`` and ``WINDOW_LOG2`` while ``ENABLE`` is set
-  or while either bank of the tenant is in use, so that the window an
-  overflow pointer is checked against never changes under a lookup;
+  bank named by ``ACTIVE_BANK`` fails a configuration check or an isolation
+  check;
+* ``WINDOW_LO``, ``WINDOW_HI`` and ``WINDOW_LOG2`` while ``ENABLE`` is set,
+  while either bank of the tenant is in use, or while an update command of
+  the tenant is in flight, so that the window an overflow pointer or a
+  command is checked against never changes under a lookup or a command;
 * ``GUARANTEE`` that raises the value, unless the sum over all tenants of
   the larger of the guarantee (the new value for this tenant) and
   ``CHARGED``, plus ``SHARED_IN_USE``, is at most ``C``.
@@ -622,10 +632,86 @@ A bank and window pass when all of these hold:
   ends inside the bank; the table's log2 size is at most 34, its base is
   aligned to its size (64 bytes a bucket), and the table lies inside the
   window;
-* when both families have a valid slot, their regions do not overlap.
-  Their tables must not overlap either, but that is left to software and is
-  not checked;
+* when both families have a valid slot, their regions do not overlap, and
+  their tables do not overlap;
 * the budget is 1 to ``B_MAX``.
+
+A family's region and table *count* in a bank when the family has a valid
+slot there. A region of base ``b`` and log2 size ``k`` covers words ``b``
+to ``b + 2^k - 1`` of every filter bank, and two regions overlap when they
+cover a common word. A table covers the bytes from its base to its base
+plus ``64 x 2^log2`` minus one, a window the bytes from its base to its
+base plus ``2^log2`` minus one, and two of them overlap when they cover a
+common byte. For example, regions (0x100, 8) and (0x1FF, 0) overlap in
+word 0x1FF, while (0x100, 8) and (0x200, 4) do not.
+
+Isolation checks
+~~~~~~~~~~~~~~~~
+
+Tenants share the filter banks and the memory, so the register file keeps
+every tenant's regions and window apart from the others'. A tenant *holds*
+its window while its ``ENABLE`` is set or one of its update commands is in
+flight. It *claims* the counting regions of its active bank while its
+``ENABLE`` is set, and those of its old bank while its drain is busy. A
+tenant passes the isolation checks when:
+
+* its window overlaps no window held by another tenant (checked at the
+  ``TENANT_CTRL`` write that sets ``ENABLE``);
+* no counting region of the bank that is to become active overlaps a region
+  claimed by another tenant, in either family;
+* at an epoch switch, no counting region of the shadow bank overlaps the
+  active bank's counting region of the other family.
+
+A ``TENANT_CTRL`` write that sets ``ENABLE`` from 0 runs the first two
+against the bank named by ``ACTIVE_BANK``, and returns PSLVERR when one
+fails. An ``EPOCH_SWITCH`` runs the last two against the shadow bank, and
+a failure gives ``UpdErrConfig``. The update engine refuses a filter word
+that lies in a counting region of either bank of another tenant (see
+Checks and statuses), and refuses ADD and DELETE of a tenant whose
+``ENABLE`` is clear, so a tenant writes only words and buckets that no
+other tenant can read.
+
+``CHECK_STATUS`` records the last ``TENANT_CTRL`` write or ``EPOCH_SWITCH``
+refused by a configuration or isolation check. It is zero after reset and
+is overwritten by each such refusal. A switch refused with
+``UpdErrDrainBusy`` does not change it.
+
+.. list-table:: ``CHECK_STATUS``
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 0
+     - ``WINDOW``, the window's log2 size or alignment
+   * - 1
+     - ``LENGTHS``, slot order or a length over the family's maximum
+   * - 2
+     - ``REGION``, a region's size, alignment or end
+   * - 3
+     - ``TABLE``, a table's size, alignment or placement in the window
+   * - 4
+     - ``FAMILY_OVERLAP``, the two families' regions or tables of the bank
+   * - 5
+     - ``BUDGET``
+   * - 6
+     - ``SHADOW_LENGTHS``, the shadow region overlaps the active region of
+       the same family with different length codes
+   * - 7
+     - ``CROSS_FAMILY``, the shadow region overlaps the active region of
+       the other family
+   * - 8
+     - ``TENANT_REGION``, a region claimed by another tenant
+   * - 9
+     - ``TENANT_WINDOW``, a window held by another tenant
+   * - 19:16
+     - the tenant checked
+   * - 27:24
+     - the lowest other tenant found by bit 8 or 9, zero otherwise
+   * - 31
+     - ``SWITCH``, set when an ``EPOCH_SWITCH`` was refused, clear for a
+       ``TENANT_CTRL`` write
+
+Every check that fails sets its bit, so several bits can be set at once.
 
 Statistics
 ~~~~~~~~~~
@@ -696,18 +782,19 @@ Epoch switches
 An ``EPOCH_SWITCH`` command asks to make the tenant's shadow bank, the one
 that ``ACTIVE_BANK`` does not name, the active bank. Its status is
 ``UpdErrDrainBusy`` while the tenant's drain is busy. Otherwise it is
-``UpdErrConfig`` when either of these holds:
+``UpdErrConfig`` when either of these holds,
 
 * the shadow bank and the tenant's window fail the configuration checks;
 * for a family, the shadow bank's filter region overlaps the active bank's
   region of the same family, and some slot ``j`` has different length codes
   in the two banks (which includes a slot that is valid in one bank only).
 
+or when the shadow bank fails an isolation check (see Isolation checks).
 Otherwise the status is ``UpdOk``, and ``ACTIVE_BANK`` is inverted at the
 end of one cycle. Lookups admitted up to that cycle use the old bank, and
 later ones the new bank. A switch works the same way for a disabled tenant.
-Regions of the other family are not compared, so software must keep a new
-region clear of the other family's active region itself.
+The checks of a switch may take up to ``T + 4`` cycles, during which no
+other switch is decided.
 
 An accepted switch sets the tenant's bit of ``DRAIN_BUSY`` (and
 ``TENANT_STATUS`` bit 2) together with the flip. The bit is cleared once
@@ -896,6 +983,9 @@ of the first failing row. Errors never stall later commands.
    * - ``UpdErrOpcode``
      - ``op`` is not 1 to 4, or ``tenant`` is ``T`` or above
      - ``UpdStepCheck``
+   * - ``UpdErrWindow``
+     - ADD or DELETE of a tenant whose ``ENABLE`` is clear
+     - ``UpdStepCheck``
    * - ``UpdErrConfig``
      - ADD or DELETE whose length exceeds 32 (IPv4) or 128 (IPv6)
      - ``UpdStepCheck``
@@ -911,8 +1001,10 @@ of the first failing row. Errors never stall later commands.
      - ``UpdStepCheck``
    * - ``UpdErrFilterRegion``
      - FILTER_WRITE, or ADD or DELETE with ``filter_valid``, whose
-       ``filter_bank`` is ``NB`` or above, or whose ``filter_word`` lies in
-       neither configuration bank's region for the command's family
+       ``filter_bank`` is ``NB`` or above, whose ``filter_word`` lies in
+       neither configuration bank's region for the command's family, or
+       whose ``filter_word`` lies in a counting region of either family in
+       either bank of another tenant
      - ``UpdStepCheck``
    * - ``UpdErrReadResp``
      - a read of the primary or the overflow bucket returned an error
@@ -1011,13 +1103,10 @@ again.
 Filter words and turns are ordered per tenant, while responses stay in
 global command order. This rests on tenant isolation. A lookup of tenant
 ``t`` tests only ``t``'s filter regions and reads only buckets in ``t``'s
-window, and a command of another tenant writes only inside its own regions
-and window. Such a command cannot change a result of ``t``, so it may be
-counted in the set above or left out. Software must therefore keep the
-filter regions (in both configuration banks) and the memory windows of
-different tenants apart. The register file does not check this. With
-overlapping regions or windows, a tenant can see another tenant's command
-out of order.
+window, and a command of another tenant writes only words and buckets that
+``t`` cannot read, which the isolation checks enforce. Such a command
+cannot change a result of ``t``, so it may be counted in the set above or
+left out.
 
 The engine keeps these rules:
 

@@ -2,9 +2,10 @@
 package swl_lpm_pkg;
 
   // Builds
-  typedef enum logic {
-    BuildLarge = 1'b0,
-    BuildSmall = 1'b1
+  typedef enum logic [1:0] {
+    BuildLarge = 2'd0,
+    BuildSmall = 2'd1,
+    BuildReduced = 2'd2
   } build_e;
 
   typedef struct packed {
@@ -43,8 +44,26 @@ package swl_lpm_pkg;
       budget_max: 16
   };
 
+  // Layout build: every unit and every kind of memory macro at a size that
+  // the router takes whole
+  localparam cfg_t CfgReduced = '{
+      num_tenants: 2,
+      num_banks: 4,
+      bank_words: 256,
+      num_ctx: 32,
+      num_reads: 32,
+      axi_data_w: 256,
+      beats_per_bucket: 2,
+      num_uctx: 4,
+      budget_max: 4
+  };
+
   function automatic cfg_t build_cfg(build_e build);
-    return (build == BuildSmall) ? CfgSmall : CfgLarge;
+    case (build)
+      BuildSmall: return CfgSmall;
+      BuildReduced: return CfgReduced;
+      default: return CfgLarge;
+    endcase
   endfunction
 
   // Field widths, sized for the large build; the small build leaves upper bits zero
@@ -464,6 +483,7 @@ package swl_lpm_pkg;
   localparam logic [ApbAddrW-1:0] RegUpdateWeight = 16'h0018;
   localparam logic [ApbAddrW-1:0] RegDrainBusy = 16'h001C;
   localparam logic [ApbAddrW-1:0] RegSharedInUse = 16'h0020;
+  localparam logic [ApbAddrW-1:0] RegCheckStatus = 16'h0024;
   localparam logic [ApbAddrW-1:0] RegMatrixBase = 16'h0400;
 
   // Live per-tenant registers at RegTenantBase + t * TenantStride
