@@ -646,7 +646,8 @@ void test_registers() {
     check(RegisterModel(build).read(reg::kUpdateWeight).rdata == 1, "UPDATE_WEIGHT resets to 1");
     check(RegisterModel(build).read(reg::family(0, 0, 1, reg::kLengths + 28)).rdata == 0xFFFFFFFF,
           "length codes reset to 255");
-    ApbResponse r = regs.read(0x0024);
+    check(RegisterModel(build).read(reg::kCheckStatus).rdata == 0, "CHECK_STATUS resets to 0");
+    ApbResponse r = regs.read(0x0028);
     check(r.slverr && r.rdata == 0, "unmapped read");
     check(regs.write(0x0024, 1).slverr, "unmapped write");
     check(!regs.write(reg::stat(0, reg::kStatClear), 1).slverr, "statistics clear");
@@ -954,6 +955,190 @@ void test_updates() {
   check(!board.result(result_word(Status::Hit, 16, 1)).empty(), "no overlap: only the tables as they are");
 }
 
+// Isolation checks between tenants and CHECK_STATUS
+
+void test_isolation() {
+  const Build build = Build::Large;
+  const Config good = random_config(build, 9);
+  auto programmed = [&]() {
+    RegisterModel regs(build);
+    for (const ApbWrite& write : program_writes(good)) regs.write(write.address, write.data);
+    return regs;
+  };
+  auto region = [](uint32_t base, uint32_t log2) { return base | (log2 << 16); };
+  auto expect_status = [](uint32_t got, uint32_t want, const std::string& name) {
+    check(got == want, name, "CHECK_STATUS " + check_status_string(got) + ", expected " + check_status_string(want));
+  };
+  const FamilyConfig& v4 = good.tenant[0].bank[0].family[0];
+  const uint32_t log2 = v4.region_log2;
+  const uint32_t size = 1u << log2;
+
+  // Region examples of the overlap definition
+  {
+    Config config = good;
+    for (TenantConfig& tc : config.tenant) tc.enable = false;
+    config.tenant[0].enable = true;
+    config.tenant[0].bank[0].family[0].region_base = 0x100;
+    config.tenant[0].bank[0].family[0].region_log2 = 8;
+    config.tenant[0].bank[0].family[1].region_base = 0x300;
+    config.tenant[1].bank[0].family[0].region_base = 0x400;
+    config.tenant[1].bank[0].family[0].region_log2 = 4;
+    config.tenant[1].bank[0].family[1].region_base = 0x1FF;
+    config.tenant[1].bank[0].family[1].region_log2 = 0;
+    check(!enable_checks(config, 1, 0).passed(), "regions (0x100, 8) and (0x1FF, 0) overlap");
+    config.tenant[1].bank[0].family[1].region_base = 0x200;
+    config.tenant[1].bank[0].family[1].region_log2 = 4;
+    check(enable_checks(config, 1, 0).passed(), "regions (0x100, 8) and (0x200, 4) are apart");
+  }
+
+  // Tables of the two families of one bank
+  {
+    Config config = good;
+    FamilyConfig& v6 = config.tenant[0].bank[0].family[1];
+    v6.table_base = v4.table_base + (uint64_t{64} << v4.table_log2) - 64;
+    v6.table_log2 = 0;
+    const CheckOutcome last = enable_checks(config, 0, 0);
+    check(!bank_passes(config, 0, 0) && last.status == (kCheckFamilyOverlap), "tables meet in the last bucket",
+          check_status_string(last.status));
+    v6.table_base += 64;
+    check(bank_passes(config, 0, 0), "tables apart by one bucket");
+    config.tenant[0].bank[0].family[1].lengths.fill(kLenUnused);
+    v6.table_base = v4.table_base;
+    check(bank_passes(config, 0, 0), "a table of a family without slots does not count");
+  }
+
+  // Enabling writes against other tenants
+  {
+    RegisterModel regs = programmed();
+    const uint16_t ctrl = reg::tenant(1, reg::kTenantCtrl);
+    const uint16_t v4_region = reg::family(1, 0, 0, reg::kRegion);
+    check(regs.check_status() == 0, "CHECK_STATUS zero after programming");
+    check(!regs.write(ctrl, 0).slverr, "disable tenant 1");
+    const uint32_t own = region(good.tenant[1].bank[0].family[0].region_base, log2);
+
+    regs.write(v4_region, region(good.tenant[0].bank[0].family[1].region_base + size - 1, 0));
+    check(regs.write(ctrl, 1).slverr, "region on the last word of tenant 0's IPv6 region");
+    expect_status(regs.read(reg::kCheckStatus).rdata, kCheckTenantRegion | (1u << 16), "tenant 0 named as zero");
+    regs.write(v4_region, region(good.tenant[2].bank[0].family[0].region_base, 0));
+    check(regs.write(ctrl, 1).slverr, "region on the first word of tenant 2's region");
+    expect_status(regs.check_status(), kCheckTenantRegion | (1u << 16) | (2u << 24), "tenant 2 named");
+    regs.write(v4_region, region(0, 11));
+    check(regs.write(ctrl, 1).slverr, "region over tenants 0 to 3");
+    expect_status(regs.check_status(), kCheckFamilyOverlap | kCheckTenantRegion | (1u << 16),
+                  "lowest tenant named, own IPv6 region covered too");
+    check(!regs.write(reg::tenant(2, reg::kTenantCtrl), 0).slverr, "disable tenant 2");
+    regs.write(v4_region, region(good.tenant[2].bank[0].family[0].region_base, 0));
+    check(!regs.write(ctrl, 1).slverr, "region of a disabled tenant is not claimed");
+    check(!regs.write(ctrl, 0).slverr, "disable tenant 1 again");
+    regs.status().drain_busy[2] = true;
+    check(regs.write(ctrl, 1).slverr, "a draining tenant claims its old bank");
+    regs.status().drain_busy[2] = false;
+    regs.write(v4_region, own);
+
+    // Windows
+    const uint16_t window_lo = reg::tenant(1, reg::kWindowLo);
+    const uint16_t window_hi = reg::tenant(1, reg::kWindowHi);
+    const uint16_t window_log2 = reg::tenant(1, reg::kWindowLog2);
+    regs.write(window_log2, 34);
+    check(regs.write(ctrl, 1).slverr, "window over tenants 1 to 4, tenant 2 disabled");
+    expect_status(regs.check_status(), kCheckWindow | kCheckTenantWindow | (1u << 16) | (3u << 24),
+                  "unaligned window meets tenant 3");
+    regs.write(window_log2, 32);
+    regs.write(window_hi, 3);
+    check(regs.write(ctrl, 1).slverr, "window equal to tenant 3's");
+    const uint32_t tables_outside = kCheckTable | kCheckTenantWindow | (1u << 16) | (3u << 24);
+    expect_status(regs.check_status(), tables_outside, "tenant 3's window named");
+    check(!regs.write(reg::tenant(3, reg::kTenantCtrl), 0).slverr, "disable tenant 3");
+    check(regs.write(ctrl, 1).slverr && regs.check_status() == (kCheckTable | (1u << 16)),
+          "window of a disabled tenant is not held");
+    regs.status().commanding[3] = true;
+    check(regs.write(ctrl, 1).slverr && regs.check_status() == tables_outside,
+          "a tenant with a command in flight holds its window");
+    regs.status().commanding[1] = true;
+    check(regs.write(window_hi, 1).slverr && regs.write(window_lo, 0).slverr && regs.write(window_log2, 32).slverr,
+          "window writes while a command of the tenant is in flight");
+    regs.status().commanding[1] = false;
+    regs.status().commanding[3] = false;
+    check(!regs.write(window_hi, 1).slverr && !regs.write(ctrl, 1).slverr, "tenant 1 enabled again");
+    const uint32_t kept = regs.check_status();
+    check(!regs.write(ctrl, 0).slverr && regs.check_status() == kept, "an accepted write keeps CHECK_STATUS");
+    check(regs.write(reg::kCheckStatus, 0).slverr, "CHECK_STATUS is read-only");
+  }
+
+  // Epoch switches
+  {
+    RegisterModel regs = programmed();
+    const FamilyConfig& active_v6 = good.tenant[1].bank[0].family[1];
+    regs.write(reg::family(1, 1, 0, reg::kRegion), region(active_v6.region_base + size - 1, 0));
+    check(!regs.epoch_switch(1), "shadow IPv4 region on the active IPv6 region");
+    const uint32_t cross = kCheckFamilyOverlap | kCheckCrossFamily | kCheckSwitch | (1u << 16);
+    expect_status(regs.check_status(), cross, "cross-family switch, the shadow IPv6 region covered too");
+    regs.status().drain_busy[1] = true;
+    regs.write(reg::family(1, 1, 0, reg::kRegion), region(0, 0));
+    check(!regs.epoch_switch(1), "switch while the drain is busy");
+    expect_status(regs.check_status(), cross, "drain busy keeps CHECK_STATUS");
+    regs.status().drain_busy[1] = false;
+    check(!regs.write(reg::family(1, 1, 0, reg::kRegion), region(0, 0)).slverr, "shadow region on tenant 0's");
+    check(!regs.epoch_switch(1), "shadow region claimed by tenant 0");
+    expect_status(regs.check_status(), kCheckTenantRegion | kCheckSwitch | (1u << 16), "tenant 0 claims it");
+    check(!regs.write(reg::tenant(0, reg::kTenantCtrl), 0).slverr, "disable tenant 0");
+    check(regs.epoch_switch(1), "switch once tenant 0 claims nothing");
+    check(regs.write(reg::tenant(0, reg::kTenantCtrl), 1).slverr, "tenant 0 refused against the new active bank");
+    expect_status(regs.check_status(), kCheckTenantRegion | (1u << 24), "tenant 1 named");
+  }
+
+  // Update commands
+  {
+    Config config = good;
+    UpdateModel model(config);
+    UpdateSoftware software(model);
+    std::mt19937_64 rng(3);
+    const Route route = random_route(config, 2, 0, rng);
+    UpdateCommand add = software.add(route);
+    add.length = 200;
+    config.tenant[2].enable = false;
+    UpdatePlan plan = model.plan(add);
+    check(plan.status == UpdateStatus::Window && plan.step == UpdateStep::Check,
+          "ADD of a disabled tenant, ahead of its length");
+    UpdateCommand remove = software.remove(route);
+    check(model.plan(remove).status == UpdateStatus::Window, "DELETE of a disabled tenant");
+    check(model.plan(software.filter_write(2, 0, 0, config.tenant[2].bank[0].family[0].region_base, 1)).status ==
+              UpdateStatus::Ok,
+          "FILTER_WRITE of a disabled tenant");
+    config.tenant[2].enable = true;
+    check(model.plan(add).status == UpdateStatus::Config, "ADD of an enabled tenant reaches the length check");
+
+    config.tenant[3].enable = false;
+    config.tenant[3].bank[1].family[1].region_base = config.tenant[2].bank[0].family[0].region_base + size - 1;
+    config.tenant[3].bank[1].family[1].region_log2 = 0;
+    const uint32_t shared = config.tenant[2].bank[0].family[0].region_base + size - 1;
+    check(model.plan(software.filter_write(2, 0, 4, shared, 1)).status == UpdateStatus::FilterRegion,
+          "word in a region of a disabled tenant's shadow bank");
+    check(model.plan(software.filter_write(2, 0, 4, shared - 1, 1)).status == UpdateStatus::Ok,
+          "word next to it");
+    config.tenant[3].bank[1].family[1].lengths.fill(kLenUnused);
+    check(model.plan(software.filter_write(2, 0, 4, shared, 1)).status == UpdateStatus::Ok,
+          "region of a family without slots does not count");
+
+    config.tenant[1].bank[1].family[0].region_base = config.tenant[0].bank[0].family[0].region_base;
+    UpdateContext context;
+    plan = model.plan(software.epoch_switch(1), context);
+    check(plan.status == UpdateStatus::Config && plan.step == UpdateStep::Switch &&
+              plan.check_status == (kCheckTenantRegion | kCheckSwitch | (1u << 16)),
+          "switch onto tenant 0's region", check_status_string(plan.check_status));
+    model.apply(software.epoch_switch(1), plan);
+    check(model.check_status() == plan.check_status && config.tenant[1].active_bank == 0,
+          "refused switch recorded");
+    config.tenant[0].enable = false;
+    check(model.plan(software.epoch_switch(1), context).flip, "switch once tenant 0 is disabled");
+    context.draining.assign(config.p().tenants, false);
+    context.draining[0] = true;
+    config.tenant[0].active_bank = 1;
+    check(model.plan(software.epoch_switch(1), context).status == UpdateStatus::Config,
+          "tenant 0's old bank claimed while it drains");
+  }
+}
+
 }  // namespace
 
 int main() {
@@ -972,6 +1157,7 @@ int main() {
   test_removal();
   test_read_counts();
   test_registers();
+  test_isolation();
   test_scoreboard();
   test_updates();
   std::printf("%u passed, %u failed\n", passed, failed);

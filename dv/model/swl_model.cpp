@@ -103,18 +103,57 @@ bool family_has_slot(const FamilyConfig& family, unsigned slots) {
 
 }  // namespace
 
-std::vector<std::string> check_bank(const Config& config, unsigned tenant, unsigned bank) {
-  std::vector<std::string> failures;
+namespace {
+
+using Wide = unsigned __int128;
+
+// First and one past the last word or byte that a region, table or window covers
+struct Span {
+  Wide first = 0;
+  Wide end = 0;
+  bool overlaps(const Span& other) const { return first < other.end && other.first < end; }
+};
+
+Span region_span(const FamilyConfig& fc) {
+  return {fc.region_base, Wide{fc.region_base} + (Wide{1} << fc.region_log2)};
+}
+
+Span table_span(const FamilyConfig& fc) {
+  return {fc.table_base, Wide{fc.table_base} + (Wide{64} << fc.table_log2)};
+}
+
+Span window_span(const TenantConfig& tc) {
+  return {tc.window_base, Wide{tc.window_base} + (Wide{1} << tc.window_log2)};
+}
+
+// Regions of the families with a valid slot in the bank
+std::vector<Span> counting_regions(const Config& config, unsigned tenant, unsigned bank) {
+  std::vector<Span> regions;
+  for (const FamilyConfig& fc : config.tenant.at(tenant).bank.at(bank & 1).family) {
+    if (family_has_slot(fc, config.p().banks)) regions.push_back(region_span(fc));
+  }
+  return regions;
+}
+
+bool flag(const std::vector<bool>& flags, unsigned index) { return index < flags.size() && flags[index]; }
+
+uint32_t config_bits(const Config& config, unsigned tenant, unsigned bank, std::vector<std::string>& failures) {
+  uint32_t bits = 0;
+  auto fail = [&](uint32_t bit, const std::string& what) {
+    bits |= bit;
+    failures.push_back(what);
+  };
   const BuildParams& p = config.p();
   const TenantConfig& tc = config.tenant.at(tenant);
   const BankConfig& bc = tc.bank.at(bank);
 
   // Window
-  const bool window_ok = tc.window_log2 >= 6 && tc.window_log2 <= 40;
-  if (!window_ok) failures.push_back("window log2 outside 6 to 40");
-  if (window_ok && !aligned(tc.window_base, tc.window_log2)) {
-    failures.push_back("window base not aligned to its size");
+  if (tc.window_log2 < 6 || tc.window_log2 > 40) {
+    fail(kCheckWindow, "window log2 outside 6 to 40");
+  } else if (!aligned(tc.window_base, tc.window_log2)) {
+    fail(kCheckWindow, "window base not aligned to its size");
   }
+  const Span window = window_span(tc);
 
   // Families
   bool has_slot[2] = {false, false};
@@ -130,59 +169,168 @@ std::vector<std::string> check_bank(const Config& config, unsigned tenant, unsig
         seen_unused = true;
         continue;
       }
-      if (seen_unused) failures.push_back(name + " valid slot after an unused slot");
+      if (seen_unused) fail(kCheckLengths, name + " valid slot after an unused slot");
       if (previous >= 0 && length >= static_cast<unsigned>(previous)) {
-        failures.push_back(name + " lengths not strictly decreasing");
+        fail(kCheckLengths, name + " lengths not strictly decreasing");
       }
-      if (length > max_length) failures.push_back(name + " length too long");
+      if (length > max_length) fail(kCheckLengths, name + " length too long");
       previous = static_cast<int>(length);
     }
     has_slot[f] = family_has_slot(fc, p.banks);
     if (!has_slot[f]) continue;
 
     if (fc.region_log2 > p.bank_words_log2) {
-      failures.push_back(name + " region larger than the bank");
+      fail(kCheckRegion, name + " region larger than the bank");
     } else {
-      if (!aligned(fc.region_base, fc.region_log2)) {
-        failures.push_back(name + " region base not aligned");
-      }
-      if (fc.region_base + (uint64_t{1} << fc.region_log2) > p.bank_words) {
-        failures.push_back(name + " region ends outside the bank");
-      }
+      if (!aligned(fc.region_base, fc.region_log2)) fail(kCheckRegion, name + " region base not aligned");
+      if (region_span(fc).end > p.bank_words) fail(kCheckRegion, name + " region ends outside the bank");
     }
 
     if (fc.table_log2 > 34) {
-      failures.push_back(name + " table log2 above 34");
+      fail(kCheckTable, name + " table log2 above 34");
     } else {
-      const unsigned table_bytes_log2 = fc.table_log2 + 6;
-      if (!aligned(fc.table_base, table_bytes_log2)) {
-        failures.push_back(name + " table base not aligned");
-      }
-      const uint64_t table_end = fc.table_base + (uint64_t{1} << table_bytes_log2);
-      const uint64_t window_end = tc.window_base + (uint64_t{1} << std::min(tc.window_log2, 63u));
-      if (!window_ok || fc.table_base < tc.window_base || table_end > window_end) {
-        failures.push_back(name + " table outside the window");
-      }
+      if (!aligned(fc.table_base, fc.table_log2 + 6)) fail(kCheckTable, name + " table base not aligned");
+      const Span table = table_span(fc);
+      if (table.first < window.first || table.end > window.end) fail(kCheckTable, name + " table outside the window");
     }
   }
 
-  // Regions of the two families
+  // The two families of the bank
   if (has_slot[0] && has_slot[1]) {
-    const FamilyConfig& a = bc.family[0];
-    const FamilyConfig& b = bc.family[1];
-    const uint64_t a_end = a.region_base + (uint64_t{1} << std::min(a.region_log2, 63u));
-    const uint64_t b_end = b.region_base + (uint64_t{1} << std::min(b.region_log2, 63u));
-    if (a.region_base < b_end && b.region_base < a_end) {
-      failures.push_back("IPv4 and IPv6 regions overlap");
+    if (region_span(bc.family[0]).overlaps(region_span(bc.family[1]))) {
+      fail(kCheckFamilyOverlap, "IPv4 and IPv6 regions overlap");
+    }
+    if (table_span(bc.family[0]).overlaps(table_span(bc.family[1]))) {
+      fail(kCheckFamilyOverlap, "IPv4 and IPv6 tables overlap");
     }
   }
 
-  if (bc.budget < 1 || bc.budget > p.budget_max) failures.push_back("budget outside 1 to B_MAX");
+  if (bc.budget < 1 || bc.budget > p.budget_max) fail(kCheckBudget, "budget outside 1 to B_MAX");
+  return bits;
+}
+
+// Counting regions of the bank against the regions other tenants claim
+void tenant_regions(const Config& config, unsigned tenant, unsigned bank, const std::vector<bool>& draining,
+                    uint32_t& bits, int& other, std::vector<std::string>& failures) {
+  const std::vector<Span> own = counting_regions(config, tenant, bank);
+  for (unsigned u = 0; u < config.p().tenants; ++u) {
+    if (u == tenant) continue;
+    const TenantConfig& uc = config.tenant[u];
+    std::vector<Span> claimed;
+    if (uc.enable) claimed = counting_regions(config, u, uc.active_bank);
+    if (flag(draining, u)) {
+      for (const Span& span : counting_regions(config, u, uc.active_bank ^ 1)) claimed.push_back(span);
+    }
+    bool hit = false;
+    for (const Span& a : own) {
+      for (const Span& b : claimed) hit |= a.overlaps(b);
+    }
+    if (!hit) continue;
+    bits |= kCheckTenantRegion;
+    if (other < 0) other = static_cast<int>(u);
+    failures.push_back("region claimed by tenant " + std::to_string(u));
+  }
+}
+
+uint32_t status_word(uint32_t bits, unsigned tenant, int other) {
+  return bits | ((tenant & 0xF) << kCheckTenantShift) | (other > 0 ? (static_cast<uint32_t>(other) & 0xF) << kCheckOtherShift : 0);
+}
+
+}  // namespace
+
+std::vector<std::string> check_bank(const Config& config, unsigned tenant, unsigned bank) {
+  std::vector<std::string> failures;
+  config_bits(config, tenant, bank, failures);
   return failures;
 }
 
 bool bank_passes(const Config& config, unsigned tenant, unsigned bank) {
   return check_bank(config, tenant, bank).empty();
+}
+
+CheckOutcome enable_checks(const Config& config, unsigned tenant, unsigned bank, const std::vector<bool>& draining,
+                           const std::vector<bool>& commanding) {
+  CheckOutcome outcome;
+  uint32_t bits = config_bits(config, tenant, bank, outcome.failures);
+  int other = -1;
+
+  // Windows held by other tenants
+  const Span window = window_span(config.tenant.at(tenant));
+  for (unsigned u = 0; u < config.p().tenants; ++u) {
+    const TenantConfig& uc = config.tenant[u];
+    if (u == tenant || !(uc.enable || flag(commanding, u))) continue;
+    if (!window.overlaps(window_span(uc))) continue;
+    bits |= kCheckTenantWindow;
+    if (other < 0) other = static_cast<int>(u);
+    outcome.failures.push_back("window held by tenant " + std::to_string(u));
+  }
+
+  int region_other = -1;
+  tenant_regions(config, tenant, bank, draining, bits, region_other, outcome.failures);
+  if (region_other >= 0 && (other < 0 || region_other < other)) other = region_other;
+  outcome.status = outcome.passed() ? 0 : status_word(bits, tenant, other);
+  return outcome;
+}
+
+CheckOutcome switch_checks(const Config& config, unsigned tenant, const std::vector<bool>& draining) {
+  CheckOutcome outcome;
+  const TenantConfig& tc = config.tenant.at(tenant);
+  const unsigned active = tc.active_bank & 1;
+  const unsigned slots = config.p().banks;
+  uint32_t bits = config_bits(config, tenant, active ^ 1, outcome.failures);
+
+  // Shadow regions against the active ones
+  for (unsigned f = 0; f < 2; ++f) {
+    const std::string name = f == kFamilyV4 ? "IPv4" : "IPv6";
+    const FamilyConfig& shadow = tc.bank[active ^ 1].family[f];
+    if (!family_has_slot(shadow, slots)) continue;
+    const FamilyConfig& same = tc.bank[active].family[f];
+    if (family_has_slot(same, slots) && region_span(shadow).overlaps(region_span(same))) {
+      bool renumbered = false;
+      for (unsigned slot = 0; slot < slots; ++slot) renumbered |= shadow.lengths[slot] != same.lengths[slot];
+      if (renumbered) {
+        bits |= kCheckShadowLengths;
+        outcome.failures.push_back(name + " lengths renumbered in a region that overlaps the active one");
+      }
+    }
+    const FamilyConfig& cross = tc.bank[active].family[f ^ 1];
+    if (family_has_slot(cross, slots) && region_span(shadow).overlaps(region_span(cross))) {
+      bits |= kCheckCrossFamily;
+      outcome.failures.push_back(name + " shadow region overlaps the active region of the other family");
+    }
+  }
+
+  int other = -1;
+  tenant_regions(config, tenant, active ^ 1, draining, bits, other, outcome.failures);
+  outcome.status = outcome.passed() ? 0 : status_word(bits | kCheckSwitch, tenant, other);
+  return outcome;
+}
+
+bool word_of_other_tenant(const Config& config, unsigned tenant, unsigned word) {
+  for (unsigned u = 0; u < config.p().tenants; ++u) {
+    if (u == tenant) continue;
+    for (unsigned bank = 0; bank < 2; ++bank) {
+      for (const Span& span : counting_regions(config, u, bank)) {
+        if (word >= span.first && word < span.end) return true;
+      }
+    }
+  }
+  return false;
+}
+
+std::string check_status_string(uint32_t status) {
+  static const char* const kNames[] = {"WINDOW", "LENGTHS", "REGION", "TABLE", "FAMILY_OVERLAP",
+                                       "BUDGET", "SHADOW_LENGTHS", "CROSS_FAMILY", "TENANT_REGION",
+                                       "TENANT_WINDOW"};
+  std::string text;
+  for (unsigned bit = 0; bit < 10; ++bit) {
+    if ((status >> bit) & 1) text += std::string(text.empty() ? "" : " ") + kNames[bit];
+  }
+  if (status & kCheckSwitch) text += " SWITCH";
+  char tail[48];
+  std::snprintf(tail, sizeof tail, " tenant %u other %u (0x%08x)", (status >> kCheckTenantShift) & 0xF,
+                (status >> kCheckOtherShift) & 0xF, status);
+  return (text.empty() ? "none" : text) + tail;
 }
 
 // Hash

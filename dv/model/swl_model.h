@@ -127,6 +127,42 @@ struct Config {
 std::vector<std::string> check_bank(const Config& config, unsigned tenant, unsigned bank);
 bool bank_passes(const Config& config, unsigned tenant, unsigned bank);
 
+// CHECK_STATUS fields
+enum CheckBit : uint32_t {
+  kCheckWindow = 1u << 0,
+  kCheckLengths = 1u << 1,
+  kCheckRegion = 1u << 2,
+  kCheckTable = 1u << 3,
+  kCheckFamilyOverlap = 1u << 4,
+  kCheckBudget = 1u << 5,
+  kCheckShadowLengths = 1u << 6,
+  kCheckCrossFamily = 1u << 7,
+  kCheckTenantRegion = 1u << 8,
+  kCheckTenantWindow = 1u << 9,
+  kCheckSwitch = 1u << 31,
+};
+constexpr unsigned kCheckTenantShift = 16;
+constexpr unsigned kCheckOtherShift = 24;
+
+// Checks of an enabling TENANT_CTRL write or of an epoch switch
+struct CheckOutcome {
+  std::vector<std::string> failures;
+  uint32_t status = 0;   // CHECK_STATUS after a refusal
+  bool passed() const { return failures.empty(); }
+};
+
+// Configuration and isolation checks of a TENANT_CTRL write that enables the
+// tenant with the bank. draining and commanding give, per tenant, a busy
+// drain and an update command in flight; empty vectors mean none.
+CheckOutcome enable_checks(const Config& config, unsigned tenant, unsigned bank,
+                           const std::vector<bool>& draining = {},
+                           const std::vector<bool>& commanding = {});
+// Checks of an EPOCH_SWITCH of the tenant to its shadow bank
+CheckOutcome switch_checks(const Config& config, unsigned tenant, const std::vector<bool>& draining = {});
+// Filter word that lies in a counting region of either bank of another tenant
+bool word_of_other_tenant(const Config& config, unsigned tenant, unsigned word);
+std::string check_status_string(uint32_t status);
+
 // ---------------------------------------------------------------------------
 // Register map
 
@@ -145,6 +181,7 @@ constexpr uint16_t kErrTenant = 0x0014;
 constexpr uint16_t kUpdateWeight = 0x0018;
 constexpr uint16_t kDrainBusy = 0x001C;
 constexpr uint16_t kSharedInUse = 0x0020;
+constexpr uint16_t kCheckStatus = 0x0024;
 constexpr uint16_t kMatrixBase = 0x0400;
 constexpr uint16_t kTenantBase = 0x1000;
 constexpr uint16_t kTenantStride = 0x40;
@@ -232,6 +269,7 @@ struct RegisterStatus {
   uint32_t shared_in_use = 0;                      // SHARED_IN_USE
   uint32_t err_status = 0;                         // ERR_STATUS
   uint32_t err_tenant = 0;                         // ERR_TENANT
+  std::vector<bool> commanding;                    // per tenant, an update command in flight
   // Statistics counters per tenant, indexed by Stat
   std::vector<std::array<uint64_t, kStatCount>> statistics;
 };
@@ -250,6 +288,10 @@ class RegisterModel {
 
   ApbResponse write(uint16_t address, uint32_t data, uint8_t strb = 0xF);
   ApbResponse read(uint16_t address) const;
+  // EPOCH_SWITCH of the tenant as the register file answers it: false when
+  // refused by the drain or the checks
+  bool epoch_switch(unsigned tenant);
+  uint32_t check_status() const { return check_status_; }
 
   // Reason of the last refused write, empty after a write that succeeded
   const std::string& last_error() const { return last_error_; }
@@ -269,6 +311,7 @@ class RegisterModel {
   Config config_;
   RegisterStatus status_;
   std::string last_error_;
+  uint32_t check_status_ = 0;
   // Bits 47:32 captured by the last read of each counter's LO word
   mutable std::vector<std::array<uint32_t, kStatCount>> captured_high_;
 };
@@ -741,12 +784,14 @@ struct UpdatePlan {
   size_t writes_done = 0;        // writes that take effect, all but a failing one
   bool filter = false;           // the filter word is written
   bool flip = false;             // the active bank flips
+  uint32_t check_status = 0;     // CHECK_STATUS of a switch refused by its checks
 };
 
 // Timing-dependent inputs of one command, given by the testbench
 struct UpdateContext {
   int drain_busy = 0;            // the tenant's drain at the switch: 0 idle, 1 busy, -1 either
   int failing_write = -1;        // index of the write that gets SLVERR
+  std::vector<bool> draining;    // other tenants' drains busy at the switch
 };
 
 // Update model: the tables as a sequence of commands leaves them. It owns the
@@ -772,8 +817,8 @@ class UpdateModel {
   // Entry of the route in its primary bucket or the linked overflow bucket:
   // bucket address and index, or nullopt
   std::optional<std::pair<uint64_t, unsigned>> locate(const Route& route, uint64_t primary) const;
-  // The configuration check of a switch of the tenant to its other bank
-  std::vector<std::string> switch_check(unsigned tenant) const;
+  // The checks of a switch of the tenant to its other bank
+  CheckOutcome switch_check(unsigned tenant, const std::vector<bool>& draining = {}) const;
   bool spare_allowed(unsigned tenant, uint64_t address) const;
   bool filter_word_allowed(unsigned tenant, unsigned family, unsigned bank, unsigned word) const;
 
@@ -789,6 +834,8 @@ class UpdateModel {
   const FilterArrays& filters() const { return filters_; }
   const TrieSet& tries() const { return tries_; }
   size_t routes() const { return routes_.size(); }
+  // CHECK_STATUS as the switches so far leave it, from zero
+  uint32_t check_status() const { return check_status_; }
   // Differences between a memory and the model's image, in the fields a
   // lookup or a later command can see
   std::vector<std::string> compare(const MemoryImage& other) const;
@@ -801,6 +848,7 @@ class UpdateModel {
   TrieSet tries_;
   std::map<RouteKey, uint32_t> routes_;
   std::map<uint64_t, unsigned> family_of_;
+  uint32_t check_status_ = 0;
 };
 
 // Lookups checked beside updates. A lookup overlaps an update when it is

@@ -47,7 +47,7 @@ namespace {
 
 enum class Kind {
   Unmapped,
-  Id, Ctrl, Status, ErrStatus, IrqMask, ErrTenant, UpdateWeight, DrainBusy, SharedInUse,
+  Id, Ctrl, Status, ErrStatus, IrqMask, ErrTenant, UpdateWeight, DrainBusy, SharedInUse, CheckStatus,
   MatrixLo, MatrixHi,
   TenantCtrl, Weight, Guarantee, SharedMax, WindowLo, WindowHi, WindowLog2, Charged, TenantStatus,
   Lengths, Region, TableLo, TableHi, TableLog2, SaltLo, SaltHi, Default, Budget,
@@ -78,6 +78,7 @@ Decoded decode(const BuildParams& p, uint16_t address) {
     case reg::kUpdateWeight: d.kind = Kind::UpdateWeight; return d;
     case reg::kDrainBusy: d.kind = Kind::DrainBusy; return d;
     case reg::kSharedInUse: d.kind = Kind::SharedInUse; return d;
+    case reg::kCheckStatus: d.kind = Kind::CheckStatus; return d;
     default: break;
   }
 
@@ -162,6 +163,7 @@ bool read_only(Kind kind) {
     case Kind::ErrTenant:
     case Kind::DrainBusy:
     case Kind::SharedInUse:
+    case Kind::CheckStatus:
     case Kind::Charged:
     case Kind::TenantStatus:
     case Kind::StatLo:
@@ -362,6 +364,7 @@ RegisterModel::RegisterModel(Build build) : config_(build) {
   const unsigned tenants = params(build).tenants;
   status_.bank_in_use.assign(tenants, {false, false});
   status_.drain_busy.assign(tenants, false);
+  status_.commanding.assign(tenants, false);
   status_.charged.assign(tenants, 0);
   status_.statistics.assign(tenants, {});
   captured_high_.assign(tenants, {});
@@ -425,8 +428,12 @@ ApbResponse RegisterModel::write(uint16_t address, uint32_t data, uint8_t strb) 
       if (tc.enable && bank != tc.active_bank) return refuse("ACTIVE_BANK change while enabled");
       if (!tc.enable && enable) {
         if (bank != tc.active_bank) return refuse("ACTIVE_BANK change in the enabling write");
-        const std::vector<std::string> failures = check_bank(config_, d.tenant, bank);
-        if (!failures.empty()) return refuse("ENABLE with failing checks: " + failures.front());
+        const CheckOutcome outcome =
+            enable_checks(config_, d.tenant, bank, status_.drain_busy, status_.commanding);
+        if (!outcome.passed()) {
+          check_status_ = outcome.status;
+          return refuse("ENABLE with failing checks: " + outcome.failures.front());
+        }
       }
       break;
     }
@@ -451,6 +458,9 @@ ApbResponse RegisterModel::write(uint16_t address, uint32_t data, uint8_t strb) 
       if (status_.bank_in_use[d.tenant][0] || status_.bank_in_use[d.tenant][1]) {
         return refuse("window write while a bank is in use");
       }
+      if (d.tenant < status_.commanding.size() && status_.commanding[d.tenant]) {
+        return refuse("window write while an update command is in flight");
+      }
       break;
 
     default:
@@ -463,6 +473,18 @@ ApbResponse RegisterModel::write(uint16_t address, uint32_t data, uint8_t strb) 
   store_field(config_, d, data);
   last_error_.clear();
   return {};
+}
+
+bool RegisterModel::epoch_switch(unsigned tenant) {
+  if (status_.drain_busy.at(tenant)) return false;
+  const CheckOutcome outcome = switch_checks(config_, tenant, status_.drain_busy);
+  if (!outcome.passed()) {
+    check_status_ = outcome.status;
+    return false;
+  }
+  config_.tenant[tenant].active_bank ^= 1;
+  status_.drain_busy[tenant] = true;
+  return true;
 }
 
 ApbResponse RegisterModel::read(uint16_t address) const {
@@ -486,6 +508,7 @@ ApbResponse RegisterModel::read(uint16_t address) const {
       for (unsigned t = 0; t < p.tenants; ++t) response.rdata |= (status_.drain_busy[t] ? 1u : 0u) << t;
       break;
     case Kind::SharedInUse: response.rdata = status_.shared_in_use & 0x3FF; break;
+    case Kind::CheckStatus: response.rdata = check_status_; break;
     case Kind::StatLo: {
       const uint64_t value = status_.statistics[d.tenant][d.index];
       captured_high_[d.tenant][d.index] = static_cast<uint32_t>(value >> 32) & 0xFFFF;

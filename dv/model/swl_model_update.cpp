@@ -244,25 +244,8 @@ std::optional<std::pair<uint64_t, unsigned>> UpdateModel::locate(const Route& ro
   return std::nullopt;
 }
 
-std::vector<std::string> UpdateModel::switch_check(unsigned tenant) const {
-  const TenantConfig& tc = config_.tenant.at(tenant);
-  const unsigned active = tc.active_bank & 1;
-  std::vector<std::string> failures = check_bank(config_, tenant, active ^ 1);
-  const unsigned slots = config_.p().banks;
-  for (unsigned f = 0; f < 2; ++f) {
-    const FamilyConfig& old_fc = tc.bank[active].family[f];
-    const FamilyConfig& new_fc = tc.bank[active ^ 1].family[f];
-    if (!has_slot(old_fc, slots) || !has_slot(new_fc, slots)) continue;
-    bool renumbered = false;
-    for (unsigned slot = 0; slot < slots; ++slot) renumbered |= old_fc.lengths[slot] != new_fc.lengths[slot];
-    const bool overlap = ranges_overlap(old_fc.region_base, uint64_t{1} << std::min(old_fc.region_log2, 40u),
-                                        new_fc.region_base, uint64_t{1} << std::min(new_fc.region_log2, 40u));
-    if (renumbered && overlap) {
-      failures.push_back(std::string(f == kFamilyV4 ? "IPv4" : "IPv6") +
-                         " lengths renumbered in a region that overlaps the active one");
-    }
-  }
-  return failures;
+CheckOutcome UpdateModel::switch_check(unsigned tenant, const std::vector<bool>& draining) const {
+  return switch_checks(config_, tenant, draining);
 }
 
 bool UpdateModel::spare_allowed(unsigned tenant, uint64_t address) const {
@@ -280,6 +263,7 @@ bool UpdateModel::spare_allowed(unsigned tenant, uint64_t address) const {
 bool UpdateModel::filter_word_allowed(unsigned tenant, unsigned family, unsigned bank,
                                       unsigned word) const {
   if (bank >= config_.p().banks) return false;
+  if (word_of_other_tenant(config_, tenant, word)) return false;
   for (const BankConfig& config_bank : config_.tenant.at(tenant).bank) {
     const FamilyConfig& fc = config_bank.family[family & 1];
     const uint64_t size = uint64_t{1} << std::min(fc.region_log2, 40u);
@@ -317,12 +301,18 @@ UpdatePlan UpdateModel::plan(const UpdateCommand& command, const UpdateContext& 
   const unsigned family = command.family & 1;
   if (op == UpdateOp::EpochSwitch) {
     if (context.drain_busy == 1) return refuse(UpdateStatus::DrainBusy, UpdateStep::Switch);
-    if (!switch_check(command.tenant).empty()) return refuse(UpdateStatus::Config, UpdateStep::Switch);
+    const CheckOutcome outcome = switch_check(command.tenant, context.draining);
+    if (!outcome.passed()) {
+      refuse(UpdateStatus::Config, UpdateStep::Switch);
+      plan.check_status = outcome.status;
+      return plan;
+    }
     plan.flip = true;
     return plan;
   }
   const bool route_command = op == UpdateOp::Add || op == UpdateOp::Delete;
   if (route_command) {
+    if (!tc.enable) return refuse(UpdateStatus::Window, UpdateStep::Check);
     if (command.length > (family == kFamilyV4 ? 32u : 128u)) {
       return refuse(UpdateStatus::Config, UpdateStep::Check);
     }
@@ -479,6 +469,7 @@ void UpdateModel::apply(const UpdateCommand& command, const UpdatePlan& plan) {
     filters_.set_word(command.filter_bank, command.filter_word, command.filter_data);
   }
   if (plan.flip) config_.tenant[command.tenant].active_bank ^= 1;
+  if (plan.status == UpdateStatus::Config && plan.check_status) check_status_ = plan.check_status;
 
   // Route state follows the valid entries
   const UpdateOp op = static_cast<UpdateOp>(command.op);
