@@ -44,9 +44,23 @@ void ApbDriver::sample(const Pins& pins) {
   }
 
   const char* kind = current_.write ? "write" : "read";
-  if (current_.exact_wait) {
+  if (enabling(current_)) {
+    // An enabling write compares the tenant with every other one and may
+    // take up to T + 3 access cycles
+    longest_enable_wait = std::max(longest_enable_wait, access_cycles_);
+    if (current_.exact_wait) {
+      checks.check(access_cycles_ >= 2 && access_cycles_ <= tenants_ + 3,
+                   "APB write 0x%04x setting ENABLE: PREADY in access cycle %u, expected 2 to %u", current_.address,
+                   access_cycles_, tenants_ + 3);
+    }
+  } else if (current_.exact_wait) {
     checks.check(access_cycles_ == 2, "APB %s 0x%04x: PREADY in access cycle %u, expected 2", kind,
                  current_.address, access_cycles_);
+  }
+  if (current_.write && !pins.pslverr && current_.address >= swl::reg::kTenantBase &&
+      current_.address < swl::reg::kTenantBase + swl::reg::kTenantStride * tenants_ &&
+      (current_.address - swl::reg::kTenantBase) % swl::reg::kTenantStride == swl::reg::kTenantCtrl) {
+    enabled_[(current_.address - swl::reg::kTenantBase) / swl::reg::kTenantStride] = current_.data & 1;
   }
   if (current_.expect_error) {
     checks.check(pins.pslverr == *current_.expect_error,
@@ -67,6 +81,14 @@ void ApbDriver::sample(const Pins& pins) {
 void ApbDriver::reset() {
   queue_.clear();
   phase_ = Phase::Idle;
+  enabled_.assign(tenants_, false);
+}
+
+bool ApbDriver::enabling(const ApbOp& op) const {
+  if (!op.write || !(op.data & 1) || op.address < swl::reg::kTenantBase) return false;
+  const unsigned offset = op.address - swl::reg::kTenantBase;
+  const unsigned tenant = offset / swl::reg::kTenantStride;
+  return tenant < tenants_ && offset % swl::reg::kTenantStride == swl::reg::kTenantCtrl && !enabled_[tenant];
 }
 
 // Lookup requests

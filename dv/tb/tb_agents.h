@@ -33,7 +33,7 @@ struct ApbOp {
 
 class ApbDriver : public Agent {
  public:
-  explicit ApbDriver(Env& env) : env_(env) {}
+  ApbDriver(Env& env, unsigned tenants) : env_(env), tenants_(tenants), enabled_(tenants, false) {}
   void drive(Pins& pins) override;
   void sample(const Pins& pins) override;
   void reset() override;
@@ -41,10 +41,15 @@ class ApbDriver : public Agent {
   void push(const ApbOp& op) { queue_.push_back(op); }
   bool idle() const { return queue_.empty() && phase_ == Phase::Idle; }
   uint64_t completed() const { return completed_; }
+  // Longest PREADY wait of a TENANT_CTRL write that set ENABLE from 0
+  unsigned longest_enable_wait = 0;
 
  private:
   enum class Phase { Idle, Setup, Access };
+  bool enabling(const ApbOp& op) const;
   Env& env_;
+  unsigned tenants_;
+  std::vector<bool> enabled_;   // ENABLE of each tenant as the accepted writes left it
   std::deque<ApbOp> queue_;
   ApbOp current_;
   Phase phase_ = Phase::Idle;

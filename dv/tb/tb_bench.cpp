@@ -11,7 +11,7 @@ Bench::Bench(Dut& dut, Checks& checks_in, swl::Build build_in, uint64_t seed)
       credits(env, params.tenants),
       results(env, credits, params.tenants),
       lookups(env, params.tenants),
-      apb(env),
+      apb(env, params.tenants),
       memory(env, params),
       ports(env),
       config(build_in),
