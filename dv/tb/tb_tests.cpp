@@ -1837,7 +1837,7 @@ void test_registers(Bench& b) {
     std::vector<uint16_t> addresses = {swl::reg::kId, swl::reg::kCtrl, swl::reg::kStatus,
                                        swl::reg::kErrStatus, swl::reg::kIrqMask, swl::reg::kErrTenant,
                                        swl::reg::kUpdateWeight, swl::reg::kDrainBusy,
-                                       swl::reg::kSharedInUse};
+                                       swl::reg::kSharedInUse, swl::reg::kCheckStatus};
     for (unsigned row = 0; row < swl::kMatrixRows; row += 17) {
       addresses.push_back(swl::reg::matrix_lo(row));
       addresses.push_back(swl::reg::matrix_hi(row));
@@ -1869,7 +1869,7 @@ void test_registers(Bench& b) {
   read_all("reset value");
 
   // Addresses the map does not list
-  std::vector<uint16_t> unlisted = {0x0002, 0x0024, 0x0028, 0x03FC, 0x0848, 0x0FFC,
+  std::vector<uint16_t> unlisted = {0x0002, 0x0026, 0x0028, 0x03FC, 0x0848, 0x0FFC,
                                     swl::reg::tenant(0, 0x24), swl::reg::tenant(0, 0x3C),
                                     swl::reg::family(0, 0, 0, 0x3C), swl::reg::family(0, 1, 1, 0x7C),
                                     static_cast<uint16_t>(swl::reg::budget(0, 0) + 4),
@@ -1893,7 +1893,7 @@ void test_registers(Bench& b) {
 
   // Writes to read-only registers
   const uint16_t read_only[] = {swl::reg::kId, swl::reg::kStatus, swl::reg::kErrTenant,
-                                swl::reg::kDrainBusy, swl::reg::kSharedInUse,
+                                swl::reg::kDrainBusy, swl::reg::kSharedInUse, swl::reg::kCheckStatus,
                                 swl::reg::tenant(0, swl::reg::kCharged),
                                 swl::reg::tenant(p.tenants - 1, swl::reg::kTenantStatus),
                                 swl::reg::stat(0, swl::reg::kStatLookups),
@@ -2082,6 +2082,227 @@ void test_registers(Bench& b) {
   b.write(swl::reg::matrix_lo(7), static_cast<uint32_t>(b.config.matrix[7]), false, "matrix restored");
   b.write(swl::reg::budget(busy, busy_bank), b.config.tenant[busy].bank[busy_bank].budget, false,
           "budget restored");
+}
+
+// Regions of half the usual size with a gap after each, windows with a gap
+// after each, and tenant 2 on bank 1, so every region and window has free
+// neighbours on both sides
+swl::Config isolation_config(Bench& b, uint64_t seed) {
+  swl::Config config = swl::random_config(b.build, seed, default_options());
+  const unsigned log2 = config.tenant[0].bank[0].family[0].region_log2 - 1;
+  for (unsigned t = 0; t < b.tenants(); t++) {
+    swl::TenantConfig& tc = config.tenant[t];
+    tc.window_base = static_cast<uint64_t>(2 * t + 1) << 32;
+    for (unsigned bank = 0; bank < 2; bank++) {
+      for (unsigned f = 0; f < 2; f++) {
+        swl::FamilyConfig& fc = tc.bank[bank].family[f];
+        fc.region_log2 = log2;
+        fc.region_base = (4 * t + 2 * f) << log2;
+        fc.table_base = tc.window_base + (static_cast<uint64_t>(f) << (fc.table_log2 + 6));
+      }
+    }
+  }
+  config.tenant[2].active_bank = 1;
+  return config;
+}
+
+// Enabling writes of tenant 1 against the regions and windows of the other
+// tenants and against its own tables, each refused case read back from
+// CHECK_STATUS and each made disjoint and accepted
+void test_isolation_enable(Bench& b) {
+  std::mt19937_64 rng(b.env.rng()());
+  b.reset();
+  b.use_config(swl::Config(b.build));
+  swl::RegisterModel model(b.build);
+  unsigned refusals = 0;
+  unsigned acceptances = 0;
+
+  auto access = [&](bool write, uint16_t address, uint32_t data, const std::string& what) {
+    if (write) {
+      swl::ApbResponse want = model.write(address, data);
+      std::string reason = want.slverr ? " (" + model.last_error() + ")" : "";
+      b.write(address, data, want.slverr, what + reason);
+    } else {
+      swl::ApbResponse want = model.read(address);
+      b.read(address, want.slverr ? 0u : want.rdata, want.slverr, what);
+    }
+  };
+  auto check_status = [&](const std::string& what) {
+    const uint32_t want = model.check_status();
+    const uint32_t got = b.read(swl::reg::kCheckStatus, {}, false, "CHECK_STATUS");
+    b.checks.check(got == want, "CHECK_STATUS after %s: %s, expected %s", what.c_str(),
+                   swl::check_status_string(got).c_str(), swl::check_status_string(want).c_str());
+  };
+
+  // Enable the tenant with its bank; the model must agree with the intent
+  auto try_enable = [&](unsigned tenant, bool accept, const std::string& what) {
+    const unsigned bank = model.config().tenant[tenant].active_bank;
+    const uint16_t ctrl = swl::reg::tenant(tenant, swl::reg::kTenantCtrl);
+    access(true, ctrl, 1 | (bank << 1), "ENABLE, " + what);
+    const bool enabled = model.config().tenant[tenant].enable;
+    b.checks.check(enabled == accept, "model %s ENABLE of tenant %u with %s", enabled ? "accepts" : "refuses",
+                   tenant, what.c_str());
+    if (enabled) {
+      acceptances++;
+      access(true, ctrl, bank << 1, "disable again");
+    } else {
+      refusals++;
+      check_status(what);
+    }
+  };
+  auto field = [&](uint16_t address) {
+    uint32_t value = 0;
+    swl::config_register(model.config(), address, value);
+    return value;
+  };
+
+  swl::Config config = isolation_config(b, rng());
+  for (const swl::ApbWrite& write : swl::program_writes(config)) access(true, write.address, write.data, "programming");
+  check_status("programming");
+
+  const unsigned t = 1;
+  std::vector<unsigned> others = {0, 2};
+  access(true, swl::reg::tenant(t, swl::reg::kTenantCtrl), 0, "disable tenant 1");
+
+  // Filter regions: a single word on the first or the last word of another
+  // tenant's claimed region, either family against either family, in both
+  // banks of tenant 1; the free words just outside are accepted
+  for (unsigned bank = 0; bank < 2; bank++) {
+    access(true, swl::reg::tenant(t, swl::reg::kTenantCtrl), bank << 1, "ACTIVE_BANK");
+    for (unsigned f = 0; f < 2; f++) {
+      const uint16_t address = swl::reg::family(t, bank, f, swl::reg::kRegion);
+      const uint32_t own = field(address);
+      for (unsigned u : others) {
+        const swl::TenantConfig& uc = model.config().tenant[u];
+        for (unsigned g = 0; g < 2; g++) {
+          const swl::FamilyConfig& fc = uc.bank[uc.active_bank].family[g];
+          const uint32_t first = fc.region_base;
+          const uint32_t last = first + (1u << fc.region_log2) - 1;
+          char what[120];
+          auto place = [&](uint32_t word, bool accept, const char* where) {
+            std::snprintf(what, sizeof what, "bank %u %s region on %s of tenant %u's %s region", bank,
+                          f ? "IPv6" : "IPv4", where, u, g ? "IPv6" : "IPv4");
+            access(true, address, word, what);
+            try_enable(t, accept, what);
+          };
+          place(first, false, "the first word");
+          place(last, false, "the last word");
+          place(last + 1, true, "the word after the last");
+          if (first > 0) place(first - 1, true, "the word before the first");
+        }
+      }
+
+      // A region over tenant 0's regions and its own
+      access(true, address, (config.tenant[0].bank[0].family[0].region_log2 + 3) << 16, "region from word 0");
+      try_enable(t, false, "a region over tenant 0's regions and its own");
+      access(true, address, own, "region restored");
+    }
+  }
+  access(true, swl::reg::tenant(t, swl::reg::kTenantCtrl), 0, "ACTIVE_BANK 0");
+
+  // Tables of the two families of one bank: first and last bucket, then apart
+  for (unsigned bank = 0; bank < 2; bank++) {
+    access(true, swl::reg::tenant(t, swl::reg::kTenantCtrl), bank << 1, "ACTIVE_BANK");
+    const swl::FamilyConfig& v4 = model.config().tenant[t].bank[bank].family[0];
+    const uint64_t v4_end = v4.table_base + (uint64_t{64} << v4.table_log2);
+    const uint16_t v6_lo = swl::reg::family(t, bank, 1, swl::reg::kTableLo);
+    const uint16_t v6_log2 = swl::reg::family(t, bank, 1, swl::reg::kTableLog2);
+    const uint32_t old_lo = field(v6_lo);
+    const uint32_t old_log2 = field(v6_log2);
+    access(true, v6_log2, 0, "one-bucket IPv6 table");
+    const std::pair<uint64_t, bool> places[] = {{v4.table_base, false}, {v4_end - 64, false}, {v4_end, true}};
+    for (const auto& [base, accept] : places) {
+      access(true, v6_lo, static_cast<uint32_t>(base), "IPv6 table base");
+      try_enable(t, accept, "the IPv6 table " + std::to_string(base - v4.table_base) +
+                                " bytes past the IPv4 table base, bank " + std::to_string(bank));
+    }
+
+    // Regions of the two families: the IPv6 region on the IPv4 region's last
+    // word, then on the free word after it
+    const uint16_t v6_region = swl::reg::family(t, bank, 1, swl::reg::kRegion);
+    const uint32_t old_region = field(v6_region);
+    const uint32_t v4_last = v4.region_base + (1u << v4.region_log2) - 1;
+    access(true, v6_region, v4_last, "IPv6 region on the last IPv4 word");
+    try_enable(t, false, "the IPv6 region on the last IPv4 word");
+    access(true, v6_region, v4_last + 1, "IPv6 region after the IPv4 region");
+    try_enable(t, true, "the IPv6 region after the IPv4 region");
+
+    // Several failures at once: a table overlap and another tenant's region
+    access(true, v6_lo, static_cast<uint32_t>(v4.table_base), "IPv6 table on the IPv4 table");
+    access(true, v6_region, config.tenant[0].bank[0].family[1].region_base, "IPv6 region on tenant 0's");
+    try_enable(t, false, "a table overlap and tenant 0's region");
+    access(true, v6_region, old_region, "region restored");
+    access(true, v6_lo, old_lo, "table restored");
+    access(true, v6_log2, old_log2, "table restored");
+  }
+  access(true, swl::reg::tenant(t, swl::reg::kTenantCtrl), 0, "ACTIVE_BANK 0");
+
+  // Memory windows: tenant 1 keeps only a one-bucket IPv4 table, so its
+  // window can be one bucket on the first or the last bucket of another
+  // tenant's window, or on the free bucket next to it
+  {
+    const uint16_t v6_lengths = swl::reg::family(t, 0, 1, swl::reg::kLengths);
+    std::vector<uint32_t> old_lengths;
+    for (unsigned w = 0; w < b.params.banks / 4; w++) {
+      old_lengths.push_back(field(static_cast<uint16_t>(v6_lengths + 4 * w)));
+      access(true, static_cast<uint16_t>(v6_lengths + 4 * w), 0xFFFFFFFF, "no IPv6 slot");
+    }
+    const uint16_t window[] = {swl::reg::tenant(t, swl::reg::kWindowLo), swl::reg::tenant(t, swl::reg::kWindowHi),
+                               swl::reg::tenant(t, swl::reg::kWindowLog2)};
+    const uint16_t table[] = {swl::reg::family(t, 0, 0, swl::reg::kTableLo),
+                              swl::reg::family(t, 0, 0, swl::reg::kTableHi),
+                              swl::reg::family(t, 0, 0, swl::reg::kTableLog2)};
+    uint32_t old_window[3];
+    uint32_t old_table[3];
+    for (unsigned i = 0; i < 3; i++) {
+      old_window[i] = field(window[i]);
+      old_table[i] = field(table[i]);
+    }
+    auto place = [&](uint64_t base, bool accept, const std::string& what) {
+      access(true, window[0], static_cast<uint32_t>(base), "WINDOW_LO");
+      access(true, window[1], static_cast<uint32_t>(base >> 32), "WINDOW_HI");
+      access(true, window[2], 6, "WINDOW_LOG2");
+      access(true, table[0], static_cast<uint32_t>(base), "TABLE_LO");
+      access(true, table[1], static_cast<uint32_t>(base >> 32), "TABLE_HI");
+      access(true, table[2], 0, "TABLE_LOG2");
+      try_enable(t, accept, what);
+    };
+    const unsigned last_tenant = b.tenants() - 1;
+    for (unsigned u : {0u, 2u, last_tenant}) {
+      const swl::TenantConfig& uc = model.config().tenant[u];
+      const uint64_t first = uc.window_base;
+      const uint64_t end = first + (uint64_t{1} << uc.window_log2);
+      const std::string name = "tenant " + std::to_string(u) + "'s window";
+      place(first, false, "a window on the first bucket of " + name);
+      place(end - 64, false, "a window on the last bucket of " + name);
+      place(first - 64, true, "a window on the bucket before " + name);
+      place(end, true, "a window on the bucket after " + name);
+    }
+
+    // A disabled tenant holds no window, and enabling it is then refused
+    // against tenant 1
+    access(true, swl::reg::tenant(last_tenant, swl::reg::kTenantCtrl), 0, "disable the last tenant");
+    const uint64_t shared = model.config().tenant[last_tenant].window_base;
+    place(shared, true, "a window on the first bucket of a disabled tenant's window");
+    access(true, swl::reg::tenant(t, swl::reg::kTenantCtrl), 1, "tenant 1 enabled on it");
+    try_enable(last_tenant, false, "its window held by tenant 1");
+    access(true, swl::reg::tenant(t, swl::reg::kTenantCtrl), 0, "disable tenant 1");
+    try_enable(last_tenant, true, "tenant 1 disabled again");
+    access(true, swl::reg::tenant(last_tenant, swl::reg::kTenantCtrl), 1, "last tenant enabled");
+
+    for (unsigned i = 0; i < 3; i++) {
+      access(true, window[i], old_window[i], "window restored");
+      access(true, table[i], old_table[i], "table restored");
+    }
+    for (unsigned w = 0; w < old_lengths.size(); w++) {
+      access(true, static_cast<uint16_t>(v6_lengths + 4 * w), old_lengths[w], "lengths restored");
+    }
+  }
+  try_enable(t, true, "its own configuration");
+  access(true, swl::reg::tenant(t, swl::reg::kTenantCtrl), 1, "tenant 1 enabled");
+  check_status("the last refusal");
+  b.checks.note("%u enabling writes refused and %u accepted, PREADY of an enabling write at most in access cycle %u",
+                refusals, acceptances, b.apb.longest_enable_wait);
 }
 
 // Performance measurements
@@ -2787,6 +3008,7 @@ const std::vector<TestCase> kTests = {
     {"reset_mid_traffic", test_reset_mid_traffic},
     {"random_init", test_random_init, true},
     {"registers", test_registers},
+    {"isolation_enable", test_isolation_enable},
     {"statistics", test_statistics, true},
     {"quota_changes", test_quota_changes},
     {"perf_throughput", test_perf_throughput},
