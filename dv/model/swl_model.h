@@ -944,6 +944,8 @@ class UpdateSoftware {
   // Takes back the filter count of a command that failed
   void undo(const UpdateCommand& command);
   std::optional<uint64_t> allocate_spare(unsigned tenant);
+  // Filter word as the counts of every command built so far leave it
+  uint64_t word(unsigned slot, unsigned index) const;
   // FILTER_WRITE of every word of the family's region in the bank that the
   // counts set, to fill a fresh region before a switch
   std::vector<UpdateCommand> fill_region(unsigned tenant, unsigned family, unsigned bank);

@@ -930,6 +930,11 @@ std::vector<UpdateCommand> UpdateSoftware::fill_region(unsigned tenant, unsigned
   return commands;
 }
 
+uint64_t UpdateSoftware::word(unsigned slot, unsigned index) const {
+  auto it = words_.find({slot, index});
+  return it == words_.end() ? model_.filters().word(slot, index) : it->second;
+}
+
 std::optional<uint64_t> UpdateSoftware::allocate_spare(unsigned tenant) {
   const Config& config = model_.config();
   const TenantConfig& tc = config.tenant.at(tenant);

@@ -3036,6 +3036,9 @@ const std::vector<TestCase> kTests = {
     {"update_errors", test_update_errors},
     {"update_write_errors", test_update_write_errors},
     {"update_rsp_backpressure", test_update_rsp_backpressure},
+    {"isolation_switch", test_isolation_switch},
+    {"isolation_filter_words", test_isolation_filter_words},
+    {"isolation_neighbours", test_isolation_neighbours},
     {"perf_update", test_perf_update},
 };
 

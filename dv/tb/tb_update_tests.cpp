@@ -2090,3 +2090,387 @@ void test_update_delete_other_tenant(Bench& b) {
   b.memory.on_beat = nullptr;
   u.finish();
 }
+
+namespace {
+
+// Regions of half the usual size, each followed by a free gap of its size
+swl::Config spaced_config(Bench& b, std::mt19937_64& rng) {
+  swl::Config config = swl::random_config(b.build, rng(), update_options(b, 4));
+  const unsigned log2 = config.tenant[0].bank[0].family[0].region_log2 - 1;
+  for (unsigned t = 0; t < b.tenants(); t++) {
+    for (unsigned bank = 0; bank < 2; bank++) {
+      for (unsigned f = 0; f < 2; f++) {
+        swl::FamilyConfig& fc = config.tenant[t].bank[bank].family[f];
+        fc.region_log2 = log2;
+        fc.region_base = (4 * t + 2 * f) << log2;
+      }
+    }
+  }
+  return config;
+}
+
+void set_region(Bench& b, unsigned tenant, unsigned bank, unsigned family, uint32_t base, uint32_t log2,
+                const std::string& what) {
+  swl::FamilyConfig& fc = b.config.tenant[tenant].bank[bank].family[family];
+  fc.region_base = base;
+  fc.region_log2 = log2;
+  b.write(swl::reg::family(tenant, bank, family, swl::reg::kRegion), base | (log2 << 16), false, what);
+}
+
+void set_enable(Bench& b, unsigned tenant, bool enable, const std::string& what) {
+  b.config.tenant[tenant].enable = enable;
+  b.write(swl::reg::tenant(tenant, swl::reg::kTenantCtrl), (enable ? 1u : 0u) | (b.config.tenant[tenant].active_bank << 1),
+          false, what);
+}
+
+// CHECK_STATUS read back against the model's record of refused switches
+void expect_check_status(Updates& u, uint32_t want, const std::string& what) {
+  Bench& b = u.b;
+  b.checks.check(u.model->check_status() == want, "model CHECK_STATUS after %s: %s, expected %s", what.c_str(),
+                 swl::check_status_string(u.model->check_status()).c_str(), swl::check_status_string(want).c_str());
+  const uint32_t got = b.read(swl::reg::kCheckStatus, {}, false, "CHECK_STATUS");
+  b.checks.check(got == want, "CHECK_STATUS after %s: %s, expected %s", what.c_str(),
+                 swl::check_status_string(got).c_str(), swl::check_status_string(want).c_str());
+}
+
+bool wait_drain(Updates& u, unsigned tenant) {
+  for (unsigned i = 0; i < 4000; i++) {
+    if (!((u.b.read(swl::reg::kDrainBusy) >> tenant) & 1)) return true;
+    u.b.env.run(16);
+  }
+  u.b.checks.fail("drain of tenant %u never ended", tenant);
+  return false;
+}
+
+// Lookups near the live routes of the listed tenants
+void lookups_of(Updates& u, const std::vector<Route>& live, const std::vector<unsigned>& tenants, unsigned count) {
+  std::vector<Route> routes;
+  for (const Route& route : live) {
+    if (std::find(tenants.begin(), tenants.end(), route.tenant) != tenants.end()) routes.push_back(route);
+  }
+  for (unsigned i = 0; i < count && !routes.empty(); i++) {
+    const Route& route = routes[u.rng() % routes.size()];
+    const Key key = u.rng() % 4 ? swl::random_key_under(route, u.rng) : swl::random_key(route.family, u.rng);
+    u.b.send(u.request(route.tenant, route.family, key));
+  }
+}
+
+}  // namespace
+
+// Epoch switches of tenant 1 refused by the isolation checks: a shadow
+// region on the first or last word of the active region of the other
+// family, or of a region that another tenant claims through its active bank
+// or through the old bank of its drain. Each refusal is read back from
+// CHECK_STATUS, and each case made disjoint is accepted. Then window writes
+// while a command of the tenant is in flight, and ADD and DELETE of a
+// disabled tenant.
+void test_isolation_switch(Bench& b) {
+  Updates u(b);
+  u.start(spaced_config(b, u.rng));
+  add_initial_routes(b, 8, u.rng);
+  u.starved[0] = true;
+  u.take_tables();
+  stress_memory(b);
+  std::vector<Route> live = b.tables->routes();
+  const unsigned t = 1;
+  const unsigned log2 = b.config.tenant[0].bank[0].family[0].region_log2;
+  const uint32_t size = 1u << log2;
+  auto unit = [&](unsigned index) { return index << log2; };
+  const std::vector<unsigned> bystanders = {2};
+  unsigned refused = 0;
+  unsigned accepted = 0;
+
+  auto try_switch = [&](bool accept, uint32_t bits, unsigned other, const std::string& what,
+                        const UpdateContext& context = {}) {
+    lookups_of(u, live, bystanders, 40);
+    auto response = u.run(u.software->epoch_switch(t), context);
+    if (!response) return;
+    if (accept) {
+      accepted++;
+      u.expect(*response, UpdateStatus::Ok, UpdateStep::None, what.c_str());
+      wait_drain(u, t);
+    } else {
+      refused++;
+      u.expect(*response, UpdateStatus::Config, UpdateStep::Switch, what.c_str());
+      expect_check_status(u, bits | swl::kCheckSwitch | (t << 16) | (other << 24), what);
+    }
+  };
+
+  // The shadow IPv6 region moves to the gap after the IPv4 region, so that
+  // a one-word IPv4 region can sit on the active IPv6 region alone
+  const unsigned shadow = 1;
+  set_region(b, t, shadow, 1, unit(4 * t + 1), log2, "shadow IPv6 region in the gap");
+  const uint32_t v6_first = unit(4 * t + 2);
+  const uint32_t v6_last = v6_first + size - 1;
+  set_region(b, t, shadow, 0, v6_first, 0, "shadow IPv4 word on the first active IPv6 word");
+  try_switch(false, swl::kCheckCrossFamily, 0, "shadow IPv4 word on the first active IPv6 word");
+  set_region(b, t, shadow, 0, v6_last, 0, "shadow IPv4 word on the last active IPv6 word");
+  try_switch(false, swl::kCheckCrossFamily, 0, "shadow IPv4 word on the last active IPv6 word");
+  set_region(b, t, shadow, 0, v6_last + 1, 0, "shadow IPv4 word after the active IPv6 region");
+  try_switch(true, 0, 0, "shadow IPv4 word after the active IPv6 region");
+  try_switch(true, 0, 0, "switch back to bank 0");
+
+  // The other way round
+  const uint32_t v4_last = unit(4 * t) + size - 1;
+  set_region(b, t, shadow, 1, v4_last, 0, "shadow IPv6 word on the last active IPv4 word");
+  try_switch(false, swl::kCheckCrossFamily, 0, "shadow IPv6 word on the last active IPv4 word");
+  set_region(b, t, shadow, 1, unit(4 * t), 0, "shadow IPv6 word on the first active IPv4 word");
+  try_switch(false, swl::kCheckCrossFamily, 0, "shadow IPv6 word on the first active IPv4 word");
+  set_region(b, t, shadow, 1, unit(4 * t + 1), log2, "shadow IPv6 region back in the gap");
+  try_switch(true, 0, 0, "shadow IPv6 region in the gap after the active IPv4 region");
+  try_switch(true, 0, 0, "switch back to bank 0");
+
+  // Regions claimed by other tenants' active banks
+  for (unsigned other : {0u, 2u}) {
+    for (unsigned f = 0; f < 2; f++) {
+      const swl::FamilyConfig& fc = b.config.tenant[other].bank[b.config.tenant[other].active_bank].family[f];
+      const std::string name = "tenant " + std::to_string(other) + "'s " + (f ? "IPv6" : "IPv4") + " region";
+      set_region(b, t, shadow, 0, fc.region_base, 0, "shadow IPv4 word on the first word of " + name);
+      try_switch(false, swl::kCheckTenantRegion, other, "shadow IPv4 word on the first word of " + name);
+      set_region(b, t, shadow, 0, fc.region_base + size - 1, 0, "shadow IPv4 word on the last word of " + name);
+      try_switch(false, swl::kCheckTenantRegion, other, "shadow IPv4 word on the last word of " + name);
+    }
+  }
+  set_region(b, t, shadow, 0, unit(4 * 2 + 3) - 1, 0, "shadow IPv4 word on tenant 2's last IPv6 word");
+  set_region(b, t, shadow, 1, 0, 0, "shadow IPv6 word on tenant 0's first IPv4 word");
+  try_switch(false, swl::kCheckTenantRegion, 0, "regions of tenants 0 and 2, the lower named");
+  set_region(b, t, shadow, 1, unit(4 * t + 1), log2, "shadow IPv6 region back in the gap");
+
+  // A disabled tenant claims nothing
+  const unsigned last = b.tenants() - 1;
+  u.drain();
+  set_enable(b, last, false, "disable the last tenant");
+  set_region(b, t, shadow, 0, b.config.tenant[last].bank[0].family[0].region_base, 0,
+             "shadow IPv4 word on the disabled tenant's region");
+  try_switch(true, 0, 0, "shadow IPv4 word on a disabled tenant's region");
+  try_switch(true, 0, 0, "switch back to bank 0");
+  set_enable(b, last, true, "last tenant enabled again");
+
+  // The old bank of a busy drain stays claimed: tenant 0 switches to regions
+  // in its gaps with results held, and tenant 1's word on tenant 0's old
+  // region is refused until that drain ends
+  set_region(b, 0, 1, 0, unit(1), log2, "tenant 0's shadow IPv4 region in its gap");
+  set_region(b, 0, 1, 1, unit(3), log2, "tenant 0's shadow IPv6 region in its gap");
+  lookups_of(u, live, {0}, 30);
+  b.env.wait_until([&] { return b.lookups.idle(); }, 100000, "held lookups of tenant 0");
+  b.env.run(1000);
+  auto response = u.run(u.software->epoch_switch(0));
+  if (response) u.expect(*response, UpdateStatus::Ok, UpdateStep::None, "tenant 0 switches with results held");
+  b.read(swl::reg::kDrainBusy, 1u, false, "tenant 0 draining");
+  set_region(b, t, shadow, 0, 0, 0, "shadow IPv4 word on tenant 0's old IPv4 region");
+  UpdateContext draining;
+  draining.draining.assign(b.tenants(), false);
+  draining.draining[0] = true;
+  try_switch(false, swl::kCheckTenantRegion, 0, "shadow IPv4 word on the old region of tenant 0's drain", draining);
+  u.starved[0] = false;
+  wait_drain(u, 0);
+  try_switch(true, 0, 0, "shadow IPv4 word on tenant 0's old region after its drain");
+  try_switch(true, 0, 0, "switch back to bank 0");
+
+  // Window writes while a command of the tenant is in flight
+  u.drain();
+  u.writes.hold_bvalid = true;
+  Route route = swl::random_route(b.config, t, 0, u.rng);
+  u.send(u.add(route));
+  b.env.wait_until([&] { return u.writes.outstanding() > 0; }, 20000, "the ADD's first write");
+  b.write(swl::reg::tenant(t, swl::reg::kTenantCtrl), 0, false, "disable tenant 1 with its ADD in flight");
+  const uint32_t window_lo = static_cast<uint32_t>(b.config.tenant[t].window_base);
+  b.write(swl::reg::tenant(t, swl::reg::kWindowLo), window_lo, true, "WINDOW_LO with a command in flight");
+  b.write(swl::reg::tenant(t, swl::reg::kWindowLog2), b.config.tenant[t].window_log2, true,
+          "WINDOW_LOG2 with a command in flight");
+  u.writes.hold_bvalid = false;
+  u.wait_responses();
+  b.config.tenant[t].enable = false;
+  b.env.run(16);
+  b.write(swl::reg::tenant(t, swl::reg::kWindowLo), window_lo, false, "WINDOW_LO once the command responded");
+
+  // ADD and DELETE of a disabled tenant, ahead of the length check
+  response = u.run(u.add(swl::random_route(b.config, t, 1, u.rng)));
+  if (response) u.expect(*response, UpdateStatus::Window, UpdateStep::Check, "ADD of a disabled tenant");
+  response = u.run(u.remove(route));
+  if (response) u.expect(*response, UpdateStatus::Window, UpdateStep::Check, "DELETE of a disabled tenant");
+  UpdateCommand long_add = u.add(swl::random_route(b.config, t, 0, u.rng));
+  long_add.length = 40;
+  response = u.run(long_add);
+  if (response) u.expect(*response, UpdateStatus::Window, UpdateStep::Check, "ADD of a disabled tenant, length 40");
+  const swl::FamilyConfig& own = b.config.tenant[t].bank[0].family[0];
+  response = u.run(u.software->filter_write(t, 0, 0, own.region_base, u.software->word(0, own.region_base)));
+  if (response) u.expect(*response, UpdateStatus::Ok, UpdateStep::None, "FILTER_WRITE of a disabled tenant");
+  set_enable(b, t, true, "tenant 1 enabled again");
+  response = u.run(u.remove(route));
+  if (response) u.expect(*response, UpdateStatus::Ok, UpdateStep::None, "DELETE once enabled");
+
+  lookups_of(u, live, {0, 1, 2}, 200);
+  u.finish();
+  b.checks.note("%u switches refused and %u accepted", refused, accepted);
+}
+
+// Tenant 1's shadow bank is given an IPv4 region on tenant 0's active IPv4
+// region, which the bank writes do not check. From then on a filter word
+// there is refused for both tenants, since each lies in a counting region of
+// the other. Tenant 0 and then tenant 1 write the same word under tenant 0's
+// lookups: tenant 0 must keep its route, and tenant 1's switch to that bank
+// must be refused, naming tenant 0.
+void test_isolation_filter_words(Bench& b) {
+  Updates u(b);
+  u.start(swl::random_config(b.build, u.rng(), update_options(b, 4)));
+  add_initial_routes(b, 12, u.rng);
+  u.take_tables();
+  stress_memory(b);
+  b.lookups.gap = 0.3;
+  std::vector<Route> live = b.tables->routes();
+  std::vector<Route> routes;
+  for (const Route& route : live) {
+    if (route.tenant == 0 && route.family == swl::kFamilyV4) routes.push_back(route);
+  }
+  if (routes.empty()) {
+    b.checks.fail("tenant 0 has no IPv4 route");
+    return;
+  }
+  const Route target = routes[0];
+  unsigned slot = 0;
+  unsigned word = 0;
+  uint64_t mask = 0;
+  u.software->filter_position(target, 0, slot, word, mask);
+
+  // Tenant 0's lookups of the route beside the commands
+  auto keys = [&](unsigned count) {
+    for (unsigned i = 0; i < count; i++) b.send(u.request(0, 0, swl::random_key_under(target, u.rng)));
+  };
+  keys(200);
+  auto response = u.run(u.software->filter_write(0, 0, slot, word, u.software->word(slot, word)));
+  if (response) u.expect(*response, UpdateStatus::Ok, UpdateStep::None, "tenant 0's word before the overlap");
+
+  const swl::FamilyConfig& region = b.config.tenant[0].bank[0].family[0];
+  set_region(b, 1, 1, 0, region.region_base, region.region_log2, "tenant 1's shadow IPv4 region on tenant 0's");
+  keys(300);
+  const size_t first = u.sent.size();
+  u.send(u.software->filter_write(0, 0, slot, word, u.software->word(slot, word)));
+  u.send(u.software->filter_write(1, 0, slot, word, 0));
+  u.send(u.software->filter_write(1, 1, slot, word, 0));
+  UpdateCommand add = u.add(swl::random_route(b.config, 1, 0, u.rng));
+  add.filter_valid = true;
+  add.filter_bank = slot;
+  add.filter_word = word;
+  add.filter_data = 0;
+  u.send(add);
+  u.send(u.software->epoch_switch(1));
+  keys(300);
+  u.wait_responses();
+  const char* what[] = {"tenant 0's word in tenant 1's shadow region", "tenant 1's IPv4 word on it",
+                        "tenant 1's IPv6 word on it", "tenant 1's ADD with its word on it",
+                        "tenant 1's switch to that bank"};
+  const UpdateStatus status[] = {UpdateStatus::FilterRegion, UpdateStatus::FilterRegion, UpdateStatus::FilterRegion,
+                                 UpdateStatus::FilterRegion, UpdateStatus::Config};
+  const UpdateStep step[] = {UpdateStep::Check, UpdateStep::Check, UpdateStep::Check, UpdateStep::Check,
+                             UpdateStep::Switch};
+  for (size_t i = 0; i < 5 && first + i < u.received.size(); i++) {
+    u.expect(u.received[first + i], status[i], step[i], what[i]);
+  }
+  u.drain();
+  expect_check_status(u, swl::kCheckTenantRegion | swl::kCheckSwitch | (1u << 16), "tenant 1's refused switch");
+
+  // Tenant 0 keeps its route
+  for (unsigned i = 0; i < 8; i++) {
+    const Key key = swl::random_key_under(target, u.rng);
+    const swl::Prediction prediction = swl::predict(b.config, u.model->filters(), u.model->memory(),
+                                                    u.request(0, 0, key));
+    b.checks.check(prediction.result.status == swl::Status::Hit && prediction.result.length >= target.length,
+                   "model: key %s of tenant 0 gives %s, expected its route", swl::to_string(key, 0).c_str(),
+                   swl::to_string(prediction.result).c_str());
+    u.lookup(0, 0, key, "tenant 0 after tenant 1's refused word");
+  }
+  b.read(swl::reg::tenant(1, swl::reg::kTenantCtrl), 1u, false, "tenant 1 still on bank 0");
+  u.finish();
+}
+
+// Tenants 0 and 1 with neighbouring IPv4 filter regions and with tenant 0's IPv4
+// table at the top of its window, next to tenant 1's first bucket. Both
+// write filter words on the words either side of the boundary and ADD and
+// DELETE routes in the buckets either side, under lookups of both. Every
+// result must be a route from before or after the commands it overlaps.
+void test_isolation_neighbours(Bench& b) {
+  Updates u(b);
+  swl::Config config = swl::random_config(b.build, u.rng(), update_options(b, 4));
+  for (unsigned bank = 0; bank < 2; bank++) {
+    swl::BankConfig& bc = config.tenant[0].bank[bank];
+    bc.family[0].table_base = config.tenant[1].window_base - (uint64_t{64} << bc.family[0].table_log2);
+    std::swap(bc.family[0].region_base, bc.family[1].region_base);
+  }
+  u.start(config);
+  add_initial_routes(b, 16, u.rng, 2);
+  u.take_tables();
+  stress_memory(b);
+  stress_writes(u);
+  b.lookups.gap = 0.2;
+  b.results.ready_rate = 0.8;
+  u.responses.ready_rate = 0.7;
+  u.driver.gap = 0.5;
+
+  // Routes in the buckets on either side of the window boundary
+  const swl::FamilyConfig& low = b.config.tenant[0].bank[0].family[0];
+  const swl::FamilyConfig& high = b.config.tenant[1].bank[0].family[0];
+  const uint64_t low_bucket = (b.config.tenant[1].window_base >> 6) - 1;
+  const uint64_t high_bucket = high.table_base >> 6;
+  std::vector<Route> edge = u.routes_for_bucket(0, 0, low_bucket, 6);
+  for (const Route& route : u.routes_for_bucket(1, 0, high_bucket, 6)) edge.push_back(route);
+  std::vector<Route> live = b.tables->routes();
+
+  // Words on either side of the boundary between the two IPv4 regions
+  const unsigned boundary = high.region_base;
+  b.checks.check(low.region_base + (1u << low.region_log2) == boundary, "IPv4 regions of tenants 0 and 1 adjacent");
+  std::vector<unsigned> slots;
+  for (unsigned slot = 0; slot < b.params.banks; slot++) {
+    if (low.lengths[slot] != swl::kLenUnused && high.lengths[slot] != swl::kLenUnused) slots.push_back(slot);
+  }
+
+  std::vector<Route> edge_live;
+  const unsigned commands = b.build == swl::Build::Large ? 900 : 600;
+  for (unsigned i = 0; i < commands; i++) {
+    const unsigned pick = u.rng() % 100;
+    if (pick < 30 && !slots.empty()) {
+      // A filter word of either tenant on its side, now and then with an
+      // extra bit, and now and then on the other side
+      const unsigned tenant = u.rng() % 2;
+      const unsigned slot = slots[u.rng() % slots.size()];
+      unsigned word = tenant ? boundary : boundary - 1;
+      if (u.rng() % 10 == 0) word = tenant ? boundary - 1 : boundary;
+      uint64_t data = u.software->word(slot, word);
+      if (u.rng() % 2) data |= uint64_t{1} << (u.rng() % 64);
+      u.send(u.software->filter_write(tenant, 0, slot, word, data));
+    } else if (pick < 70) {
+      // ADD or DELETE in a boundary bucket
+      if (!edge.empty() && (edge_live.empty() || u.rng() % 2)) {
+        edge_live.push_back(edge.back());
+        edge.pop_back();
+        u.send(u.add(edge_live.back()));
+      } else if (!edge_live.empty()) {
+        const size_t index = u.rng() % edge_live.size();
+        edge.push_back(edge_live[index]);
+        edge_live.erase(edge_live.begin() + static_cast<long>(index));
+        u.send(u.remove(edge.back()));
+      }
+    } else {
+      u.send(random_update(u, live, 2));
+    }
+    if (i % 3 == 0) {
+      std::vector<Route> near = edge_live;
+      near.insert(near.end(), live.begin(), live.end());
+      for (unsigned j = 0; j < 4; j++) b.send(lookup_near(u, near, 2));
+    }
+  }
+  b.env.wait_until([&] { return b.lookups.idle() && u.driver.idle(); }, 4000000, "traffic accepted");
+  u.drain();
+
+  // Lookups alone under the routes as the commands left them
+  std::vector<Route> near = edge_live;
+  near.insert(near.end(), live.begin(), live.end());
+  for (unsigned i = 0; i < 600; i++) b.send(lookup_near(u, near, 2));
+  u.finish();
+  unsigned counts[11] = {};
+  for (const UpdateResponse& response : u.received) counts[static_cast<unsigned>(response.status) % 11]++;
+  b.checks.note("responses: %u OK, %u filter region, %u not found, %u full, %u other", counts[0], counts[2],
+                counts[5], counts[4],
+                static_cast<unsigned>(u.received.size()) - counts[0] - counts[2] - counts[5] - counts[4]);
+  b.checks.check(counts[2] > 0, "no filter word refused on the other side of the boundary");
+}

@@ -26,3 +26,6 @@ void test_update_fence_liveness(Bench& b);
 void test_update_reset(Bench& b);
 void test_update_epoch_random(Bench& b);
 void test_update_delete_other_tenant(Bench& b);
+void test_isolation_switch(Bench& b);
+void test_isolation_filter_words(Bench& b);
+void test_isolation_neighbours(Bench& b);
