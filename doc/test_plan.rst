@@ -75,7 +75,7 @@ Top-level tests
      - random traffic from a random start state
    * - ``registers``
      - programming from reset, every register, the statistics space and
-       every PSLVERR case
+       every PSLVERR case, with ``CHECK_STATUS`` read after each group
    * - ``statistics``
      - the per-tenant counters from a random start state, listed below
    * - ``perf_throughput``
@@ -200,6 +200,12 @@ run is listed, and these top-level tests are:
      - with one update per 64 lookups the lookup rate falls by 8.7% against
        the update share of 5.9%, and the cause of the fall beyond the update
        reads and the filter-write bubbles is not found
+   * - ``registers``, ``isolation_enable``, ``isolation_switch``,
+       ``isolation_filter_words``
+     - both
+     - the register file has no ``CHECK_STATUS`` and no isolation checks
+       yet, and the update engine accepts filter words in another tenant's
+       regions, so tenant 0 loses its route in ``isolation_filter_words``
 
 ``perf_update`` passes in the small build since filter words follow command
 order within each tenant.
@@ -346,6 +352,65 @@ weights)``, which is 1 - 1/17 with 16 tenants of weight 1.
      - the update target, 16 tenants backlogged at memory latency 200 to
        400 cycles, one command per 64 lookups, a quarter of the buckets
        linked
+
+Isolation
+---------
+
+The register model (``dv/model/swl_model_regs.cpp``) runs the isolation
+checks of an enabling ``TENANT_CTRL`` write against the other tenants'
+enables, and against the drains and commands in flight that a test sets in
+its status, and keeps ``CHECK_STATUS`` as the last refusal leaves it. The
+update model runs the checks of an ``EPOCH_SWITCH`` against the other
+tenants' enables and any drains that the test names for the command, and
+records the refusal in the same way. The testbench lets an enabling write
+take PREADY in any access cycle from 2 to ``T + 3`` and prints the longest
+wait.
+
+Each test below states its intent beside the model, so a case that the
+model itself judged wrongly fails as well. The layouts leave a free gap of
+one region after every region (and a free window after every window in
+``isolation_enable``), so that each overlap has a disjoint neighbour that
+must be accepted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - ``isolation_enable``
+     - tenant 1 enabled with a one-word region on the first and the last
+       word of each family's region of tenants 0 and 2 (tenant 2 on bank 1),
+       from either family and in either of its own banks, then on the free
+       words next to them; a region over tenant 0's regions and its own; the
+       IPv6 table on the first and last bucket of the IPv4 table and next to
+       it; the IPv6 region on the last IPv4 word and next to it; a one-bucket
+       window on the first and last bucket of three other windows and next
+       to them; a disabled tenant's window, and that tenant refused once
+       tenant 1 holds it. ``CHECK_STATUS`` is read after every refusal
+   * - ``isolation_switch``
+     - switches of tenant 1 whose shadow region sits on the first or last
+       word of its active region of the other family, in both directions,
+       or of a region of tenant 0 or 2, each with ``CHECK_STATUS``, and the
+       disjoint variants accepted; a disabled tenant's region accepted;
+       tenant 0's old region refused while its drain is held by missing
+       credits and accepted after it; ``WINDOW_LO`` and ``WINDOW_LOG2``
+       refused while an ADD of the tenant waits for its write response;
+       ADD and DELETE of a disabled tenant refused with ``UpdErrWindow``
+       ahead of the length check, its ``FILTER_WRITE`` accepted
+   * - ``isolation_filter_words``
+     - tenant 1's shadow IPv4 region is written onto tenant 0's active one.
+       A filter word there is then refused for tenant 0 and for tenant 1
+       (``FILTER_WRITE`` of either family and an ADD with that word), while
+       tenant 0's lookups under a route whose bits are in that word keep
+       the route. Tenant 1's switch is refused with ``UpdErrConfig`` and
+       ``CHECK_STATUS`` names tenant 0
+   * - ``isolation_neighbours``
+     - tenants 0 and 1 with adjacent IPv4 regions and tenant 0's IPv4 table
+       ending where tenant 1's window starts. Filter words on either side of
+       the boundary (a tenth of them on the other side, which must be
+       refused), ADD and DELETE in the two boundary buckets and random
+       updates of both, under lookups of both: every result is before or
+       after the commands it overlaps and the memory matches the model
 
 Unit testbenches
 ----------------
