@@ -2278,6 +2278,30 @@ void test_isolation_switch(Bench& b) {
   b.write(swl::reg::tenant(t, swl::reg::kWindowLo), window_lo, true, "WINDOW_LO with a command in flight");
   b.write(swl::reg::tenant(t, swl::reg::kWindowLog2), b.config.tenant[t].window_log2, true,
           "WINDOW_LOG2 with a command in flight");
+
+  // The window stays held while the command is in flight, so the last
+  // tenant moved onto it cannot be enabled
+  const uint32_t last_hi = static_cast<uint32_t>(b.config.tenant[last].window_base >> 32);
+  b.write(swl::reg::tenant(last, swl::reg::kTenantCtrl), 0, false, "disable the last tenant");
+  b.write(swl::reg::tenant(last, swl::reg::kWindowHi), static_cast<uint32_t>(b.config.tenant[t].window_base >> 32),
+          false, "the last tenant's window onto tenant 1's");
+  b.config.tenant[last].enable = false;
+  b.config.tenant[last].window_base = b.config.tenant[t].window_base;
+  std::vector<bool> commanding(b.tenants(), false);
+  commanding[t] = true;
+  swl::Config held = b.config;
+  held.tenant[t].enable = false;
+  const swl::CheckOutcome outcome = swl::enable_checks(held, last, 0, {}, commanding);
+  b.checks.check(!outcome.passed() && (outcome.status & swl::kCheckTenantWindow) && (outcome.status >> 24) == t,
+                 "model: the last tenant on tenant 1's window gives %s",
+                 swl::check_status_string(outcome.status).c_str());
+  b.write(swl::reg::tenant(last, swl::reg::kTenantCtrl), 1, true, "ENABLE on the window of a command in flight");
+  const uint32_t got = b.read(swl::reg::kCheckStatus, {}, false, "CHECK_STATUS");
+  b.checks.check(got == outcome.status, "CHECK_STATUS after the last tenant's ENABLE: %s, expected %s",
+                 swl::check_status_string(got).c_str(), swl::check_status_string(outcome.status).c_str());
+  b.config.tenant[last].window_base = static_cast<uint64_t>(last_hi) << 32;
+  b.write(swl::reg::tenant(last, swl::reg::kWindowHi), last_hi, false, "the last tenant's window back");
+  set_enable(b, last, true, "last tenant enabled again");
   u.writes.hold_bvalid = false;
   u.wait_responses();
   b.config.tenant[t].enable = false;
