@@ -19,10 +19,12 @@ ${SWL_ROOT}/rtl/units/swl_probe_sched.sv
 ${SWL_ROOT}/rtl/units/swl_read_tracker_compare.sv
 ${SWL_ROOT}/rtl/units/swl_read_tracker.sv
 ${SWL_ROOT}/rtl/units/swl_completion.sv
+${SWL_ROOT}/rtl/units/swl_regs_overlap.sv
 ${SWL_ROOT}/rtl/units/swl_regs_check.sv
 ${SWL_ROOT}/rtl/units/swl_regs_bank.sv
 ${SWL_ROOT}/rtl/units/swl_regs_stats.sv
 ${SWL_ROOT}/rtl/units/swl_regs_epoch.sv
+${SWL_ROOT}/rtl/units/swl_regs_isolation.sv
 ${SWL_ROOT}/rtl/units/swl_regs.sv
 ${SWL_ROOT}/rtl/units/swl_update_arb.sv
 ${SWL_ROOT}/rtl/units/swl_update_check.sv

@@ -416,6 +416,27 @@ package swl_lpm_pkg;
   localparam int unsigned ErrBadTenant = 5;
   localparam int unsigned NumErr = 6;
 
+  // CHECK_STATUS bits: the configuration checks of one bank, then the checks
+  // between banks and between tenants
+  localparam int unsigned CheckWindow = 0;
+  localparam int unsigned CheckLengths = 1;
+  localparam int unsigned CheckRegion = 2;
+  localparam int unsigned CheckTable = 3;
+  localparam int unsigned CheckFamilyOverlap = 4;
+  localparam int unsigned CheckBudget = 5;
+  localparam int unsigned CheckShadowLengths = 6;
+  localparam int unsigned CheckCrossFamily = 7;
+  localparam int unsigned CheckTenantRegion = 8;
+  localparam int unsigned CheckTenantWindow = 9;
+  localparam int unsigned NumBankChecks = 6;
+  localparam int unsigned NumChecks = 10;
+  localparam int unsigned CheckTenantLsb = 16;
+  localparam int unsigned CheckOtherLsb = 24;
+  localparam int unsigned CheckSwitchBit = 31;
+
+  typedef logic [NumBankChecks-1:0] bank_fail_t;
+  typedef logic [NumChecks-1:0] check_fail_t;
+
   // One error cause with the tenant it concerns
   typedef struct packed {
     logic valid;

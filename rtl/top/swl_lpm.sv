@@ -166,6 +166,7 @@ module swl_lpm
   tenant_t epoch_req_tenant;
   logic epoch_rsp_valid;
   update_status_e epoch_rsp_status;
+  logic [T-1:0] cmd_in_flight;
 
   swl_reset_sync u_reset_sync (
       .clk_i (clk_i),
@@ -207,6 +208,7 @@ module swl_lpm
       .shared_in_use_i(shared_in_use),
       .bank_busy_i(bank_busy),
       .idle_i(idle),
+      .cmd_in_flight_i(cmd_in_flight),
       .credit_overflow_i(credit_overflow),
       .read_resp_err_i(read_resp_err),
       .window_err_i(window_err),
@@ -446,7 +448,8 @@ module swl_lpm
       .m_axi_bready_o(m_axi_bready_o),
       .m_axi_bid_i(m_axi_bid_i),
       .m_axi_bresp_i(m_axi_bresp_i),
-      .update_err_o(update_err)
+      .update_err_o(update_err),
+      .cmd_in_flight_o(cmd_in_flight)
   );
 
 endmodule

@@ -1,9 +1,10 @@
 // APB register file. It holds the hash matrix, the live tenant registers,
 // both configuration banks and the statistics of every tenant, serves epoch
 // switches, and gathers the error causes into ERR_STATUS and the interrupt.
-// Every access takes one wait state: we decode the address in the setup
-// cycle, read, check and commit a write in the first access cycle, and answer
-// from flops in the second.
+// Every access but one takes one wait state: we decode the address in the
+// setup cycle, read, check and commit a write in the first access cycle, and
+// answer from flops in the second. A TENANT_CTRL write that sets ENABLE runs
+// the isolation scan first and commits in the cycle after the scan.
 module swl_regs
   import swl_lpm_pkg::*;
 #(
@@ -37,6 +38,7 @@ module swl_regs
     input quota_t shared_in_use_i,
     input logic [T-1:0][1:0] bank_busy_i,
     input logic idle_i,
+    input logic [T-1:0] cmd_in_flight_i,
 
     // Error causes
     input err_event_t credit_overflow_i,
@@ -108,6 +110,7 @@ module swl_regs
   localparam global_offset_t OffUpdateWeight = RegUpdateWeight[GlobalShift-1:0];
   localparam global_offset_t OffDrainBusy = RegDrainBusy[GlobalShift-1:0];
   localparam global_offset_t OffSharedInUse = RegSharedInUse[GlobalShift-1:0];
+  localparam global_offset_t OffCheckStatus = RegCheckStatus[GlobalShift-1:0];
 
   localparam tenant_offset_t OffTenantCtrl = tenant_offset_t'(TenantCtrlOffset);
   localparam tenant_offset_t OffWeight = tenant_offset_t'(TenantWeightOffset);
@@ -191,10 +194,10 @@ module swl_regs
     dec_d = '0;
     dec_d.addr = paddr_i;
     if (paddr_i[1:0] == 2'b00) begin
-      if (paddr_i <= RegSharedInUse) begin
+      if (paddr_i <= RegCheckStatus) begin
         dec_d.area = AreaGlobal;
         dec_d.read_only = (paddr_i inside {RegId, RegStatus, RegErrTenant, RegDrainBusy,
-                                           RegSharedInUse});
+                                           RegSharedInUse, RegCheckStatus});
       end else if (paddr_i >= RegMatrixBase && 32'(matrix_offset) < MatrixBytes) begin
         dec_d.area = AreaMatrix;
         dec_d.row  = matrix_offset[RowShift+:RowW];
@@ -230,8 +233,9 @@ module swl_regs
   logic decoded_q;
   logic access_first;
   logic pready_q;
+  logic enable_wait_q;
 
-  assign capture = psel_i && !decoded_q && !pready_q;
+  assign capture = psel_i && !decoded_q && !pready_q && !enable_wait_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -258,11 +262,18 @@ module swl_regs
   logic access_error;
   logic [DataW-1:0] read_word;
   logic commit;
+  logic enable_request;
+  logic enable_decide;
+  logic enable_refused;
+  logic answer;
 
   assign access_first = psel_i && penable_i && decoded_q;
 
-  // A write lands in the cycle in which it was checked, so nothing can change between the two
-  assign commit = access_first && write_q && !access_error;
+  // A write lands in the cycle in which it was checked, so nothing can change
+  // between the two. An enabling write is checked in its last cycle instead.
+  assign commit = (access_first && write_q && !access_error && !enable_request) ||
+                  (enable_decide && !enable_refused);
+  assign answer = (access_first && !enable_request) || enable_decide;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -270,9 +281,10 @@ module swl_regs
       pslverr_q <= 1'b0;
       prdata_q  <= '0;
     end else begin
-      pready_q  <= access_first;
-      pslverr_q <= access_first && access_error;
-      prdata_q  <= (access_first && !write_q && !access_error) ? read_word : '0;
+      pready_q <= answer;
+      pslverr_q <= (access_first && !enable_request && access_error) ||
+                   (enable_decide && enable_refused);
+      prdata_q <= (access_first && !write_q && !access_error) ? read_word : '0;
     end
   end
 
@@ -305,6 +317,8 @@ module swl_regs
   logic [T-1:0][1:0][DataW-1:0] bank_word;
 
   logic [T-1:0] drain_busy;
+  logic [T-1:0] drain_bank;
+  logic [DataW-1:0] check_status_q;
 
   // Access selects
 
@@ -349,7 +363,7 @@ module swl_regs
   // Configuration checks on the active bank of the addressed tenant
 
   logic check_bank;
-  logic check_pass;
+  bank_fail_t bank_fail;
 
   assign check_bank = active_bank_q[tenant];
 
@@ -364,7 +378,7 @@ module swl_regs
       .window_base_i(window_base_q[tenant]),
       .window_log2_i(window_log2_q[tenant]),
       .window_mask_i(window_mask_q[tenant][AddrW-1:BucketShift]),
-      .pass_o(check_pass)
+      .fail_o(bank_fail)
   );
 
   // Write refusals
@@ -377,16 +391,16 @@ module swl_regs
 
   assign new_enable = wdata_q[CtrlEnableBit];
   assign new_bank = wdata_q[CtrlBankBit];
-  assign ctrl_refused = ((new_bank != active_bank_q[tenant]) &&
-                         (tenant_enable_q[tenant] || new_enable)) ||
-                        (!tenant_enable_q[tenant] && new_enable && !check_pass);
+  assign ctrl_refused = (new_bank != active_bank_q[tenant]) &&
+                        (tenant_enable_q[tenant] || new_enable);
 
   always_comb begin
     unique case (tenant_reg)
       OffTenantCtrl: tenant_refused = ctrl_refused;
       OffGuarantee: tenant_refused = guarantee_raise && (32'(quota_sum) > Cfg.num_ctx);
       OffWindowLo, OffWindowHi, OffWindowLog2: begin
-        tenant_refused = tenant_enable_q[tenant] || (|bank_busy_i[tenant]);
+        tenant_refused = tenant_enable_q[tenant] || (|bank_busy_i[tenant]) ||
+                         cmd_in_flight_i[tenant];
       end
       default: tenant_refused = 1'b0;
     endcase
@@ -430,6 +444,7 @@ module swl_regs
       OffUpdateWeight: global_word[WeightW-1:0] = update_weight_q;
       OffDrainBusy: global_word[T-1:0] = drain_busy;
       OffSharedInUse: global_word[QuotaW-1:0] = shared_in_use_i;
+      OffCheckStatus: global_word = check_status_q;
       default: ;
     endcase
   end
@@ -600,6 +615,18 @@ module swl_regs
   logic flip_valid;
   tenant_idx_t flip_tenant;
   logic [T-1:0][WindowBaseW-1:0] window_mask_base;
+  logic epoch_restart;
+  logic epoch_scan_start;
+  logic [1:0] epoch_scan_counts;
+  word_t [1:0] epoch_scan_base;
+  logic [1:0][RegionLog2W-1:0] epoch_scan_log2;
+  logic epoch_check_valid;
+  check_fail_t epoch_check_fail;
+  logic scan_busy;
+  logic scan_done;
+  logic scan_region_fail;
+  logic scan_window_fail;
+  tenant_t scan_found;
 
   for (genvar t = 0; t < T; t++) begin : gen_window_mask
     assign window_mask_base[t] = window_mask_q[t][AddrW-1:BucketShift];
@@ -614,7 +641,16 @@ module swl_regs
       .req_tenant_i(epoch_req_tenant_i),
       .rsp_valid_o(epoch_rsp_valid_o),
       .rsp_status_o(epoch_rsp_status_o),
-      .hold_i(access_first),
+      .hold_i(access_first || enable_wait_q),
+      .restart_i(epoch_restart),
+      .scan_start_o(epoch_scan_start),
+      .scan_counts_o(epoch_scan_counts),
+      .scan_region_base_o(epoch_scan_base),
+      .scan_region_log2_o(epoch_scan_log2),
+      .scan_done_i(scan_done),
+      .scan_region_fail_i(scan_region_fail),
+      .check_valid_o(epoch_check_valid),
+      .check_fail_o(epoch_check_fail),
       .bank_cfg_i(bank_cfg),
       .region_log2_i(region_log2),
       .table_log2_i(table_log2),
@@ -626,8 +662,143 @@ module swl_regs
       .flip_valid_o(flip_valid),
       .flip_tenant_o(flip_tenant),
       .drain_busy_o(drain_busy),
+      .drain_bank_o(drain_bank),
       .drain_done_o(drain_done)
   );
+
+  // Isolation scan, shared by enabling writes and switches. An enabling write
+  // starts it in its first access cycle and takes it over from a switch, which
+  // starts again once the write is answered.
+
+  logic [T-1:0][1:0] claimed;
+  logic [T-1:0][1:0][1:0] counts;
+  word_t [T-1:0][1:0][1:0] region_base;
+  logic [T-1:0] window_held;
+
+  for (genvar t = 0; t < T; t++) begin : gen_claim
+    for (genvar b = 0; b < 2; b++) begin : gen_bank
+      assign claimed[t][b] = (tenant_enable_q[t] && (active_bank_q[t] == b)) ||
+                             (drain_busy[t] && (drain_bank[t] == b));
+      for (genvar f = 0; f < 2; f++) begin : gen_family
+        assign counts[t][b][f] = (bank_cfg[t][b].family[f].slot_valid != '0);
+        assign region_base[t][b][f] = bank_cfg[t][b].family[f].region_base;
+      end
+    end
+    assign window_held[t] = tenant_enable_q[t] || cmd_in_flight_i[t];
+  end
+
+  logic scan_start;
+  tenant_idx_t scan_subject;
+  logic [1:0] scan_counts;
+  word_t [1:0] scan_base;
+  logic [1:0][RegionLog2W-1:0] scan_log2;
+
+  assign enable_request = access_first && write_q && is_tenant && strobe_full_q &&
+                          (tenant_reg == OffTenantCtrl) && !tenant_enable_q[tenant] &&
+                          new_enable && (new_bank == active_bank_q[tenant]);
+  assign scan_start = enable_request || epoch_scan_start;
+
+  // A write that could change the shadow bank or the claims restarts a switch
+  assign epoch_restart = enable_request ||
+                         (access_first && write_q && (tenant == flip_tenant) &&
+                          (is_bank || (is_tenant && (tenant_reg == OffTenantCtrl))));
+
+  always_comb begin
+    if (enable_request) begin
+      scan_subject = tenant;
+      scan_counts = counts[tenant][check_bank];
+      scan_base = region_base[tenant][check_bank];
+      scan_log2 = region_log2[tenant][check_bank];
+    end else begin
+      scan_subject = flip_tenant;
+      scan_counts = epoch_scan_counts;
+      scan_base = epoch_scan_base;
+      scan_log2 = epoch_scan_log2;
+    end
+  end
+
+  swl_regs_isolation #(
+      .Cfg(Cfg)
+  ) u_isolation (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .start_i(scan_start),
+      .abort_i(epoch_restart),
+      .subject_i(scan_subject),
+      .subject_counts_i(scan_counts),
+      .subject_region_base_i(scan_base),
+      .subject_region_log2_i(scan_log2),
+      .window_check_i(enable_request),
+      .subject_window_base_i(window_base_q[tenant]),
+      .subject_window_log2_i(window_log2_q[tenant]),
+      .claimed_i(claimed),
+      .counts_i(counts),
+      .region_base_i(region_base),
+      .region_log2_i(region_log2),
+      .held_i(window_held),
+      .window_base_i(window_base_q),
+      .window_log2_i(window_log2_q),
+      .busy_o(scan_busy),
+      .done_o(scan_done),
+      .region_fail_o(scan_region_fail),
+      .window_fail_o(scan_window_fail),
+      .found_o(scan_found)
+  );
+
+  // Enabling write: configuration checks registered at the start, scan
+  // results at the end, decided in the done cycle
+
+  bank_fail_t  enable_bank_fail_q;
+  check_fail_t enable_fail;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_wait_q <= 1'b0;
+      enable_bank_fail_q <= '0;
+    end else begin
+      enable_wait_q <= enable_request || (enable_wait_q && !scan_done);
+      if (enable_request) begin
+        enable_bank_fail_q <= bank_fail;
+      end
+    end
+  end
+
+  always_comb begin
+    enable_fail = '0;
+    enable_fail[NumBankChecks-1:0] = enable_bank_fail_q;
+    enable_fail[CheckTenantRegion] = scan_region_fail;
+    enable_fail[CheckTenantWindow] = scan_window_fail;
+  end
+
+  assign enable_decide  = enable_wait_q && scan_done;
+  assign enable_refused = (enable_fail != '0);
+
+  // CHECK_STATUS: the last refusal by a check
+
+  function automatic logic [DataW-1:0] check_word(check_fail_t fail, tenant_idx_t subject,
+                                                  tenant_t found, logic switched);
+    logic [DataW-1:0] word;
+    word = '0;
+    word[NumChecks-1:0] = fail;
+    word[CheckTenantLsb+:TenantW] = tenant_t'(subject);
+    word[CheckOtherLsb+:TenantW] = found;
+    word[CheckSwitchBit] = switched;
+    return word;
+  endfunction
+
+  logic check_refusal;
+
+  assign check_refusal = (enable_decide && enable_refused) || epoch_check_valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_status_q <= '0;
+    end else if (enable_decide && enable_refused) begin
+      check_status_q <= check_word(enable_fail, tenant, scan_found, 1'b0);
+    end else if (epoch_check_valid) begin
+      check_status_q <= check_word(epoch_check_fail, flip_tenant, scan_found, 1'b1);
+    end
+  end
 
   // Live tenant registers
 
@@ -729,7 +900,11 @@ module swl_regs
   `SWL_ASSERT(SlverrOnlyWithReady, pslverr_o |-> pready_o)
   `SWL_ASSERT(FirstAccessWaits, setup |=> !pready_o)
   `SWL_ASSERT(SetupCaptured, setup |-> capture)
-  `SWL_ASSERT(SecondAccessReady, access_first |=> pready_o)
+  `SWL_ASSERT(SecondAccessReady, access_first && !enable_request |=> pready_o)
+  `SWL_ASSERT(EnableAnsweredAfterScan, enable_request |-> ##(T+2) pready_o)
+  `SWL_ASSERT(EnableWaitsQuietly, enable_wait_q |-> !pready_o && !capture && !access_first)
+  `SWL_ASSERT(EnableHeldByRequester, enable_wait_q |-> psel_i && penable_i && pwrite_i)
+  `SWL_ASSERT(EnableScanOwned, enable_wait_q |-> scan_busy || scan_done)
   `SWL_ASSERT(ReadDataOnlyWithReady, !pready_o |-> prdata_o == '0)
   `SWL_ASSERT_KNOWN(ReadyKnown, pready_o)
   `SWL_ASSERT_KNOWN(ResponseKnown, pready_o ? {pslverr_o, prdata_o} : '0)
@@ -755,13 +930,17 @@ module swl_regs
     `SWL_ASSERT(DrainingKeepsBanks, drain_busy[t] |=> $stable(bank_cfg[t]))
     `SWL_ASSERT(EnabledKeepsWindow,
                 tenant_enable_q[t] |=> $stable(window_base_q[t]) && $stable(window_log2_q[t]))
+    `SWL_ASSERT(CommandKeepsWindow,
+                cmd_in_flight_i[t] |=> $stable(window_base_q[t]) && $stable(window_log2_q[t]))
     for (genvar b = 0; b < 2; b++) begin : gen_bank_check
       `SWL_ASSERT(EnabledKeepsActiveBank,
                   tenant_enable_q[t] && (active_bank_q[t] == b) |=> $stable(bank_cfg[t][b]))
     end
     `SWL_ASSERT(WindowMaskDerived, window_mask_q[t] == window_mask(window_log2_q[t]))
   end
-  `SWL_ASSERT(NoFlipUnderApb, flip_valid |-> !access_first)
+  `SWL_ASSERT(NoFlipUnderApb, flip_valid |-> !access_first && !enable_wait_q)
+  `SWL_ASSERT(OneRefusalRecorded, !(enable_decide && epoch_check_valid))
+  `SWL_ASSERT(CheckStatusOnRefusal, !$stable(check_status_q) |-> $past(check_refusal))
   `SWL_ASSERT(ClearIsCommitted, stats_clear |-> commit)
   `SWL_ASSERT(IrqFollowsStatus, irq_q == |(err_status_q & irq_mask_q))
 

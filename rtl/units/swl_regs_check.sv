@@ -1,6 +1,7 @@
-// Configuration checks of one bank against its tenant's window. The result
-// is combinational; the register file evaluates it in the first access cycle
-// of a TENANT_CTRL write and registers it with PSLVERR.
+// Configuration checks of one bank against its tenant's window, one bit per
+// failing check as CHECK_STATUS shows them. The result is combinational, and
+// the register file registers it at the start of an enabling TENANT_CTRL
+// write or uses it in the decision cycle of an epoch switch.
 module swl_regs_check
   import swl_lpm_pkg::*;
 #(
@@ -23,7 +24,7 @@ module swl_regs_check
     input logic [WindowLog2W-1:0] window_log2_i,
     input logic [WindowBaseW-1:0] window_mask_i,
 
-    output logic pass_o
+    output bank_fail_t fail_o
 );
 
   `include "swl_assert.svh"
@@ -48,7 +49,9 @@ module swl_regs_check
   // Per family
 
   logic [1:0] has_slot;
-  logic [1:0] family_ok;
+  logic [1:0] slots_ok;
+  logic [1:0] region_ok;
+  logic [1:0] table_ok;
 
   for (genvar f = 0; f < 2; f++) begin : gen_family
     logic [NB-1:0][LenW-1:0] lengths;
@@ -58,8 +61,6 @@ module swl_regs_check
     logic [WindowBaseW-1:0] table_base;
     bucket_idx_t table_mask;
     logic [NB-1:0] slot_ok;
-    logic region_ok;
-    logic table_ok;
 
     assign lengths = bank_i.family[f].lengths[NB-1:0];
     assign slot_valid = bank_i.family[f].slot_valid[NB-1:0];
@@ -86,34 +87,63 @@ module swl_regs_check
     assign has_slot[f] = |slot_valid;
 
     // Region aligned to its size and inside the bank
-    assign region_ok = (32'(region_log2_i[f]) <= BankWordsLog2) &&
-                       ((region_base & region_mask) == '0) &&
-                       (32'(region_base) < Cfg.bank_words);
+    assign region_ok[f] = (32'(region_log2_i[f]) <= BankWordsLog2) &&
+                          ((region_base & region_mask) == '0) &&
+                          (32'(region_base) < Cfg.bank_words);
 
     // Table aligned to its size and inside the window
-    assign table_ok = (32'(table_log2_i[f]) <= TableLog2Max) &&
-                      ((table_base & table_mask) == '0) &&
-                      (32'(table_log2_i[f]) + BucketShift <= 32'(window_log2_i)) &&
-                      (((table_base ^ window_base_i) & ~window_mask_i) == '0);
+    assign table_ok[f] = (32'(table_log2_i[f]) <= TableLog2Max) &&
+                         ((table_base & table_mask) == '0) &&
+                         (32'(table_log2_i[f]) + BucketShift <= 32'(window_log2_i)) &&
+                         (((table_base ^ window_base_i) & ~window_mask_i) == '0);
 
-    assign family_ok[f] = (&slot_ok) && (!has_slot[f] || (region_ok && table_ok));
+    assign slots_ok[f] = &slot_ok;
   end
 
-  // Regions of both families apart
-  logic  regions_apart;
-  word_t region_span;
+  // Regions and tables of both families apart
+  logic regions_meet;
+  logic tables_meet;
 
-  assign region_span = bank_i.family[0].region_mask | bank_i.family[1].region_mask;
-  assign regions_apart = !(&has_slot) ||
-                         (((bank_i.family[0].region_base ^ bank_i.family[1].region_base) &
-                           ~region_span) != '0);
+  swl_regs_overlap #(
+      .BaseW(WordW),
+      .Log2W(RegionLog2W)
+  ) u_region_overlap (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .a_base_i(bank_i.family[0].region_base),
+      .a_log2_i(region_log2_i[0]),
+      .b_base_i(bank_i.family[1].region_base),
+      .b_log2_i(region_log2_i[1]),
+      .overlap_o(regions_meet)
+  );
+
+  swl_regs_overlap #(
+      .BaseW(BucketIdxW),
+      .Log2W(TableLog2W)
+  ) u_table_overlap (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .a_base_i(bank_i.family[0].table_base[AddrW-1:BucketShift]),
+      .a_log2_i(table_log2_i[0]),
+      .b_base_i(bank_i.family[1].table_base[AddrW-1:BucketShift]),
+      .b_log2_i(table_log2_i[1]),
+      .overlap_o(tables_meet)
+  );
 
   // Budget
   logic budget_ok;
 
   assign budget_ok = (bank_i.budget != '0) && (32'(bank_i.budget) <= Cfg.budget_max);
 
-  assign pass_o = window_ok && (&family_ok) && regions_apart && budget_ok;
+  always_comb begin
+    fail_o = '0;
+    fail_o[CheckWindow] = !window_ok;
+    fail_o[CheckLengths] = !(&slots_ok);
+    fail_o[CheckRegion] = |(has_slot & ~region_ok);
+    fail_o[CheckTable] = |(has_slot & ~table_ok);
+    fail_o[CheckFamilyOverlap] = (&has_slot) && (regions_meet || tables_meet);
+    fail_o[CheckBudget] = !budget_ok;
+  end
 
   // Inputs as the register file keeps them
 
@@ -137,6 +167,6 @@ module swl_regs_check
     `SWL_ASSERT(TableBaseAligned64, bank_i.family[f].table_base[BucketShift-1:0] == '0)
   end
 
-  `SWL_ASSERT_KNOWN(PassKnown, pass_o)
+  `SWL_ASSERT_KNOWN(FailKnown, fail_o)
 
 endmodule

@@ -1,9 +1,10 @@
 // Epoch switches requested by the update engine, and the drains they start.
-// We register the tenant of a held request and decide in a later cycle that
-// is not the first access cycle of an APB access. Drain busy, the checks of
-// the shadow bank and the renumbering rule give the status, and a passing
-// switch flips ACTIVE_BANK at the end of that cycle and starts the drain,
-// which ends once the old bank has left use.
+// We register the tenant of a held request, run the isolation scan of the
+// shadow bank, and decide in a later cycle that is not held by the APB side.
+// Drain busy, the checks of the shadow bank, the renumbering rule, the other
+// family's active region and the scan give the status, and a passing switch
+// flips ACTIVE_BANK at the end of that cycle and starts the drain, which ends
+// once the old bank has left use.
 module swl_regs_epoch
   import swl_lpm_pkg::*;
 #(
@@ -24,8 +25,22 @@ module swl_regs_epoch
     output logic rsp_valid_o,
     output update_status_e rsp_status_o,
 
-    // APB access in its first access cycle
+    // APB access in its first access cycle or an enabling write under check;
+    // a restart comes with a hold and drops a scan already made
     input logic hold_i,
+    input logic restart_i,
+
+    // Isolation scan of the shadow bank
+    output logic scan_start_o,
+    output logic [1:0] scan_counts_o,
+    output word_t [1:0] scan_region_base_o,
+    output logic [1:0][RegionLog2W-1:0] scan_region_log2_o,
+    input logic scan_done_i,
+    input logic scan_region_fail_i,
+
+    // Refusal by a check, for CHECK_STATUS
+    output logic check_valid_o,
+    output check_fail_t check_fail_o,
 
     // Tenant configuration
     input bank_cfg_t [T-1:0][1:0] bank_cfg_i,
@@ -43,6 +58,7 @@ module swl_regs_epoch
 
     // Drains
     output logic [T-1:0] drain_busy_o,
+    output logic [T-1:0] drain_bank_o,
     output err_event_t drain_done_o
 );
 
@@ -59,8 +75,10 @@ module swl_regs_epoch
   typedef logic [TenantIdxW-1:0] tenant_idx_t;
   typedef logic [SettleW-1:0] settle_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     SwitchIdle,
+    SwitchWait,
+    SwitchScan,
     SwitchDecide,
     SwitchRespond
   } switch_state_e;
@@ -72,21 +90,33 @@ module swl_regs_epoch
   tenant_idx_t tenant_q;
   update_status_e status_q;
   update_status_e status;
+  logic ready;
   logic decide;
 
-  assign decide = (state_q == SwitchDecide) && !hold_i;
+  assign ready = ((state_q == SwitchScan) && scan_done_i) || (state_q == SwitchDecide);
+  assign decide = ready && !hold_i;
+  assign scan_start_o = (state_q == SwitchWait) && !hold_i;
 
   always_comb begin
     state_d = state_q;
     unique case (state_q)
       SwitchIdle: begin
         if (req_valid_i) begin
-          state_d = SwitchDecide;
+          state_d = SwitchWait;
         end
       end
-      SwitchDecide: begin
-        if (decide) begin
+      SwitchWait: begin
+        if (scan_start_o) begin
+          state_d = SwitchScan;
+        end
+      end
+      SwitchScan, SwitchDecide: begin
+        if (restart_i) begin
+          state_d = SwitchWait;
+        end else if (decide) begin
           state_d = SwitchRespond;
+        end else if (ready) begin
+          state_d = SwitchDecide;
         end
       end
       SwitchRespond: state_d = SwitchIdle;
@@ -119,12 +149,18 @@ module swl_regs_epoch
   logic shadow;
   bank_cfg_t new_cfg;
   family_cfg_t [1:0] old_family;
-  logic check_pass;
+  logic [1:0][RegionLog2W-1:0] new_log2;
+  logic [1:0][RegionLog2W-1:0] old_log2;
+  logic [1:0] new_counts;
+  logic [1:0] old_counts;
+  bank_fail_t bank_fail;
 
   assign active = active_bank_i[tenant_q];
   assign shadow = !active;
   assign new_cfg = bank_cfg_i[tenant_q][shadow];
   assign old_family = bank_cfg_i[tenant_q][active].family;
+  assign new_log2 = region_log2_i[tenant_q][shadow];
+  assign old_log2 = region_log2_i[tenant_q][active];
 
   swl_regs_check #(
       .Cfg(Cfg)
@@ -132,38 +168,85 @@ module swl_regs_epoch
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .bank_i(new_cfg),
-      .region_log2_i(region_log2_i[tenant_q][shadow]),
+      .region_log2_i(new_log2),
       .table_log2_i(table_log2_i[tenant_q][shadow]),
       .window_base_i(window_base_i[tenant_q]),
       .window_log2_i(window_log2_i[tenant_q]),
       .window_mask_i(window_mask_i[tenant_q]),
-      .pass_o(check_pass)
+      .fail_o(bank_fail)
   );
 
   // Lengths may change only in a fresh region, since lookups of the old bank
-  // keep reading the region while they drain
-  logic [1:0] overlap;
+  // keep reading the region while they drain. The new regions must also stay
+  // clear of the old bank's region of the other family.
+  logic [1:0] same_meets;
+  logic [1:0] cross_meets;
   logic [1:0] relength;
+  logic [1:0] old_other_counts;
   logic renumber_clash;
+  logic cross_clash;
 
   for (genvar f = 0; f < 2; f++) begin : gen_family
-    word_t span;
+    assign new_counts[f] = (new_cfg.family[f].slot_valid != '0);
+    assign old_counts[f] = (old_family[f].slot_valid != '0);
+    assign relength[f]   = (new_cfg.family[f].lengths[NB-1:0] != old_family[f].lengths[NB-1:0]);
 
-    assign span = new_cfg.family[f].region_mask | old_family[f].region_mask;
-    assign overlap[f] = ((new_cfg.family[f].region_base ^ old_family[f].region_base) & ~span) == '0;
-    assign relength[f] = (new_cfg.family[f].lengths[NB-1:0] != old_family[f].lengths[NB-1:0]);
+    swl_regs_overlap #(
+        .BaseW(WordW),
+        .Log2W(RegionLog2W)
+    ) u_same (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .a_base_i(new_cfg.family[f].region_base),
+        .a_log2_i(new_log2[f]),
+        .b_base_i(old_family[f].region_base),
+        .b_log2_i(old_log2[f]),
+        .overlap_o(same_meets[f])
+    );
+
+    swl_regs_overlap #(
+        .BaseW(WordW),
+        .Log2W(RegionLog2W)
+    ) u_cross (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .a_base_i(new_cfg.family[f].region_base),
+        .a_log2_i(new_log2[f]),
+        .b_base_i(old_family[1-f].region_base),
+        .b_log2_i(old_log2[1-f]),
+        .overlap_o(cross_meets[f])
+    );
   end
 
-  assign renumber_clash = |(overlap & relength);
+  assign renumber_clash = |(same_meets & relength);
+  assign old_other_counts = {old_counts[0], old_counts[1]};
+  assign cross_clash = |(new_counts & old_other_counts & cross_meets);
+
+  // The scan takes the shadow regions as they are at its start. Only a write
+  // to this tenant can change them, and such a write restarts the scan.
+  assign scan_counts_o = new_counts;
+  for (genvar f = 0; f < 2; f++) begin : gen_scan
+    assign scan_region_base_o[f] = new_cfg.family[f].region_base;
+  end
+  assign scan_region_log2_o = new_log2;
 
   // Decision
 
   logic [T-1:0] drain_busy_q;
+  check_fail_t check_fail;
+
+  always_comb begin
+    check_fail = '0;
+    check_fail[NumBankChecks-1:0] = bank_fail;
+    check_fail[CheckShadowLengths] = renumber_clash;
+    check_fail[CheckCrossFamily] = cross_clash;
+    check_fail[CheckTenantRegion] = scan_region_fail_i;
+  end
 
   always_comb begin
     if (drain_busy_q[tenant_q]) begin
       status = UpdErrDrainBusy;
-    end else if (!check_pass || renumber_clash) begin
+    end else if (check_fail != '0) begin
       status = UpdErrConfig;
     end else begin
       status = UpdOk;
@@ -172,6 +255,8 @@ module swl_regs_epoch
 
   assign flip_valid_o  = decide && (status == UpdOk);
   assign flip_tenant_o = tenant_q;
+  assign check_valid_o = decide && (status == UpdErrConfig);
+  assign check_fail_o  = check_fail;
 
   // Drains
 
@@ -227,6 +312,7 @@ module swl_regs_epoch
   end
 
   assign drain_busy_o = drain_busy_q;
+  assign drain_bank_o = drain_bank_q;
   assign drain_done_o.valid = |drain_finish;
   assign drain_done_o.tenant = tenant_t'(finish_tenant);
 
@@ -236,10 +322,18 @@ module swl_regs_epoch
   `SWL_ASSERT_KNOWN(RequestTenantKnown, req_valid_i ? req_tenant_i : '0)
   `SWL_ASSERT(RequestTenantInRange, req_valid_i |-> 32'(req_tenant_i) < T)
   `SWL_ASSERT(ResponseWithRequest, rsp_valid_o |-> req_valid_i)
-  `SWL_ASSERT(DecideWithRequest, state_q == SwitchDecide |-> req_valid_i)
+  `SWL_ASSERT(DecideWithRequest, state_q != SwitchIdle |-> req_valid_i)
   `SWL_ASSERT(ResponseOneCycle, rsp_valid_o |=> !rsp_valid_o)
   `SWL_ASSERT(ResponseStatusKnown,
               rsp_valid_o |-> rsp_status_o inside {UpdOk, UpdErrDrainBusy, UpdErrConfig})
+
+  // Scan before every decision, restarted by a write that could change it
+  `SWL_ASSERT(RestartOnlyUnderHold, restart_i |-> hold_i)
+  `SWL_ASSERT(ScanStartsFromWait, scan_start_o |-> state_q == SwitchWait)
+  `SWL_ASSERT(DecideAfterScan, decide |-> (state_q == SwitchDecide) || scan_done_i)
+  `SWL_ASSERT(WaitAfterRestart,
+              restart_i && (state_q inside {SwitchScan, SwitchDecide}) |=> state_q == SwitchWait)
+  `SWL_ASSERT(CheckWithStatus, check_valid_o |-> check_fail_o != '0)
 
   // Flips and drains
   `SWL_ASSERT(NoFlipUnderApb, flip_valid_o |-> !hold_i)

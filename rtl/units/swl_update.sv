@@ -69,7 +69,10 @@ module swl_update
     input logic [1:0] m_axi_bresp_i,
 
     // Command retired with an error
-    output err_event_t update_err_o
+    output err_event_t update_err_o,
+
+    // Tenants with a command between its handshake and its response
+    output logic [T-1:0] cmd_in_flight_o
 );
 
   `include "swl_assert.svh"
@@ -79,6 +82,8 @@ module swl_update
   localparam int unsigned RingW = $clog2(RingDepth);
   localparam int unsigned SeqW = RingW + 1;
   localparam int unsigned CmdW = $bits(update_cmd_t);
+  localparam int unsigned InFlightMax = RingDepth + 3;
+  localparam int unsigned InFlightW = $clog2(InFlightMax + 1);
 
   // Command intake
   logic open_q;
@@ -90,13 +95,16 @@ module swl_update
   update_cmd_t c_cmd;
   update_status_e c_status;
   logic c_filter;
+  logic [T-1:0] c_other;
   logic [U-1:0] c_lock;
 
   // Start stage
   logic s_valid_q;
   update_cmd_t s_cmd_q;
   update_status_e s_status_q;
+  update_status_e s_status;
   logic s_filter_q;
+  logic [T-1:0] s_other_q;
   logic [U-1:0] s_lock_q;
   logic s_needs_ctx;
   logic s_in_flight;
@@ -171,7 +179,8 @@ module swl_update
       .tenant_cfg_i(tenant_cfg_i),
       .bank_cfg_i(bank_cfg_i),
       .status_o(c_status),
-      .filter_o(c_filter)
+      .filter_o(c_filter),
+      .other_hit_o(c_other)
   );
 
   assign c_ready = !s_valid_q || s_fire;
@@ -183,12 +192,14 @@ module swl_update
       s_valid_q  <= 1'b0;
       s_status_q <= UpdOk;
       s_filter_q <= 1'b0;
+      s_other_q  <= '0;
       s_lock_q   <= '0;
     end else begin
       if (c_ready) begin
         s_valid_q  <= c_valid;
         s_status_q <= c_status;
         s_filter_q <= c_filter;
+        s_other_q  <= c_other;
         s_lock_q   <= c_lock & ~release_vec;
       end else begin
         s_lock_q <= s_lock_q & ~release_vec;
@@ -202,11 +213,17 @@ module swl_update
     end
   end
 
+  // The check stage registers one region hit per tenant, and the start stage
+  // folds them into the status. The other checks come first, so a hit only
+  // turns UpdOk into UpdErrFilterRegion.
+  assign s_status = ((s_status_q == UpdOk) && s_filter_q && (s_other_q != '0)) ?
+      UpdErrFilterRegion : s_status_q;
+
   // Start: in command order, an ADD or DELETE once a context is free. It takes
   // the lock vector along and waits in its context, so a lock holds up no
   // later command.
-  assign s_needs_ctx = (s_cmd_q.op inside {OpAdd, OpDelete}) && (s_status_q == UpdOk);
-  assign s_in_flight = s_needs_ctx || ((s_cmd_q.op == OpEpochSwitch) && (s_status_q == UpdOk));
+  assign s_needs_ctx = (s_cmd_q.op inside {OpAdd, OpDelete}) && (s_status == UpdOk);
+  assign s_in_flight = s_needs_ctx || ((s_cmd_q.op == OpEpochSwitch) && (s_status == UpdOk));
   assign s_fire = s_valid_q && ring_ready && (!s_needs_ctx || free_valid);
 
   always_comb begin
@@ -294,8 +311,8 @@ module swl_update
       .push_op_i(s_cmd_q.op),
       .push_filter_i(s_filter_q),
       .push_fw_i(s_fw),
-      .push_status_i(s_status_q),
-      .push_step_i((s_status_q == UpdOk) ? UpdStepNone : UpdStepCheck),
+      .push_status_i(s_status),
+      .push_step_i((s_status == UpdOk) ? UpdStepNone : UpdStepCheck),
       .push_done_i(!s_in_flight),
       .push_seq_o(push_seq),
       .done_valid_i(done_valid),
@@ -352,6 +369,43 @@ module swl_update
       .drained_o(drained)
   );
 
+  // Commands in flight per tenant, counted from the command handshake to the
+  // response handshake. A tenant of T or above is not counted at either end.
+  logic cmd_accept;
+  logic rsp_leave;
+  logic [T-1:0][InFlightW-1:0] in_flight_q;
+  logic [T-1:0] in_flight_any_q;
+
+  assign cmd_accept = s_update_tvalid_i && s_update_tready_o;
+  assign rsp_leave  = m_update_tvalid_o && m_update_tready_i;
+
+  for (genvar t = 0; t < T; t++) begin : gen_in_flight
+    logic up;
+    logic down;
+    logic [InFlightW-1:0] count;
+
+    assign up = cmd_accept && (s_update_tdata_i.tenant == tenant_t'(t));
+    assign down = rsp_leave && (m_update_tdata_o.tenant == tenant_t'(t));
+    assign count = in_flight_q[t] + InFlightW'(up) - InFlightW'(down);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        in_flight_q[t] <= '0;
+        in_flight_any_q[t] <= 1'b0;
+      end else begin
+        in_flight_q[t] <= count;
+        in_flight_any_q[t] <= (count != '0);
+      end
+    end
+
+    `SWL_ASSERT(InFlightNoUnderflow, down |-> in_flight_q[t] != '0)
+    `SWL_ASSERT(InFlightBounded, 32'(in_flight_q[t]) <= InFlightMax)
+    `SWL_ASSERT(InFlightFlag, in_flight_any_q[t] == (in_flight_q[t] != '0))
+  end
+
+  assign cmd_in_flight_o = in_flight_any_q;
+
+  `SWL_ASSERT(OtherHitOnlyWithFilter, s_valid_q && (s_status == UpdErrFilterRegion) |-> s_filter_q)
   `SWL_ASSERT(BresponseIdInRange, m_axi_bvalid_i && bready_q |-> 32'(m_axi_bid_i) < U)
   `SWL_ASSERT_KNOWN(ReadiesKnown, {s_update_tready_o, m_axi_bready_o})
 

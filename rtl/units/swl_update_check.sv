@@ -1,4 +1,6 @@
-// Intake checks of one update command against its tenant's configuration
+// Intake checks of one update command against its tenant's configuration,
+// and the filter word against the counting regions of every tenant, one hit
+// bit per tenant for the start stage to register
 module swl_update_check
   import swl_lpm_pkg::*;
 #(
@@ -18,7 +20,8 @@ module swl_update_check
     /* verilator lint_on UNUSEDSIGNAL */
 
     output update_status_e status_o,
-    output logic filter_o
+    output logic filter_o,
+    output logic [T-1:0] other_hit_o
 );
 
   `include "swl_assert.svh"
@@ -43,11 +46,18 @@ module swl_update_check
   logic filter_ok;
   addr_t bucket_addr;
   addr_t spare_addr;
-  logic [1:0] in_region;
+  logic [1:0] own_region;
   logic [1:0][1:0] in_table;
 
   function automatic logic in_window(addr_t addr, addr_t base, addr_t mask);
     return (addr & ~mask) == base;
+  endfunction
+
+  // A region covers 2^log2 words from its base, aligned or not
+  function automatic logic in_region(word_t word, word_t base, word_t mask);
+    word_t offset;
+    offset = word - base;
+    return (word >= base) && ((offset & ~mask) == '0);
   endfunction
 
   assign tenant = cmd_i.tenant[TenantIdxW-1:0];
@@ -74,8 +84,9 @@ module swl_update_check
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign region_cfg = bank_cfg_i[tenant][b].family[cmd_i.family];
-    assign in_region[b] = ((cmd_i.filter_word & ~region_cfg.region_mask) ==
-                           (region_cfg.region_base & ~region_cfg.region_mask));
+    assign own_region[b] = in_region(
+        cmd_i.filter_word, region_cfg.region_base, region_cfg.region_mask
+    );
 
     for (genvar f = 0; f < 2; f++) begin : gen_family
       /* verilator lint_off UNUSEDSIGNAL */
@@ -95,12 +106,37 @@ module swl_update_check
 
   // Filter word: a bank and word that exist, inside the region of either bank
   assign filter_ok = (32'(cmd_i.filter_bank) < NB) &&
-      (32'(cmd_i.filter_word) < Cfg.bank_words) && (in_region != '0);
+      (32'(cmd_i.filter_word) < Cfg.bank_words) && (own_region != '0);
+
+  // Filter word in a counting region of another tenant, either bank and family
+  for (genvar u = 0; u < T; u++) begin : gen_other
+    logic [1:0][1:0] hit;
+
+    for (genvar b = 0; b < 2; b++) begin : gen_other_bank
+      for (genvar f = 0; f < 2; f++) begin : gen_other_family
+        /* verilator lint_off UNUSEDSIGNAL */
+        family_cfg_t other_cfg;
+        /* verilator lint_on UNUSEDSIGNAL */
+
+        assign other_cfg = bank_cfg_i[u][b].family[f];
+        logic counts;
+        logic covered;
+
+        assign counts = (other_cfg.slot_valid != '0);
+        assign covered = in_region(cmd_i.filter_word, other_cfg.region_base, other_cfg.region_mask);
+        assign hit[b][f] = counts && covered;
+      end
+    end
+
+    assign other_hit_o[u] = (tenant != TenantIdxW'(u)) && (hit != '0);
+  end
 
   always_comb begin
     status_o = UpdOk;
     if (!op_ok || !tenant_ok) begin
       status_o = UpdErrOpcode;
+    end else if (writes_bucket && !live.enable) begin
+      status_o = UpdErrWindow;
     end else if (writes_bucket && !length_ok) begin
       status_o = UpdErrConfig;
     end else if (writes_bucket && !bucket_ok) begin
@@ -113,5 +149,7 @@ module swl_update_check
   end
 
   `SWL_ASSERT_KNOWN(StatusKnown, cmd_valid_i ? status_o : UpdOk)
+  `SWL_ASSERT_KNOWN(OtherHitKnown, cmd_valid_i ? other_hit_o : '0)
+  `SWL_ASSERT(OwnTenantNoHit, cmd_valid_i && tenant_ok |-> !other_hit_o[tenant])
 
 endmodule

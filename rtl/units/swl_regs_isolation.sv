@@ -1,0 +1,213 @@
+// Isolation scan: compares one tenant's counting regions, and for an enabling
+// write its window, with the regions claimed and the windows held by every
+// other tenant. We register the subject at start and visit one other tenant
+// per cycle in ascending order, so the compare is eight region pairs and one
+// window pair wide, and the first tenant that fails is the lowest one. The
+// result is held from the done pulse until the next start.
+module swl_regs_isolation
+  import swl_lpm_pkg::*;
+#(
+    parameter cfg_t Cfg = CfgLarge,
+    localparam int unsigned T = Cfg.num_tenants,
+    localparam int unsigned TenantIdxW = (T > 1) ? $clog2(T) : 1,
+    localparam int unsigned RegionLog2W = 4,
+    localparam int unsigned WindowLog2W = 6,
+    localparam int unsigned WindowBaseW = AddrW - $clog2(BucketBytes)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Scan control; a start wins over an abort in the same cycle
+    input logic start_i,
+    input logic abort_i,
+
+    // Tenant checked, sampled at start
+    input logic [TenantIdxW-1:0] subject_i,
+    input logic [1:0] subject_counts_i,
+    input word_t [1:0] subject_region_base_i,
+    input logic [1:0][RegionLog2W-1:0] subject_region_log2_i,
+    input logic window_check_i,
+    input logic [WindowBaseW-1:0] subject_window_base_i,
+    input logic [WindowLog2W-1:0] subject_window_log2_i,
+
+    // Every tenant: claimed banks, families that count, regions, held windows
+    input logic [T-1:0][1:0] claimed_i,
+    input logic [T-1:0][1:0][1:0] counts_i,
+    input word_t [T-1:0][1:0][1:0] region_base_i,
+    input logic [T-1:0][1:0][1:0][RegionLog2W-1:0] region_log2_i,
+    input logic [T-1:0] held_i,
+    input logic [T-1:0][WindowBaseW-1:0] window_base_i,
+    input logic [T-1:0][WindowLog2W-1:0] window_log2_i,
+
+    // Result
+    output logic busy_o,
+    output logic done_o,
+    output logic region_fail_o,
+    output logic window_fail_o,
+    output tenant_t found_o
+);
+
+  `include "swl_assert.svh"
+
+  localparam int unsigned BucketShift = $clog2(BucketBytes);
+
+  typedef logic [TenantIdxW-1:0] tenant_idx_t;
+
+  // Windows are compared in 64-byte units. A window below 64 bytes starts on
+  // a unit and covers part of it, which overlaps what the whole unit would.
+  function automatic logic [WindowLog2W-1:0] unit_log2(logic [WindowLog2W-1:0] log2);
+    return (32'(log2) > BucketShift) ? log2 - WindowLog2W'(BucketShift) : '0;
+  endfunction
+
+  // Subject
+
+  tenant_idx_t subject_q;
+  logic [1:0] subject_counts_q;
+  word_t [1:0] subject_base_q;
+  logic [1:0][RegionLog2W-1:0] subject_log2_q;
+  logic window_check_q;
+  logic [WindowBaseW-1:0] subject_window_base_q;
+  logic [WindowLog2W-1:0] subject_window_log2_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      subject_q <= '0;
+      subject_counts_q <= '0;
+      subject_base_q <= '0;
+      subject_log2_q <= '0;
+      window_check_q <= 1'b0;
+      subject_window_base_q <= '0;
+      subject_window_log2_q <= '0;
+    end else if (start_i) begin
+      subject_q <= subject_i;
+      subject_counts_q <= subject_counts_i;
+      subject_base_q <= subject_region_base_i;
+      subject_log2_q <= subject_region_log2_i;
+      window_check_q <= window_check_i;
+      subject_window_base_q <= subject_window_base_i;
+      subject_window_log2_q <= unit_log2(subject_window_log2_i);
+    end
+  end
+
+  // Other tenant of this cycle
+
+  logic run_q;
+  tenant_idx_t index_q;
+  logic other;
+  logic [1:0][1:0][1:0] pair_meets;
+  logic [1:0][1:0][1:0] pair_counts;
+  logic window_meets;
+  logic region_hit;
+  logic window_hit;
+
+  assign other = (index_q != subject_q);
+
+  for (genvar s = 0; s < 2; s++) begin : gen_subject
+    for (genvar b = 0; b < 2; b++) begin : gen_bank
+      for (genvar f = 0; f < 2; f++) begin : gen_family
+        swl_regs_overlap #(
+            .BaseW(WordW),
+            .Log2W(RegionLog2W)
+        ) u_region (
+            .clk_i(clk_i),
+            .rst_ni(rst_ni),
+            .a_base_i(subject_base_q[s]),
+            .a_log2_i(subject_log2_q[s]),
+            .b_base_i(region_base_i[index_q][b][f]),
+            .b_log2_i(region_log2_i[index_q][b][f]),
+            .overlap_o(pair_meets[s][b][f])
+        );
+
+        assign pair_counts[s][b][f] = subject_counts_q[s] && claimed_i[index_q][b] &&
+                                      counts_i[index_q][b][f];
+      end
+    end
+  end
+
+  swl_regs_overlap #(
+      .BaseW(WindowBaseW),
+      .Log2W(WindowLog2W)
+  ) u_window (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .a_base_i(subject_window_base_q),
+      .a_log2_i(subject_window_log2_q),
+      .b_base_i(window_base_i[index_q]),
+      .b_log2_i(unit_log2(window_log2_i[index_q])),
+      .overlap_o(window_meets)
+  );
+
+  assign region_hit = other && ((pair_meets & pair_counts) != '0);
+  assign window_hit = other && window_check_q && held_i[index_q] && window_meets;
+
+  // Scan and result
+
+  logic done_q;
+  logic region_fail_q;
+  logic window_fail_q;
+  logic found_valid_q;
+  tenant_idx_t found_q;
+  tenant_idx_t next_index;
+  logic last;
+
+  assign last = (32'(index_q) == T - 1);
+  assign next_index = index_q + tenant_idx_t'(1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q <= 1'b0;
+      index_q <= '0;
+      done_q <= 1'b0;
+      region_fail_q <= 1'b0;
+      window_fail_q <= 1'b0;
+      found_valid_q <= 1'b0;
+      found_q <= '0;
+    end else if (start_i) begin
+      run_q <= 1'b1;
+      index_q <= '0;
+      done_q <= 1'b0;
+      region_fail_q <= 1'b0;
+      window_fail_q <= 1'b0;
+      found_valid_q <= 1'b0;
+      found_q <= '0;
+    end else if (abort_i) begin
+      run_q  <= 1'b0;
+      done_q <= 1'b0;
+    end else begin
+      done_q <= run_q && last;
+      if (run_q) begin
+        region_fail_q <= region_fail_q || region_hit;
+        window_fail_q <= window_fail_q || window_hit;
+        if ((region_hit || window_hit) && !found_valid_q) begin
+          found_valid_q <= 1'b1;
+          found_q <= index_q;
+        end
+        if (last) begin
+          run_q <= 1'b0;
+        end else begin
+          index_q <= next_index;
+        end
+      end
+    end
+  end
+
+  assign busy_o = run_q;
+  assign done_o = done_q;
+  assign region_fail_o = region_fail_q;
+  assign window_fail_o = window_fail_q;
+  assign found_o = tenant_t'(found_q);
+
+  // Scan sequence: T cycles from start to done unless aborted
+  `SWL_ASSERT(StartRuns, start_i |=> busy_o && (index_q == '0))
+  `SWL_ASSERT(OneTenantPerCycle,
+              busy_o && !last && !start_i && !abort_i |=> busy_o && (index_q == $past(next_index)))
+  `SWL_ASSERT(ScanTakesT, start_i ##1 (!start_i && !abort_i) [* T] |=> done_o)
+  `SWL_ASSERT(DoneAfterLast, done_o |-> !busy_o && $past(busy_o && last))
+  `SWL_ASSERT(DonePulse, done_o |=> !done_o)
+  `SWL_ASSERT(IndexInRange, busy_o |-> 32'(index_q) < T)
+  `SWL_ASSERT(FoundWithFail, found_valid_q |-> region_fail_q || window_fail_q)
+  `SWL_ASSERT(FoundIsOther, found_valid_q |-> found_q != subject_q)
+  `SWL_ASSERT(ResultHeld, !busy_o && !start_i |=> $stable({region_fail_q, window_fail_q, found_q}))
+  `SWL_ASSERT_KNOWN(ControlKnown, {start_i, abort_i, busy_o, done_o})
+
+endmodule
