@@ -19,6 +19,7 @@
 #define SWL_LPM_UPDATE_WEIGHT 0x0018u
 #define SWL_LPM_DRAIN_BUSY 0x001Cu
 #define SWL_LPM_SHARED_IN_USE 0x0020u
+#define SWL_LPM_CHECK_STATUS 0x0024u
 
 #define SWL_LPM_ID_TENANTS_SHIFT 0
 #define SWL_LPM_ID_TENANTS_MASK 0xFFu
@@ -46,6 +47,25 @@
 #define SWL_LPM_ERR_TENANT_MASK 0xFu
 #define SWL_LPM_UPDATE_WEIGHT_MASK 0xFFu
 #define SWL_LPM_SHARED_IN_USE_MASK 0x3FFu
+
+/* CHECK_STATUS: the last TENANT_CTRL write or EPOCH_SWITCH refused by a
+ * configuration or isolation check, one bit per failing check */
+#define SWL_LPM_CHECK_WINDOW (1u << 0)
+#define SWL_LPM_CHECK_LENGTHS (1u << 1)
+#define SWL_LPM_CHECK_REGION (1u << 2)
+#define SWL_LPM_CHECK_TABLE (1u << 3)
+#define SWL_LPM_CHECK_FAMILY_OVERLAP (1u << 4)
+#define SWL_LPM_CHECK_BUDGET (1u << 5)
+#define SWL_LPM_CHECK_SHADOW_LENGTHS (1u << 6)
+#define SWL_LPM_CHECK_CROSS_FAMILY (1u << 7)
+#define SWL_LPM_CHECK_TENANT_REGION (1u << 8)
+#define SWL_LPM_CHECK_TENANT_WINDOW (1u << 9)
+#define SWL_LPM_CHECK_ALL 0x3FFu
+#define SWL_LPM_CHECK_TENANT_SHIFT 16
+#define SWL_LPM_CHECK_TENANT_MASK 0xFu
+#define SWL_LPM_CHECK_OTHER_SHIFT 24
+#define SWL_LPM_CHECK_OTHER_MASK 0xFu
+#define SWL_LPM_CHECK_SWITCH (1u << 31)
 
 /* Hash matrix, 137 rows of 64 bits */
 #define SWL_LPM_MATRIX_BASE 0x0400u
