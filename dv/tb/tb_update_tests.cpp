@@ -2168,7 +2168,6 @@ void test_isolation_switch(Bench& b) {
   Updates u(b);
   u.start(spaced_config(b, u.rng));
   add_initial_routes(b, 8, u.rng);
-  u.starved[0] = true;
   u.take_tables();
   stress_memory(b);
   std::vector<Route> live = b.tables->routes();
@@ -2247,10 +2246,11 @@ void test_isolation_switch(Bench& b) {
   set_enable(b, last, true, "last tenant enabled again");
 
   // The old bank of a busy drain stays claimed: tenant 0 switches to regions
-  // in its gaps with results held, and tenant 1's word on tenant 0's old
-  // region is refused until that drain ends
+  // in its gaps with every result held, and tenant 1's word on tenant 0's
+  // old region is refused until that drain ends
   set_region(b, 0, 1, 0, unit(1), log2, "tenant 0's shadow IPv4 region in its gap");
   set_region(b, 0, 1, 1, unit(3), log2, "tenant 0's shadow IPv6 region in its gap");
+  b.results.hold_low = true;
   lookups_of(u, live, {0}, 30);
   b.env.wait_until([&] { return b.lookups.idle(); }, 100000, "held lookups of tenant 0");
   b.env.run(1000);
@@ -2262,7 +2262,7 @@ void test_isolation_switch(Bench& b) {
   draining.draining.assign(b.tenants(), false);
   draining.draining[0] = true;
   try_switch(false, swl::kCheckTenantRegion, 0, "shadow IPv4 word on the old region of tenant 0's drain", draining);
-  u.starved[0] = false;
+  b.results.hold_low = false;
   wait_drain(u, 0);
   try_switch(true, 0, 0, "shadow IPv4 word on tenant 0's old region after its drain");
   try_switch(true, 0, 0, "switch back to bank 0");
