@@ -2367,7 +2367,8 @@ void test_isolation_filter_words(Bench& b) {
 
   const swl::FamilyConfig& region = b.config.tenant[0].bank[0].family[0];
   set_region(b, 1, 1, 0, region.region_base, region.region_log2, "tenant 1's shadow IPv4 region on tenant 0's");
-  keys(300);
+  keys(400);
+  u.driver.gap = 0.98;
   const size_t first = u.sent.size();
   u.send(u.software->filter_write(0, 0, slot, word, u.software->word(slot, word)));
   u.send(u.software->filter_write(1, 0, slot, word, 0));
@@ -2379,8 +2380,8 @@ void test_isolation_filter_words(Bench& b) {
   add.filter_data = 0;
   u.send(add);
   u.send(u.software->epoch_switch(1));
-  keys(300);
   u.wait_responses();
+  u.driver.gap = 0.0;
   const char* what[] = {"tenant 0's word in tenant 1's shadow region", "tenant 1's IPv4 word on it",
                         "tenant 1's IPv6 word on it", "tenant 1's ADD with its word on it",
                         "tenant 1's switch to that bank"};
