@@ -200,12 +200,6 @@ run is listed, and these top-level tests are:
      - with one update per 64 lookups the lookup rate falls by 8.7% against
        the update share of 5.9%, and the cause of the fall beyond the update
        reads and the filter-write bubbles is not found
-   * - ``registers``, ``isolation_enable``, ``isolation_switch``,
-       ``isolation_filter_words``
-     - both
-     - the register file has no ``CHECK_STATUS`` and no isolation checks
-       yet, and the update engine accepts filter words in another tenant's
-       regions, so tenant 0 loses its route in ``isolation_filter_words``
 
 ``perf_update`` passes in the small build since filter words follow command
 order within each tenant.
@@ -411,6 +405,15 @@ must be accepted.
        refused), ADD and DELETE in the two boundary buckets and random
        updates of both, under lookups of both: every result is before or
        after the commands it overlaps and the memory matches the model
+
+The four tests and ``registers`` pass in both builds with the register file
+and update engine that make the isolation checks, and so does every other
+top-level test apart from the ``perf_*`` tests, which were not run on that
+design. On the design before, ``isolation_enable``, ``isolation_switch``,
+``isolation_filter_words`` and ``registers`` failed in the small build, the
+third with tenant 0's lookups falling to the default route once tenant 1's
+word was written. ``isolation_neighbours`` passed there as well, since it
+sends only commands that software may send.
 
 Unit testbenches
 ----------------
