@@ -973,6 +973,24 @@ void test_isolation() {
   const uint32_t log2 = v4.region_log2;
   const uint32_t size = 1u << log2;
 
+  // Generated configurations keep tenants and families apart
+  {
+    Group group("random configurations pass the isolation checks");
+    for (Build each : {Build::Large, Build::Small}) {
+      for (uint64_t seed = 1; seed <= 4; ++seed) {
+        Config config = random_config(each, seed);
+        for (unsigned t = 0; t < config.p().tenants; ++t) {
+          config.tenant[t].enable = false;
+          const CheckOutcome enable = enable_checks(config, t, 0);
+          if (!enable.passed()) group.fail("enable: " + check_status_string(enable.status));
+          config.tenant[t].enable = true;
+          const CheckOutcome flip = switch_checks(config, t);
+          if (!flip.passed()) group.fail("switch: " + check_status_string(flip.status));
+        }
+      }
+    }
+  }
+
   // Region examples of the overlap definition
   {
     Config config = good;

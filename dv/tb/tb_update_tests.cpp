@@ -2262,6 +2262,11 @@ void test_isolation_switch(Bench& b) {
   draining.draining.assign(b.tenants(), false);
   draining.draining[0] = true;
   try_switch(false, swl::kCheckTenantRegion, 0, "shadow IPv4 word on the old region of tenant 0's drain", draining);
+  UpdateContext busy;
+  busy.drain_busy = 1;
+  response = u.run(u.software->epoch_switch(0), busy);
+  if (response) u.expect(*response, UpdateStatus::DrainBusy, UpdateStep::Switch, "tenant 0 switches during its drain");
+  expect_check_status(u, swl::kCheckTenantRegion | swl::kCheckSwitch | (t << 16), "a switch refused as drain busy");
   b.results.hold_low = false;
   wait_drain(u, 0);
   try_switch(true, 0, 0, "shadow IPv4 word on tenant 0's old region after its drain");
@@ -2276,6 +2281,8 @@ void test_isolation_switch(Bench& b) {
   b.write(swl::reg::tenant(t, swl::reg::kTenantCtrl), 0, false, "disable tenant 1 with its ADD in flight");
   const uint32_t window_lo = static_cast<uint32_t>(b.config.tenant[t].window_base);
   b.write(swl::reg::tenant(t, swl::reg::kWindowLo), window_lo, true, "WINDOW_LO with a command in flight");
+  b.write(swl::reg::tenant(t, swl::reg::kWindowHi), static_cast<uint32_t>(b.config.tenant[t].window_base >> 32), true,
+          "WINDOW_HI with a command in flight");
   b.write(swl::reg::tenant(t, swl::reg::kWindowLog2), b.config.tenant[t].window_log2, true,
           "WINDOW_LOG2 with a command in flight");
 
