@@ -2298,6 +2298,31 @@ void test_isolation_enable(Bench& b) {
       access(true, static_cast<uint16_t>(v6_lengths + 4 * w), old_lengths[w], "lengths restored");
     }
   }
+  // The region of a family without slots does not count: the last tenant
+  // drops its IPv6 slots and moves that region onto tenant 1's IPv4 region
+  {
+    const unsigned last = b.tenants() - 1;
+    const uint16_t ctrl = swl::reg::tenant(last, swl::reg::kTenantCtrl);
+    const uint16_t lengths = swl::reg::family(last, 0, 1, swl::reg::kLengths);
+    const uint16_t region = swl::reg::family(last, 0, 1, swl::reg::kRegion);
+    std::vector<uint32_t> old_lengths;
+    access(true, ctrl, 0, "disable the last tenant");
+    for (unsigned w = 0; w < b.params.banks / 4; w++) {
+      old_lengths.push_back(field(static_cast<uint16_t>(lengths + 4 * w)));
+      access(true, static_cast<uint16_t>(lengths + 4 * w), 0xFFFFFFFF, "no IPv6 slot");
+    }
+    const uint32_t old_region = field(region);
+    access(true, region, field(swl::reg::family(t, 0, 0, swl::reg::kRegion)), "IPv6 region on tenant 1's IPv4 region");
+    access(true, ctrl, 1, "last tenant enabled without IPv6 slots");
+    try_enable(t, true, "its IPv4 region under a region of a family without slots");
+    access(true, ctrl, 0, "disable the last tenant");
+    access(true, region, old_region, "region restored");
+    for (unsigned w = 0; w < old_lengths.size(); w++) {
+      access(true, static_cast<uint16_t>(lengths + 4 * w), old_lengths[w], "lengths restored");
+    }
+    access(true, ctrl, 1, "last tenant enabled");
+  }
+
   try_enable(t, true, "its own configuration");
   access(true, swl::reg::tenant(t, swl::reg::kTenantCtrl), 1, "tenant 1 enabled");
   check_status("the last refusal");

@@ -2272,6 +2272,21 @@ void test_isolation_switch(Bench& b) {
   try_switch(true, 0, 0, "shadow IPv4 word on tenant 0's old region after its drain");
   try_switch(true, 0, 0, "switch back to bank 0");
 
+  // A tenant's own old bank does not stand in its way: the disabled last
+  // tenant switches with its results held and is enabled during its drain
+  u.drain();
+  set_enable(b, last, false, "disable the last tenant");
+  b.results.hold_low = true;
+  for (unsigned i = 0; i < 6; i++) b.send(u.request(last, i % 2, swl::random_key(i % 2, u.rng)));
+  b.env.wait_until([&] { return b.lookups.idle(); }, 100000, "held lookups of the last tenant");
+  b.env.run(200);
+  response = u.run(u.software->epoch_switch(last));
+  if (response) u.expect(*response, UpdateStatus::Ok, UpdateStep::None, "switch of the disabled last tenant");
+  b.read(swl::reg::kDrainBusy, 1u << last, false, "the last tenant draining");
+  set_enable(b, last, true, "last tenant enabled during its own drain");
+  b.results.hold_low = false;
+  wait_drain(u, last);
+
   // Window writes while a command of the tenant is in flight
   u.drain();
   u.writes.hold_bvalid = true;
@@ -2289,20 +2304,21 @@ void test_isolation_switch(Bench& b) {
   // The window stays held while the command is in flight, so the last
   // tenant moved onto it cannot be enabled
   const uint32_t last_hi = static_cast<uint32_t>(b.config.tenant[last].window_base >> 32);
-  b.write(swl::reg::tenant(last, swl::reg::kTenantCtrl), 0, false, "disable the last tenant");
+  set_enable(b, last, false, "disable the last tenant");
   b.write(swl::reg::tenant(last, swl::reg::kWindowHi), static_cast<uint32_t>(b.config.tenant[t].window_base >> 32),
           false, "the last tenant's window onto tenant 1's");
-  b.config.tenant[last].enable = false;
   b.config.tenant[last].window_base = b.config.tenant[t].window_base;
+  const unsigned last_bank = b.config.tenant[last].active_bank;
   std::vector<bool> commanding(b.tenants(), false);
   commanding[t] = true;
   swl::Config held = b.config;
   held.tenant[t].enable = false;
-  const swl::CheckOutcome outcome = swl::enable_checks(held, last, 0, {}, commanding);
+  const swl::CheckOutcome outcome = swl::enable_checks(held, last, last_bank, {}, commanding);
   b.checks.check(!outcome.passed() && (outcome.status & swl::kCheckTenantWindow) && (outcome.status >> 24) == t,
                  "model: the last tenant on tenant 1's window gives %s",
                  swl::check_status_string(outcome.status).c_str());
-  b.write(swl::reg::tenant(last, swl::reg::kTenantCtrl), 1, true, "ENABLE on the window of a command in flight");
+  b.write(swl::reg::tenant(last, swl::reg::kTenantCtrl), 1 | (last_bank << 1), true,
+          "ENABLE on the window of a command in flight");
   const uint32_t got = b.read(swl::reg::kCheckStatus, {}, false, "CHECK_STATUS");
   b.checks.check(got == outcome.status, "CHECK_STATUS after the last tenant's ENABLE: %s, expected %s",
                  swl::check_status_string(got).c_str(), swl::check_status_string(outcome.status).c_str());
