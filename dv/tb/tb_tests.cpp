@@ -2330,6 +2330,108 @@ void test_isolation_enable(Bench& b) {
                 refusals, acceptances, b.apb.longest_enable_wait);
 }
 
+// Random regions, tables, windows, slots and enables of every tenant in a
+// small address space, so that overlaps of every kind are common, each
+// enabling write and every CHECK_STATUS checked against the model
+void test_isolation_random(Bench& b) {
+  std::mt19937_64 rng(b.env.rng()());
+  const swl::BuildParams& p = b.params;
+  b.reset();
+  b.use_config(swl::Config(b.build));
+  swl::RegisterModel model(b.build);
+  unsigned enables = 0;
+  unsigned refusals = 0;
+  std::map<uint32_t, unsigned> bits_seen;
+
+  auto access = [&](bool write, uint16_t address, uint32_t data, const std::string& what) {
+    if (write) {
+      swl::ApbResponse want = model.write(address, data);
+      std::string reason = want.slverr ? " (" + model.last_error() + ")" : "";
+      b.write(address, data, want.slverr, what + reason);
+    } else {
+      swl::ApbResponse want = model.read(address);
+      b.read(address, want.slverr ? 0u : want.rdata, want.slverr, what);
+    }
+  };
+  auto pick = [&](unsigned low, unsigned high) { return low + static_cast<unsigned>(rng() % (high - low + 1)); };
+
+  // A legal start with every tenant enabled
+  swl::Config config = swl::random_config(b.build, rng(), default_options());
+  for (const swl::ApbWrite& write : swl::program_writes(config)) access(true, write.address, write.data, "programming");
+
+  const unsigned steps = b.build == swl::Build::Large ? 4000 : 3000;
+  for (unsigned i = 0; i < steps; i++) {
+    const unsigned tenant = static_cast<unsigned>(rng() % p.tenants);
+    const swl::TenantConfig& tc = model.config().tenant[tenant];
+    const unsigned bank = rng() % 4 ? tc.active_bank : tc.active_bank ^ 1;
+    const unsigned family = rng() % 2;
+    const uint16_t ctrl = swl::reg::tenant(tenant, swl::reg::kTenantCtrl);
+    const unsigned action = static_cast<unsigned>(rng() % 100);
+    if (action < 30) {
+      // Region in the first 512 words, mostly aligned
+      const unsigned log2 = rng() % 16 ? pick(2, 6) : pick(0, 15);
+      uint32_t base = static_cast<uint32_t>(rng() % 512);
+      if (rng() % 8) base &= ~((1u << log2) - 1);
+      access(true, swl::reg::family(tenant, bank, family, swl::reg::kRegion), base | (log2 << 16), "region");
+    } else if (action < 45) {
+      // Window of 1 to 16 MiB in the first 512 MiB, mostly aligned, with
+      // the tables of both banks moved inside it
+      const unsigned log2 = rng() % 16 ? pick(20, 24) : pick(0, 63);
+      uint64_t base = static_cast<uint64_t>(rng() % 512) << 20;
+      if (rng() % 8 && log2 < 40) base &= ~((uint64_t{1} << log2) - 1);
+      access(true, swl::reg::tenant(tenant, swl::reg::kWindowLo), static_cast<uint32_t>(base), "WINDOW_LO");
+      access(true, swl::reg::tenant(tenant, swl::reg::kWindowHi), static_cast<uint32_t>(base >> 32), "WINDOW_HI");
+      access(true, swl::reg::tenant(tenant, swl::reg::kWindowLog2), log2, "WINDOW_LOG2");
+      for (unsigned each = 0; each < 2; each++) {
+        for (unsigned f = 0; f < 2; f++) {
+          const uint64_t table = base + (f ? uint64_t{1} << 19 : 0) + (rng() % 8 ? 0 : 64 * pick(1, 4));
+          access(true, swl::reg::family(tenant, each, f, swl::reg::kTableLo), static_cast<uint32_t>(table), "TABLE_LO");
+          access(true, swl::reg::family(tenant, each, f, swl::reg::kTableHi), static_cast<uint32_t>(table >> 32),
+                 "TABLE_HI");
+          access(true, swl::reg::family(tenant, each, f, swl::reg::kTableLog2), rng() % 8 ? pick(0, 12) : pick(13, 40),
+                 "TABLE_LOG2");
+        }
+      }
+    } else if (action < 50) {
+      // A family with three slots or none
+      const uint32_t word = rng() % 3 ? (family ? 0xFF304050u : 0xFF101820u) : 0xFFFFFFFFu;
+      for (unsigned w = 0; w < p.banks / 4; w++) {
+        access(true, static_cast<uint16_t>(swl::reg::family(tenant, bank, family, swl::reg::kLengths) + 4 * w),
+               w ? 0xFFFFFFFFu : word, "LENGTHS");
+      }
+    } else if (action < 65) {
+      access(true, ctrl, tc.active_bank << 1, "TENANT_CTRL without ENABLE");
+    } else if (action < 70) {
+      access(true, ctrl, (tc.active_bank ^ 1) << 1, "ACTIVE_BANK");
+    } else {
+      if (!tc.enable) {
+        enables++;
+        access(true, ctrl, 1 | (tc.active_bank << 1), "ENABLE");
+        if (!model.config().tenant[tenant].enable) {
+          refusals++;
+          bits_seen[model.check_status() & 0x3FF]++;
+        }
+      }
+      access(false, swl::reg::kCheckStatus, 0, "CHECK_STATUS");
+    }
+  }
+
+  unsigned tenant_window = 0;
+  unsigned tenant_region = 0;
+  for (const auto& [bits, count] : bits_seen) {
+    if (bits & swl::kCheckTenantWindow) tenant_window += count;
+    if (bits & swl::kCheckTenantRegion) tenant_region += count;
+  }
+  for (const auto& [bits, count] : bits_seen) {
+    b.checks.note("%4u refusals with %s", count, swl::check_status_string(bits).c_str());
+  }
+  b.checks.check(tenant_window > 20 && tenant_region > 20, "too few isolation refusals: %u window, %u region",
+                 tenant_window, tenant_region);
+  b.checks.note("%u enabling writes, %u refused, %zu combinations of check bits, %u with TENANT_WINDOW, %u with "
+                "TENANT_REGION, PREADY at most in access cycle %u",
+                enables, refusals, bits_seen.size(), tenant_window, tenant_region, b.apb.longest_enable_wait);
+}
+
 // Performance measurements
 
 // Running maximum and mean of a per-cycle count
@@ -3034,6 +3136,7 @@ const std::vector<TestCase> kTests = {
     {"random_init", test_random_init, true},
     {"registers", test_registers},
     {"isolation_enable", test_isolation_enable},
+    {"isolation_random", test_isolation_random},
     {"statistics", test_statistics, true},
     {"quota_changes", test_quota_changes},
     {"perf_throughput", test_perf_throughput},
