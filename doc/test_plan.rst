@@ -380,17 +380,29 @@ must be accepted.
        it; the IPv6 region on the last IPv4 word and next to it; a one-bucket
        window on the first and last bucket of three other windows and next
        to them; a disabled tenant's window, and that tenant refused once
-       tenant 1 holds it. ``CHECK_STATUS`` is read after every refusal
+       tenant 1 holds it; a region under another tenant's family without
+       slots. ``CHECK_STATUS`` is read after every refusal
+   * - ``isolation_random``
+     - 3,000 (small) or 4,000 (large) random steps over every tenant:
+       regions in the first 512 words, windows of 1 to 16 MiB in the first
+       512 MiB with the tables inside, families with and without slots,
+       bank changes, disables and enabling writes, a few values out of
+       range. PSLVERR of every write and ``CHECK_STATUS`` after every
+       enabling step follow the register model. At least 20 refusals must
+       name another tenant's window and 20 another tenant's region
    * - ``isolation_switch``
      - switches of tenant 1 whose shadow region sits on the first or last
        word of its active region of the other family, in both directions,
        or of a region of tenant 0 or 2, each with ``CHECK_STATUS``, and the
        disjoint variants accepted; a disabled tenant's region accepted;
-       tenant 0's old region refused while its drain is held by missing
-       credits and accepted after it; ``WINDOW_LO`` and ``WINDOW_LOG2``
-       refused while an ADD of the tenant waits for its write response;
-       ADD and DELETE of a disabled tenant refused with ``UpdErrWindow``
-       ahead of the length check, its ``FILTER_WRITE`` accepted
+       tenant 0's old region refused while its drain is held by held
+       results and accepted after it, and tenant 0's own switch during
+       that drain refused as drain busy without changing ``CHECK_STATUS``;
+       a disabled tenant enabled during its own drain; the three window
+       registers refused while an ADD of the tenant waits for its write
+       response, and another tenant refused on that window then; ADD and
+       DELETE of a disabled tenant refused with ``UpdErrWindow`` ahead of
+       the length check, its ``FILTER_WRITE`` accepted
    * - ``isolation_filter_words``
      - tenant 1's shadow IPv4 region is written onto tenant 0's active one.
        A filter word there is then refused for tenant 0 and for tenant 1
@@ -406,7 +418,7 @@ must be accepted.
        updates of both, under lookups of both: every result is before or
        after the commands it overlaps and the memory matches the model
 
-The four tests and ``registers`` pass in both builds with the register file
+The five tests and ``registers`` pass in both builds with the register file
 and update engine that make the isolation checks, and so does every other
 top-level test apart from the ``perf_*`` tests, which were not run on that
 design. On the design before, ``isolation_enable``, ``isolation_switch``,
