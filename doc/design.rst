@@ -179,7 +179,13 @@ Epoch switches (``epoch_req``, ``epoch_rsp``)
    ``UpdErrConfig``. One request is outstanding at a time. An accepted
    switch inverts ``ACTIVE_BANK`` at the end of the cycle before the
    response, and that cycle is never the first access cycle of an APB
-   access.
+   access, nor a cycle of an enabling ``TENANT_CTRL`` write.
+
+Commands in flight (``cmd_in_flight``)
+   The update engine sends one registered bit per tenant, set from the
+   cycle after a command's handshake to the cycle after its response
+   handshake. The register file refuses that tenant's window writes while
+   the bit is set and counts its window as held.
 
 Update errors (``update_err``, ``err_event_t``)
    One pulse with the tenant, one cycle after a command with an error status
@@ -860,7 +866,8 @@ fails a check take no context.
    * - ``swl_update.sv``
      - intake skid buffer, check stage, start stage, instances
    * - ``swl_update_check.sv``
-     - the checks of one command against its tenant's configuration
+     - the checks of one command against its tenant's configuration, and
+       its filter word against every tenant's regions
    * - ``swl_update_ctx.sv``
      - context records and states, read requests, bucket compare and
        decision, write building, write responses
@@ -894,6 +901,9 @@ first failing status in this order, with step ``UpdStepCheck``:
    * - ``UpdErrOpcode``
      - every
      - op outside 1 to 4, or tenant ``T`` or above
+   * - ``UpdErrWindow``
+     - ADD, DELETE
+     - the tenant's ``ENABLE`` is clear
    * - ``UpdErrConfig``
      - ADD, DELETE
      - length above 32 (IPv4) or 128 (IPv6)
@@ -907,11 +917,37 @@ first failing status in this order, with step ``UpdStepCheck``:
        valid slot in either bank, whether or not the spare would be used
    * - ``UpdErrFilterRegion``
      - FILTER_WRITE, ADD and DELETE with ``filter_valid``
-     - bank ``NB`` or above, word at or above the words per bank, or word
-       outside the region of the command's family in both banks
+     - bank ``NB`` or above, word at or above the words per bank, word
+       outside the region of the command's family in both banks, or word
+       inside a counting region of another tenant
 
-A word is inside a region when it agrees with the region base on every bit
-above the region mask. FILTER_WRITE writes its filter word whatever
+A word is inside a region when it is at or above the base and its distance
+from the base is below the region size, which is a subtract and a mask test
+on the distance. Every region that passed its configuration check is
+aligned, and then this is the same as agreeing with the base above the
+mask, but the shadow banks of other tenants need not have been checked.
+
+The test against other tenants is the widest of the checks: the word
+against four regions (two banks, two families) of every tenant, 64
+compares in the large build. The check stage makes them all, ANDs each
+with its family's "has a valid slot" bit, masks out the command's own
+tenant, and registers one hit bit per tenant into the start stage beside
+the status. The start stage ORs the ``T`` bits and turns an ``UpdOk`` of a
+command with a filter word into ``UpdErrFilterRegion``. The other checks
+rank above this one, so nothing else needs to see the hits. The fold costs
+a few gates in front of the start decision and no cycle, and one command
+can still start per cycle. The configuration is sampled when the command
+enters the start stage, for the hit bits as for the status.
+
+The engine also counts, per tenant, the commands between their handshake
+on ``s_update`` and their response handshake, and sends the register file
+one registered "command in flight" bit per tenant. A tenant's count can
+reach ``2U + 3`` (the retirement queue, the start stage and both skid
+entries). The bit rises in the cycle after the command handshake and falls
+in the cycle after the response handshake. A command naming a tenant of
+``T`` or above is not counted.
+
+FILTER_WRITE writes its filter word whatever
 ``filter_valid`` says, EPOCH_SWITCH ignores the filter fields, and a DELETE
 ignores the spare. The prefix is compared and written as given, with IPv4
 in bits 127:96, and bits below the length are not checked. The configuration
@@ -1194,8 +1230,9 @@ Register file
 ~~~~~~~~~~~~~
 
 The register file (``swl_regs``) is an APB4 subordinate with one wait state
-on every access. We decode the address in the setup cycle, so the first
-access cycle starts from registered decode fields (region, tenant, bank,
+on every access but the ``TENANT_CTRL`` write that sets ``ENABLE`` (see
+Isolation checks below). We decode the address in the setup cycle, so the
+first access cycle starts from registered decode fields (region, tenant, bank,
 matrix row, read-only) and from the captured write data and strobes. In the
 first access cycle the read mux selects the addressed word, every refusal
 condition is evaluated, and an accepted write is committed. PRDATA, PSLVERR
@@ -1212,9 +1249,15 @@ The window mask of the live tenant registers is kept the same way.
 Setting ``TENANT_CTRL.ENABLE`` runs ``swl_regs_check`` on the addressed
 tenant's window and on the bank named by its current ``ACTIVE_BANK``. The
 checker compares neighbouring slots for order and tests alignment and
-containment with masks. Both the region and the table are aligned powers of
-two, so containment reduces to a mask test and a log2 compare, and the two
-family regions overlap exactly when their bases agree above the larger mask.
+containment with masks, and returns one bit per ``CHECK_STATUS`` field of
+the bank (bits 5:0). A region and a table that pass are aligned powers of
+two, so containment reduces to a mask test and a log2 compare. Overlaps are
+compared as intervals instead (``swl_regs_overlap``): two spans overlap
+when each base lies below the other span's end, the end being the base plus
+the size, clamped one bit above the base width. The interval compare gives
+the same answer as the mask test for aligned spans and stays exact for an
+unaligned one, whose bit in ``CHECK_STATUS`` would otherwise depend on
+which other check it failed.
 The guarantee check sums, over all tenants, the larger of the guarantee (the
 new value for the written tenant) and the charged count, plus the shared
 contexts in use.
@@ -1259,14 +1302,18 @@ alone, because ``commit`` carries the guarantee sum and would add it to the
 path into the counters.
 
 Epoch switches (``swl_regs_epoch``) come from the update engine as a
-request held until our one-cycle response. We register the tenant, then
-decide in the next cycle that is not the first access cycle of an APB
-access, which keeps every APB check and commit and every switch in separate
-cycles. The decision uses a second ``swl_regs_check`` instance on the shadow
-bank, plus the renumbering test, which compares the two banks' regions of
-each family with the same mask test as above and their length codes slot by
-slot. An accepted switch inverts ``ACTIVE_BANK`` at the end of the decision
-cycle and the response follows a cycle later, for example:
+request held until our one-cycle response. We register the tenant, run the
+isolation scan of the shadow bank, and decide in the cycle in which the scan
+is done, or in the next one that is not held by the APB side. A hold is the
+first access cycle of any APB access, or any cycle of an enabling write, so
+every APB check and commit and every switch fall in separate cycles. The
+decision uses a second ``swl_regs_check`` instance on the shadow bank, the
+renumbering test, which compares the two banks' regions of each family and
+their length codes slot by slot, and the cross-family test, which compares
+each counting shadow region with the active bank's counting region of the
+other family. An accepted switch inverts ``ACTIVE_BANK`` at the end of the
+decision cycle and the response follows a cycle later, for example in the
+small build (``T`` = 4):
 
 .. list-table::
    :header-rows: 1
@@ -1278,11 +1325,18 @@ cycle and the response follows a cycle later, for example:
    * - 1
      - an APB access is in its first access cycle, the switch waits
    * - 2
-     - checks pass, ``ACTIVE_BANK`` and ``DRAIN_BUSY`` change at the end of the cycle
-   * - 3
+     - scan started, shadow regions registered
+   * - 3 to 6
+     - tenants 0 to 3 compared, one per cycle
+   * - 7
+     - scan done, checks pass, ``ACTIVE_BANK`` and ``DRAIN_BUSY`` change at the end of the cycle
+   * - 8
      - response to the update engine
-   * - 6 or later
+   * - 11 or later
      - old bank seen idle, ``DRAIN_BUSY`` cleared and ``DRAIN_DONE`` raised at the end of the cycle
+
+Without APB traffic a switch is decided ``T + 2`` cycles after its request
+is seen, within the ``T + 4`` that the interface allows.
 
 The drain of a tenant remembers which bank it waits for and looks at a
 registered copy of ``bank_busy`` only after a settle count of three cycles.
@@ -1298,3 +1352,77 @@ and flag bits, 1,280 holding bits, the steps and the read select) and 1,800 in
 the live tenant registers. About 5,600 of them are the stored masks and slot
 valid bits, which could be replaced by decoders at a small timing cost to
 the consumers.
+
+Isolation checks
+^^^^^^^^^^^^^^^^
+
+Comparing a tenant with every other tenant at once would take ``T - 1``
+window compares of 34 bits and ``8 (T - 1)`` region compares in one cycle,
+120 of them in the large build, each an adder and two comparators. We run
+the compare over ``T`` cycles instead with one scanner
+(``swl_regs_isolation``), shared by enabling writes and epoch switches. It
+registers the tenant to check (the *subject*) at its start: the subject's
+two regions with their "has a valid slot" bits and, for an enabling write,
+its window. A counter then visits tenants 0 to ``T - 1`` in ascending order,
+one per cycle, and skips the subject. For each visited tenant a ``T``-way
+mux selects its four regions, which bank of each it claims (active bank
+while ``ENABLE`` is set, the bank being drained while its drain is busy),
+its window and whether it holds it (``ENABLE`` or a command in flight).
+Eight region pairs and one window pair are compared, and the results are
+ORed into sticky ``TENANT_REGION`` and ``TENANT_WINDOW`` flags at the end
+of the cycle. The first visited tenant that fails is registered as the one
+to report, and since the scan ascends it is the lowest. The path of a scan
+cycle runs from the counter through the mux and one 35-bit interval
+compare into the flags. The result stays in the flags until the next start.
+Windows are compared in 64-byte units, and a window below 64 bytes counts
+as its whole unit, which overlaps exactly what the window would, because
+every base is a multiple of 64.
+
+An enabling ``TENANT_CTRL`` write (``ENABLE`` from 0 to 1 with the bank
+unchanged and all strobes set) starts the scan in its first access cycle
+and registers the configuration check bits of the bank in the same cycle.
+It holds PREADY low and captures no new request until the scan is done,
+then decides, commits and writes ``CHECK_STATUS`` in the done cycle, and
+answers in the next one. That is access cycle ``T + 3`` (7 in the small
+build, 19 in the large one), with PREADY and PSLVERR still from flops. An
+enabling write that also changes ``ACTIVE_BANK``, or has a strobe missing,
+is refused in the second access cycle as before and runs no check. The
+other tenants can still change during the scan through the update engine.
+A drain that ends only removes a claim. A command that comes into flight
+after the scan has passed its tenant adds a held window, but only for a
+disabled tenant, whose commands can write nothing but filter words, and
+the engine checks those against the regions of every tenant.
+
+A switch starts the scan from its wait state in a cycle without a hold.
+Three events restart it: an enabling write, which takes the scanner over
+and changes the claims, and an APB write to the switching tenant's banks or
+``TENANT_CTRL``, which can change the shadow bank under the scan. The switch
+then goes back to its wait state and scans again once the write is answered.
+Writes to other tenants leave it running, since a bank they claim cannot be
+written. Because an enabling write pre-empts a switch, back-to-back enabling
+writes can hold a switch off, by ``T + 3`` cycles each, so software that
+keeps enabling and disabling tenants can delay a switch without bound.
+
+.. list-table:: ``CHECK_STATUS`` updates
+   :header-rows: 1
+
+   * - event
+     - bits written
+   * - enabling write refused by a check
+     - bank checks 5:0, ``TENANT_REGION``, ``TENANT_WINDOW``, tenant, lowest
+       other tenant, ``SWITCH`` clear
+   * - switch refused with ``UpdErrConfig``
+     - bank checks 5:0, ``SHADOW_LENGTHS``, ``CROSS_FAMILY``,
+       ``TENANT_REGION``, tenant, lowest other tenant, ``SWITCH`` set
+   * - switch refused with ``UpdErrDrainBusy``, or any write or switch that
+       passes
+     - none
+
+The window registers of a tenant are refused while its "command in flight"
+bit from the update engine is set, so the window that a command was checked
+against at its start is the one its overflow pointers are checked against
+later. The checks add about 120 flops to the register file (the subject,
+the scan counter and flags, ``CHECK_STATUS``) and, per scan cycle, eight
+17-bit and one 35-bit interval compare behind the ``T``-way mux. The
+engine adds ``T`` hit flops and ``T`` in-flight counters of 7 bits (6 in
+the small build), each with a registered flag.

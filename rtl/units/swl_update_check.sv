@@ -117,11 +117,10 @@ module swl_update_check
         /* verilator lint_off UNUSEDSIGNAL */
         family_cfg_t other_cfg;
         /* verilator lint_on UNUSEDSIGNAL */
-
-        assign other_cfg = bank_cfg_i[u][b].family[f];
         logic counts;
         logic covered;
 
+        assign other_cfg = bank_cfg_i[u][b].family[f];
         assign counts = (other_cfg.slot_valid != '0);
         assign covered = in_region(cmd_i.filter_word, other_cfg.region_base, other_cfg.region_mask);
         assign hit[b][f] = counts && covered;
