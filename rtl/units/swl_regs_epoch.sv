@@ -187,9 +187,7 @@ module swl_regs_epoch
   logic cross_clash;
 
   for (genvar f = 0; f < 2; f++) begin : gen_family
-    assign new_counts[f] = (new_cfg.family[f].slot_valid != '0);
-    assign old_counts[f] = (old_family[f].slot_valid != '0);
-    assign relength[f]   = (new_cfg.family[f].lengths[NB-1:0] != old_family[f].lengths[NB-1:0]);
+    assign relength[f] = (new_cfg.family[f].lengths[NB-1:0] != old_family[f].lengths[NB-1:0]);
 
     swl_regs_overlap #(
         .BaseW(WordW),
@@ -216,6 +214,9 @@ module swl_regs_epoch
         .b_log2_i(old_log2[1-f]),
         .overlap_o(cross_meets[f])
     );
+
+    assign new_counts[f] = (new_cfg.family[f].slot_valid != '0);
+    assign old_counts[f] = (old_family[f].slot_valid != '0);
   end
 
   assign renumber_clash = |(same_meets & relength);
