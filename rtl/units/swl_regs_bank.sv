@@ -32,7 +32,7 @@ module swl_regs_bank
   localparam int unsigned FamilyShift = $clog2(FamilyStride);
   localparam int unsigned SlotsPerWord = 4;
   localparam int unsigned LengthWords = NB / SlotsPerWord;
-  localparam int unsigned LengthWordW = $clog2(LengthWords);
+  localparam int unsigned LengthWordW = (LengthWords > 1) ? $clog2(LengthWords) : 1;
   localparam int unsigned LengthsBytes = NB;
   localparam int unsigned RegionLog2Lsb = 16;
   localparam int unsigned DefaultValidBit = 31;
