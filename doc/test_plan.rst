@@ -409,7 +409,8 @@ must be accepted.
        (``FILTER_WRITE`` of either family and an ADD with that word), while
        tenant 0's lookups under a route whose bits are in that word keep
        the route. Tenant 1's switch is refused with ``UpdErrConfig`` and
-       ``CHECK_STATUS`` names tenant 0
+       ``CHECK_STATUS`` names tenant 0. The word stays refused once tenant 0
+       is disabled, and is taken once tenant 0 has no IPv4 slot
    * - ``isolation_neighbours``
      - tenants 0 and 1 with adjacent IPv4 regions and tenant 0's IPv4 table
        ending where tenant 1's window starts. Filter words on either side of

@@ -2429,6 +2429,21 @@ void test_isolation_filter_words(Bench& b) {
     u.lookup(0, 0, key, "tenant 0 after tenant 1's refused word");
   }
   b.read(swl::reg::tenant(1, swl::reg::kTenantCtrl), 1u, false, "tenant 1 still on bank 0");
+
+  // A disabled tenant's regions still count, until its family has no slot
+  u.drain();
+  set_enable(b, 0, false, "disable tenant 0");
+  response = u.run(u.software->filter_write(1, 0, slot, word, 0));
+  if (response) u.expect(*response, UpdateStatus::FilterRegion, UpdateStep::Check, "tenant 1's word, tenant 0 disabled");
+  for (unsigned bank = 0; bank < 2; bank++) {
+    b.config.tenant[0].bank[bank].family[0].lengths.fill(swl::kLenUnused);
+    for (unsigned w = 0; w < b.params.banks / 4; w++) {
+      b.write(static_cast<uint16_t>(swl::reg::family(0, bank, 0, swl::reg::kLengths) + 4 * w), 0xFFFFFFFF, false,
+              "tenant 0 without IPv4 slots");
+    }
+  }
+  response = u.run(u.software->filter_write(1, 0, slot, word, 0));
+  if (response) u.expect(*response, UpdateStatus::Ok, UpdateStep::None, "tenant 1's word, tenant 0 without IPv4 slots");
   u.finish();
 }
 
