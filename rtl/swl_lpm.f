@@ -15,6 +15,7 @@ ${SWL_ROOT}/rtl/units/swl_prio_select_decisions.sv
 ${SWL_ROOT}/rtl/units/swl_prio_select.sv
 ${SWL_ROOT}/rtl/units/swl_probe_sched_list.sv
 ${SWL_ROOT}/rtl/units/swl_probe_sched_drr.sv
+${SWL_ROOT}/rtl/units/swl_probe_sched_pace.sv
 ${SWL_ROOT}/rtl/units/swl_probe_sched.sv
 ${SWL_ROOT}/rtl/units/swl_read_tracker_compare.sv
 ${SWL_ROOT}/rtl/units/swl_read_tracker.sv

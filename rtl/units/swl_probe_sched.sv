@@ -68,8 +68,8 @@ module swl_probe_sched
   localparam int unsigned SlotIdxW = $clog2(NB);
   localparam int unsigned ArriveW = $clog2(MaxBanks + 2);
   localparam int unsigned Beats = Cfg.beats_per_bucket;
-  localparam int unsigned PaceMax = 2 * Beats - 2;
-  localparam int unsigned PaceW = (Beats > 1) ? $clog2(PaceMax + 1) : 1;
+  localparam int unsigned PacePeriod = 32;
+  localparam int unsigned PaceReserve = 8;
   localparam int unsigned ArDepth = 4;
   localparam int unsigned ArCountW = $clog2(ArDepth + 1);
   localparam int unsigned UpdDepth = 2;
@@ -160,8 +160,6 @@ module swl_probe_sched
   logic live_q;
   logic round_take;
   logic upd_push;
-  logic [PaceW-1:0] pace_q;
-  logic [PaceW-1:0] pace_d;
   logic pace_ok;
   logic pace_early_ok;
   logic [N-1:0] backlogged;
@@ -309,28 +307,18 @@ module swl_probe_sched
     assign primary_rest[t]   = rest;
   end
 
-  // Grant budget, one beat of R channel time per cycle. pace_q holds the
-  // budget plus Beats - 1, so that an early grant can overdraw it by one read
-  // less a beat instead of waiting, and the next grants repay the overdraft.
-  assign pace_ok = (pace_q == PaceW'(PaceMax));
-  assign pace_early_ok = (32'(pace_q) + 32'd1 >= Beats);
-
-  always_comb begin
-    pace_d = pace_q;
-    if (grant_valid) begin
-      pace_d = pace_q + PaceW'(1) - PaceW'(Beats);
-    end else if (!pace_ok) begin
-      pace_d = pace_q + PaceW'(1);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pace_q <= PaceW'(PaceMax);
-    end else begin
-      pace_q <= pace_d;
-    end
-  end
+  // Grant budget
+  swl_probe_sched_pace #(
+      .Cost(Beats),
+      .ReserveBeats(PaceReserve),
+      .Period(PacePeriod)
+  ) u_pace (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .grant_i(grant_valid),
+      .normal_ok_o(pace_ok),
+      .early_ok_o(pace_early_ok)
+  );
 
   // Participants: tenants, then the update engine
   assign ar_room = (32'(ar_count) + 32'(cfg_valid_q) + 32'(hash_valid_q)) < ArDepth;
@@ -597,7 +585,6 @@ module swl_probe_sched
   `SWL_ASSERT_ONEHOT0(GrantOneHot, grant)
   `SWL_ASSERT(TakeHasSlot, slot_take_o |-> slot_avail_i)
   `SWL_ASSERT(GrantPaced, grant_valid |-> pace_early_ok)
-  `SWL_ASSERT(PaceInRange, pace_q <= PaceW'(PaceMax))
   `SWL_ASSERT(ArPushHasRoom, ar_push |-> ar_push_ready)
   `SWL_ASSERT(KeyNotOverwritten, !(adm_valid_i && key_re && adm_i.ctx == cfg_q.ctx))
   `SWL_ASSERT_KNOWN(GrantKnown, grant)

@@ -18,7 +18,8 @@ module tb_swl_probe_sched #(
   localparam int AdmToRound = 6;
   localparam int IdleLatency = 4;
   localparam int ArSlack = 4;
-  localparam int PaceCap = (ArSlack + 1) * Beats;
+  localparam int PaceReserve = 8;
+  localparam int PaceCap = (ArSlack + 1) * Beats + PaceReserve;
   localparam int DebtBound = (BMax + R) * Beats;
   localparam int OverflowGrace = 2;
   localparam int CycleLimit = 400000;
@@ -588,7 +589,8 @@ module tb_swl_probe_sched #(
     end
 
     // R channel budget: one beat a cycle, plus the reads that the AR queue
-    // and both stages may release at once after a stall
+    // and both stages may release at once after a stall, and the reserve of
+    // early grants
     pace_tokens = (pace_tokens + 1 > PaceCap) ? PaceCap : pace_tokens + 1;
     if (handshake) pace_tokens -= Beats;
     check(pace_tokens >= 0, "reads paced to the R channel",
@@ -842,7 +844,8 @@ module tb_swl_probe_sched #(
                expected);
     end
     if (full_rate) begin
-      check(measured_ars * Beats * 100 >= measured_cycles * 98, "reads at the R channel beat rate",
+      // Normal grants run at 15/16 of the R channel's beats
+      check(measured_ars * Beats * 1600 >= measured_cycles * 98 * 15, "reads at the grant rate",
             $sformatf("%s: %0d ARs of %0d beats in %0d cycles", label, measured_ars, Beats,
                       measured_cycles));
     end
