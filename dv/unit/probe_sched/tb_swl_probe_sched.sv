@@ -114,6 +114,7 @@ module tb_swl_probe_sched #(
     int slot;
     int accept_cycle;
     bit first_in_round;
+    int place_in_round;
     bit idle_at_accept;
     bit [MaxTenants-1:0] rivals;
   endclass
@@ -219,6 +220,9 @@ module tb_swl_probe_sched #(
   int round_ready_low;
   int ar_count;
   int sparse_latency[$];
+  int round_reads_checked;
+  int worst_round_wait;
+  bit check_round_pace;
   int latency_bound;
   int worst_early_wait;
   int worst_early_rivals;
@@ -385,7 +389,7 @@ module tb_swl_probe_sched #(
   function automatic void add_rival(int t);
     for (int u = 0; u < T; u++) begin
       foreach (tenant_q[u][i]) begin
-        if (u != t && tenant_q[u][i].first_in_round && tenant_q[u][i].idle_at_accept) begin
+        if (u != t && tenant_q[u][i].idle_at_accept) begin
           tenant_q[u][i].rivals[t] = 1'b1;
         end
       end
@@ -518,6 +522,7 @@ module tb_swl_probe_sched #(
       Context c = r.owner;
       bit idle = tenant_q[c.tenant].size() == 0 && hops_of_tenant[c.tenant] == 0 && slot_avail;
       bit first = 1'b1;
+      int place = 0;
       for (int s = 0; s < MaxBanks; s++) begin
         if (r.slots[s]) begin
           Read rd = new();
@@ -525,9 +530,11 @@ module tb_swl_probe_sched #(
           rd.slot = s;
           rd.accept_cycle = cycle;
           rd.first_in_round = first;
+          rd.place_in_round = place;
           rd.idle_at_accept = idle;
-          if (first && idle) rd.rivals = early_tenants(c.tenant);
+          if (idle) rd.rivals = early_tenants(c.tenant);
           first = 1'b0;
+          place++;
           tenant_q[c.tenant].push_back(rd);
           c.outstanding++;
         end
@@ -688,6 +695,21 @@ module tb_swl_probe_sched #(
               $sformatf("tenant %0d ctx %0d: round accepted in cycle %0d, ARVALID in cycle %0d, %0d rivals",
                         t, rd.owner.ctx, rd.accept_cycle, ar_first_cycle, $countones(rd.rivals)));
       end
+    end
+
+    // Later reads of a round back from idle follow one a cycle while the
+    // reserve lasts, and every other participant served early may go once
+    // per read. The normal budget misses at most one beat in those cycles.
+    if (check_round_pace && t == 0 && rd.idle_at_accept && !rd.first_in_round &&
+        (rd.place_in_round + 1) * (Beats - 1) <= PaceReserve - 1) begin
+      int place = rd.place_in_round;
+      latency = ar_first_cycle - rd.accept_cycle;
+      round_reads_checked++;
+      if (latency - IdleLatency - place > worst_round_wait) worst_round_wait = latency - IdleLatency - place;
+      check(latency <= IdleLatency + place + Beats * $countones(rd.rivals) * (place + 1),
+            "idle round one read a cycle",
+            $sformatf("tenant %0d ctx %0d: read %0d of its round accepted in cycle %0d, ARVALID in cycle %0d, %0d rivals",
+                      t, rd.owner.ctx, place, rd.accept_cycle, ar_first_cycle, $countones(rd.rivals)));
     end
   endtask
 
@@ -991,6 +1013,22 @@ module tb_swl_probe_sched #(
       check(sparse_latency.size() >= 40, "sparse lookups issued",
             $sformatf("only %0d of 44 sparse lookups were issued", sparse_latency.size()));
       $display("sparse: latencies %p", sparse_latency);
+
+      // Rounds of several reads
+      check_round_pace = 1'b1;
+      repeat (44) begin
+        round_min = 2;
+        ph.max_round = 8;
+        void'(new_context(0));
+        round_min = 1;
+        ph.max_round = 4;
+        repeat (2000) step();
+      end
+      check_round_pace = 1'b0;
+      check(round_reads_checked >= 40, "sparse rounds of several reads",
+            $sformatf("only %0d later reads of sparse rounds were checked", round_reads_checked));
+      $display("sparse: %0d later reads of rounds, worst wait beyond one a cycle %0d cycles",
+               round_reads_checked, worst_round_wait);
       drain("sparse");
     end
 
