@@ -14,9 +14,10 @@ and is stamped with the tenant's active configuration bank. The hash unit
 computes the filter word and three bit positions of every active slot, and
 the Bloom unit reads one word from every bank and forms the candidate vector.
 Priority select splits the candidates into rounds and hands each round to the
-probe scheduler, which grants bucket reads under deficit round robin at the
-R channel's beat rate. That allows one read per cycle in the large build and
-one every second cycle in the small build, where a bucket takes two beats.
+probe scheduler, which grants bucket reads under deficit round robin at
+15/16 of the R channel's beat rate. That is 15 reads in 16 cycles in the
+large build and 15 in 32 cycles in the small build, where a bucket takes two
+beats.
 The read tracker receives the buckets, compares them against the stored
 masked key and reports one final outcome per requested candidate.
 Priority select decides the lookup and completion sends the result in tenant
@@ -238,11 +239,53 @@ of the lookup's tenant and bank is at least ``NB``, which the target
 assumes. With a smaller budget, and behind such a lookup without a gap, it
 takes two (see Priority select).
 
-Three arbiters can hold a lookup back. Admission and the result output each
-serve a tenant that was idle ahead of their round robin, so a lookup of the
-only such tenant waits for at most one admission and one result of other
-tenants (the bounds are in Admission and Completion). That leaves two of the
-four cycles for the scheduler's deficit round robin and AR queue.
+A tenant under its share has nothing queued when its lookup arrives, so
+each arbiter on the path treats it as back from idle and serves it ahead of
+its round robin. The other tenants are backlogged, and a backlogged tenant
+is treated that way only when its queue or list has just run empty. The
+waits of such a lookup, with the bounds that hold while it is the only
+tenant back from idle, are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - place
+     - wait
+     - bound
+   * - admission
+     - one admission of another tenant, when the previous admission was an
+       early one (see Admission)
+     - 1 cycle
+   * - owed bubbles
+     - one cycle for each filter write and further round owed when the lookup
+       reaches the head of its queue
+     - none without updates and with a budget of at least ``NB``
+   * - deficit round robin
+     - ``beats_per_bucket`` cycles for each other participant served early
+       at the same time (see Deficit round robin)
+     - none, or one read of the update engine when it is back from idle
+   * - grant budget
+     - none while the reserve holds a read
+     - none
+   * - AR queue
+     - one cycle for each cycle with ARREADY low, at most three reads ahead
+     - none while ARREADY is high
+   * - result output
+     - one result of another tenant, when the previous pick was an early one
+       (see Completion)
+     - 1 cycle
+
+A lookup with one needed read therefore finishes 20 cycles after the memory
+has answered, and 22 at worst while no other participant is served early. A
+lookup that needs ``n`` reads is issued at
+one read a cycle at best, since the AR channel takes one address a cycle, so
+its last read leaves ``n - 1`` cycles after its first. In the small build
+the reserve keeps that pace for at least seven reads. The target therefore
+holds for every lookup with up to three needed reads, and for lookups with
+up to five when nothing else waits. A key that is a candidate at every
+length of its family, for example, needs a read per valid slot. It misses
+the target by ``n - 5`` cycles or more when its last read is also the last
+to return.
 
 Deficit round robin
 -------------------
@@ -267,14 +310,31 @@ The quantum and the threshold of the visit test (the cost of a read less the
 quantum) are registered from the weights, so the visit test is one compare
 of the deficit and a new weight applies one cycle after it is written.
 
-Grants are paced to the R channel. Every cycle adds one beat of grant
-budget, a read spends ``beats_per_bucket`` beats of it, and at most one read's
-worth is banked. The large build can therefore grant a read in every cycle
-and the small build in every second cycle. A faster grant rate would not move
-more data, because the R channel carries one beat per cycle. It would only
-move the backlog out of the lists, where the weights apply, into the memory's
-R queue and the slot pool, where they don't. In the small build that let the
-pool run dry, and the spare grants then went to overflow hops.
+Grants are paced a little below the R channel. Of every 32 cycles, 30 add
+one beat to the normal budget, one adds a beat to a reserve of 8 beats, and
+one adds nothing. A read spends ``beats_per_bucket`` beats, and at most one
+read's worth is banked in the normal budget. Normal grants therefore run at
+15/16 of the beat rate once every participant is backlogged, and the reserve
+is spent only by early grants (see Early service).
+
+We keep the rate under the R channel for two reasons. A grant rate at or
+above it would not move more data, because the R channel carries one beat per
+cycle. It would only move the backlog out of the lists, where the weights
+apply, into the memory's R queue and the slot pool, where they don't. In the
+small build that let the pool run dry, and the spare grants then went to
+overflow hops. At the full rate the memory's R queue also never drains,
+whereas at 15/16 it holds a few reads on average. In the small build's
+``perf_latency`` run, the reads waiting there for the R channel fell from
+22.6 to 6.0 on average, and the worst wait of a read past its drawn latency
+from 174 to 74 cycles. The cost is the same 1/16 of the memory bound, and
+``perf_throughput`` still reaches 0.245 lookups per cycle against a bound of
+0.262 (small), above its target of 90%. With 31/32 the reserve would hold
+only four beats for the same window bound.
+
+No window of 256 cycles can grant more than ``256 + beats_per_bucket``
+beats, because such a window drops 8 beats and starts with at most one read
+in the normal budget and 8 beats in the reserve. An assertion in
+``swl_probe_sched_pace`` checks that bound on every window.
 
 Early service
 ~~~~~~~~~~~~~
@@ -283,9 +343,12 @@ A participant that turns backlogged after being idle is served ahead of the
 pointer until it has issued the reads queued at that moment, and its deficit
 may fall to ``-B_MAX`` reads' worth of beats, the borrowing floor.
 Participants served early take turns, one read each, starting after the one
-served early last. An early grant may also overdraw the grant budget by one
-read less a beat, which the next grants repay, so a participant back from
-idle never waits for the budget.
+served early last. An early grant takes what the normal budget holds and
+the rest from the reserve, so a participant back from idle does not wait
+for the budget while the reserve lasts. In the small build the reserve lets
+at least seven early reads go back to back, one per cycle, before early reads
+fall back to one every second cycle. The reserve refills one beat in 32
+cycles.
 
 A participant that empties loses a positive deficit and keeps a negative one.
 Each time the pointer wraps past participant 0, every idle participant with
@@ -329,7 +392,8 @@ from the round to ARVALID, its first read can wait only in the places below.
      - wait of the first read
      - worst case
    * - grant budget
-     - none, the early grant overdraws it
+     - none while the reserve holds a read, otherwise up to
+       ``beats_per_bucket`` cycles
      - none
    * - early service
      - one read of every other participant served early at the same time,
@@ -340,12 +404,17 @@ from the round to ARVALID, its first read can wait only in the places below.
        each read ahead
      - three reads ahead
 
-The worst case of early service needs every other participant to come back
-from idle within a few cycles of each other. With the other tenants
+The later reads of the round follow one per cycle while the reserve lasts,
+interleaved with the reads of any other participant served early. The worst
+case of early service needs every other participant to come back from idle
+within a few cycles of each other. With the other tenants
 backlogged, none of them is served early unless its list has just run empty.
 The scheduler testbench checks the first read of every round that arrives at
 an idle tenant against four cycles plus ``beats_per_bucket`` cycles for each
-participant served early between its arrival and its grant.
+participant served early between its arrival and its grant. For a sparse
+tenant's rounds of two to eight reads, it checks every later read that the
+reserve covers against one cycle per read ahead of it in the round, plus
+``beats_per_bucket`` cycles per read and participant served early.
 
 Context quotas
 --------------
@@ -764,9 +833,11 @@ the least that sustains a grant per cycle. A round accepted in cycle 0 by an
 idle tenant has ARVALID in cycle 4. Issues are reported from the queue head
 in the AR handshake cycle.
 
-The grant budget is a counter of ``2 x beats_per_bucket - 1`` values, which
-holds the budget offset by ``beats_per_bucket - 1`` so that an early grant can
-overdraw it. The deficit is a 12-bit signed count that saturates at +2047.
+The grant budget (``swl_probe_sched_pace``) keeps a 5-bit phase, the normal
+budget of up to one read and the reserve of 8 beats. It registers whether
+the next cycle allows a normal and an early grant, forming both flags for a
+grant and for none, so the grant only selects them. The deficit is a 12-bit
+signed count that saturates at +2047.
 ``round_ready`` and the update engine's ready come from a flop that is set in
 the first cycle after reset, so neither follows the reset net.
 
