@@ -324,14 +324,33 @@ void AxiMemory::sample(const Pins& pins) {
     reads_.push_back(read);
     peak_outstanding = std::max(peak_outstanding, reads_.size());
     ar_count++;
+
+    // Beats asked for over the last span of cycles
+    unsigned asked = pins.arlen + 1;
+    ar_beats += asked;
+    span_ars_.emplace_back(now, asked);
+    span_beats_ += asked;
+    while (span_ars_.front().first + span <= now) {
+      span_beats_ -= span_ars_.front().second;
+      span_ars_.pop_front();
+    }
+    if (span_beats_ > span_peak) {
+      span_peak = span_beats_;
+      span_peak_end = now;
+    }
+
     env_.progress();
-    if (on_ar) on_ar({now, read.id, read.address, read.due - now});
+    if (on_ar) on_ar({now, read.id, read.address, read.due - now, asked});
   } else {
     ar_pending_ = pins.arvalid && open;
     pending_id_ = pins.arid;
     pending_address_ = pins.araddr;
   }
 
+  if (presenting_ >= 0 && !pins.rready && open) {
+    r_stall_cycles++;
+    r_stalls.push_back(now);
+  }
   if (ports_open(env_) && !pins.rready) {
     checks.fail("RREADY low %llu edges after reset", static_cast<unsigned long long>(env_.edges_since_reset()));
   }
@@ -352,10 +371,22 @@ size_t AxiMemory::waiting() const {
       std::count_if(reads_.begin(), reads_.end(), [now](const Read& read) { return read.due <= now; }));
 }
 
+void AxiMemory::clear_statistics() {
+  ar_beats = 0;
+  r_stall_cycles = 0;
+  r_stalls.clear();
+  span_ars_.clear();
+  span_beats_ = 0;
+  span_peak = 0;
+  span_peak_end = 0;
+}
+
 void AxiMemory::reset() {
   reads_.clear();
   presenting_ = -1;
   ar_pending_ = false;
+  span_ars_.clear();
+  span_beats_ = 0;
 }
 
 // Idle ports and reset behaviour

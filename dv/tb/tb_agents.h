@@ -150,6 +150,7 @@ struct ArRecord {
   // Cycles from the AR handshake to the first cycle the data may be sent
   // (the latency drawn for the read, plus one)
   uint64_t latency = 0;
+  unsigned beats = 1;  // ARLEN + 1
 };
 
 class AxiMemory : public Agent {
@@ -179,6 +180,15 @@ class AxiMemory : public Agent {
   uint64_t first_arvalid_cycle = 0;  // first cycle of the current ARVALID
   size_t peak_outstanding = 0;
 
+  // R channel and AR beat statistics since the last clear
+  void clear_statistics();
+  uint64_t ar_beats = 0;
+  uint64_t r_stall_cycles = 0;        // RVALID high with RREADY low
+  std::vector<uint64_t> r_stalls;     // the cycles of those stalls
+  unsigned span = 256;                // cycles of the sliding AR beat count
+  uint64_t span_peak = 0;             // most AR beats in any span
+  uint64_t span_peak_end = 0;         // last cycle of the first span with that count
+
  private:
   struct Read {
     unsigned id;
@@ -204,6 +214,8 @@ class AxiMemory : public Agent {
   unsigned pending_id_ = 0;
   uint64_t pending_address_ = 0;
   bool arready_ = false;
+  std::deque<std::pair<uint64_t, unsigned>> span_ars_;
+  uint64_t span_beats_ = 0;
 };
 
 // Update command source
