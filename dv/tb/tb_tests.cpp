@@ -2627,12 +2627,10 @@ void test_quota_changes(Bench& b) {
 }
 
 // A sparse tenant with one lookup at a time among backlogged ones, each
-// lookup with at least one read and no overflow read. Its memory latency is
-// that of its last needed read: the latency the memory drew for the read
-// plus one cycle a beat, so a wait for the R channel counts against the
-// block. The needed reads are the primaries of every candidate up to the
-// one that decides, and the last of them is the one an idle memory would
-// return last.
+// lookup with at least one read and no overflow read. The memory's share of
+// a lookup is the AR to last R beat time of its needed read that finished
+// last, as seen at the ports, and the rest is the block's. The needed reads
+// are the primaries of every candidate up to the one that decides.
 void test_perf_latency(Bench& b) {
   const unsigned light = b.tenants() - 1;
   const unsigned beats = b.params.beats_per_bucket;
@@ -2642,7 +2640,8 @@ void test_perf_latency(Bench& b) {
     uint64_t address = 0;
     unsigned id = 0;
     uint64_t ar = 0;
-    uint64_t memory_latency = 0;
+    uint64_t due = 0;
+    uint64_t drawn = 0;
     uint64_t last_beat = 0;
   };
   struct Sample {
@@ -2653,13 +2652,15 @@ void test_perf_latency(Bench& b) {
   Sample current;
   bool in_flight = false;
   uint64_t next_send = 0;
-  std::vector<uint64_t> excess;
-  std::vector<uint64_t> single_excess;
+  std::vector<uint64_t> block_time;
+  std::vector<uint64_t> single_block_time;
+  std::vector<uint64_t> memory_time;
   std::vector<uint64_t> to_request;
   std::vector<uint64_t> to_result;
-  std::vector<uint64_t> port_wait;
-  std::vector<uint64_t> observed_excess;
-  int64_t worst_excess = 0;
+  std::vector<uint64_t> stalled;
+  std::vector<uint64_t> over_drawn;
+  std::vector<uint64_t> channel_wait;
+  int64_t worst = 0;
 
   backlog.on_tick = [&] {
     if (in_flight || b.env.cycle() < next_send) return;
@@ -2690,7 +2691,8 @@ void test_perf_latency(Bench& b) {
     read.address = record.address;
     read.id = record.id;
     read.ar = record.cycle;
-    read.memory_latency = record.latency - 1 + beats;
+    read.due = record.cycle + record.latency;
+    read.drawn = record.latency - 1 + beats;
     current.reads.push_back(read);
   };
   backlog.on_beat = [&](unsigned id, bool last, uint64_t cycle) {
@@ -2705,43 +2707,67 @@ void test_perf_latency(Bench& b) {
     next_send = cycle + b.env.range(20, 200);
     if (!backlog.in_window(current.accept)) return;
 
-    // The last needed read at an idle memory
+    // The needed read whose last beat came last
     std::multiset<uint64_t> unmatched = current.needed;
+    std::vector<const Read*> needed;
     const Read* last = nullptr;
-    const Read* arrived_last = nullptr;
+    const Read* drawn_last = nullptr;
     for (const Read& read : current.reads) {
       auto it = unmatched.find(read.address);
       if (it == unmatched.end()) continue;
       unmatched.erase(it);
-      if (!last || read.ar + read.memory_latency > last->ar + last->memory_latency) last = &read;
-      if (!arrived_last || read.last_beat > arrived_last->last_beat) arrived_last = &read;
+      needed.push_back(&read);
+      if (!last || read.last_beat > last->last_beat) last = &read;
+      if (!drawn_last || read.ar + read.drawn > drawn_last->ar + drawn_last->drawn) drawn_last = &read;
     }
     if (!b.checks.check(unmatched.empty() && last && last->last_beat,
                         "tenant %u lookup accepted at cycle %llu: %zu of its needed reads not seen", light,
                         static_cast<unsigned long long>(current.accept), unmatched.size())) {
       return;
     }
+
+    // R channel stalls while a beat of a needed read was due go to the block
+    uint64_t stall = 0;
+    for (uint64_t at : b.memory.r_stalls) {
+      if (at < current.accept || at >= last->last_beat) continue;
+      stall += std::any_of(needed.begin(), needed.end(),
+                           [at](const Read* read) { return at >= read->due && at < read->last_beat; });
+    }
+
     uint64_t valid = b.results.first_valid_cycle;
-    int64_t over = static_cast<int64_t>(valid - current.accept) - static_cast<int64_t>(last->memory_latency);
-    worst_excess = excess.empty() ? over : std::max(worst_excess, over);
-    excess.push_back(static_cast<uint64_t>(std::max<int64_t>(over, 0)));
-    if (current.reads.size() == 1) single_excess.push_back(excess.back());
+    uint64_t response = last->last_beat - last->ar;
+    int64_t over = static_cast<int64_t>(valid - current.accept) - static_cast<int64_t>(response) +
+                   static_cast<int64_t>(stall);
+    worst = block_time.empty() ? over : std::max(worst, over);
+    block_time.push_back(static_cast<uint64_t>(std::max<int64_t>(over, 0)));
+    if (current.reads.size() == 1) single_block_time.push_back(block_time.back());
+    memory_time.push_back(response);
     to_request.push_back(last->ar - current.accept);
-    to_result.push_back(valid - arrived_last->last_beat);
-    port_wait.push_back(last->last_beat - last->ar - last->memory_latency);
-    int64_t over_observed = static_cast<int64_t>(valid - current.accept) -
-                            static_cast<int64_t>(arrived_last->last_beat - arrived_last->ar);
-    observed_excess.push_back(static_cast<uint64_t>(std::max<int64_t>(over_observed, 0)));
-    b.checks.check(over <= 24, "tenant %u lookup accepted at cycle %llu with %zu reads: %lld cycles over the "
-                   "memory latency of %llu of its last needed read (AR to last beat %llu), limit 24", light,
-                   static_cast<unsigned long long>(current.accept), current.reads.size(),
-                   static_cast<long long>(over), static_cast<unsigned long long>(last->memory_latency),
-                   static_cast<unsigned long long>(last->last_beat - last->ar));
+    to_result.push_back(valid - last->last_beat);
+    stalled.push_back(stall);
+    int64_t drawn_over = static_cast<int64_t>(valid - current.accept) - static_cast<int64_t>(drawn_last->drawn);
+    over_drawn.push_back(static_cast<uint64_t>(std::max<int64_t>(drawn_over, 0)));
+    channel_wait.push_back(drawn_last->last_beat - drawn_last->ar - drawn_last->drawn);
+    b.checks.check(over <= 24, "tenant %u lookup accepted at cycle %llu with %zu reads: %lld cycles of the "
+                   "block's own (AR %llu cycles after the request, result %llu after the last beat, %llu "
+                   "stalled), limit 24", light, static_cast<unsigned long long>(current.accept),
+                   current.reads.size(), static_cast<long long>(over),
+                   static_cast<unsigned long long>(last->ar - current.accept),
+                   static_cast<unsigned long long>(valid - last->last_beat), static_cast<unsigned long long>(stall));
   };
 
+  b.memory.clear_statistics();
   backlog.run(4000, 100000);
   double window = static_cast<double>(backlog.window_end - backlog.window_start);
+  uint64_t lookups = backlog.total(&Backlog::Counts::lookups);
+  double mean_reads = lookups ? static_cast<double>(backlog.total(&Backlog::Counts::predicted_reads)) /
+                                    static_cast<double>(lookups)
+                              : 0.0;
   double rate = static_cast<double>(backlog.total(&Backlog::Counts::results)) / window;
+  double bound = memory_bound(b, mean_reads);
+  uint64_t span_peak = b.memory.span_peak;
+  uint64_t span_peak_end = b.memory.span_peak_end;
+  uint64_t stall_cycles = b.memory.r_stall_cycles;
   backlog.finish();
 
   auto distribution = [](const std::vector<uint64_t>& values) {
@@ -2753,17 +2779,34 @@ void test_perf_latency(Bench& b) {
                   static_cast<unsigned long long>(percentile(values, 1.0)));
     return std::string(text);
   };
-  b.checks.check(excess.size() >= 50, "only %zu lookups of tenant %u measured", excess.size(), light);
-  b.checks.note("%lld cycles over the memory latency at worst, target 24, over %zu lookups (%zu with one read)",
-                static_cast<long long>(worst_excess), excess.size(), single_excess.size());
-  b.checks.note("over the memory latency: %s", distribution(excess).c_str());
-  b.checks.note("over the memory latency, lookups with one read: %s", distribution(single_excess).c_str());
+  double memory_mean = 0;
+  for (uint64_t value : memory_time) memory_mean += static_cast<double>(value);
+  memory_mean /= std::max<double>(1.0, static_cast<double>(memory_time.size()));
+
+  // Target, then the rate of the others and the grant rate in the same run
+  b.checks.check(block_time.size() >= 50, "only %zu lookups of tenant %u measured", block_time.size(), light);
+  b.checks.check(rate >= 0.9 * bound, "%u tenants backlogged at %.3f lookups per cycle, under 90%% of the "
+                 "bound %.3f", b.tenants() - 1, rate, bound);
+  b.checks.check(span_peak <= 256 + beats, "%llu AR beats in the 256 cycles up to cycle %llu, limit %u",
+                 static_cast<unsigned long long>(span_peak), static_cast<unsigned long long>(span_peak_end),
+                 256 + beats);
+  b.checks.note("%lld cycles of the block's own at worst, target 24, over %zu lookups (%zu with one read)",
+                static_cast<long long>(worst), block_time.size(), single_block_time.size());
+  b.checks.note("block's own time: %s", distribution(block_time).c_str());
+  b.checks.note("block's own time, lookups with one read: %s", distribution(single_block_time).c_str());
   b.checks.note("request to the AR of the last needed read: %s", distribution(to_request).c_str());
-  b.checks.note("R channel wait past the drawn latency: %s", distribution(port_wait).c_str());
-  b.checks.note("over the AR to last beat time of the needed read that arrived last, seen at the ports: %s",
-                distribution(observed_excess).c_str());
   b.checks.note("last R beat of the needed reads to result TVALID: %s", distribution(to_result).c_str());
-  b.checks.note("%u tenants backlogged at %.3f lookups per cycle", b.tenants() - 1, rate);
+  b.checks.note("R channel stalls with a needed beat due: %s, %llu stall cycles in all",
+                distribution(stalled).c_str(), static_cast<unsigned long long>(stall_cycles));
+  b.checks.note("memory response time of the last needed read: mean %.1f, 99%% %llu, worst %llu cycles",
+                memory_mean, static_cast<unsigned long long>(percentile(memory_time, 0.99)),
+                static_cast<unsigned long long>(percentile(memory_time, 1.0)));
+  b.checks.note("over the drawn latency plus one cycle a beat: %s", distribution(over_drawn).c_str());
+  b.checks.note("R channel wait past the drawn latency: %s", distribution(channel_wait).c_str());
+  b.checks.note("%u tenants backlogged at %.3f lookups per cycle, bound %.3f, target %.3f (%.3f reads per lookup)",
+                b.tenants() - 1, rate, bound, 0.9 * bound, mean_reads);
+  b.checks.note("%llu AR beats in any 256 cycles at most, limit %u", static_cast<unsigned long long>(span_peak),
+                256 + beats);
   backlog.note_occupancy("latency");
 }
 
