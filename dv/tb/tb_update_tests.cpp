@@ -1403,10 +1403,12 @@ void test_update_rsp_backpressure(Bench& b) {
 }
 
 // The update target: 16 tenants backlogged at memory latency 200 to 400
-// cycles, lookup throughput without updates and then with one update per 64
-// lookups, a quarter of the buckets linked to overflow buckets. The fall may
-// be at most the update engine's share of the read arbitration,
-// UPDATE_WEIGHT over UPDATE_WEIGHT plus the sum of the tenant weights.
+// cycles, a quarter of the buckets linked to overflow buckets, and the
+// lookup rate measured against the memory bound of the window's own
+// lookups, first without updates and then with one update per 64 lookups.
+// The fall may be at most the update engine's share of the read
+// arbitration, UPDATE_WEIGHT over UPDATE_WEIGHT plus the sum of the tenant
+// weights.
 void test_perf_update(Bench& b) {
   Updates u(b);
   const unsigned tenants = b.tenants();
@@ -1431,48 +1433,82 @@ void test_perf_update(Bench& b) {
     b.tables->memory().at(cursor[live[i].tenant]);
     cursor[live[i].tenant] += 64;
   }
+
+  // Churn routes: each DELETE takes one out and the next ADD puts a new one
+  // in, so the tables and filters hold as many routes with updates as
+  // without them
+  const size_t churn_size = 4 * tenants;
+  std::vector<Route> churn;
+  for (unsigned attempt = 0; churn.size() < churn_size && attempt < 100 * churn_size; attempt++) {
+    Route route = swl::random_route(b.config, u.rng() % tenants, u.rng() % 2, u.rng);
+    if (b.tables->add(route) == swl::AddStatus::Added) churn.push_back(route);
+  }
+  b.checks.check(churn.size() == churn_size, "%zu of %zu churn routes placed", churn.size(), churn_size);
   u.take_tables();
   measure_memory(b);
   u.writes.options.latency_min = 200;
   u.writes.options.latency_max = 400;
   b.lookups.respect_space = true;
 
-  // Commands keep the tables steady: new routes, deletes of those, and next
-  // hops of the starting routes, which the lookups use
-  std::vector<Route> added;
+  // A fifth of the commands change next hops of the starting routes, which
+  // the lookups use; the rest delete and add churn routes in turn. A new
+  // route that the tables already hold is drawn again.
   auto next_update = [&]() {
-    unsigned pick = u.rng() % 100;
-    if (pick < 20) {
+    if (u.rng() % 5 == 0) {
       Route route = live[u.rng() % live.size()];
       route.nexthop = u.rng() & 0xFFFFFF;
       return u.add(route);
     }
-    if (pick < 65 || added.empty()) {
-      Route route = swl::random_route(b.config, u.rng() % tenants, u.rng() % 2, u.rng);
-      added.push_back(route);
-      return u.add(route);
+    if (churn.size() >= churn_size) {
+      size_t index = u.rng() % churn.size();
+      Route route = churn[index];
+      churn.erase(churn.begin() + static_cast<long>(index));
+      return u.remove(route);
     }
-    size_t index = u.rng() % added.size();
-    Route route = added[index];
-    added.erase(added.begin() + static_cast<long>(index));
-    return u.remove(route);
+    Route route;
+    do {
+      route = swl::random_route(b.config, u.rng() % tenants, u.rng() % 2, u.rng);
+    } while (u.model->route(route.tenant, route.family, route.length, route.prefix) ||
+             std::any_of(churn.begin(), churn.end(), [&](const Route& other) {
+               return other.tenant == route.tenant && other.family == route.family &&
+                      other.length == route.length && other.prefix == route.prefix;
+             }));
+    churn.push_back(route);
+    return u.add(route);
   };
 
   // Two requests wait at the source for every tenant
   std::vector<unsigned> queued(tenants, 0);
-  u.on_accept = [&](const LookupRequest& request, uint64_t) {
-    if (request.tenant < tenants && queued[request.tenant] > 0) queued[request.tenant]--;
-  };
   bool updating = false;
   uint64_t since_update = 0;
-  uint64_t updates_sent = 0;
-  auto source = u.on_accept;
-  u.on_accept = [&, source](const LookupRequest& request, uint64_t cycle) {
-    source(request, cycle);
+  uint64_t window_start = 0;
+  uint64_t window_end = 0;
+  struct Window {
+    uint64_t lookups = 0;
+    uint64_t predicted_reads = 0;
+    uint64_t results = 0;
+    uint64_t offered = 0;
+    uint64_t answered = 0;
+    uint64_t queued_sum = 0;
+    uint64_t queued_peak = 0;
+    uint64_t engine_sum = 0;
+    uint64_t engine_peak = 0;
+    uint64_t full_cycles = 0;
+  };
+  Window counts;
+  auto inside = [&](uint64_t cycle) { return cycle >= window_start && cycle < window_end; };
+
+  u.on_accept = [&](const LookupRequest& request, uint64_t cycle) {
+    if (request.tenant < tenants && queued[request.tenant] > 0) queued[request.tenant]--;
+    if (inside(cycle)) {
+      swl::Prediction prediction = swl::predict(b.config, u.model->filters(), u.model->memory(), request);
+      counts.lookups++;
+      counts.predicted_reads += prediction.reads.size();
+    }
     if (updating && ++since_update >= 64) {
       since_update = 0;
       u.send(next_update());
-      updates_sent++;
+      if (inside(cycle)) counts.offered++;
     }
   };
   u.on_tick = [&] {
@@ -1490,19 +1526,20 @@ void test_perf_update(Bench& b) {
         queued[t]++;
       }
     }
+
+    // Commands waiting at the source and held by the engine
+    if (inside(b.env.cycle())) {
+      uint64_t waiting = u.driver.queued();
+      uint64_t engine = u.driver.accepted - u.received.size();
+      counts.queued_sum += waiting;
+      counts.queued_peak = std::max(counts.queued_peak, waiting);
+      counts.engine_sum += engine;
+      counts.engine_peak = std::max(counts.engine_peak, engine);
+      counts.full_cycles += engine >= b.params.update_contexts;
+    }
   };
-  uint64_t window_start = 0;
-  uint64_t window_end = 0;
-  uint64_t counted = 0;
   u.on_result = [&](uint64_t, uint64_t cycle) {
-    if (cycle >= window_start && cycle < window_end) counted++;
-  };
-  auto measure = [&](uint64_t warmup, uint64_t cycles) {
-    window_start = b.env.cycle() + warmup;
-    window_end = window_start + cycles;
-    counted = 0;
-    b.env.run(warmup + cycles);
-    return static_cast<double>(counted) / static_cast<double>(cycles);
+    if (inside(cycle)) counts.results++;
   };
 
   // Command latency from acceptance to response, by opcode
@@ -1513,6 +1550,7 @@ void test_perf_update(Bench& b) {
     accept_cycles.push_back(cycle);
   };
   u.on_response = [&](const UpdateResponse&, const UpdateCommand& command) {
+    if (inside(b.env.cycle())) counts.answered++;
     if (accept_cycles.empty()) return;
     auto& [count, sum] = latency[command.op];
     count++;
@@ -1520,33 +1558,61 @@ void test_perf_update(Bench& b) {
     accept_cycles.pop_front();
   };
 
-  const uint64_t window = 40000;
-  double without = measure(4000, window);
+  const uint64_t window = 150000;
+  auto measure = [&](uint64_t warmup) {
+    window_start = b.env.cycle() + warmup;
+    window_end = window_start + window;
+    counts = Window{};
+    b.env.run(warmup + window);
+    return counts;
+  };
+  auto bound = [&](const Window& w) {
+    double cap = 1.0 / b.params.beats_per_bucket;
+    double mean_reads = w.lookups ? static_cast<double>(w.predicted_reads) / static_cast<double>(w.lookups) : 0.0;
+    return mean_reads > 0 ? std::min(cap, cap / mean_reads) : cap;
+  };
+  auto rate = [&](const Window& w) { return static_cast<double>(w.results) / static_cast<double>(window); };
+
+  Window without = measure(4000);
   updating = true;
-  uint64_t responses_before = u.received.size();
-  double with = measure(4000, window);
-  uint64_t answered = u.received.size() - responses_before;
+  Window with = measure(8000);
   updating = false;
   u.on_tick = nullptr;
 
-  const double measured = static_cast<double>(window + 4000);
-  b.checks.note("%.5f commands per cycle offered, %.5f answered", static_cast<double>(updates_sent) / measured,
-                static_cast<double>(answered) / measured);
   const double weight_sum = tenants;
   const double update_weight = b.config.update_weight ? b.config.update_weight : 1;
   const double share = update_weight / (update_weight + weight_sum);
-  const double fall = without > 0 ? 1.0 - with / without : 1.0;
-  b.checks.check(answered > 0 && answered + b.params.update_contexts + 8 >= updates_sent,
-                 "%llu of %llu updates answered, the rate with updates is not measured",
-                 static_cast<unsigned long long>(answered), static_cast<unsigned long long>(updates_sent));
-  b.checks.check(without > 0 && fall <= share,
-                 "lookup throughput falls by %.1f%% with updates, more than the update share %.1f%%", 100 * fall,
-                 100 * share);
-  b.checks.note("%.4f lookups per cycle without updates, %.4f with one update per 64 lookups", without, with);
-  b.checks.note("fall %.2f%%, target at most %.2f%% (UPDATE_WEIGHT %.0f over %.0f)", 100 * fall, 100 * share,
-                update_weight, update_weight + weight_sum);
-  b.checks.note("%llu updates sent, %llu answered during the measurement",
-                static_cast<unsigned long long>(updates_sent), static_cast<unsigned long long>(answered));
+  const double efficiency_without = rate(without) / bound(without);
+  const double efficiency_with = rate(with) / bound(with);
+  const double fall = efficiency_without > 0 ? 1.0 - efficiency_with / efficiency_without : 1.0;
+  const double raw_fall = rate(without) > 0 ? 1.0 - rate(with) / rate(without) : 1.0;
+  const double cycles = static_cast<double>(window);
+
+  b.checks.check(without.results > 0 && fall <= share,
+                 "lookup rate against its memory bound falls by %.2f%% with updates, more than the update "
+                 "share %.2f%%", 100 * fall, 100 * share);
+  b.checks.check(with.offered > 0 && with.answered + b.params.update_contexts >= with.offered,
+                 "%llu commands offered and %llu answered in the window",
+                 static_cast<unsigned long long>(with.offered), static_cast<unsigned long long>(with.answered));
+  b.checks.note("fall %.2f%% against the memory bound, target at most %.2f%% (UPDATE_WEIGHT %.0f over %.0f)",
+                100 * fall, 100 * share, update_weight, update_weight + weight_sum);
+  b.checks.note("without updates %.4f lookups per cycle, bound %.4f (%.3f reads per lookup), %.2f%% of it",
+                rate(without), bound(without),
+                static_cast<double>(without.predicted_reads) / std::max<double>(1.0, static_cast<double>(without.lookups)),
+                100 * efficiency_without);
+  b.checks.note("with updates %.4f lookups per cycle, bound %.4f (%.3f reads per lookup), %.2f%% of it",
+                rate(with), bound(with),
+                static_cast<double>(with.predicted_reads) / std::max<double>(1.0, static_cast<double>(with.lookups)),
+                100 * efficiency_with);
+  b.checks.note("lookup rate falls by %.2f%% before the bound is taken into account", 100 * raw_fall);
+  b.checks.note("%.5f commands per cycle offered, %.5f answered, %llu and %llu in %.0f cycles", with.offered / cycles,
+                with.answered / cycles, static_cast<unsigned long long>(with.offered),
+                static_cast<unsigned long long>(with.answered), cycles);
+  b.checks.note("commands in the engine %.1f on average, %llu at most, all %u contexts held in %llu cycles; "
+                "waiting at the source %.2f on average, %llu at most",
+                with.engine_sum / cycles, static_cast<unsigned long long>(with.engine_peak), b.params.update_contexts,
+                static_cast<unsigned long long>(with.full_cycles), with.queued_sum / cycles,
+                static_cast<unsigned long long>(with.queued_peak));
   for (const auto& [op, figures] : latency) {
     b.checks.note("opcode %u: %llu answered, %.0f cycles from acceptance to response on average", op,
                   static_cast<unsigned long long>(figures.first),
