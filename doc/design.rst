@@ -277,15 +277,22 @@ tenant back from idle, are:
 
 A lookup with one needed read therefore finishes 20 cycles after the memory
 has answered, and 22 at worst while no other participant is served early. A
-lookup that needs ``n`` reads is issued at
-one read a cycle at best, since the AR channel takes one address a cycle, so
-its last read leaves ``n - 1`` cycles after its first. In the small build
+lookup that needs ``n`` reads is issued at one read a cycle at best, since
+the AR channel takes one address a cycle, so its last read leaves ``n - 1``
+cycles after its first. In the small build
 the reserve keeps that pace for at least seven reads. The target therefore
 holds for every lookup with up to three needed reads, and for lookups with
 up to five when nothing else waits. A key that is a candidate at every
 length of its family, for example, needs a read per valid slot. It misses
 the target by ``n - 5`` cycles or more when its last read is also the last
 to return.
+
+In ``perf_latency``, with every other tenant backlogged, every lookup with
+one needed read took 20 cycles of the block's own time in both builds. The
+only lookups over 24 cycles needed 8 reads, four in each build, at 25 and 26
+cycles. Meeting the target for them would take three cycles off the fixed
+path, for example in admission, in the scheduler's stages from the round to
+ARVALID and in completion's stages from the decision to TVALID.
 
 Deficit round robin
 -------------------
@@ -327,8 +334,8 @@ whereas at 15/16 it holds a few reads on average. In the small build's
 ``perf_latency`` run, the reads waiting there for the R channel fell from
 22.6 to 6.0 on average, and the worst wait of a read past its drawn latency
 from 174 to 74 cycles. The cost is the same 1/16 of the memory bound, and
-``perf_throughput`` still reaches 0.245 lookups per cycle against a bound of
-0.262 (small), above its target of 90%. With 31/32 the reserve would hold
+``perf_throughput`` still reaches 0.427 lookups per cycle against a bound of
+0.455 (large) and 0.245 against 0.262 (small), above its target of 90%. With 31/32 the reserve would hold
 only four beats for the same window bound.
 
 No window of 256 cycles can grant more than ``256 + beats_per_bucket``
