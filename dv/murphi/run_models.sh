@@ -14,13 +14,21 @@ only() {
   echo "s/FirstScenario: [0-9]*/FirstScenario: $1/;s/LastScenario: [0-9]*/LastScenario: $1/"
 }
 
+# A wait of the two-tenant model that covers the other tenant, not its own
+other() {
+  echo "s/$1WaitsOwn: true/$1WaitsOwn: false/;s/$1WaitsOther: false/$1WaitsOther: true/"
+}
+
 # Each run is NAME:MODEL:EXPECT[:SED], EXPECT pass or fail. A variant
 # weakens one rule through its constants and must be caught. The pipelined
 # fence writes filter words ahead of the responses, so DELETEs overlap; it
-# must hold with its fence and fail without it.
+# must hold with its fence and fail without it. The two-tenant variants
+# either share a filter word or spare between the tenants, or make a
+# per-tenant wait cover the other tenant instead of its own.
 runs=(
   "messages:update_messages.m:pass"
   "pipeline:update_pipeline.m:pass"
+  "tenants:update_tenants.m:pass"
   "messages_no_fence:update_messages.m:fail:$(only 1);s/DeleteFence: true/DeleteFence: false/"
   "messages_no_spare_wait:update_messages.m:fail:$(only 5);s/SpareWait: true/SpareWait: false/"
   "messages_spare_rest_zero:update_messages.m:fail:$(only 5);s/SpareRest: Dead/SpareRest: Zero/;s/FreeNeedsDead: true/FreeNeedsDead: false/"
@@ -31,6 +39,12 @@ runs=(
   "pipeline_queue_at_free:update_pipeline.m:fail:s/QueueAtStart: true/QueueAtStart: false/"
   "pipeline_no_lock_bypass:update_pipeline.m:fail:s/LockBypass: true/LockBypass: false/"
   "pipeline_fence_drops_decision:update_pipeline.m:fail:s/FenceMergesDecision: true/FenceMergesDecision: false/"
+  "tenants_shared_word:update_tenants.m:fail:$(only 1);s/SharedWord: false/SharedWord: true/"
+  "tenants_shared_spare:update_tenants.m:fail:$(only 2);s/SharedSpare: false/SharedSpare: true/"
+  "tenants_turn_other:update_tenants.m:fail:$(only 1);$(other Turn)"
+  "tenants_fence_other:update_tenants.m:fail:$(only 1);s/FenceOwn: true/FenceOwn: false/;s/FenceOther: false/FenceOther: true/"
+  "tenants_spare_other:update_tenants.m:fail:$(only 2);$(other Spare)"
+  "tenants_filter_other:update_tenants.m:fail:$(only 3);$(other Filter)"
 )
 
 passed=0
