@@ -14,6 +14,11 @@ only() {
   echo "s/FirstScenario: [0-9]*/FirstScenario: $1/;s/LastScenario: [0-9]*/LastScenario: $1/"
 }
 
+# Tenant order of the two-tenant pipeline scripts
+pattern() {
+  echo "s/FirstPattern: [0-9]*/FirstPattern: $1/;s/LastPattern: [0-9]*/LastPattern: $1/"
+}
+
 # A wait of the two-tenant model that covers the other tenant, not its own
 other() {
   echo "s/$1WaitsOwn: true/$1WaitsOwn: false/;s/$1WaitsOther: false/$1WaitsOther: true/"
@@ -28,7 +33,12 @@ other() {
 runs=(
   "messages:update_messages.m:pass"
   "pipeline:update_pipeline.m:pass"
-  "tenants:update_tenants.m:pass"
+  "tenants_replacement:update_tenants.m:pass:$(only 1)"
+  "tenants_spare:update_tenants.m:pass:$(only 2)"
+  "tenants_one_word:update_tenants.m:pass:$(only 3)"
+  "tenants_pipeline_aab:update_tenants_pipeline.m:pass:$(pattern 0)"
+  "tenants_pipeline_aba:update_tenants_pipeline.m:pass:$(pattern 1)"
+  "tenants_pipeline_abb:update_tenants_pipeline.m:pass:$(pattern 2)"
   "messages_no_fence:update_messages.m:fail:$(only 1);s/DeleteFence: true/DeleteFence: false/"
   "messages_no_spare_wait:update_messages.m:fail:$(only 5);s/SpareWait: true/SpareWait: false/"
   "messages_spare_rest_zero:update_messages.m:fail:$(only 5);s/SpareRest: Dead/SpareRest: Zero/;s/FreeNeedsDead: true/FreeNeedsDead: false/"
@@ -45,6 +55,10 @@ runs=(
   "tenants_fence_other:update_tenants.m:fail:$(only 1);s/FenceOwn: true/FenceOwn: false/;s/FenceOther: false/FenceOther: true/"
   "tenants_spare_other:update_tenants.m:fail:$(only 2);$(other Spare)"
   "tenants_filter_other:update_tenants.m:fail:$(only 3);$(other Filter)"
+  "tenants_pipeline_turn_any:update_tenants_pipeline.m:fail:$(pattern 0);s/TurnWaitsOwn: true/TurnWaitsOwn: false/"
+  "tenants_pipeline_filter_any:update_tenants_pipeline.m:fail:$(pattern 0);s/FilterWaitsOwn: true/FilterWaitsOwn: false/"
+  "tenants_pipeline_not_landed:update_tenants_pipeline.m:fail:$(pattern 0);s/TurnNeedsLanded: true/TurnNeedsLanded: false/"
+  "tenants_pipeline_other_fence:update_tenants_pipeline.m:fail:$(pattern 1);s/FenceOwnTenant: true/FenceOwnTenant: false/"
 )
 
 passed=0
