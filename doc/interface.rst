@@ -1151,14 +1151,13 @@ Only DELETEs are fenced. After ADD X = 10.1.0.0/24 and then ADD Z =
 written can return Z, the route after Z and before X. Fencing every write
 would cost a memory round trip per command.
 
-The per-tenant order of filter words, DELETE turns and spare writes was
-argued from tenant isolation as above and has not been model-checked. The
-models below have one tenant, for which the per-tenant order and the
-global order are the same. The pipeline model also holds a command whose
-bucket is locked at the start, while the engine starts it and lets it wait
-in its update context until the earlier holders are freed. The bucket rule
-above is the same either way, but that wait has not been model-checked
-either.
+The per-tenant order of filter words, DELETE turns and spare writes rests
+on tenant isolation. The two-tenant models below check it with lookups of
+both tenants, and show that it breaks once two tenants share a filter word
+or a bucket. The pipeline models hold a command whose bucket is locked at
+the start, while the engine starts it and lets it wait in its update
+context until the earlier holders are freed. The bucket rule above is the
+same either way, but that wait has not been model-checked.
 
 The length write of a DELETE matters when the bucket is read in two halves.
 Entries at byte 32 and above do not share their 32 bytes with the header.
@@ -1193,8 +1192,9 @@ they carry length 255.
 Model checking
 ~~~~~~~~~~~~~~
 
-The rules were checked in Murphi (``make model``, outside CI) with two
-models at the smallest size at which requests meet:
+The rules were checked in Murphi (``make model``, outside CI) with four
+models at the smallest size at which requests meet. Two of them have one
+tenant:
 
 * ``dv/murphi/update_messages.m`` holds the engine, one lookup with two
   candidate lengths and a memory that writes and serves each 32-byte half
@@ -1206,14 +1206,58 @@ models at the smallest size at which requests meet:
   an entry never written, and a DELETE whose length write fails. It checks
   every result against the property above, the final buckets, and that
   every command retires and the lookup is decided from every state (25,523
-  states, under a second).
+  states, 1 second).
 * ``dv/murphi/update_pipeline.m`` steps the engine cycle by cycle with two
   contexts, a retirement queue of three entries and the DELETE fence,
   under every script of four commands on two buckets, any read and write
   latency, retirement stalls and lookups admitted and decided in any cycle.
   It checks one context per bucket, the spare wait, filter words after
   every earlier write response, the fence and progress (441,198 states,
-  about 40 seconds).
+  40 seconds).
+
+These two write a command's filter word when it responds, as the engine
+did before filter words were ordered per tenant. With one tenant the only
+difference is how long a response can lag its word.
+
+The other two have two tenants. Each tenant owns its buckets, filter words,
+DELETE turns, fence and one lookup, and the three per-tenant waits are
+modelled as stated above:
+
+* ``dv/murphi/update_tenants.m`` is the message model with six buckets
+  (a long primary, a short primary and a spare per tenant) and four
+  commands, in which the filter step comes apart from the response. In
+  three scripts the tenants interleave. Tenant B adds a long route, tenant A
+  adds a long route and deletes its short one, then B deletes its short
+  one. Each tenant deletes the last route of its overflow bucket, then
+  each reuses that bucket as the spare of its short primary. Tenant A adds,
+  deletes and adds again one key on one filter word while an ADD of B is in
+  flight. The model checks every result of either lookup against the
+  property above, that no command writes and no lookup reads a bucket of
+  the other tenant, each command's status, the final buckets, that every
+  route left in a tenant's table has its filter bit (no false negative),
+  and that an ADD sets its filter bit only once its entry is in the bucket.
+  Every rule except the one of the finished state moves the state forward,
+  so the check that no state is stuck also shows that every command
+  retires and both lookups are decided. Rumur's liveness check did not
+  finish within the run limit at this size. The three scripts are run one
+  at a time (3,527,105, 1,440,410 and 1,416,666 states, 65, 22 and 33 seconds).
+* ``dv/murphi/update_tenants_pipeline.m`` steps the engine cycle by cycle
+  like the one-tenant pipeline model, with the per-tenant filter pick
+  ahead of the responses, the registered order compares, the filter
+  register and its landed flag, and per tenant a fence over two
+  generations of lookup counts. It runs every script of three commands of
+  any kind in which both tenants have a command, each tenant owning two
+  buckets, with both lookups admitted and decided in any cycle and the
+  filter banks taking the word in any cycle. It checks one context per
+  bucket, that each tenant's filter steps follow its command order and
+  each command's last write response, that a response follows its filter
+  step, that a spare's first write follows the last write response of
+  every earlier command of its tenant, that a DELETE's turn follows the
+  landed words of the earlier commands of its tenant, that its first write
+  follows the decision of every lookup of its tenant admitted before the
+  turn, and progress. The scripts are run in three parts by the order of
+  the tenants, AAB, ABA and ABB (218,037, 269,139 and 232,958 states, 72,
+  82 and 79 seconds).
 
 Each rule is also removed on its own, and ``make model`` requires the
 models to find a fault then. Two rules as first written were wrong, and
@@ -1233,18 +1277,37 @@ holds:
   decided, a decision in the snapshot cycle clears its lookup, and after
   the snapshot lookups only leave it.
 
+The two-tenant message model must also fail when a filter word or a spare
+is shared between the tenants, and when the turn, the fence, the spare wait
+or the filter step covers the other tenant's earlier commands or lookups
+instead of its own. For example, take B ADD X, A ADD X, A DELETE Y and B
+DELETE Y with the long bits of both tenants in one word and the short bits
+in another. B's DELETE writes A's short bit as clear, because software had
+seen A's DELETE by then. That word can land before A's ADD has written its
+long bit, and a lookup of A then tests neither length and returns DEFAULT.
+The two-tenant pipeline model must fail when the turn or the filter pick
+ignores the tenant's order, when a DELETE takes its turn without the empty
+admission cycle after the last filter write, and when a fence waits for the
+other tenant's lookups. The models found no counterexample to the rules as
+stated.
+
 ``make model`` also checks a variant that the engine does not use, in
 which filter words leave in command order ahead of the responses and a
 DELETE writes its own word before its bucket writes, so that DELETEs
 overlap. It keeps the property when a DELETE brings only the earlier ADDs
 along (16,820 states) and fails without the fence.
 
-The message model takes admission and the filter test as one step, which
+The message models take admission and the filter test as one step, which
 the turn's empty admission cycle makes exact. The models leave out the
-epoch switch, read errors, overflow pointers outside the window, other
-tenants, IPv4 buckets (entries 2 and 3 behave like IPv6 entry 1), overflow
-reads in the pipeline model, and engine reads torn in halves (no other
-command writes a bucket the engine reads).
+epoch switch, read errors, overflow pointers outside the window, more than
+two tenants, IPv4 buckets (entries 2 and 3 behave like IPv6 entry 1),
+overflow reads in the pipeline models, and engine reads torn in halves (no
+other command writes a bucket the engine reads). The two-tenant message
+model also leaves out write errors, the unwritten entries of a new table
+and spares, and more than one lookup of a tenant at a time. The two-tenant
+pipeline model has three commands where the one-tenant model has four,
+to keep each run within the limit of 300 seconds, and it marks a command done in the cycle of its last write response, a
+cycle earlier than the engine.
 
 Requests that meet
 ------------------
