@@ -1154,10 +1154,10 @@ would cost a memory round trip per command.
 The per-tenant order of filter words, DELETE turns and spare writes rests
 on tenant isolation. The two-tenant models below check it with lookups of
 both tenants, and show that it breaks once two tenants share a filter word
-or a bucket. The pipeline models hold a command whose bucket is locked at
-the start, while the engine starts it and lets it wait in its update
-context until the earlier holders are freed. The bucket rule above is the
-same either way, but that wait has not been model-checked.
+or a bucket. The one-tenant pipeline model holds a command whose bucket
+is locked at the start, while the engine starts it and lets it wait in its
+update context until the earlier holders are freed. The two-tenant
+pipeline model has that wait in the context, as the engine does.
 
 The length write of a DELETE matters when the bucket is read in two halves.
 Entries at byte 32 and above do not share their 32 bytes with the header.
@@ -1245,7 +1245,9 @@ modelled as stated above:
   like the one-tenant pipeline model, with the per-tenant filter pick
   ahead of the responses, the registered order compares, the filter
   register and its landed flag, and per tenant a fence over two
-  generations of lookup counts. It runs every script of three commands of
+  generations of lookup counts. A command whose bucket is locked starts
+  and waits in its context for the contexts that the registered lock
+  compare named, less those freed since. It runs every script of three commands of
   any kind in which both tenants have a command, each tenant owning two
   buckets, with both lookups admitted and decided in any cycle and the
   filter banks taking the word in any cycle. It checks one context per
@@ -1288,7 +1290,8 @@ long bit, and a lookup of A then tests neither length and returns DEFAULT.
 The two-tenant pipeline model must fail when the turn or the filter pick
 ignores the tenant's order, when a DELETE takes its turn without the empty
 admission cycle after the last filter write, and when a fence waits for the
-other tenant's lookups. The models found no counterexample to the rules as
+other tenant's lookups, and when the lock compare misses the command
+started in its cycle. The models found no counterexample to the rules as
 stated.
 
 ``make model`` also checks a variant that the engine does not use, in

@@ -59,6 +59,7 @@ runs=(
   "tenants_pipeline_filter_any:update_tenants_pipeline.m:fail:$(pattern 0);s/FilterWaitsOwn: true/FilterWaitsOwn: false/"
   "tenants_pipeline_not_landed:update_tenants_pipeline.m:fail:$(pattern 0);s/TurnNeedsLanded: true/TurnNeedsLanded: false/"
   "tenants_pipeline_other_fence:update_tenants_pipeline.m:fail:$(pattern 1);s/FenceOwnTenant: true/FenceOwnTenant: false/"
+  "tenants_pipeline_no_lock_bypass:update_tenants_pipeline.m:fail:$(pattern 0);s/LockBypass: true/LockBypass: false/"
 )
 
 passed=0

@@ -25,6 +25,10 @@ const
   -- lookups has drained
   FenceOwnTenant: true;
 
+  -- The registered lock compare of the next command also compares with the
+  -- command started in the cycle of the compare
+  LockBypass: true;
+
 type
   seq_t: 0..NumCmds;
   cmd_t: 1..NumCmds;
@@ -34,7 +38,7 @@ type
   gen_t: 0..1;
   count_t: 0..2;
   kind_t: enum { KindAdd, KindDelete, KindSpare, KindNoWrite };
-  phase_t: enum { PhaseRead, PhaseTurn, PhaseWriteReq, PhaseWriteWait };
+  phase_t: enum { PhaseLockWait, PhaseRead, PhaseTurn, PhaseWriteReq, PhaseWriteWait };
 
   -- Word of a command: none, in the filter register, taken by the filter
   -- banks, or taken and followed by a cycle without admission
@@ -47,11 +51,14 @@ type
     rank: seq_t;
   end;
 
+  lock_t: array [0..NumCtx-1] of boolean;
+
   ctx_t: record
     busy: boolean;
     seq: cmd_t;
     phase: phase_t;
     writes_left: 0..2;
+    wait: lock_t;
   end;
 
   mem_event_t: enum { MemNone, MemData, MemB };
@@ -60,10 +67,10 @@ type
 var
   script: array [cmd_t] of script_t;
 
-  -- Intake stage: the next command to start, with its registered lock result
+  -- Start stage: the next command, with the contexts that hold its bucket
   intake_valid: boolean;
   intake_seq: cmd_t;
-  lock_q: boolean;
+  lock_q: lock_t;
 
   ctx: array [uctx_t] of ctx_t;
 
@@ -192,12 +199,13 @@ startstate "script"
 
   intake_valid := true;
   intake_seq := 1;
-  lock_q := false;
   for c: uctx_t do
+    lock_q[c] := false;
     ctx[c].busy := false;
     undefine ctx[c].seq;
     undefine ctx[c].phase;
     undefine ctx[c].writes_left;
+    undefine ctx[c].wait;
     in_order_q[c] := false;
     fenced_q[c] := false;
   end;
@@ -253,7 +261,7 @@ var alloc_ctx: uctx_t;
 var alloc_seq: cmd_t;
 var next_intake: boolean;
 var next_seq: cmd_t;
-var match: boolean;
+var release: lock_t;
 var h: seq_t;
 var retire: boolean;
 var pick: boolean;
@@ -282,16 +290,26 @@ begin
                   & tenant_in_order(r, FilterWaitsOwn);
   end;
 
-  -- Start: a context when the command writes, a queue entry, and no lock
+  -- Start: a context when the command writes and a queue entry. A locked
+  -- command waits in its context.
   alloc := false;
   if intake_valid then
-    match := lock_q;
-    if script[intake_seq].kind = KindNoWrite then match := false; end;
-    if !match
-       & (script[intake_seq].kind = KindNoWrite | free_ctx())
+    if (script[intake_seq].kind = KindNoWrite | free_ctx())
        & started - retired < QueueDepth then
       alloc := true;
       alloc_seq := intake_seq;
+    end;
+  end;
+
+  -- Lock waits end on the registered vector
+  for c: uctx_t do
+    release[c] := false;
+    if ctx[c].busy then
+      if ctx[c].phase = PhaseLockWait
+         & !exists d: uctx_t do ctx[c].wait[d] end then
+        ctx[c].phase := PhaseRead;
+        undefine ctx[c].wait;
+      end;
     end;
   end;
 
@@ -359,6 +377,7 @@ begin
     if ctx[mem_ctx].writes_left = 0 then
       last_b[s] := true;
       done[s] := true;
+      release[mem_ctx] := true;
       ctx[mem_ctx].busy := false;
       undefine ctx[mem_ctx].seq;
       undefine ctx[mem_ctx].phase;
@@ -383,7 +402,8 @@ begin
   if aw then
     s := ctx[aw_ctx].seq;
     for c: uctx_t do
-      assert !(c != aw_ctx & ctx[c].busy & script[ctx[c].seq].bucket = script[s].bucket)
+      assert !(c != aw_ctx & ctx[c].busy & ctx[c].phase != PhaseLockWait
+               & script[ctx[c].seq].bucket = script[s].bucket)
         "two contexts write one bucket";
     end;
     if script[s].kind = KindSpare & ctx[aw_ctx].writes_left = 2 then
@@ -455,18 +475,37 @@ begin
     else
       alloc_ctx := NumCtx - 1;
       for c: uctx_t do
-        if !ctx[c].busy & c < alloc_ctx then alloc_ctx := c; end;
+        if !ctx_q[c].busy & c < alloc_ctx then alloc_ctx := c; end;
       end;
       assert !ctx[alloc_ctx].busy "no free context";
       ctx[alloc_ctx].busy := true;
       ctx[alloc_ctx].seq := alloc_seq;
       ctx[alloc_ctx].phase := PhaseRead;
       undefine ctx[alloc_ctx].writes_left;
+      undefine ctx[alloc_ctx].wait;
+      for c: uctx_t do
+        if lock_q[c] & !release[c] then
+          ctx[alloc_ctx].phase := PhaseLockWait;
+          for d: uctx_t do ctx[alloc_ctx].wait[d] := lock_q[d] & !release[d]; end;
+        end;
+      end;
     end;
     started := started + 1;
   end;
 
-  -- Intake: next command and its registered lock compare
+  -- Lock waits lose the contexts freed in this cycle
+  for c: uctx_t do
+    if ctx[c].busy then
+      if ctx[c].phase = PhaseLockWait then
+        for d: uctx_t do
+          if release[d] then ctx[c].wait[d] := false; end;
+        end;
+      end;
+    end;
+  end;
+
+  -- Next command and its registered lock compare, which only loses
+  -- contexts while the command waits to start
   if alloc then
     next_intake := alloc_seq < NumCmds;
     if next_intake then next_seq := alloc_seq + 1; end;
@@ -475,21 +514,27 @@ begin
     if intake_valid then next_seq := intake_seq; end;
   end;
   intake_valid := next_intake;
-  if next_intake then
+  if next_intake & alloc then
     intake_seq := next_seq;
-    lock_q := false;
     for c: uctx_t do
-      if ctx_q[c].busy & script[ctx_q[c].seq].bucket = script[next_seq].bucket then
-        lock_q := true;
+      lock_q[c] := false;
+      if ctx_q[c].busy then
+        lock_q[c] := script[ctx_q[c].seq].bucket = script[next_seq].bucket;
       end;
+      if LockBypass & script[alloc_seq].kind != KindNoWrite then
+        if c = alloc_ctx & script[alloc_seq].bucket = script[next_seq].bucket then
+          lock_q[c] := true;
+        end;
+      end;
+      lock_q[c] := lock_q[c] & !release[c];
     end;
-    if alloc & script[alloc_seq].kind != KindNoWrite
-       & script[alloc_seq].bucket = script[next_seq].bucket then
-      lock_q := true;
+  elsif next_intake then
+    for c: uctx_t do
+      lock_q[c] := lock_q[c] & !release[c];
     end;
   else
     undefine intake_seq;
-    lock_q := false;
+    for c: uctx_t do lock_q[c] := false; end;
   end;
 
   -- Registered order compare of the waiting contexts, on this cycle's counts
@@ -561,7 +606,8 @@ liveness "every command retires"
 
 invariant "one context per bucket"
   forall c: uctx_t do forall d: uctx_t do
-    (c != d & ctx[c].busy & ctx[d].busy)
+    (c != d & ctx[c].busy & ctx[d].busy
+     & ctx[c].phase != PhaseLockWait & ctx[d].phase != PhaseLockWait)
     -> script[ctx[c].seq].bucket != script[ctx[d].seq].bucket
   end end;
 
