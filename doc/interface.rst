@@ -1213,7 +1213,7 @@ tenant:
   latency, retirement stalls and lookups admitted and decided in any cycle.
   It checks one context per bucket, the spare wait, filter words after
   every earlier write response, the fence and progress (441,198 states,
-  40 seconds).
+  43 seconds).
 
 These two write a command's filter word when it responds, as the engine
 did before filter words were ordered per tenant. With one tenant the only
@@ -1240,7 +1240,7 @@ modelled as stated above:
   so the check that no state is stuck also shows that every command
   retires and both lookups are decided. Rumur's liveness check did not
   finish within the run limit at this size. The three scripts are run one
-  at a time (3,527,105, 1,440,410 and 1,416,666 states, 65, 22 and 33 seconds).
+  at a time (3,527,105, 1,440,410 and 1,416,666 states, 55, 21 and 22 seconds).
 * ``dv/murphi/update_tenants_pipeline.m`` steps the engine cycle by cycle
   like the one-tenant pipeline model, with the per-tenant filter pick
   ahead of the responses, the registered order compares, the filter
@@ -1258,8 +1258,8 @@ modelled as stated above:
   landed words of the earlier commands of its tenant, that its first write
   follows the decision of every lookup of its tenant admitted before the
   turn, and progress. The scripts are run in three parts by the order of
-  the tenants, AAB, ABA and ABB (218,037, 269,139 and 232,958 states, 72,
-  82 and 79 seconds).
+  the tenants, AAB, ABA and ABB (217,098, 269,004 and 223,832 states, 67,
+  89 and 75 seconds).
 
 Each rule is also removed on its own, and ``make model`` requires the
 models to find a fault then. Two rules as first written were wrong, and
