@@ -14,13 +14,31 @@ only() {
   echo "s/FirstScenario: [0-9]*/FirstScenario: $1/;s/LastScenario: [0-9]*/LastScenario: $1/"
 }
 
+# Tenant order of the two-tenant pipeline scripts
+pattern() {
+  echo "s/FirstPattern: [0-9]*/FirstPattern: $1/;s/LastPattern: [0-9]*/LastPattern: $1/"
+}
+
+# A wait of the two-tenant model that covers the other tenant, not its own
+other() {
+  echo "s/$1WaitsOwn: true/$1WaitsOwn: false/;s/$1WaitsOther: false/$1WaitsOther: true/"
+}
+
 # Each run is NAME:MODEL:EXPECT[:SED], EXPECT pass or fail. A variant
 # weakens one rule through its constants and must be caught. The pipelined
 # fence writes filter words ahead of the responses, so DELETEs overlap; it
-# must hold with its fence and fail without it.
+# must hold with its fence and fail without it. The two-tenant variants
+# either share a filter word or spare between the tenants, or make a
+# per-tenant wait cover the other tenant instead of its own.
 runs=(
   "messages:update_messages.m:pass"
   "pipeline:update_pipeline.m:pass"
+  "tenants_replacement:update_tenants.m:pass:$(only 1)"
+  "tenants_spare:update_tenants.m:pass:$(only 2)"
+  "tenants_one_word:update_tenants.m:pass:$(only 3)"
+  "tenants_pipeline_aab:update_tenants_pipeline.m:pass:$(pattern 0)"
+  "tenants_pipeline_aba:update_tenants_pipeline.m:pass:$(pattern 1)"
+  "tenants_pipeline_abb:update_tenants_pipeline.m:pass:$(pattern 2)"
   "messages_no_fence:update_messages.m:fail:$(only 1);s/DeleteFence: true/DeleteFence: false/"
   "messages_no_spare_wait:update_messages.m:fail:$(only 5);s/SpareWait: true/SpareWait: false/"
   "messages_spare_rest_zero:update_messages.m:fail:$(only 5);s/SpareRest: Dead/SpareRest: Zero/;s/FreeNeedsDead: true/FreeNeedsDead: false/"
@@ -31,6 +49,17 @@ runs=(
   "pipeline_queue_at_free:update_pipeline.m:fail:s/QueueAtStart: true/QueueAtStart: false/"
   "pipeline_no_lock_bypass:update_pipeline.m:fail:s/LockBypass: true/LockBypass: false/"
   "pipeline_fence_drops_decision:update_pipeline.m:fail:s/FenceMergesDecision: true/FenceMergesDecision: false/"
+  "tenants_shared_word:update_tenants.m:fail:$(only 1);s/SharedWord: false/SharedWord: true/"
+  "tenants_shared_spare:update_tenants.m:fail:$(only 2);s/SharedSpare: false/SharedSpare: true/"
+  "tenants_turn_other:update_tenants.m:fail:$(only 1);$(other Turn)"
+  "tenants_fence_other:update_tenants.m:fail:$(only 1);s/FenceOwn: true/FenceOwn: false/;s/FenceOther: false/FenceOther: true/"
+  "tenants_spare_other:update_tenants.m:fail:$(only 2);$(other Spare)"
+  "tenants_filter_other:update_tenants.m:fail:$(only 3);$(other Filter)"
+  "tenants_pipeline_turn_any:update_tenants_pipeline.m:fail:$(pattern 0);s/TurnWaitsOwn: true/TurnWaitsOwn: false/"
+  "tenants_pipeline_filter_any:update_tenants_pipeline.m:fail:$(pattern 0);s/FilterWaitsOwn: true/FilterWaitsOwn: false/"
+  "tenants_pipeline_not_landed:update_tenants_pipeline.m:fail:$(pattern 0);s/TurnNeedsLanded: true/TurnNeedsLanded: false/"
+  "tenants_pipeline_other_fence:update_tenants_pipeline.m:fail:$(pattern 1);s/FenceOwnTenant: true/FenceOwnTenant: false/"
+  "tenants_pipeline_no_lock_bypass:update_tenants_pipeline.m:fail:$(pattern 0);s/LockBypass: true/LockBypass: false/"
 )
 
 passed=0
