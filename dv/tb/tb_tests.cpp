@@ -2660,6 +2660,7 @@ void test_perf_latency(Bench& b) {
   std::vector<uint64_t> stalled;
   std::vector<uint64_t> over_drawn;
   std::vector<uint64_t> channel_wait;
+  std::map<size_t, std::pair<size_t, int64_t>> by_reads;
   int64_t worst = 0;
 
   backlog.on_tick = [&] {
@@ -2741,6 +2742,8 @@ void test_perf_latency(Bench& b) {
     worst = block_time.empty() ? over : std::max(worst, over);
     block_time.push_back(static_cast<uint64_t>(std::max<int64_t>(over, 0)));
     if (current.reads.size() == 1) single_block_time.push_back(block_time.back());
+    auto& [lookups_with, worst_with] = by_reads[current.reads.size()];
+    worst_with = lookups_with++ ? std::max(worst_with, over) : over;
     memory_time.push_back(response);
     to_request.push_back(last->ar - current.accept);
     to_result.push_back(valid - last->last_beat);
@@ -2794,6 +2797,14 @@ void test_perf_latency(Bench& b) {
                 static_cast<long long>(worst), block_time.size(), single_block_time.size());
   b.checks.note("block's own time: %s", distribution(block_time).c_str());
   b.checks.note("block's own time, lookups with one read: %s", distribution(single_block_time).c_str());
+  std::string per_count;
+  for (const auto& [reads, figures] : by_reads) {
+    char text[48];
+    std::snprintf(text, sizeof text, "%s%zu reads %lld (%zu)", per_count.empty() ? "" : ", ", reads,
+                  static_cast<long long>(figures.second), figures.first);
+    per_count += text;
+  }
+  b.checks.note("block's own time at worst by reads made, with the number of lookups: %s", per_count.c_str());
   b.checks.note("request to the AR of the last needed read: %s", distribution(to_request).c_str());
   b.checks.note("last R beat of the needed reads to result TVALID: %s", distribution(to_result).c_str());
   b.checks.note("R channel stalls with a needed beat due: %s, %llu stall cycles in all",

@@ -1535,27 +1535,85 @@ void test_perf_update(Bench& b) {
       counts.queued_peak = std::max(counts.queued_peak, waiting);
       counts.engine_sum += engine;
       counts.engine_peak = std::max(counts.engine_peak, engine);
-      counts.full_cycles += engine >= b.params.update_contexts;
+      counts.full_cycles += engine >= 2 * b.params.update_contexts;
     }
   };
   u.on_result = [&](uint64_t, uint64_t cycle) {
     if (inside(cycle)) counts.results++;
   };
 
-  // Command latency from acceptance to response, by opcode
-  std::deque<uint64_t> accept_cycles;
-  std::map<unsigned, std::pair<uint64_t, uint64_t>> latency;
+  // Each command's acceptance, first write, last write response and
+  // response. A write belongs to the oldest open command that names its
+  // bucket (primary, linked overflow or spare) and uses its AWID.
+  struct Timeline {
+    unsigned op = 0;
+    std::vector<uint64_t> buckets;
+    int context = -1;
+    uint64_t accept = 0;
+    uint64_t first_write = 0;
+    uint64_t last_response = 0;
+  };
+  struct Phases {
+    uint64_t count = 0;
+    uint64_t written = 0;
+    uint64_t to_write = 0;
+    uint64_t writing = 0;
+    uint64_t to_response = 0;
+    uint64_t total = 0;
+  };
+  std::vector<Timeline> timeline;
+  std::map<unsigned, Phases> phases;
   u.driver.on_accept = [&, saved = u.driver.on_accept](const UpdateCommand& command, uint64_t cycle) {
     saved(command, cycle);
-    accept_cycles.push_back(cycle);
+    Timeline entry;
+    entry.op = command.op;
+    entry.accept = cycle;
+    uint64_t primary = command.bucket << 6;
+    entry.buckets.push_back(primary);
+    swl::BucketHeader header = swl::get_header(u.model->memory().read(primary));
+    if (header.overflow_valid) entry.buckets.push_back(header.overflow_ptr << 6);
+    if (command.spare_valid) entry.buckets.push_back(command.spare_bucket << 6);
+    timeline.push_back(entry);
   };
-  u.on_response = [&](const UpdateResponse&, const UpdateCommand& command) {
-    if (inside(b.env.cycle())) counts.answered++;
-    if (accept_cycles.empty()) return;
-    auto& [count, sum] = latency[command.op];
-    count++;
-    sum += b.env.cycle() - accept_cycles.front();
-    accept_cycles.pop_front();
+  auto owner = [&](unsigned context, uint64_t address) -> Timeline* {
+    for (unsigned pass = 0; pass < 3; pass++) {
+      for (size_t i = u.received.size(); i < timeline.size(); i++) {
+        Timeline& entry = timeline[i];
+        bool named = std::find(entry.buckets.begin(), entry.buckets.end(), address) != entry.buckets.end();
+        bool same = entry.context == static_cast<int>(context);
+        if ((pass == 0 && same && named) || (pass == 1 && entry.context < 0 && named) || (pass == 2 && same)) {
+          return &entry;
+        }
+      }
+    }
+    return nullptr;
+  };
+  u.writes.on_write = [&, window_check = u.writes.on_write](const WriteRecord& record) {
+    window_check(record);
+    Timeline* entry = owner(record.id, record.address);
+    if (!entry) return;
+    entry->context = static_cast<int>(record.id);
+    if (!entry->first_write) entry->first_write = b.env.cycle();
+  };
+  u.writes.on_response = [&](const WriteRecord& record) {
+    Timeline* entry = owner(record.id, record.address);
+    if (entry && entry->context == static_cast<int>(record.id)) entry->last_response = b.env.cycle();
+  };
+  u.on_response = [&](const UpdateResponse&, const UpdateCommand&) {
+    uint64_t now = b.env.cycle();
+    if (inside(now)) counts.answered++;
+    size_t index = u.received.size() - 1;
+    if (index >= timeline.size()) return;
+    Timeline& entry = timeline[index];
+    Phases& phase = phases[entry.op];
+    phase.count++;
+    phase.total += now - entry.accept;
+    if (entry.first_write && entry.last_response) {
+      phase.written++;
+      phase.to_write += entry.first_write - entry.accept;
+      phase.writing += entry.last_response - entry.first_write;
+      phase.to_response += now - entry.last_response;
+    }
   };
 
   const uint64_t window = 150000;
@@ -1608,15 +1666,18 @@ void test_perf_update(Bench& b) {
   b.checks.note("%.5f commands per cycle offered, %.5f answered, %llu and %llu in %.0f cycles", with.offered / cycles,
                 with.answered / cycles, static_cast<unsigned long long>(with.offered),
                 static_cast<unsigned long long>(with.answered), cycles);
-  b.checks.note("commands in the engine %.1f on average, %llu at most, all %u contexts held in %llu cycles; "
+  b.checks.note("commands accepted and not answered %.1f on average, %llu at most, %u or more in %llu cycles; "
                 "waiting at the source %.2f on average, %llu at most",
-                with.engine_sum / cycles, static_cast<unsigned long long>(with.engine_peak), b.params.update_contexts,
+                with.engine_sum / cycles, static_cast<unsigned long long>(with.engine_peak), 2 * b.params.update_contexts,
                 static_cast<unsigned long long>(with.full_cycles), with.queued_sum / cycles,
                 static_cast<unsigned long long>(with.queued_peak));
-  for (const auto& [op, figures] : latency) {
-    b.checks.note("opcode %u: %llu answered, %.0f cycles from acceptance to response on average", op,
-                  static_cast<unsigned long long>(figures.first),
-                  static_cast<double>(figures.second) / static_cast<double>(std::max<uint64_t>(figures.first, 1)));
+  for (const auto& [op, phase] : phases) {
+    double count = static_cast<double>(std::max<uint64_t>(phase.count, 1));
+    double written = static_cast<double>(std::max<uint64_t>(phase.written, 1));
+    b.checks.note("opcode %u: %llu answered, %.0f cycles from acceptance to response on average; with writes "
+                  "%.0f to the first write, %.0f to the last write response, %.0f more to the response", op,
+                  static_cast<unsigned long long>(phase.count), phase.total / count, phase.to_write / written,
+                  phase.writing / written, phase.to_response / written);
   }
   u.finish();
 }
