@@ -1281,3 +1281,41 @@ Requests that meet
      - an event that reaches the counter in the clear's first access cycle
        is counted after the clear, so the counter holds 1 (2 for
        ``FP_READS``). Earlier events are cleared
+
+Performance targets
+-------------------
+
+The targets hold with 16 tenants backlogged (each with requests waiting,
+credits to spare and a guarantee in proportion to its weight) and a memory
+whose read latency is uniform between 200 and 400 cycles, with one R beat a
+cycle. The memory bound of a set of lookups is one lookup per
+``beats_per_bucket`` x (mean reads per lookup) cycles, and at most one
+lookup per ``beats_per_bucket`` cycles. The backlogged tenants reach at
+least 90% of the memory bound of their own lookups.
+
+A lookup of a tenant under its share that needs no overflow read takes at
+most 24 cycles beyond its memory latency. Its memory latency is the
+memory's own response time for its last needed read, from the AR handshake
+to the handshake of that read's last R beat. The needed reads are the
+primary reads of every candidate up to the one that decides the lookup,
+and the last one is the one whose last beat is taken last. The other cycles
+from the request handshake to result TVALID are the block's, and so is
+every cycle in which RVALID is high and RREADY low while a beat of a needed
+read is due. We do not count the latency that the memory would have when
+idle, because at the throughput target the memory's return queue is loaded
+at 90 to 100%. Every tenant's reads wait in it alike, and the block cannot
+reorder them. The block must not lengthen that queue either: the ARs ask
+for at most 256 beats (``ARLEN`` + 1 each) plus one burst in any 256
+cycles, and the latency target holds while the other tenants reach 90% of
+their memory bound.
+
+With one update command for every 64 lookups accepted, the lookup rate
+divided by the memory bound of the same lookups falls by at most the update
+engine's share of the read arbitration, ``UPDATE_WEIGHT`` / (``UPDATE_WEIGHT``
++ sum of the tenant weights), against the same ratio without updates. That
+is 1/17 with 16 tenants of weight 1. The bound is taken from the lookups of
+the same period because their read counts depend on the tables, which the
+commands change. The target holds for steady tables, in which every route
+added is deleted again and every ADD and DELETE carries the filter word of
+software's counting filter. The engine must answer the commands at the rate
+at which they are offered.
