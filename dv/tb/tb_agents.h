@@ -183,11 +183,11 @@ class AxiMemory : public Agent {
   // R channel and AR beat statistics since the last clear
   void clear_statistics();
   uint64_t ar_beats = 0;
-  uint64_t r_stall_cycles = 0;        // RVALID high with RREADY low
-  std::vector<uint64_t> r_stalls;     // the cycles of those stalls
-  unsigned span = 256;                // cycles of the sliding AR beat count
-  uint64_t span_peak = 0;             // most AR beats in any span
-  uint64_t span_peak_end = 0;         // last cycle of the first span with that count
+  uint64_t r_stall_cycles = 0;     // RVALID high with RREADY low
+  std::vector<uint64_t> r_stalls;  // the cycles of those stalls
+  unsigned span = 256;             // cycles of the sliding AR beat count
+  uint64_t span_peak = 0;          // most AR beats in any span
+  uint64_t span_peak_end = 0;      // last cycle of the first span with that count
 
  private:
   struct Read {
