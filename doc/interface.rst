@@ -1289,9 +1289,9 @@ The targets hold with 16 tenants backlogged (each with requests waiting,
 credits to spare and a guarantee in proportion to its weight) and a memory
 whose read latency is uniform between 200 and 400 cycles, with one R beat a
 cycle. The memory bound of a set of lookups is one lookup per
-``beats_per_bucket`` x (mean reads per lookup) cycles, and at most one
-lookup per ``beats_per_bucket`` cycles. The backlogged tenants reach at
-least 90% of the memory bound of their own lookups.
+``beats_per_bucket`` x (mean reads per lookup) cycles, but never more than
+one per ``beats_per_bucket`` cycles. The backlogged tenants reach at least
+90% of the memory bound of their own lookups.
 
 A lookup of a tenant under its share that needs no overflow read takes at
 most 24 cycles beyond its memory latency. Its memory latency is the
@@ -1304,16 +1304,16 @@ every cycle in which RVALID is high and RREADY low while a beat of a needed
 read is due. We do not count the latency that the memory would have when
 idle, because at the throughput target the memory's return queue is loaded
 at 90 to 100%. Every tenant's reads wait in it alike, and the block cannot
-reorder them. The block must not lengthen that queue either: the ARs ask
+reorder them. The block must not lengthen that queue either, so the ARs ask
 for at most 256 beats (``ARLEN`` + 1 each) plus one burst in any 256
 cycles, and the latency target holds while the other tenants reach 90% of
 their memory bound.
 
 With one update command for every 64 lookups accepted, the lookup rate
 divided by the memory bound of the same lookups falls by at most the update
-engine's share of the read arbitration, ``UPDATE_WEIGHT`` / (``UPDATE_WEIGHT``
-+ sum of the tenant weights), against the same ratio without updates. That
-is 1/17 with 16 tenants of weight 1. The bound is taken from the lookups of
+engine's share of the read arbitration against the same ratio without
+updates. The share is ``UPDATE_WEIGHT`` / (``UPDATE_WEIGHT`` + sum of the
+tenant weights), which is 1/17 with 16 tenants of weight 1. The bound is taken from the lookups of
 the same period because their read counts depend on the tables, which the
 commands change. The target holds for steady tables, in which every route
 added is deleted again and every ADD and DELETE carries the filter word of
