@@ -243,6 +243,11 @@ its counting filter, so a DELETE clears the bits whose count drops to zero.
 Every tenant is enabled, and the filter regions and windows of the tenants
 are disjoint. Writes answer after 200 to 400 cycles.
 
+Both parts matter. With the earlier mix of 45% ADDs of new routes against
+35% DELETEs, the large build's tables grew by about 160 routes during the
+window. The reads per lookup rose from 1.042 to 1.137, so the lookup rate
+fell by 9.5%, while its ratio to the memory bound fell by only 1.25%.
+
 The engine must keep pace with the commands offered. Over the window the
 commands answered may trail those offered by at most ``U``, the commands in
 flight. The test prints the commands waiting at the source, the commands
