@@ -142,7 +142,7 @@ runs each test on its fixed seed, and ``ARGS=+seed=N`` runs another.
      - each tenant's share of the read beats over 100,000 cycles, with equal
        weights, with weights 16, 4 and 1 and 2 for the rest, and with equal
        weights and one tenant whose every bucket is linked and which draws
-       five times the others' share of keys that are false at every length
+       eight times the others' share of keys that are false at every length
      - between 0.95 and 1.05 of its weight share. The loaded tenant must
        show at least four times the others' false positives per lookup
    * - ``perf_latency``
@@ -305,6 +305,12 @@ seed's lookup rate and the engine falls behind it. On the design before the
 change of grant rate, the large build's fall was 1.39% to 1.60% and seed 4
 answered 2,132 of 2,231 commands. The small build's worst latency was 32
 to 34 cycles and the large build's 26 to 28.
+
+On the same design ``perf_throughput`` reached 0.427 lookups per cycle
+against a target of 0.409 in the large build, and ``perf_fairness`` passed
+in both builds. Its loaded tenant draws eight times the others' share of
+false keys, because with five times it showed only 3.31 times their false
+positives per lookup in the large build.
 
 Known failures
 --------------

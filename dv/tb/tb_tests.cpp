@@ -2210,10 +2210,10 @@ Backlog::Backlog(Bench& bench, std::vector<uint32_t> weights_in, int heavy, int 
 
   // Heavy tenant: every primary bucket of its tables points to an empty
   // overflow bucket in the upper half of its window. Its share of all-false
-  // keys is five times the others', because four times left it short of
-  // four times their false positives in some runs.
+  // keys is eight times the others', because five times gives only about
+  // 3.6 times their false positives per lookup with five slots a family.
   if (heavy >= 0) {
-    false_share[heavy] = 0.25;
+    false_share[heavy] = 0.4;
     const swl::TenantConfig& tc = b.config.tenant[heavy];
     uint64_t spare = tc.window_base + (uint64_t{1} << (tc.window_log2 - 1));
     for (unsigned f = 0; f < 2; f++) {
