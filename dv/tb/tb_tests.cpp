@@ -2558,10 +2558,10 @@ Backlog::Backlog(Bench& bench, std::vector<uint32_t> weights_in, int heavy, int 
 
   // Heavy tenant: every primary bucket of its tables points to an empty
   // overflow bucket in the upper half of its window. Its share of all-false
-  // keys is five times the others', because four times left it short of
-  // four times their false positives in some runs.
+  // keys is eight times the others', because five times gives only about
+  // 3.6 times their false positives per lookup with five slots a family.
   if (heavy >= 0) {
-    false_share[heavy] = 0.25;
+    false_share[heavy] = 0.4;
     const swl::TenantConfig& tc = b.config.tenant[heavy];
     uint64_t spare = tc.window_base + (uint64_t{1} << (tc.window_log2 - 1));
     for (unsigned f = 0; f < 2; f++) {
@@ -3008,6 +3008,7 @@ void test_perf_latency(Bench& b) {
   std::vector<uint64_t> stalled;
   std::vector<uint64_t> over_drawn;
   std::vector<uint64_t> channel_wait;
+  std::map<size_t, std::pair<size_t, int64_t>> by_reads;
   int64_t worst = 0;
 
   backlog.on_tick = [&] {
@@ -3089,6 +3090,8 @@ void test_perf_latency(Bench& b) {
     worst = block_time.empty() ? over : std::max(worst, over);
     block_time.push_back(static_cast<uint64_t>(std::max<int64_t>(over, 0)));
     if (current.reads.size() == 1) single_block_time.push_back(block_time.back());
+    auto& [lookups_with, worst_with] = by_reads[current.reads.size()];
+    worst_with = lookups_with++ ? std::max(worst_with, over) : over;
     memory_time.push_back(response);
     to_request.push_back(last->ar - current.accept);
     to_result.push_back(valid - last->last_beat);
@@ -3142,6 +3145,14 @@ void test_perf_latency(Bench& b) {
                 static_cast<long long>(worst), block_time.size(), single_block_time.size());
   b.checks.note("block's own time: %s", distribution(block_time).c_str());
   b.checks.note("block's own time, lookups with one read: %s", distribution(single_block_time).c_str());
+  std::string per_count;
+  for (const auto& [reads, figures] : by_reads) {
+    char text[48];
+    std::snprintf(text, sizeof text, "%s%zu reads %lld (%zu)", per_count.empty() ? "" : ", ", reads,
+                  static_cast<long long>(figures.second), figures.first);
+    per_count += text;
+  }
+  b.checks.note("block's own time at worst by reads made, with the number of lookups: %s", per_count.c_str());
   b.checks.note("request to the AR of the last needed read: %s", distribution(to_request).c_str());
   b.checks.note("last R beat of the needed reads to result TVALID: %s", distribution(to_result).c_str());
   b.checks.note("R channel stalls with a needed beat due: %s, %llu stall cycles in all",
