@@ -874,7 +874,8 @@ fails a check take no context.
    * - ``swl_update_write.sv``
      - two-entry write queue and the AW and W driver
    * - ``swl_update_arb.sv``
-     - two-level round-robin arbiter, groups of eight contexts
+     - round-robin arbiter, in two levels of groups of eight from 16
+       requesters up, flat below
    * - ``swl_update_retire.sv``
      - retirement queue, per-tenant counts, filter pick and filter write,
        epoch switch request, response queue
