@@ -265,14 +265,17 @@ module swl_regs
   logic enable_request;
   logic enable_decide;
   logic enable_refused;
+  logic enable_commit;
   logic answer;
 
   assign access_first = psel_i && penable_i && decoded_q;
 
   // A write lands in the cycle in which it was checked, so nothing can change
-  // between the two. An enabling write is checked in its last cycle instead.
-  assign commit = (access_first && write_q && !access_error && !enable_request) ||
-                  (enable_decide && !enable_refused);
+  // between the two. An enabling write is checked and lands in the cycle its
+  // scan is done instead. Only the TENANT_CTRL branch looks at it, which
+  // keeps the scan start off the paths into the other registers.
+  assign commit = access_first && write_q && !access_error;
+  assign enable_commit = enable_decide && !enable_refused;
   assign answer = (access_first && !enable_request) || enable_decide;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -315,6 +318,7 @@ module swl_regs
   logic [T-1:0][1:0][1:0][RegionLog2W-1:0] region_log2;
   logic [T-1:0][1:0][1:0][TableLog2W-1:0] table_log2;
   logic [T-1:0][1:0][DataW-1:0] bank_word;
+  logic [T-1:0][1:0] family_overlap;
 
   logic [T-1:0] drain_busy;
   logic [T-1:0] drain_bank;
@@ -378,6 +382,7 @@ module swl_regs
       .window_base_i(window_base_q[tenant]),
       .window_log2_i(window_log2_q[tenant]),
       .window_mask_i(window_mask_q[tenant][AddrW-1:BucketShift]),
+      .family_overlap_i(family_overlap[tenant][check_bank]),
       .fail_o(bank_fail)
   );
 
@@ -386,28 +391,41 @@ module swl_regs
   logic new_enable;
   logic new_bank;
   logic ctrl_refused;
+  logic window_refused;
+  logic window_write;
   logic tenant_refused;
   logic bank_refused;
+  logic bank_write;
+  logic matrix_refused;
+  logic matrix_write;
 
   assign new_enable = wdata_q[CtrlEnableBit];
   assign new_bank = wdata_q[CtrlBankBit];
   assign ctrl_refused = (new_bank != active_bank_q[tenant]) &&
                         (tenant_enable_q[tenant] || new_enable);
+  assign window_refused = tenant_enable_q[tenant] || (|bank_busy_i[tenant]) ||
+                          cmd_in_flight_i[tenant];
+
 
   always_comb begin
     unique case (tenant_reg)
       OffTenantCtrl: tenant_refused = ctrl_refused;
       OffGuarantee: tenant_refused = guarantee_raise && (32'(quota_sum) > Cfg.num_ctx);
-      OffWindowLo, OffWindowHi, OffWindowLog2: begin
-        tenant_refused = tenant_enable_q[tenant] || (|bank_busy_i[tenant]) ||
-                         cmd_in_flight_i[tenant];
-      end
+      OffWindowLo, OffWindowHi, OffWindowLog2: tenant_refused = window_refused;
       default: tenant_refused = 1'b0;
     endcase
   end
 
   assign bank_refused = bank_busy_i[tenant][dec_q.bank] || drain_busy[tenant] ||
                         (tenant_enable_q[tenant] && (active_bank_q[tenant] == dec_q.bank));
+  assign matrix_refused = engine_enable_q || !idle_i;
+
+  // Writes into the windows, the banks and the matrix take enables of their
+  // own, without the guarantee sum that commit carries, like the statistics
+  // clear. Each equals commit for its area.
+  assign window_write = access_first && write_q && strobe_full_q && is_tenant && !window_refused;
+  assign bank_write = access_first && write_q && strobe_full_q && is_bank && !bank_refused;
+  assign matrix_write = access_first && write_q && strobe_full_q && is_matrix && !matrix_refused;
 
   always_comb begin
     access_error = 1'b0;
@@ -415,7 +433,7 @@ module swl_regs
       access_error = 1'b1;
     end else if (write_q) begin
       access_error = !strobe_full_q || dec_q.read_only ||
-                     (is_matrix && (engine_enable_q || !idle_i)) ||
+                     (is_matrix && matrix_refused) ||
                      (is_tenant && tenant_refused) || (is_bank && bank_refused);
     end
   end
@@ -468,13 +486,13 @@ module swl_regs
     endcase
   end
 
-  // A loop rather than an index, so that row numbers past the matrix read as zero
+  // An AND-OR over the rows rather than an index, so that row numbers past
+  // the matrix read as zero. The rows are exclusive, and an OR can be built as
+  // a tree where a chain of ifs keeps its priority order.
   always_comb begin
     matrix_row = '0;
     for (int unsigned r = 0; r < MatrixRows; r++) begin
-      if (dec_q.row == RowW'(r)) begin
-        matrix_row = matrix_q[r];
-      end
+      matrix_row |= (dec_q.row == RowW'(r)) ? matrix_q[r] : '0;
     end
   end
 
@@ -563,7 +581,7 @@ module swl_regs
       for (int unsigned r = 0; r < MatrixRows; r++) begin
         matrix_q[r] <= '0;
       end
-    end else if (commit && is_matrix) begin
+    end else if (matrix_write) begin
       for (int unsigned r = 0; r < MatrixRows; r++) begin
         if (dec_q.row == RowW'(r)) begin
           if (dec_q.addr[HalfBit]) begin
@@ -654,6 +672,7 @@ module swl_regs
       .bank_cfg_i(bank_cfg),
       .region_log2_i(region_log2),
       .table_log2_i(table_log2),
+      .family_overlap_i(family_overlap),
       .window_base_i(window_base_q),
       .window_log2_i(window_log2_q),
       .window_mask_i(window_mask_base),
@@ -729,8 +748,7 @@ module swl_regs
       .subject_region_base_i(scan_base),
       .subject_region_log2_i(scan_log2),
       .window_check_i(enable_request),
-      .subject_window_base_i(window_base_q[tenant]),
-      .subject_window_log2_i(window_log2_q[tenant]),
+      .window_tenant_i(tenant),
       .claimed_i(claimed),
       .counts_i(counts),
       .region_base_i(region_base),
@@ -816,12 +834,19 @@ module swl_regs
       if (commit && is_tenant) begin
         unique case (tenant_reg)
           OffTenantCtrl: begin
-            tenant_enable_q[tenant] <= wdata_q[CtrlEnableBit];
-            active_bank_q[tenant]   <= wdata_q[CtrlBankBit];
+            if (!enable_request) begin
+              tenant_enable_q[tenant] <= wdata_q[CtrlEnableBit];
+              active_bank_q[tenant]   <= wdata_q[CtrlBankBit];
+            end
           end
           OffWeight: weight_q[tenant] <= wdata_q[WeightW-1:0];
           OffGuarantee: guarantee_q[tenant] <= wdata_q[QuotaW-1:0];
           OffSharedMax: shared_max_q[tenant] <= wdata_q[QuotaW-1:0];
+          default: ;
+        endcase
+      end
+      if (window_write) begin
+        unique case (tenant_reg)
           OffWindowLo: window_base_q[tenant][31-BucketShift:0] <= wdata_q[31:BucketShift];
           OffWindowHi: begin
             window_base_q[tenant][WindowBaseW-1:32-BucketShift] <= wdata_q[AddrW-33:0];
@@ -832,6 +857,9 @@ module swl_regs
           end
           default: ;
         endcase
+      end
+      if (enable_commit) begin
+        tenant_enable_q[tenant] <= 1'b1;
       end
       if (flip_valid) begin
         active_bank_q[flip_tenant] <= !active_bank_q[flip_tenant];
@@ -845,7 +873,7 @@ module swl_regs
     for (genvar b = 0; b < 2; b++) begin : gen_bank
       logic write;
 
-      assign write = commit && is_bank && (tenant == tenant_idx_t'(t)) && (dec_q.bank == b);
+      assign write = bank_write && (tenant == tenant_idx_t'(t)) && (dec_q.bank == b);
 
       swl_regs_bank #(
           .Cfg(Cfg)
@@ -858,7 +886,8 @@ module swl_regs
           .rd_data_o(bank_word[t][b]),
           .cfg_o(bank_cfg[t][b]),
           .region_log2_o(region_log2[t][b]),
-          .table_log2_o(table_log2[t][b])
+          .table_log2_o(table_log2[t][b]),
+          .family_overlap_o(family_overlap[t][b])
       );
     end
   end
@@ -905,6 +934,7 @@ module swl_regs
   `SWL_ASSERT(EnableWaitsQuietly, enable_wait_q |-> !pready_o && !capture && !access_first)
   `SWL_ASSERT(EnableHeldByRequester, enable_wait_q |-> psel_i && penable_i && pwrite_i)
   `SWL_ASSERT(EnableScanOwned, enable_wait_q |-> scan_busy || scan_done)
+  `SWL_ASSERT(EnableLandsAfterScan, enable_request |=> !tenant_enable_q[$past(tenant)])
   `SWL_ASSERT(ReadDataOnlyWithReady, !pready_o |-> prdata_o == '0)
   `SWL_ASSERT_KNOWN(ReadyKnown, pready_o)
   `SWL_ASSERT_KNOWN(ResponseKnown, pready_o ? {pslverr_o, prdata_o} : '0)
@@ -941,7 +971,15 @@ module swl_regs
   `SWL_ASSERT(NoFlipUnderApb, flip_valid |-> !access_first && !enable_wait_q)
   `SWL_ASSERT(OneRefusalRecorded, !(enable_decide && epoch_check_valid))
   `SWL_ASSERT(CheckStatusOnRefusal, !$stable(check_status_q) |-> $past(check_refusal))
+`ifndef SYNTHESIS
+  logic is_window;
+
+  assign is_window = tenant_reg inside {OffWindowLo, OffWindowHi, OffWindowLog2};
+`endif
   `SWL_ASSERT(ClearIsCommitted, stats_clear |-> commit)
+  `SWL_ASSERT(WindowWriteIsCommitted, window_write && is_window |-> commit)
+  `SWL_ASSERT(BankWriteIsCommitted, bank_write == (commit && is_bank))
+  `SWL_ASSERT(MatrixWriteIsCommitted, matrix_write == (commit && is_matrix))
   `SWL_ASSERT(IrqFollowsStatus, irq_q == |(err_status_q & irq_mask_q))
 
 endmodule

@@ -1,6 +1,7 @@
 // One tenant configuration bank: both family blocks and the probe budget.
 // The masks and slot valid bits are derived when their register is written,
-// so every output comes straight from a flop.
+// and the overlap of the two families a cycle later, so every output comes
+// straight from a flop.
 module swl_regs_bank
   import swl_lpm_pkg::*;
 #(
@@ -21,7 +22,8 @@ module swl_regs_bank
     // Configuration
     output bank_cfg_t cfg_o,
     output logic [1:0][RegionLog2W-1:0] region_log2_o,
-    output logic [1:0][TableLog2W-1:0] table_log2_o
+    output logic [1:0][TableLog2W-1:0] table_log2_o,
+    output logic family_overlap_o
 );
 
   `include "swl_assert.svh"
@@ -202,6 +204,55 @@ module swl_regs_bank
   assign region_log2_o = region_log2_q;
   assign table_log2_o  = table_log2_q;
 
+  // Both families with a valid slot and their regions or tables overlapping.
+  // The compares are carry chains as wide as a table base, so we register
+  // the result. It lags a write by one cycle, and no check reads it that
+  // early: the next APB access is checked two cycles after a write at the
+  // soonest, and a switch of this tenant restarts its scan on the write.
+  logic regions_meet;
+  logic tables_meet;
+  logic family_overlap;
+  logic family_overlap_q;
+
+  swl_regs_overlap #(
+      .BaseW(WordW),
+      .Log2W(RegionLog2W)
+  ) u_region_overlap (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .a_base_i(region_base_q[0]),
+      .a_log2_i(region_log2_q[0]),
+      .b_base_i(region_base_q[1]),
+      .b_log2_i(region_log2_q[1]),
+      .overlap_o(regions_meet)
+  );
+
+  swl_regs_overlap #(
+      .BaseW(TableBaseW),
+      .Log2W(TableLog2W)
+  ) u_table_overlap (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .a_base_i(table_base_q[0]),
+      .a_log2_i(table_log2_q[0]),
+      .b_base_i(table_base_q[1]),
+      .b_log2_i(table_log2_q[1]),
+      .overlap_o(tables_meet)
+  );
+
+  assign family_overlap = (slot_valid_q[0] != '0) && (slot_valid_q[1] != '0) &&
+                          (regions_meet || tables_meet);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      family_overlap_q <= 1'b0;
+    end else begin
+      family_overlap_q <= family_overlap;
+    end
+  end
+
+  assign family_overlap_o = family_overlap_q;
+
   // Derived flops agree with their source fields
   for (genvar f = 0; f < 2; f++) begin : gen_check
     `SWL_ASSERT(RegionMaskDerived, region_mask_q[f] == region_mask(region_log2_q[f]))
@@ -211,6 +262,7 @@ module swl_regs_bank
     end
   end
 
+  `SWL_ASSERT(FamilyOverlapSettled, !$past(wr_valid_i) |-> family_overlap_q == family_overlap)
   `SWL_ASSERT_KNOWN(WriteKnown, wr_valid_i)
   `SWL_ASSERT_KNOWN(WriteDataKnown, wr_valid_i ? {offset_i, wr_data_i} : '0)
 

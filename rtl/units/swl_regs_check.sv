@@ -1,7 +1,8 @@
 // Configuration checks of one bank against its tenant's window, one bit per
 // failing check as CHECK_STATUS shows them. The result is combinational, and
 // the register file registers it at the start of an enabling TENANT_CTRL
-// write or uses it in the decision cycle of an epoch switch.
+// write or uses it in the decision cycle of an epoch switch. The overlap of
+// the two families comes registered from the bank.
 module swl_regs_check
   import swl_lpm_pkg::*;
 #(
@@ -23,6 +24,7 @@ module swl_regs_check
     input logic [WindowBaseW-1:0] window_base_i,
     input logic [WindowLog2W-1:0] window_log2_i,
     input logic [WindowBaseW-1:0] window_mask_i,
+    input logic family_overlap_i,
 
     output bank_fail_t fail_o
 );
@@ -100,36 +102,6 @@ module swl_regs_check
     assign slots_ok[f] = &slot_ok;
   end
 
-  // Regions and tables of both families apart
-  logic regions_meet;
-  logic tables_meet;
-
-  swl_regs_overlap #(
-      .BaseW(WordW),
-      .Log2W(RegionLog2W)
-  ) u_region_overlap (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .a_base_i(bank_i.family[0].region_base),
-      .a_log2_i(region_log2_i[0]),
-      .b_base_i(bank_i.family[1].region_base),
-      .b_log2_i(region_log2_i[1]),
-      .overlap_o(regions_meet)
-  );
-
-  swl_regs_overlap #(
-      .BaseW(BucketIdxW),
-      .Log2W(TableLog2W)
-  ) u_table_overlap (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .a_base_i(bank_i.family[0].table_base[AddrW-1:BucketShift]),
-      .a_log2_i(table_log2_i[0]),
-      .b_base_i(bank_i.family[1].table_base[AddrW-1:BucketShift]),
-      .b_log2_i(table_log2_i[1]),
-      .overlap_o(tables_meet)
-  );
-
   // Budget
   logic budget_ok;
 
@@ -141,7 +113,7 @@ module swl_regs_check
     fail_o[CheckLengths] = !(&slots_ok);
     fail_o[CheckRegion] = |(has_slot & ~region_ok);
     fail_o[CheckTable] = |(has_slot & ~table_ok);
-    fail_o[CheckFamilyOverlap] = (&has_slot) && (regions_meet || tables_meet);
+    fail_o[CheckFamilyOverlap] = family_overlap_i;
     fail_o[CheckBudget] = !budget_ok;
   end
 

@@ -46,6 +46,7 @@ module swl_regs_epoch
     input bank_cfg_t [T-1:0][1:0] bank_cfg_i,
     input logic [T-1:0][1:0][1:0][RegionLog2W-1:0] region_log2_i,
     input logic [T-1:0][1:0][1:0][TableLog2W-1:0] table_log2_i,
+    input logic [T-1:0][1:0] family_overlap_i,
     input logic [T-1:0][WindowBaseW-1:0] window_base_i,
     input logic [T-1:0][WindowLog2W-1:0] window_log2_i,
     input logic [T-1:0][WindowBaseW-1:0] window_mask_i,
@@ -173,6 +174,7 @@ module swl_regs_epoch
       .window_base_i(window_base_i[tenant_q]),
       .window_log2_i(window_log2_i[tenant_q]),
       .window_mask_i(window_mask_i[tenant_q]),
+      .family_overlap_i(family_overlap_i[tenant_q][shadow]),
       .fail_o(bank_fail)
   );
 
@@ -185,6 +187,8 @@ module swl_regs_epoch
   logic [1:0] old_other_counts;
   logic renumber_clash;
   logic cross_clash;
+  logic renumber_clash_q;
+  logic cross_clash_q;
 
   for (genvar f = 0; f < 2; f++) begin : gen_family
     assign relength[f] = (new_cfg.family[f].lengths[NB-1:0] != old_family[f].lengths[NB-1:0]);
@@ -223,6 +227,20 @@ module swl_regs_epoch
   assign old_other_counts = {old_counts[0], old_counts[1]};
   assign cross_clash = |(new_counts & old_other_counts & cross_meets);
 
+  // Both are registered, to keep the carry chains of the compares off the
+  // decision. The tenant is fixed from the request on, and a write that
+  // changes either bank restarts the scan, so they have settled long before
+  // the decision.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      renumber_clash_q <= 1'b0;
+      cross_clash_q <= 1'b0;
+    end else begin
+      renumber_clash_q <= renumber_clash;
+      cross_clash_q <= cross_clash;
+    end
+  end
+
   // The scan takes the shadow regions as they are at its start. Only a write
   // to this tenant can change them, and such a write restarts the scan.
   assign scan_counts_o = new_counts;
@@ -239,8 +257,8 @@ module swl_regs_epoch
   always_comb begin
     check_fail = '0;
     check_fail[NumBankChecks-1:0] = bank_fail;
-    check_fail[CheckShadowLengths] = renumber_clash;
-    check_fail[CheckCrossFamily] = cross_clash;
+    check_fail[CheckShadowLengths] = renumber_clash_q;
+    check_fail[CheckCrossFamily] = cross_clash_q;
     check_fail[CheckTenantRegion] = scan_region_fail_i;
   end
 
@@ -335,6 +353,8 @@ module swl_regs_epoch
   `SWL_ASSERT(WaitAfterRestart,
               restart_i && (state_q inside {SwitchScan, SwitchDecide}) |=> state_q == SwitchWait)
   `SWL_ASSERT(CheckWithStatus, check_valid_o |-> check_fail_o != '0)
+  `SWL_ASSERT(ClashesSettled,
+              decide |-> (renumber_clash_q == renumber_clash) && (cross_clash_q == cross_clash))
 
   // Flips and drains
   `SWL_ASSERT(NoFlipUnderApb, flip_valid_o |-> !hold_i)

@@ -1,9 +1,9 @@
 // Isolation scan: compares one tenant's counting regions, and for an enabling
 // write its window, with the regions claimed and the windows held by every
-// other tenant. We register the subject at start and visit one other tenant
-// per cycle in ascending order, so the compare is eight region pairs and one
-// window pair wide, and the first tenant that fails is the lowest one. The
-// result is held from the done pulse until the next start.
+// other tenant. A free-running index fetches one tenant per cycle into
+// registers, and a scan compares the next T fetched tenants with the subject
+// registered at its start, so it can start in any cycle. The result is held
+// from the done pulse until the next start.
 module swl_regs_isolation
   import swl_lpm_pkg::*;
 #(
@@ -27,8 +27,10 @@ module swl_regs_isolation
     input word_t [1:0] subject_region_base_i,
     input logic [1:0][RegionLog2W-1:0] subject_region_log2_i,
     input logic window_check_i,
-    input logic [WindowBaseW-1:0] subject_window_base_i,
-    input logic [WindowLog2W-1:0] subject_window_log2_i,
+
+    // Tenant whose window an enabling write compares, held from the cycle
+    // before the start to the done pulse
+    input logic [TenantIdxW-1:0] window_tenant_i,
 
     // Every tenant: claimed banks, families that count, regions, held windows
     input logic [T-1:0][1:0] claimed_i,
@@ -52,14 +54,16 @@ module swl_regs_isolation
   localparam int unsigned BucketShift = $clog2(BucketBytes);
 
   typedef logic [TenantIdxW-1:0] tenant_idx_t;
+  typedef logic [WindowLog2W-1:0] window_log2_t;
 
   // Windows are compared in 64-byte units. A window below 64 bytes starts on
   // a unit and covers part of it, which overlaps what the whole unit would.
-  function automatic logic [WindowLog2W-1:0] unit_log2(logic [WindowLog2W-1:0] log2);
-    return (32'(log2) > BucketShift) ? log2 - WindowLog2W'(BucketShift) : '0;
+  function automatic window_log2_t unit_log2(window_log2_t log2);
+    return (32'(log2) > BucketShift) ? log2 - window_log2_t'(BucketShift) : '0;
   endfunction
 
-  // Subject
+  // Subject, registered at start; its window follows the APB tenant in every
+  // cycle, so that no start decision sits in front of it
 
   tenant_idx_t subject_q;
   logic [1:0] subject_counts_q;
@@ -67,7 +71,7 @@ module swl_regs_isolation
   logic [1:0][RegionLog2W-1:0] subject_log2_q;
   logic window_check_q;
   logic [WindowBaseW-1:0] subject_window_base_q;
-  logic [WindowLog2W-1:0] subject_window_log2_q;
+  window_log2_t subject_window_log2_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -76,23 +80,63 @@ module swl_regs_isolation
       subject_base_q <= '0;
       subject_log2_q <= '0;
       window_check_q <= 1'b0;
-      subject_window_base_q <= '0;
-      subject_window_log2_q <= '0;
     end else if (start_i) begin
       subject_q <= subject_i;
       subject_counts_q <= subject_counts_i;
       subject_base_q <= subject_region_base_i;
       subject_log2_q <= subject_region_log2_i;
       window_check_q <= window_check_i;
-      subject_window_base_q <= subject_window_base_i;
-      subject_window_log2_q <= unit_log2(subject_window_log2_i);
     end
   end
 
-  // Other tenant of this cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      subject_window_base_q <= '0;
+      subject_window_log2_q <= '0;
+    end else begin
+      subject_window_base_q <= window_base_i[window_tenant_i];
+      subject_window_log2_q <= unit_log2(window_log2_i[window_tenant_i]);
+    end
+  end
 
-  logic run_q;
-  tenant_idx_t index_q;
+  // Fetch: one tenant per cycle, in rotation
+
+  tenant_idx_t fetch_q;
+  tenant_idx_t other_q;
+  logic [1:0] other_claimed_q;
+  logic [1:0][1:0] other_counts_q;
+  word_t [1:0][1:0] other_base_q;
+  logic [1:0][1:0][RegionLog2W-1:0] other_log2_q;
+  logic other_held_q;
+  logic [WindowBaseW-1:0] other_window_base_q;
+  window_log2_t other_window_log2_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_q <= '0;
+      other_q <= '0;
+      other_claimed_q <= '0;
+      other_counts_q <= '0;
+      other_base_q <= '0;
+      other_log2_q <= '0;
+      other_held_q <= 1'b0;
+      other_window_base_q <= '0;
+      other_window_log2_q <= '0;
+    end else begin
+      fetch_q <= (32'(fetch_q) == T - 1) ? '0 : fetch_q + tenant_idx_t'(1);
+      other_q <= fetch_q;
+      other_claimed_q <= claimed_i[fetch_q];
+      other_counts_q <= counts_i[fetch_q];
+      other_base_q <= region_base_i[fetch_q];
+      other_log2_q <= region_log2_i[fetch_q];
+      other_held_q <= held_i[fetch_q];
+      other_window_base_q <= window_base_i[fetch_q];
+      other_window_log2_q <= unit_log2(window_log2_i[fetch_q]);
+    end
+  end
+
+  // Compare the subject with the fetched tenant
+
   logic other;
   logic [1:0][1:0][1:0] pair_meets;
   logic [1:0][1:0][1:0] pair_counts;
@@ -100,7 +144,7 @@ module swl_regs_isolation
   logic region_hit;
   logic window_hit;
 
-  assign other = (index_q != subject_q);
+  assign other = (other_q != subject_q);
 
   for (genvar s = 0; s < 2; s++) begin : gen_subject
     for (genvar b = 0; b < 2; b++) begin : gen_bank
@@ -113,13 +157,13 @@ module swl_regs_isolation
             .rst_ni(rst_ni),
             .a_base_i(subject_base_q[s]),
             .a_log2_i(subject_log2_q[s]),
-            .b_base_i(region_base_i[index_q][b][f]),
-            .b_log2_i(region_log2_i[index_q][b][f]),
+            .b_base_i(other_base_q[b][f]),
+            .b_log2_i(other_log2_q[b][f]),
             .overlap_o(pair_meets[s][b][f])
         );
 
-        assign pair_counts[s][b][f] = subject_counts_q[s] && claimed_i[index_q][b] &&
-                                      counts_i[index_q][b][f];
+        assign pair_counts[s][b][f] = subject_counts_q[s] && other_claimed_q[b] &&
+                                      other_counts_q[b][f];
       end
     end
   end
@@ -132,31 +176,33 @@ module swl_regs_isolation
       .rst_ni(rst_ni),
       .a_base_i(subject_window_base_q),
       .a_log2_i(subject_window_log2_q),
-      .b_base_i(window_base_i[index_q]),
-      .b_log2_i(unit_log2(window_log2_i[index_q])),
+      .b_base_i(other_window_base_q),
+      .b_log2_i(other_window_log2_q),
       .overlap_o(window_meets)
   );
 
   assign region_hit = other && ((pair_meets & pair_counts) != '0);
-  assign window_hit = other && window_check_q && held_i[index_q] && window_meets;
+  assign window_hit = other && window_check_q && other_held_q && window_meets;
 
   // Scan and result
 
+  logic run_q;
+  tenant_idx_t count_q;
   logic done_q;
   logic region_fail_q;
   logic window_fail_q;
   logic found_valid_q;
   tenant_idx_t found_q;
-  tenant_idx_t next_index;
   logic last;
+  logic lower;
 
-  assign last = (32'(index_q) == T - 1);
-  assign next_index = index_q + tenant_idx_t'(1);
+  assign last  = (32'(count_q) == T - 1);
+  assign lower = !found_valid_q || (other_q < found_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       run_q <= 1'b0;
-      index_q <= '0;
+      count_q <= '0;
       done_q <= 1'b0;
       region_fail_q <= 1'b0;
       window_fail_q <= 1'b0;
@@ -164,7 +210,7 @@ module swl_regs_isolation
       found_q <= '0;
     end else if (start_i) begin
       run_q <= 1'b1;
-      index_q <= '0;
+      count_q <= '0;
       done_q <= 1'b0;
       region_fail_q <= 1'b0;
       window_fail_q <= 1'b0;
@@ -178,14 +224,14 @@ module swl_regs_isolation
       if (run_q) begin
         region_fail_q <= region_fail_q || region_hit;
         window_fail_q <= window_fail_q || window_hit;
-        if ((region_hit || window_hit) && !found_valid_q) begin
+        if ((region_hit || window_hit) && lower) begin
           found_valid_q <= 1'b1;
-          found_q <= index_q;
+          found_q <= other_q;
         end
         if (last) begin
           run_q <= 1'b0;
         end else begin
-          index_q <= next_index;
+          count_q <= count_q + tenant_idx_t'(1);
         end
       end
     end
@@ -197,17 +243,46 @@ module swl_regs_isolation
   assign window_fail_o = window_fail_q;
   assign found_o = tenant_t'(found_q);
 
-  // Scan sequence: T cycles from start to done unless aborted
-  `SWL_ASSERT(StartRuns, start_i |=> busy_o && (index_q == '0))
-  `SWL_ASSERT(OneTenantPerCycle,
-              busy_o && !last && !start_i && !abort_i |=> busy_o && (index_q == $past(next_index)))
+  // Scan sequence: T cycles from start to done unless aborted, every tenant
+  // once, the lowest failing one reported
+  `SWL_ASSERT(StartRuns, start_i |=> busy_o && (count_q == '0))
   `SWL_ASSERT(ScanTakesT, start_i ##1 (!start_i && !abort_i) [* T] |=> done_o)
   `SWL_ASSERT(DoneAfterLast, done_o |-> !busy_o && $past(busy_o && last))
   `SWL_ASSERT(DonePulse, done_o |=> !done_o)
-  `SWL_ASSERT(IndexInRange, busy_o |-> 32'(index_q) < T)
+  `SWL_ASSERT(FetchInRange, 32'(fetch_q) < T)
   `SWL_ASSERT(FoundWithFail, found_valid_q |-> region_fail_q || window_fail_q)
   `SWL_ASSERT(FoundIsOther, found_valid_q |-> found_q != subject_q)
   `SWL_ASSERT(ResultHeld, !busy_o && !start_i |=> $stable({region_fail_q, window_fail_q, found_q}))
   `SWL_ASSERT_KNOWN(ControlKnown, {start_i, abort_i, busy_o, done_o})
+
+`ifndef SYNTHESIS
+  logic [T-1:0] seen_q;
+  logic [T-1:0] failed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_q   <= '0;
+      failed_q <= '0;
+    end else if (start_i) begin
+      seen_q   <= '0;
+      failed_q <= '0;
+    end else if (run_q) begin
+      seen_q[other_q]   <= 1'b1;
+      failed_q[other_q] <= region_hit || window_hit;
+    end
+  end
+
+  function automatic tenant_idx_t lowest(logic [T-1:0] bits);
+    for (int t = 0; t < T; t++) begin
+      if (bits[t]) begin
+        return tenant_idx_t'(t);
+      end
+    end
+    return '0;
+  endfunction
+
+  `SWL_ASSERT(EveryTenantSeen, done_o |-> seen_q == '1)
+  `SWL_ASSERT(LowestFound, done_o && (failed_q != '0) |-> found_q == lowest(failed_q))
+`endif
 
 endmodule
