@@ -1259,6 +1259,19 @@ the size, clamped one bit above the base width. The interval compare gives
 the same answer as the mask test for aligned spans and stays exact for an
 unaligned one, whose bit in ``CHECK_STATUS`` would otherwise depend on
 which other check it failed.
+
+Synthesis builds adders and comparators as carry chains, and a chain as
+wide as a table base (35 bits) takes about two thirds of the clock period.
+``swl_regs_overlap`` therefore builds the end as an incrementer from the
+size's bit up and the compare from the highest differing bit, both with
+prefix ANDs of about six levels. Each bank also registers the overlap of
+its two families (``FAMILY_OVERLAP``) one cycle after its fields, so no
+overlap sits behind the tenant mux of a check. The flag is settled before
+any check reads it, because the next APB access has its first access cycle
+three cycles after a write at the soonest, and a switch of the written
+tenant restarts its scan. Writes into the windows, the banks and the matrix
+take enables of their own that leave out the guarantee sum, as the
+statistics clear already did.
 The guarantee check sums, over all tenants, the larger of the guarantee (the
 new value for the written tenant) and the charged count, plus the shared
 contexts in use.
@@ -1312,7 +1325,8 @@ decision uses a second ``swl_regs_check`` instance on the shadow bank, the
 renumbering test, which compares the two banks' regions of each family and
 their length codes slot by slot, and the cross-family test, which compares
 each counting shadow region with the active bank's counting region of the
-other family. An accepted switch inverts ``ACTIVE_BANK`` at the end of the
+other family. The last two are registered in every cycle from the
+requesting tenant, which is fixed from the request on. An accepted switch inverts ``ACTIVE_BANK`` at the end of the
 decision cycle and the response follows a cycle later, for example in the
 small build (``T`` = 4):
 
@@ -1359,25 +1373,31 @@ Isolation checks
 
 Comparing a tenant with every other tenant at once would take ``T - 1``
 window compares of 34 bits and ``8 (T - 1)`` region compares in one cycle,
-120 of them in the large build, each an adder and two comparators. We run
-the compare over ``T`` cycles instead with one scanner
-(``swl_regs_isolation``), shared by enabling writes and epoch switches. It
-registers the tenant to check (the *subject*) at its start: the subject's
-two regions with their "has a valid slot" bits and, for an enabling write,
-its window. A counter then visits tenants 0 to ``T - 1`` in ascending order,
-one per cycle, and skips the subject. For each visited tenant a ``T``-way
-mux selects its four regions, which bank of each it claims (active bank
-while ``ENABLE`` is set, the bank being drained while its drain is busy),
-its window and whether it holds it (``ENABLE`` or a command in flight).
-Eight region pairs and one window pair are compared, and the results are
-ORed into sticky ``TENANT_REGION`` and ``TENANT_WINDOW`` flags at the end
-of the cycle. The first visited tenant that fails is registered as the one
-to report, and since the scan ascends it is the lowest. The path of a scan
-cycle runs from the counter through the mux and one 35-bit interval
-compare into the flags. The result stays in the flags until the next start.
-Windows are compared in 64-byte units, and a window below 64 bytes counts
-as its whole unit, which overlaps exactly what the window would, because
-every base is a multiple of 64.
+120 of them in the large build, each two incrementers and two comparators.
+We run the compare over ``T`` cycles instead with one scanner
+(``swl_regs_isolation``), shared by enabling writes and epoch switches.
+
+The scanner has two register stages. A free-running index visits tenants
+0 to ``T - 1`` in rotation and muxes one tenant per cycle into the fetch
+registers: its four regions with their "has a valid slot" bits, which of
+its banks it claims (the active bank while ``ENABLE`` is set, the bank
+being drained while its drain is busy), its window and whether it holds it
+(``ENABLE`` or a command in flight). A scan registers the tenant to check
+(the *subject*) at its start, its two regions of the bank to become active
+with their "has a valid slot" bits. The subject's window is registered in
+every cycle from the tenant that the APB access addresses, which an
+enabling write holds from its setup cycle on, so no start decision sits in
+front of it. In each of the next ``T`` cycles the fetched tenant is
+compared with the subject, eight region pairs and one window pair, and the
+results are ORed into sticky ``TENANT_REGION`` and ``TENANT_WINDOW`` flags.
+The fetched tenant equal to the subject is skipped. Since the rotation can
+be anywhere when a scan starts, the tenant to report is kept as the lowest
+failing one seen so far, a 4-bit compare. The path of a scan cycle runs
+from the fetch registers through one 35-bit interval compare into the
+flags, with no mux in front. The result stays in the flags until the next
+start. Windows are compared in 64-byte units, and a window below 64 bytes
+counts as its whole unit, which overlaps exactly what the window would,
+because every base is a multiple of 64.
 
 An enabling ``TENANT_CTRL`` write (``ENABLE`` from 0 to 1 with the bank
 unchanged and all strobes set) starts the scan in its first access cycle
@@ -1422,8 +1442,9 @@ keeps enabling and disabling tenants can delay a switch without bound.
 The window registers of a tenant are refused while its "command in flight"
 bit from the update engine is set, so the window that a command was checked
 against at its start is the one its overflow pointers are checked against
-later. The checks add about 120 flops to the register file (the subject,
-the scan counter and flags, ``CHECK_STATUS``) and, per scan cycle, eight
-17-bit and one 35-bit interval compare behind the ``T``-way mux. The
-engine adds ``T`` hit flops and ``T`` in-flight counters of 7 bits (6 in
-the small build), each with a registered flag.
+later. The checks add about 270 flops to the register file in the large
+build (fetch registers, subject, scan counter and flags, ``CHECK_STATUS``,
+a flag per bank), eight 13-bit and one 35-bit interval compare in the
+scanner and two per bank. The engine adds ``T`` hit flops and ``T``
+in-flight counters of 7 bits (6 in the small build), each with a
+registered flag.

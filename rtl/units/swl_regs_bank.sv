@@ -205,10 +205,11 @@ module swl_regs_bank
   assign table_log2_o  = table_log2_q;
 
   // Both families with a valid slot and their regions or tables overlapping.
-  // The compares are carry chains as wide as a table base, so we register
-  // the result. It lags a write by one cycle, and no check reads it that
-  // early: the next APB access is checked two cycles after a write at the
-  // soonest, and a switch of this tenant restarts its scan on the write.
+  // The compares are as wide as a table base, so we register the result here
+  // rather than compare behind the tenant mux of a check. It lags a write by
+  // one cycle, and no check reads it that early: the next APB access is
+  // checked three cycles after a write at the soonest, and a switch of this
+  // tenant restarts its scan on the write.
   logic regions_meet;
   logic tables_meet;
   logic family_overlap;
