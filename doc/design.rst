@@ -1448,3 +1448,14 @@ a flag per bank), eight 13-bit and one 35-bit interval compare in the
 scanner and two per bank. The engine adds ``T`` hit flops and ``T``
 in-flight counters of 7 bits (6 in the small build), each with a
 registered flag.
+
+Both builds were synthesized with these checks at the slow corner. With
+ideal clocks and before any repair, the new logic has no path among the
+300 worst of the large build, which all miss by more than 400 ps, and the
+worst (-984 ps) stays in priority select. In the small build one bank's
+family-overlap flag misses by 93 ps, and the worst path (-300 ps) is in the
+probe scheduler. Synthesis's estimate of
+the layout meets 3,125 ps in both builds, with 61 ps (large) and 67 ps
+(small) to spare, and names the enabling write's check of the addressed
+bank as the latest path of the large build. Between runs with small RTL
+changes elsewhere, the same register file paths moved by up to 300 ps.
