@@ -3,14 +3,14 @@ SWL_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 export SWL_ROOT
 BUILD_DIR := $(SWL_ROOT)/build
 FILELIST := $(SWL_ROOT)/rtl/swl_lpm.f
-BUILDS := BuildLarge BuildSmall
+BUILDS := BuildLarge BuildSmall BuildReduced
 JOBS ?= $(shell nproc)
 
 .PHONY: all lint lint-verilator lint-slang test help
 all: lint elab test
 
 help:
-	@echo "make lint      Verilator -Wall and slang on both builds"
+	@echo "make lint      Verilator -Wall and slang on the three builds"
 	@echo "make elab      synthesis read-in: no latch, loop, undriven or multiply driven net"
 	@echo "make test      unit and top-level tests on both builds"
 	@echo "make coverage  line and branch coverage of the top-level tests"
@@ -25,10 +25,10 @@ help:
 lint: lint-verilator lint-slang
 
 lint-verilator:
-	@for b in 0 1; do \
+	@for b in 0 1 2; do \
 	  echo "lint: verilator build $$b"; \
 	  verilator --lint-only -Wall $(SWL_ROOT)/rtl/lint/verilator.vlt -f $(FILELIST) \
-	    --top-module swl_lpm -GBuild=$$b || exit 1; \
+	    --top-module swl_lpm "-GBuild=2'd$$b" || exit 1; \
 	done
 
 # Defaults kept in complete unique cases guard against unknown selects, and

@@ -44,17 +44,18 @@ package swl_lpm_pkg;
       budget_max: 16
   };
 
-  // Layout build: every unit and every kind of memory macro at a size that
-  // the router takes whole
+  // Layout build: every unit and both kinds of memory macro. Eight banks fill
+  // one word of slot lengths, sixteen update contexts make the two groups of
+  // the update arbiter, and 128 contexts and reads fill a register file macro.
   localparam cfg_t CfgReduced = '{
       num_tenants: 2,
-      num_banks: 4,
+      num_banks: 8,
       bank_words: 256,
-      num_ctx: 32,
-      num_reads: 32,
+      num_ctx: 128,
+      num_reads: 128,
       axi_data_w: 256,
       beats_per_bucket: 2,
-      num_uctx: 4,
+      num_uctx: 16,
       budget_max: 4
   };
 

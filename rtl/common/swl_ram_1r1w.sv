@@ -35,7 +35,6 @@ module swl_ram_1r1w #(
 
     logic [PadW-1:0] wdata_pad;
     logic [Rows-1:0][PadW-1:0] row_rdata;
-    logic [RowW-1:0] row_q;
 
     assign wdata_pad = PadW'(wdata_i);
 
@@ -59,13 +58,19 @@ module swl_ram_1r1w #(
       end
     end
 
-    always_ff @(posedge clk_i) begin
-      if (re_i) begin
-        row_q <= (Rows == 1) ? '0 : raddr_i[AddrW-1-:RowW];
-      end
-    end
+    if (Rows == 1) begin : gen_one_row
+      assign rdata_o = row_rdata[0][Width-1:0];
+    end else begin : gen_rows
+      logic [RowW-1:0] row_q;
 
-    assign rdata_o = row_rdata[row_q][Width-1:0];
+      always_ff @(posedge clk_i) begin
+        if (re_i) begin
+          row_q <= raddr_i[AddrW-1-:RowW];
+        end
+      end
+
+      assign rdata_o = row_rdata[row_q][Width-1:0];
+    end
   end else begin : gen_model
     logic [Width-1:0] mem_q[Depth];
     logic [Width-1:0] rdata_q;

@@ -31,7 +31,6 @@ module swl_ram_1rw #(
     localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
 
     logic [Rows-1:0][Width-1:0] row_rdata;
-    logic [RowW-1:0] row_q;
 
     for (genvar r = 0; r < Rows; r++) begin : gen_row
       logic row_sel;
@@ -48,13 +47,19 @@ module swl_ram_1rw #(
       end
     end
 
-    always_ff @(posedge clk_i) begin
-      if (req_i && !we_i) begin
-        row_q <= (Rows == 1) ? '0 : addr_i[AddrW-1-:RowW];
-      end
-    end
+    if (Rows == 1) begin : gen_one_row
+      assign rdata_o = row_rdata[0];
+    end else begin : gen_rows
+      logic [RowW-1:0] row_q;
 
-    assign rdata_o = row_rdata[row_q];
+      always_ff @(posedge clk_i) begin
+        if (req_i && !we_i) begin
+          row_q <= addr_i[AddrW-1-:RowW];
+        end
+      end
+
+      assign rdata_o = row_rdata[row_q];
+    end
   end else begin : gen_model
     logic [Width-1:0] mem_q[Depth];
     logic [Width-1:0] rdata_q;
