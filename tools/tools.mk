@@ -8,7 +8,7 @@ GATESYN ?= gatesyn
 .PHONY: elab
 elab:
 	@mkdir -p $(BUILD_DIR)/elab
-	@for b in 0 1; do \
+	@for b in 0 1 2; do \
 	  echo "elab: build $$b"; \
 	  $(GATESYN) lint --top swl_lpm --rules chip --no-latches --check-all \
 	    --ours $(SWL_ROOT)/syn/macro_stubs.v --empty-blackboxes \
