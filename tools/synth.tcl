@@ -1,9 +1,11 @@
-# Synthesis of one build at the ASAP7 slow corner.
-# Arguments: build number (0 large, 1 small) and output folder.
-lassign $argv build out
+# gatesyn script: one build at the ASAP7 slow corner
+# Arguments: build number (0 large, 1 small, 2 reduced), output folder, and
+# "stages" to keep the inner stages for eqcheck.
+lassign $argv build out stages
 set root $::env(SWL_ROOT)
 set libdir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 file mkdir $out
+set_thread_count 2
 
 # Standard cells first, macros last
 read_liberty [glob $libdir/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib]
@@ -12,6 +14,9 @@ foreach group {SIMPLE INVBUF AO OA} {
 }
 read_liberty $libdir/fakeram_256x64.lib
 read_liberty $libdir/fakeregfile_128x64.lib
+
+# The cells that the layout flow's platform bars
+set_dont_use -quiet {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
 # Sources from the file list
 set sources {}
@@ -25,21 +30,25 @@ foreach line [split [read $list] "\n"] {
 }
 close $list
 
+# Registers keep the polarity of the source, so that eqcheck can pair them
+set_design_rules -same_polarity
 read_rtl -top swl_lpm -include $root/rtl/common -parameter Build=$build $sources
 link_design swl_lpm
 read_sdc $root/syn/swl_lpm.sdc
-synthesize
+if {$stages eq "stages"} {
+  file delete -force $out/stages
+  synthesize -stages $out/stages
+} else {
+  synthesize
+}
 
 # Reports
-set report [open $out/report.txt w]
-puts $report "build $build"
-close $report
-report_results >> $out/report.txt
+report_results > $out/report.txt
 report_design_area >> $out/report.txt
 report_memories >> $out/report.txt
 report_cell_usage >> $out/report.txt
-report_worst_slack -max >> $out/report.txt
-report_worst_slack -min >> $out/report.txt
-report_checks -path_count 300 -format end >> $out/report.txt
-report_checks -path_count 3 >> $out/report.txt
+report_estimate -path_count 4 > $out/estimate.txt
+report_worst_slack -max > $out/worst_slack.txt
+report_checks -path_count 300 -format end > $out/paths.txt
+report_checks -path_count 3 >> $out/paths.txt
 write_verilog $out/swl_lpm.v

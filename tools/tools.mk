@@ -18,13 +18,60 @@ elab:
 	  echo "elab: $$b clean"; \
 	done
 
-# Synthesis and timing of both builds at the ASAP7 slow corner
-.PHONY: synth
-synth:
-	@mkdir -p $(BUILD_DIR)/synth
-	@for b in 0 1; do \
-	  echo "synth: build $$b"; \
-	  $(GATESYN) $(SWL_ROOT)/tools/synth.tcl $$b $(BUILD_DIR)/synth/build$$b \
-	    > $(BUILD_DIR)/synth/build$$b.log 2>&1 || { tail -n 20 $(BUILD_DIR)/synth/build$$b.log; exit 1; }; \
-	  grep -E "FLOW-040" $(BUILD_DIR)/synth/build$$b.log; \
+# Synthesis and timing at the ASAP7 slow corner. The reduced build keeps its
+# inner stages for eqcheck.
+SYNTH_DIR := $(BUILD_DIR)/synth
+SYNTH_BUILDS := large small reduced
+SYNTH_NUMBER_large := 0
+SYNTH_NUMBER_small := 1
+SYNTH_NUMBER_reduced := 2
+SYNTH_STAGES_reduced := stages
+SYNTH_DEPS := $(SWL_ROOT)/tools/synth.tcl $(SWL_ROOT)/syn/swl_lpm.sdc $(FILELIST) \
+  $(wildcard $(SWL_ROOT)/rtl/*/*.sv $(SWL_ROOT)/rtl/*/*.svh)
+
+$(SYNTH_DIR)/%/swl_lpm.v: $(SYNTH_DEPS)
+	@mkdir -p $(@D)
+	@echo "synth: building $*"
+	@$(GATESYN) $(SWL_ROOT)/tools/synth.tcl $(SYNTH_NUMBER_$*) $(@D) $(SYNTH_STAGES_$*) \
+	  > $(@D)/synth.log 2>&1 || { tail -n 20 $(@D)/synth.log; rm -f $@; exit 1; }
+
+# Three lines a build: gatesyn's own timing with its layout estimate (FLOW-040),
+# the latest path behind it, and the slack of report_checks, which takes ideal
+# clocks and wires by fan-out before any buffering.
+.PHONY: synth synth-summary
+synth: $(foreach b,$(SYNTH_BUILDS),$(SYNTH_DIR)/$(b)/swl_lpm.v)
+	@$(MAKE) --no-print-directory synth-summary
+
+synth-summary:
+	@for b in $(SYNTH_BUILDS); do \
+	  dir=$(SYNTH_DIR)/$$b; \
+	  note=$$(grep -o "FLOW-040\] .*" $$dir/synth.log | sed 's/^FLOW-040\] //'); \
+	  path=$$(grep -m1 "^Path from" $$dir/estimate.txt); \
+	  worst=$$(sed -n 's/^worst slack //p' $$dir/worst_slack.txt); \
+	  if [ -z "$$note" ] || [ -z "$$path" ] || [ -z "$$worst" ]; then \
+	    echo "synth: $$b has no timing figures in $$dir"; exit 1; \
+	  fi; \
+	  echo "synth $$b: estimate of the layout (FLOW-040): $$note"; \
+	  echo "synth $$b: latest path by the estimate: $$path"; \
+	  echo "synth $$b: unbuffered worst slack (ideal clocks, wires by fan-out): $$worst ps"; \
 	done
+
+# Layout of the reduced build: the stock flow with laypnr as its OpenROAD,
+# from the netlist above. Results, reports and logs go under build/pnr, and
+# each run starts afresh, since the flow cannot tell a new netlist by its date.
+LAYPNR ?= $(shell command -v laypnr)
+PNR_DIR := $(BUILD_DIR)/pnr
+PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(SWL_ROOT)/syn/config.mk WORK_HOME=$(PNR_DIR) \
+  OPENROAD_EXE=$(LAYPNR) NUM_CORES=2
+
+.PHONY: pnr pnr-report
+pnr: $(SYNTH_DIR)/reduced/swl_lpm.v $(MACRO_DIR)/fakeregfile_128x64.lef
+	@test -n "$(FLOW_HOME)" -a -x "$(LAYPNR)" || { echo "pnr: FLOW_HOME or laypnr missing"; exit 1; }
+	@rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)
+	@echo "pnr: layout of the reduced build, log in $(PNR_DIR)/flow.log"
+	@$(PNR_FLOW) > $(PNR_DIR)/flow.log 2>&1 || { tail -n 30 $(PNR_DIR)/flow.log; exit 1; }
+	@$(MAKE) --no-print-directory pnr-report
+
+pnr-report:
+	@python3 $(SWL_ROOT)/syn/pnr_report.py $(PNR_DIR) swl_lpm_reduced
