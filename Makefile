@@ -15,7 +15,8 @@ help:
 	@echo "make test      unit and top-level tests on both builds"
 	@echo "make coverage  line and branch coverage of the top-level tests"
 	@echo "make coverage-gate  coverage of the last make test against the gate"
-	@echo "make synth     synthesis and timing of both builds"
+	@echo "make synth     synthesis and timing of the three builds"
+	@echo "make pnr       layout of the reduced build at both ASAP7 corners"
 	@echo "make test-sim  top-level tests in the second simulator"
 	@echo "make mutants   mutation run over the committed mutant table"
 	@echo "make formal    proofs of the common blocks, the DRR, the read tracker and the update engine"
@@ -41,6 +42,21 @@ lint-slang:
 	  slang -f $(FILELIST) --top swl_lpm -G Build=$$b -Wextra $(SLANG_WAIVERS) \
 	    --error-limit=20 -q || exit 1; \
 	done
+
+# Layout views
+# The register file macro's M4 obstruction stops 0.1 um short of its sides,
+# where its power stripes end 24 nm from the signal pins, and the router then
+# draws pin wires into that gap. We cover the whole macro on M4, as the RAM
+# macro's view does.
+MACRO_DIR := $(BUILD_DIR)/macros
+REGFILE_LEF := $(FLOW_HOME)/platforms/asap7/lef/fakeregfile_128x64.lef
+
+$(MACRO_DIR)/fakeregfile_128x64.lef: $(REGFILE_LEF)
+	@mkdir -p $(@D)
+	@sed 's/^    RECT 0.1 0 8.260 33.600 ;$$/    RECT 0 0 8.360 33.600 ;/' $< > $@.new
+	@test "$$(grep -c '^    RECT 0 0 8.360 33.600 ;$$' $@.new)" = 4 || \
+	  { echo "macros: the register file view has no M4 obstruction to widen"; exit 1; }
+	@mv -f $@.new $@
 
 include $(SWL_ROOT)/tools/tools.mk
 include $(SWL_ROOT)/dv/model/model.mk

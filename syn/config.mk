@@ -1,0 +1,28 @@
+# Reduced build on ASAP7, laid out from the synthesized netlist
+export PLATFORM = asap7
+export DESIGN_NAME = swl_lpm
+export DESIGN_NICKNAME = swl_lpm_reduced
+
+export SYNTH_NETLIST_FILES = $(SWL_ROOT)/build/synth/reduced/swl_lpm.v
+export SDC_FILE = $(SWL_ROOT)/syn/swl_lpm.sdc
+
+# Memory macros behind the RAM wrappers
+# (the register file's view is the PDK's with a wider M4 obstruction)
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram_256x64.lef \
+  $(SWL_ROOT)/build/macros/fakeregfile_128x64.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram_256x64.lib \
+  $(PLATFORM_DIR)/lib/NLDM/fakeregfile_128x64.lib
+export GDS_ALLOW_EMPTY = fake.*
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION = 50
+export PLACE_DENSITY = 0.60
+export MACRO_PLACE_HALO = 2 2
+export PRE_FLOORPLAN_TCL = $(SWL_ROOT)/syn/floorplan.tcl
+export POST_FINAL_REPORT_TCL = $(SWL_ROOT)/syn/final_report.tcl
