@@ -14,7 +14,9 @@ Builds
 ------
 
 The top module ``swl_lpm`` has one parameter, ``Build``, of type
-``swl_lpm_pkg::build_e``.
+``swl_lpm_pkg::build_e``. The reduced build is the one that is laid out. It
+has every unit and both kinds of memory macro, and is not meant for a
+product.
 
 .. list-table::
    :header-rows: 1
@@ -22,33 +24,43 @@ The top module ``swl_lpm`` has one parameter, ``Build``, of type
    * - figure
      - ``BuildLarge``
      - ``BuildSmall``
+     - ``BuildReduced``
    * - tenants ``T``
      - 16
      - 4
+     - 2
    * - filter banks ``NB`` (active lengths per family)
      - 32
      - 16
+     - 8
    * - filter words per bank (64 bits each)
      - 4,096
      - 1,024
+     - 256
    * - lookup contexts ``C``
      - 512
      - 256
+     - 128
    * - outstanding reads ``R``
      - 512
      - 256
+     - 128
    * - AXI data width, beats per bucket
      - 512, 1
+     - 256, 2
      - 256, 2
    * - ARID width
      - 9
      - 8
+     - 7
    * - update contexts ``U``
      - 32
+     - 16
      - 16
    * - maximum probe budget ``B_MAX``
      - 32
      - 16
+     - 4
 
 Clock and reset
 ---------------
