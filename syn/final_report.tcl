@@ -6,6 +6,6 @@ foreach corner $::env(CORNERS) {
     set channel [open $path a]
     puts $channel "corner $corner $delay"
     close $channel
-    report_worst_slack -$delay -corner $corner >> $path
+    report_checks -path_delay $delay -corner $corner -format slack_only >> $path
   }
 }

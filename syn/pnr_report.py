@@ -30,45 +30,44 @@ def metric(metrics, path, key):
     return metrics[key]
 
 
-def routed_nets(log_path):
-    # Global route counts the nets it routes; detailed route must end cleanly
-    text = read_text(log_path)
-    counts = re.findall(r"^\[INFO GRT-0014\] Routed nets: (\d+)$", text, re.M)
-    if not counts:
-        raise ReportError(f"{log_path}: no count of routed nets")
-    return int(counts[-1])
+def routed_nets(route_log, route_metrics, path):
+    # The route step stops on an unrouted net, so a finished log means all
+    text = read_text(route_log)
+    finished = re.search(r"^write_db \S+/5_2_route\.odb$", text, re.M)
+    if "Design has unrouted nets" in text or not finished:
+        raise ReportError(f"{route_log}: the route did not finish")
+    return metric(route_metrics, path, "detailedroute__route__net")
 
 
 def drc_count(path):
-    # One violation per "violation type" entry of the router's DRC report
-    text = read_text(path)
+    # Three lines a violation: type, sources, box
     count = 0
-    for line in text.splitlines():
+    for line in read_text(path).splitlines():
         if line.startswith("violation type:"):
             count += 1
-        elif not line.strip() or line.startswith(("  ", "\t", "srcs:", "bbox", "layer")):
-            continue
-        else:
+        elif not re.match(r"\t(srcs: |bbox = )", line):
             raise ReportError(f"{path}: unparsed line: {line}")
     return count
 
 
 def corner_slacks(path):
-    # Pairs of lines: "corner WC max" and "worst slack -12.3"
+    # "corner WC max", then a table of the worst slack of each path group
     slacks = {}
     corner = None
     for line in read_text(path).splitlines():
         heading = re.fullmatch(r"corner (\w+) (max|min)", line)
-        value = re.fullmatch(r"worst slack (-?[0-9.]+(?:e[-+]?\d+)?)", line)
-        if heading and corner is None:
+        group = re.fullmatch(r"\S+\s+(-?[0-9.]+)", line)
+        if heading:
             corner = heading.groups()
-        elif value and corner is not None:
-            slacks[corner] = float(value.group(1))
-            corner = None
+        elif corner and group:
+            value = float(group.group(1))
+            slacks[corner] = min(value, slacks.get(corner, value))
+        elif corner and (re.fullmatch(r"Group\s+Slack|-+", line) or not line.strip()):
+            continue
         else:
             raise ReportError(f"{path}: unparsed line: {line}")
-    if corner is not None or not slacks:
-        raise ReportError(f"{path}: incomplete")
+    if not slacks:
+        raise ReportError(f"{path}: no slack")
     return slacks
 
 
@@ -79,9 +78,9 @@ def main():
     logs = work / "logs" / "asap7" / design / "base"
     reports = work / "reports" / "asap7" / design / "base"
 
-    nets = routed_nets(logs / "5_1_grt.log")
     route_path = logs / "5_2_route.json"
     route = read_metrics(route_path)
+    nets = routed_nets(logs / "5_2_route.log", route, route_path)
     drc_route = metric(route, route_path, "detailedroute__route__drc_errors")
     drc_file = drc_count(reports / "5_route_drc.rpt")
     if drc_file != drc_route:
@@ -97,7 +96,7 @@ def main():
 
     slacks = corner_slacks(reports / "6_finish_corners.rpt")
 
-    print(f"pnr: routed nets {nets}, DRC violations {drc_route}")
+    print(f"pnr: every net routed ({nets} nets), DRC violations {drc_route}")
     for corner in sorted({c for c, _ in slacks}, reverse=True):
         setup = slacks.get((corner, "max"))
         hold = slacks.get((corner, "min"))
