@@ -108,16 +108,32 @@ module swl_hash
     end
   end
 
-  // chunk_part[c][r] holds the first r rows of chunk c, so entry 0 is zero
+  // chunk_part[c][r] holds the first r rows of chunk c, so entry 0 is zero.
+  // The chunk sum feeds the scan below, so it is a tree of its own rather
+  // than the end of that chain, which set the clock in the large build.
   part_t [NumChunks-1:0][ChunkW-1:0] chunk_part;
   part_t [NumChunks-1:0] chunk_sum;
 
   for (genvar c = 0; c < NumChunks; c++) begin : gen_chunk
+    part_t [ChunkW/2-1:0] pair;
+    part_t [ChunkW/4-1:0] quad;
+
     assign chunk_part[c][0] = '0;
     for (genvar r = 1; r < ChunkW; r++) begin : gen_part
       assign chunk_part[c][r] = chunk_part[c][r-1] ^ key_row[c*ChunkW+r-1];
     end
-    assign chunk_sum[c] = chunk_part[c][ChunkW-1] ^ key_row[c*ChunkW+ChunkW-1];
+
+    for (genvar p = 0; p < ChunkW / 2; p++) begin : gen_pair
+      assign pair[p] = key_row[c*ChunkW+2*p] ^ key_row[c*ChunkW+2*p+1];
+    end
+    for (genvar q = 0; q < ChunkW / 4; q++) begin : gen_quad
+      assign quad[q] = pair[2*q] ^ pair[2*q+1];
+    end
+    assign chunk_sum[c] = quad[0] ^ quad[1];
+  end
+
+  if (ChunkW != 8) begin : gen_chunk_check
+    $error("swl_hash: the chunk sum tree is built for eight rows");
   end
 
   // Kogge-Stone scan over the chunk sums, chunk_prefix[q] covers chunks below q
