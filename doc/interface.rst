@@ -60,7 +60,7 @@ product.
    * - maximum probe budget ``B_MAX``
      - 32
      - 16
-     - 4
+     - 8
 
 Clock and reset
 ---------------

@@ -47,6 +47,7 @@ package swl_lpm_pkg;
   // Layout build: every unit and both kinds of memory macro. Eight banks fill
   // one word of slot lengths, sixteen update contexts make the two groups of
   // the update arbiter, and 128 contexts and reads fill a register file macro.
+  // The budget is NB, as in the other builds, so a round leaves in one cycle.
   localparam cfg_t CfgReduced = '{
       num_tenants: 2,
       num_banks: 8,
@@ -56,7 +57,7 @@ package swl_lpm_pkg;
       axi_data_w: 256,
       beats_per_bucket: 2,
       num_uctx: 16,
-      budget_max: 4
+      budget_max: 8
   };
 
   function automatic cfg_t build_cfg(build_e build);
