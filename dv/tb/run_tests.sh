@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Runs every harness test of the given builds and sums up the results.
 # Usage: run_tests.sh OUT_DIR JOBS BUILD [BUILD...], with harness binaries in OUT_DIR/BUILD/.
+# TB_TESTS_<build>, where set, names the only tests that run on that build.
 set -u
 
 out=$1
@@ -19,7 +20,19 @@ for build in "$@"; do
   fi
   mkdir -p "$out/$build/logs" "$out/$build/cov"
   rm -f "$out/$build"/logs/*.log "$out/$build"/logs/*.rc "$out/$build"/cov/*.dat
-  for test in $("$bin" list); do
+  tests=$("$bin" list)
+  subset_var=TB_TESTS_$build
+  subset=${!subset_var:-}
+  if [ -n "$subset" ]; then
+    for test in $subset; do
+      if ! grep -qx "$test" <<< "$tests"; then
+        echo "$build: the harness has no test $test" >&2
+        exit 1
+      fi
+    done
+    tests=$subset
+  fi
+  for test in $tests; do
     echo "$build $test"
   done
 done > "$list"

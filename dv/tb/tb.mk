@@ -1,13 +1,17 @@
-# Top-level testbench: Verilator builds of both builds, test runs and coverage
+# Top-level testbench: Verilator builds of the three builds, test runs and coverage
 SWL_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
 export SWL_ROOT
 
 TB_DIR := $(SWL_ROOT)/dv/tb
 TB_OUT := $(SWL_ROOT)/build/harness
 TB_JOBS ?= $(shell nproc)
-TB_BUILDS := large small
+TB_BUILDS := large small reduced
 TB_NUMBER_large := 0
 TB_NUMBER_small := 1
+TB_NUMBER_reduced := 2
+
+# The reduced build is the layout build and runs a few top-level tests only
+export TB_TESTS_reduced := random latency registers
 
 TB_MODEL_SRCS := $(or $(SWL_MODEL_SRCS),$(wildcard $(SWL_ROOT)/dv/model/swl_model*.cpp))
 TB_SRCS := $(addprefix $(TB_DIR)/,tb_main.cpp tb_tests.cpp tb_update_tests.cpp tb_bench.cpp tb_agents.cpp tb_env.cpp tb_dut.cpp)
@@ -28,7 +32,7 @@ TB_COVERAGE_FLAGS := --coverage-line --coverage-user
 TB_BINARIES := $(foreach b,$(TB_BUILDS),$(TB_OUT)/$(b)/harness)
 
 .PHONY: tb-build tb-binaries tb-test test-one coverage tb-coverage
-# Both builds compile at once, whatever -j the caller gave
+# Two builds compile at once, whatever -j the caller gave
 tb-build:
 	@$(MAKE) --no-print-directory -s -j2 -f $(firstword $(MAKEFILE_LIST)) tb-binaries
 tb-binaries: $(TB_BINARIES)
@@ -45,13 +49,15 @@ $(TB_OUT)/%/harness: $(TB_DEPS)
 tb-test: tb-build
 	@$(TB_DIR)/run_tests.sh $(TB_OUT) $(TB_JOBS) $(TB_BUILDS)
 
-# BUILD is large or small (0, 1, BuildLarge and BuildSmall also work); ARGS
+# BUILD is large, small or reduced (0 to 2 and the enum names also work); ARGS
 # takes plusargs such as +seed=N or +trace=N
 BUILD ?= large
 TB_ALIAS_0 := large
 TB_ALIAS_1 := small
+TB_ALIAS_2 := reduced
 TB_ALIAS_BuildLarge := large
 TB_ALIAS_BuildSmall := small
+TB_ALIAS_BuildReduced := reduced
 TB_ONE := $(or $(TB_ALIAS_$(BUILD)),$(BUILD))
 test-one: $(TB_OUT)/$(TB_ONE)/harness
 	@mkdir -p $(TB_OUT)/$(TB_ONE)/cov
