@@ -103,9 +103,14 @@ module swl_tb_top #(
   assign m_axi_wdata_o = 512'(wdata);
   assign m_axi_wstrb_o = 64'(wstrb);
 
+  // A netlist has the build fixed and no parameter
+`ifdef SWL_NETLIST
+  swl_lpm dut (
+`else
   swl_lpm #(
     .Build(swl_lpm_pkg::build_e'(Build))
   ) dut (
+`endif
     .clk_i(clk_i),
     .rst_ni(rst_ni),
     .s_lookup_tvalid_i(s_lookup_tvalid_i),
@@ -189,6 +194,10 @@ module swl_tb_top #(
     load_count = load_count + 1;
   endfunction
 
+`ifdef SWL_NETLIST
+  // The netlist keeps the banks in macros, whose models take the word
+  always @(load_count) swl_gls_pkg::post(load_bank, load_word, load_data);
+`else
   for (genvar j = 0; j < NB; j++) begin : gen_load
     always @(load_count) begin
       if (load_bank == j) begin
@@ -196,6 +205,7 @@ module swl_tb_top #(
       end
     end
   end
+`endif
 
   /* verilator coverage_on */
 endmodule
