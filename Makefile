@@ -20,6 +20,8 @@ help:
 	@echo "make mutants   mutation run over the committed mutant table"
 	@echo "make formal    proofs of the common blocks, the DRR, the read tracker and the update engine"
 	@echo "make model     Murphi models of the update ordering (outside CI)"
+	@echo "make equivalence  the reduced build's synthesized and routed netlists against the RTL (outside CI)"
+	@echo "make gls       gate-level simulation of the reduced build's netlist (outside CI)"
 
 # Lint
 lint: lint-verilator lint-slang
@@ -47,6 +49,7 @@ include $(SWL_ROOT)/dv/model/model.mk
 include $(SWL_ROOT)/dv/unit/unit.mk
 include $(SWL_ROOT)/dv/tb/tb.mk
 include $(SWL_ROOT)/tools/sim.mk
+include $(SWL_ROOT)/tools/signoff.mk
 include $(SWL_ROOT)/dv/mutants/mutants.mk
 include $(SWL_ROOT)/dv/formal/formal.mk
 include $(SWL_ROOT)/dv/murphi/murphi.mk
