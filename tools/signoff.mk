@@ -1,0 +1,101 @@
+# Sign-off of the reduced build: eqcheck of its synthesized and routed
+# netlists, and gate-level simulation of the synthesized netlist in Verilator
+# (the harness test) and in poppy (start from X). Outside CI.
+# Include after tools.mk and dv/tb/tb.mk, whose rules and sources it uses.
+EQCHECK ?= eqcheck
+SIGNOFF_OUT := $(BUILD_DIR)/signoff
+SIGNOFF_NETLIST := $(BUILD_DIR)/synth/reduced/swl_lpm.v
+SIGNOFF_STAGES := $(BUILD_DIR)/synth/reduced/stages
+SIGNOFF_ROUTED ?= $(BUILD_DIR)/pnr/results/asap7/swl_lpm_reduced/base/6_final.v
+SIGNOFF_BUDGET_S ?= 1800
+ASAP7_NLDM = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+ASAP7_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+
+# Reference of the RTL for eqcheck
+SIGNOFF_LIBS = $(ASAP7_NLDM)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $(foreach group,SIMPLE_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 AO_RVT_SS_nldm_211120 \
+    OA_RVT_SS_nldm_211120,$(ASAP7_NLDM)/asap7sc7p5t_$(group).lib.gz) \
+  $(ASAP7_NLDM)/fakeram_256x64.lib $(ASAP7_NLDM)/fakeregfile_128x64.lib
+
+$(SIGNOFF_OUT)/ref/ref.v: $(SYNTH_DEPS)
+	@mkdir -p $(@D)
+	@echo "eqcheck: reference of the reduced build"
+	@$(GATESYN) ref --top swl_lpm $(addprefix --lib ,$(SIGNOFF_LIBS)) -G Build=2 -f $(FILELIST) \
+	  -o $@ --findings $(@D)/findings.txt > $(@D)/ref.log 2>&1 || { tail -n 20 $(@D)/ref.log; rm -f $@; exit 1; }
+
+# Equivalence
+# The routed netlist is proved with the hints of the synthesis that fed the
+# router. Tap, filler and decap cells have no logic and no Liberty model.
+.PHONY: equivalence equivalence-synth equivalence-routed
+equivalence:
+	@status=0; \
+	$(MAKE) --no-print-directory equivalence-synth || status=1; \
+	$(MAKE) --no-print-directory equivalence-routed || status=1; \
+	exit $$status
+
+equivalence-synth: $(SIGNOFF_OUT)/ref/ref.v $(SIGNOFF_NETLIST)
+	@$(SWL_ROOT)/tools/eqcheck.sh synthesized $(SIGNOFF_OUT)/eqcheck-synth $< $(SIGNOFF_NETLIST) \
+	  $(SIGNOFF_STAGES) $(SIGNOFF_BUDGET_S)
+
+equivalence-routed: $(SIGNOFF_OUT)/ref/ref.v
+	@$(SWL_ROOT)/tools/eqcheck.sh routed $(SIGNOFF_OUT)/eqcheck-routed $< $(SIGNOFF_ROUTED) \
+	  $(SIGNOFF_STAGES) $(SIGNOFF_BUDGET_S) "'TAPCELL*'" "'FILLER*'" "'DECAP*'"
+
+# Gate-level simulation
+GLS_DIR := $(SWL_ROOT)/dv/gls
+GLS_CELLS = $(addprefix $(ASAP7_CELLS)/,asap7sc7p5t_AO_RVT_TT_201020.v asap7sc7p5t_INVBUF_RVT_TT_201020.v \
+  asap7sc7p5t_OA_RVT_TT_201020.v asap7sc7p5t_SEQ_RVT_TT_220101.v asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
+GLS_SOURCES = $(GLS_CELLS) $(SWL_ROOT)/rtl/common/swl_lpm_pkg.sv $(GLS_DIR)/swl_gls_pkg.sv \
+  $(GLS_DIR)/fakeram_256x64.sv $(GLS_DIR)/fakeregfile_128x64.sv $(SIGNOFF_NETLIST) $(TB_DIR)/swl_tb_top.sv
+GLS_OUT := $(SIGNOFF_OUT)/gls
+GLS_TEST ?= random
+
+.PHONY: gls gls-harness-test gls-reset-x
+gls:
+	@status=0; \
+	$(MAKE) --no-print-directory gls-harness-test || status=1; \
+	$(MAKE) --no-print-directory gls-reset-x || status=1; \
+	exit $$status
+
+# The C++ harness on the netlist, in Verilator, on the test's own seed
+$(GLS_OUT)/harness: $(SIGNOFF_NETLIST) $(TB_DEPS) $(wildcard $(GLS_DIR)/*.sv)
+	@mkdir -p $(@D)
+	@echo "gls: building the harness on the synthesized netlist"
+	@start=$$(date +%s); \
+	verilator --cc --exe --build --x-assign unique --x-initial unique \
+	  -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -DSWL_NETLIST \
+	  --top-module swl_tb_top -GBuild=2 $(GLS_SOURCES) \
+	  -CFLAGS "-std=c++17 -O1 -DTB_BUILD=2 -I$(TB_DIR) -I$(SWL_ROOT)/dv/model" \
+	  $(TB_SRCS) $(TB_MODEL_SRCS) -o harness -j 2 --Mdir $(@D)/obj > $(@D)/build.log 2>&1 || \
+	  { tail -n 40 $(@D)/build.log; exit 1; }; \
+	echo "gls: harness built in $$(( $$(date +%s) - start )) s"
+	@cp $(@D)/obj/harness $@.new && mv -f $@.new $@
+
+gls-harness-test: $(GLS_OUT)/harness
+	@start=$$(date +%s); \
+	$(GLS_OUT)/harness $(GLS_TEST) > $(GLS_OUT)/$(GLS_TEST).log 2>&1; status=$$?; \
+	elapsed=$$(( $$(date +%s) - start )); \
+	closing=$$(grep -E "^$(GLS_TEST): [0-9]+ passed, [0-9]+ failed" $(GLS_OUT)/$(GLS_TEST).log | tail -n 1); \
+	if [ $$status -eq 0 ] && echo "$$closing" | grep -q "passed, 0 failed"; then \
+	  echo "gls $(GLS_TEST): PASS, $$closing, $$elapsed s"; \
+	else \
+	  tail -n 20 $(GLS_OUT)/$(GLS_TEST).log; \
+	  echo "gls $(GLS_TEST): FAIL (exit $$status) $${closing:-no closing line}, $$elapsed s, log $(GLS_OUT)/$(GLS_TEST).log"; \
+	  exit 1; \
+	fi
+
+# Start from X in poppy: four states, no random start, cells without timing
+gls-reset-x: $(SIGNOFF_NETLIST)
+	@mkdir -p $(GLS_OUT)/reset-x
+	@start=$$(date +%s); \
+	cd $(GLS_OUT)/reset-x && $(POPPY) sim -nospecify --timescale 1ns/1ps +define+SWL_NETLIST \
+	  $(GLS_SOURCES) $(GLS_DIR)/tb_swl_reset_x.sv --top tb_swl_reset_x > run.log 2>&1; status=$$?; \
+	elapsed=$$(( $$(date +%s) - start )); \
+	closing=$$(grep -E "^reset_x: " run.log | tail -n 1); \
+	if [ $$status -eq 0 ] && echo "$$closing" | grep -q ", 0 unknown$$"; then \
+	  echo "gls reset-x: PASS, $$closing, $$elapsed s"; \
+	else \
+	  grep -m 20 -E "ERROR|Error|error" run.log; \
+	  echo "gls reset-x: FAIL (exit $$status) $${closing:-no closing line}, $$elapsed s, log $(GLS_OUT)/reset-x/run.log"; \
+	  exit 1; \
+	fi
