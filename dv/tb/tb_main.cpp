@@ -43,7 +43,7 @@ int main(int argc, char** argv) {
     return 2;
   }
 
-  swl::Build build = TB_BUILD ? swl::Build::Small : swl::Build::Large;
+  swl::Build build = TB_BUILD == 2 ? swl::Build::Reduced : TB_BUILD ? swl::Build::Small : swl::Build::Large;
   uint64_t seed = name_seed(name) + TB_BUILD * 7919;
   if (const char* value = plusarg(argc, argv, "+seed=")) seed = std::strtoull(value, nullptr, 0);
 
