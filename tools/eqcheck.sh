@@ -59,7 +59,7 @@ lib_list=$(IFS=,; echo "${libs[*]}")
   fi
   echo "report_json: 'report.json'"
   echo "log_file: 'eqcheck.log'"
-  echo "threads: 2"
+  echo "threads: ${EQCHECK_THREADS:-2}"
   echo "budget_wall_s: $budget"
 } > "$run/job.yaml"
 
