@@ -1,6 +1,6 @@
 # Sign-off of the reduced build: eqcheck of its synthesized and routed
-# netlists, and gate-level simulation of the synthesized netlist in Verilator
-# (the harness test) and in poppy (start from X). Outside CI.
+# netlists, and gate-level simulation of the synthesized netlist in poppy (the
+# harness test and the start from X). Outside CI.
 # Include after tools.mk and dv/tb/tb.mk, whose rules and sources it uses.
 EQCHECK ?= eqcheck
 SIGNOFF_OUT := $(BUILD_DIR)/signoff
@@ -57,13 +57,15 @@ gls:
 	$(MAKE) --no-print-directory gls-reset-x || status=1; \
 	exit $$status
 
-# The C++ harness on the netlist, in Verilator, on the test's own seed
+# The C++ harness on the netlist, on the test's own seed. It is built with
+# poppy verilate because Verilator's front end had not finished the flat
+# netlist of 200,000 cells after ten minutes.
 $(GLS_OUT)/harness: $(SIGNOFF_NETLIST) $(TB_DEPS) $(wildcard $(GLS_DIR)/*.sv)
 	@mkdir -p $(@D)
 	@echo "gls: building the harness on the synthesized netlist"
 	@start=$$(date +%s); \
-	verilator --cc --exe --build --x-assign unique --x-initial unique \
-	  -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -DSWL_NETLIST \
+	$(POPPY) verilate --cc --exe --build --x-assign unique --x-initial unique \
+	  -Wno-fatal -Wno-lint -Wno-style -DSWL_NETLIST \
 	  --top-module swl_tb_top -GBuild=2 $(GLS_SOURCES) \
 	  -CFLAGS "-std=c++17 -O1 -DTB_BUILD=2 -I$(TB_DIR) -I$(SWL_ROOT)/dv/model" \
 	  $(TB_SRCS) $(TB_MODEL_SRCS) -o harness -j 2 --Mdir $(@D)/obj > $(@D)/build.log 2>&1 || \
