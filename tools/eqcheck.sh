@@ -33,6 +33,11 @@ cp "$reference.boxes" "$run/in/ref.v.boxes"
 cp "$netlist" "$run/in/net.v"
 cp -r "$stages" "$run/in/stages"
 
+# Clears and presets, which the control rule would have covered
+unit=()
+[ "${EQCHECK_TOP:-swl_lpm}" = swl_lpm ] || unit=(--unit)
+python3 "$(dirname "$0")/reset_nets.py" "${unit[@]}" "$run/in/net.v" || fail "clear or preset behind logic"
+
 libs=()
 for lib in asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
   asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
@@ -46,14 +51,19 @@ lib_list=$(IFS=,; echo "${libs[*]}")
   echo "input_paths:"
   echo "  - ['in/ref.v', 'in/ref.v.boxes']"
   echo "  - ['in/net.v', 'in/ref.v.boxes']"
-  echo "verilog_design1_top: 'swl_lpm'"
-  echo "verilog_design2_top: 'swl_lpm'"
+  echo "verilog_design1_top: '${EQCHECK_TOP:-swl_lpm}'"
+  echo "verilog_design2_top: '${EQCHECK_TOP:-swl_lpm}'"
   echo "liberty_files: [$lib_list]"
   echo "mode: replace"
   echo "golden_x: free"
   echo "coarse_cells: true"
   echo "clock: ['clk_i']"
   echo "hints: ['in/stages']"
+  # eqcheck finds no partner for the last stage of the reset synchronizer and
+  # stops at its control rule (exit 2), also on a two-flop test design. The
+  # rule is off, so glitches on the clears go unseen by eqcheck, and
+  # reset_nets.py checks those nets in the netlist instead.
+  echo "control_rule: off"
   if [ ${#ignored[@]} -gt 0 ]; then
     echo "ignored_cells: [$(IFS=,; echo "${ignored[*]}")]"
   fi
@@ -81,6 +91,7 @@ case $status in
   4) verdict="job, library or reference refused" ;;
   *) verdict="could not run" ;;
 esac
+grep -m 1 -o "Verdict: .*" "$run/eqcheck.log" "$run/run.log" 2>/dev/null | head -n 1 | sed 's/^[^:]*:Verdict/Verdict/'
 if [ $status -eq 0 ]; then
   echo "eqcheck $label: PASS, $verdict, ${elapsed} s, $cells cells"
 else

@@ -41,6 +41,15 @@ equivalence-routed: $(SIGNOFF_OUT)/ref/ref.v
 	@$(SWL_ROOT)/tools/eqcheck.sh routed $(SIGNOFF_OUT)/eqcheck-routed $< $(SIGNOFF_ROUTED) \
 	  $(SIGNOFF_STAGES) $(SIGNOFF_BUDGET_S) "'TAPCELL*'" "'FILLER*'" "'DECAP*'"
 
+# Unit by unit, each unit synthesized alone, where the whole design does not
+# finish within the budget
+SIGNOFF_UNITS := swl_regs swl_admission swl_hash swl_bloom swl_prio_select swl_probe_sched \
+  swl_read_tracker swl_completion swl_update
+
+.PHONY: equivalence-units
+equivalence-units:
+	@$(SWL_ROOT)/tools/eqcheck_units.sh $(SIGNOFF_OUT)/units $(SIGNOFF_BUDGET_S) $(SIGNOFF_UNITS)
+
 # Gate-level simulation
 GLS_DIR := $(SWL_ROOT)/dv/gls
 GLS_CELLS = $(addprefix $(ASAP7_CELLS)/,asap7sc7p5t_AO_RVT_TT_201020.v asap7sc7p5t_INVBUF_RVT_TT_201020.v \
