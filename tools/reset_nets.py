@@ -80,7 +80,7 @@ def main():
                 return "tie"
             if SYNCHRONIZER in instance and cell.startswith("DFF"):
                 return "synchronizer"
-            if cell.startswith(("BUF", "INV", "HB")):
+            if cell.startswith(("BUF", "INV", "HB", "CKINV")):
                 inputs = dict(PIN.findall(pins))
                 net = net_name(inputs.get("A", ""))
                 continue
