@@ -13,7 +13,12 @@ namespace swl {
 const BuildParams& params(Build build) {
   static const BuildParams large{16, 32, 4096, 512, 512, 512, 1, 9, 32, 32, 12};
   static const BuildParams small{4, 16, 1024, 256, 256, 256, 2, 8, 16, 16, 10};
-  return build == Build::Small ? small : large;
+  static const BuildParams reduced{2, 8, 256, 128, 128, 256, 2, 7, 16, 4, 8};
+  switch (build) {
+    case Build::Small: return small;
+    case Build::Reduced: return reduced;
+    default: return large;
+  }
 }
 
 // Keys

@@ -18,7 +18,7 @@ namespace swl {
 // ---------------------------------------------------------------------------
 // Builds
 
-enum class Build { Large, Small };
+enum class Build { Large, Small, Reduced };
 
 struct BuildParams {
   unsigned tenants;           // T
