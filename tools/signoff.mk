@@ -2,7 +2,6 @@
 # netlists, and gate-level simulation of the synthesized netlist in poppy (the
 # harness test and the start from X). Outside CI.
 # Include after tools.mk and dv/tb/tb.mk, whose rules and sources it uses.
-EQCHECK ?= eqcheck
 SIGNOFF_OUT := $(BUILD_DIR)/signoff
 SIGNOFF_NETLIST := $(BUILD_DIR)/synth/reduced/swl_lpm.v
 SIGNOFF_STAGES := $(BUILD_DIR)/synth/reduced/stages
