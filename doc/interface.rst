@@ -460,7 +460,7 @@ Global registers
    * - 0x0000
      - ``ID``
      - RO
-     - 7:0 ``T``, 15:8 ``NB``, 16 small build, 31:24 version 1
+     - 7:0 ``T``, 15:8 ``NB``, 16 small build, 27:24 minor and 31:28 major release number, reading 1.0
    * - 0x0004
      - ``CTRL``
      - RW

@@ -638,8 +638,8 @@ void test_registers() {
   // Access rules
   {
     RegisterModel regs = programmed();
-    check(regs.read(reg::kId).rdata == (16u | (32u << 8) | (1u << 24)), "ID of the large build");
-    check(RegisterModel(Build::Small).read(reg::kId).rdata == (4u | (16u << 8) | (1u << 16) | (1u << 24)),
+    check(regs.read(reg::kId).rdata == (16u | (32u << 8) | (0x10u << 24)), "ID of the large build");
+    check(RegisterModel(Build::Small).read(reg::kId).rdata == (4u | (16u << 8) | (1u << 16) | (0x10u << 24)),
           "ID of the small build");
     check(regs.read(reg::kStatus).rdata == 3, "STATUS idle and enabled");
     check(RegisterModel(build).read(reg::tenant(0, reg::kWeight)).rdata == 1, "WEIGHT resets to 1");

@@ -497,7 +497,7 @@ ApbResponse RegisterModel::read(uint16_t address) const {
       break;
     case Kind::Id:
       response.rdata = p.tenants | (p.banks << 8) | ((config_.build == Build::Small ? 1u : 0u) << 16) |
-                       (1u << 24);
+                       (0x10u << 24);
       break;
     case Kind::Status:
       response.rdata = (status_.idle ? 1u : 0u) | (config_.enable ? 2u : 0u);

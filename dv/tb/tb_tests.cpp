@@ -158,7 +158,7 @@ bool finish_traffic(Bench& b) {
 }
 
 uint32_t id_value(const swl::BuildParams& p) {
-  return p.tenants | (p.banks << 8) | ((p.tenants == 4 ? 1u : 0u) << 16) | (1u << 24);
+  return p.tenants | (p.banks << 8) | ((p.tenants == 4 ? 1u : 0u) << 16) | (0x10u << 24);
 }
 
 uint32_t tenant_ctrl(const swl::TenantConfig& tc) {

@@ -75,7 +75,8 @@ module swl_regs
   localparam int unsigned RegionLog2W = 4;
   localparam int unsigned TableLog2W = 6;
   localparam int unsigned SumW = QuotaW + $clog2(T + 2);
-  localparam int unsigned Version = 1;
+  // Release 1.0, major number in the upper nibble
+  localparam logic [7:0] Version = 8'h10;
   localparam bit SmallBuild = (Cfg == CfgSmall);
 
   // Address layout
@@ -452,7 +453,7 @@ module swl_regs
         global_word[7:0] = 8'(T);
         global_word[15:8] = 8'(NB);
         global_word[16] = SmallBuild;
-        global_word[31:24] = 8'(Version);
+        global_word[31:24] = Version;
       end
       OffCtrl: global_word[0] = engine_enable_q;
       OffStatus: global_word[1:0] = {engine_enable_q, idle_i};
