@@ -242,9 +242,9 @@ calls it a listed known failure.
        rounds, because early grants went to the first of them after the DRR
        pointer.
      - high
-     - Participants served early take turns, one read each. An early grant
-       may overdraw the grant budget by one read less a beat, so pacing adds
-       no wait. The first read of a round then waits at most
+     - Participants served early take turns, one read each, and spend a
+       reserve of eight beats that normal grants never touch (row 32), so
+       pacing adds no wait. The first read of a round then waits at most
        ``beats_per_bucket`` cycles for each other participant served early.
      - Scheduler unit testbench, ``contention`` phase (every round of an
        idle tenant reaches ARVALID within four cycles plus that bound).
@@ -258,8 +258,7 @@ calls it a listed known failure.
      - The test compares with the latency the memory drew for the last
        needed read plus one cycle a beat, and prints the R channel wait as a
        part of the excess.
-     - Top-level test ``perf_latency``, now a listed known failure in both
-       builds (row 5).
+     - Top-level test ``perf_latency``, whose measure row 32 replaces.
    * - 23
      - With a candidate every cycle and ``round_ready`` low for about 20
        cycles, the round queue of priority select overflows, because it
@@ -374,12 +373,90 @@ calls it a listed known failure.
        turns and spare writes follow command order within each tenant only,
        and responses keep the global command order. A command that waits for
        a bucket lock waits in its own context and holds up no later command.
-       The per-tenant order rests on tenant isolation and has not been
-       model-checked.
-     - Top-level tests ``perf_update``, which passes in the small build and
-       is a listed known failure in the large build, where the lookup rate
-       falls by 8.7% against an update share of 5.9% for a cause not yet
-       found, and ``update_delete_other_tenant`` (a DELETE behind another
+       The per-tenant order rests on tenant isolation (row 34).
+     - Top-level tests ``perf_update`` (row 33) and
+       ``update_delete_other_tenant`` (a DELETE behind another
        tenant's ADD whose bucket read takes 2,000 cycles writes before that
        read returns). Update engine unit testbench, ``tenant_pass`` phase of
        the ``update_meet`` run.
+   * - 32
+     - The latency target was measured against the latency the memory model
+       drew, so every cycle a read waited in the memory's return queue
+       counted against the block. At the throughput target that queue runs
+       at 90% to 100% of the R channel, every tenant's reads wait there
+       alike, and the block cannot reorder them, so the measure could not
+       tell the block's own waits from the memory's. Row 22 had the opposite
+       fault, a measure from AR to last R beat that let the block push its
+       own backlog into the memory's time.
+     - high
+     - The memory latency of a lookup is the memory's response time of its
+       last needed read, from its AR handshake to the handshake of its last
+       R beat, and the block can no longer inflate it. Normal grants run at
+       15/16 of the R channel's beats, with a reserve of eight beats for a
+       tenant back from idle, and an assertion bounds the beats granted in
+       any 256 cycles. The test adds every cycle with RVALID high and RREADY
+       low to the block's time, checks the AR beats of every 256-cycle
+       span, and checks in the same run that the backlogged tenants reach
+       90% of their memory bound. At the lower grant rate the reads waiting
+       in the memory's return queue fell from about 21 to about 6. A lookup
+       whose eight reads leave one per cycle on the AR channel still takes
+       up to 26 cycles in the block, because the fixed path of 12 and 8
+       cycles plus the seven cycles between its first and last AR exceed 24
+       whenever its last read returns last. Shortening the fixed path by
+       three cycles was not attempted.
+     - Top-level test ``perf_latency``, a listed known failure in both
+       builds for the eight-read lookups only. Scheduler unit testbench
+       (grant rate, back-to-back reads from the reserve).
+   * - 33
+     - ``perf_update`` showed the lookup rate falling by 8.7% at one update
+       per 64 lookups against an update share of 5.9%. Its commands added
+       45% new routes and deleted 35%, so the tables and their false
+       positives grew during the window with updates. On the same RTL the
+       old mix raised the reads per lookup from 1.042 to 1.137, and against
+       the memory bound of its own lookups the rate fell by 1.25% only.
+     - medium
+     - The test keeps the tables steady (a fifth of the commands change next
+       hops, the rest alternate DELETE and ADD over routes placed at the
+       start) and divides each window's rate by the memory bound of that
+       window's lookups. No fault was found in the design: a filter write
+       costs one admission slot, an update read is charged its beats, and
+       no fence holds admission. The engine does not keep pace in the small
+       build, where DELETEs wait about 3,800 cycles for their first write
+       behind the earlier commands of their tenant and their fence, and the
+       retirement queue of ``2U`` is full in 82% of the cycles.
+     - Top-level test ``perf_update`` (lookup rate within the update share
+       in both builds on five seeds), a listed known failure in the small
+       build for the pace check.
+   * - 34
+     - Filter words, DELETE turns and spare writes are ordered per tenant,
+       which is safe only while no two tenants share a filter word or a
+       bucket, and nothing checked that. With tenant 1's shadow region on
+       tenant 0's active region, a FILTER_WRITE of tenant 0 and a later one
+       of tenant 1 land on the same word, tenant 1's word (without tenant
+       0's new bit) goes out last, and tenant 0's new route is missing from
+       its filter, a false negative.
+     - high
+     - The register file checks, at the write that enables a tenant and at
+       every epoch switch, that the tenant's counting regions overlap no
+       region another tenant claims and that its window overlaps no window
+       another tenant holds, and within the tenant that the shadow region
+       clears the active region of the other family and that the two
+       families' tables are apart. The scan visits one tenant a cycle, and
+       ``CHECK_STATUS`` records the refusal. The update engine refuses a
+       filter word in any counting region of another tenant and ADD or
+       DELETE of a disabled tenant. Two-tenant Murphi models check the
+       per-tenant order and find a fault when two tenants share a word, a
+       spare or a turn.
+     - Top-level tests ``isolation_enable``, ``isolation_random``,
+       ``isolation_switch``, ``isolation_filter_words`` (the case on the
+       left) and ``isolation_neighbours``. ``make model``, two-tenant runs.
+   * - 35
+     - An enabling write started the isolation scan at once and aborted an
+       epoch switch's scan, which started again after the write. Software
+       that repeats a refused enabling write back to back held every switch
+       off for as long as it kept trying.
+     - high
+     - Enabling writes and switches take the scan in turn, in the order they
+       arrive, so a write waits at most for one switch's check and a switch
+       for one write's check.
+     - Top-level test ``isolation_enable_retry``.
