@@ -553,7 +553,10 @@ from the masked key is the XOR of the matrix rows of the key's set bits among
 its first ``L`` bits, so we compute these prefix XORs once for all slots. The
 key is cut into sixteen 8-bit chunks. Each chunk keeps its partial sums
 (``chunk_part[c][r]``, the first ``r`` rows) and a Kogge-Stone scan gives the
-XOR of all chunks below each chunk (``chunk_prefix[q]``). Both are registered. In the second stage a slot with length
+XOR of all chunks below each chunk (``chunk_prefix[q]``). Both are registered.
+The scan starts from each chunk's sum, which is a three-level tree of its own
+and not the end of the partial-sum chain, because that chain set the clock
+of the large build. In the second stage a slot with length
 ``L = 8q + r`` takes ``chunk_prefix[q] ^ chunk_part[q][r]``, then adds the
 rows of the length and family bits and the salt. A length of 128 or more
 selects the whole key, as ``prefix_mask`` does. For example, length 20 takes
@@ -1298,3 +1301,133 @@ and flag bits, 1,280 holding bits, the steps and the read select) and 1,800 in
 the live tenant registers. About 5,600 of them are the stored masks and slot
 valid bits, which could be replaced by decoders at a small timing cost to
 the consumers.
+
+Timing and layout
+-----------------
+
+Constraints
+~~~~~~~~~~~
+
+The block has one clock, ``clk_i``, at 3,125 ps with 50 ps of uncertainty.
+Every other port has a maximum and a minimum delay: the partner takes up to
+900 ps of the period on its side and holds its values for at least 50 ps.
+The one exception is a false path from ``rst_ni``, because the reset is
+asserted asynchronously and released through the reset synchronizer, so the
+port has no timing relation to the clock. Synthesis and layout read the same
+constraints.
+
+Synthesis
+~~~~~~~~~
+
+Synthesis runs at the ASAP7 slow corner with RVT cells and leaves out the
+cells that the layout platform bars. Registers keep the polarity of the
+source, so that the equivalence checker can pair them. ``make synth`` gives
+two figures for each build. The first is synthesis's own timing, which
+includes its estimate of the layout (wires, clock tree and port buffers).
+The second is the worst slack of its path report, labelled unbuffered,
+because that report takes ideal clocks and wires by fan-out before any
+buffering. A wide net there shows a delay that layout never leaves, so the
+unbuffered figure can be far below the estimate.
+
+The reduced build
+~~~~~~~~~~~~~~~~~
+
+The reduced build is the one that is laid out. It keeps every unit and both
+kinds of memory macro, at the smallest sizes that the RTL takes:
+
+- Eight banks fill the 32-bit word of slot lengths in the register file.
+- Sixteen update contexts give the update arbiter its two groups of eight.
+- 128 contexts and 128 reads make the probe scheduler's key store and the
+  read tracker's slot table deep enough for the register file macro. With
+  64, the key store alone would be 8,192 bits of flops.
+- 256 words per bank fill one RAM macro, and the budget equals the bank
+  count, as in the other builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - arrays
+     - macro
+     - count
+   * - filter banks
+     - ``fakeram_256x64``
+     - 8
+   * - key store (2), slot table (3), first beats, link of the overflow
+       list, round store, context state, completion records and results
+     - ``fakeregfile_128x64``
+     - 11
+
+It synthesizes to about 204,000 cells with 44,091 registers, which is far
+above the 40,000 cells we aimed for. Much of the block does not shrink with
+the build: the H3 matrix alone is 8,768 flops, and keys are 128 bits wide in
+every unit. In a synthesis run that kept the units apart, the register file
+(about 52,000 cells), the update engine (43,000) and the hash unit (41,000)
+were the largest parts.
+
+Layout
+~~~~~~
+
+``make pnr`` runs the stock OpenROAD flow scripts on ASAP7 with the router in
+place of OpenROAD, starting from the synthesized netlist. Setup and hold are
+checked at the WC corner (SS, 0.63 V, 100 C) and at the BC corner (FF,
+0.77 V, 0 C). The floorplan fills the core to 50 %, placement aims at a
+density of 0.6, and the macros have a halo of 2 um. Three settings need
+care:
+
+- The reset net has no buffer tree until placement builds one, so the
+  floorplan's repair times data pins only. Recovery and removal are timed
+  from placement on.
+- The PDK's view of the register file macro leaves 0.1 um of M4 free at its
+  sides, where the power stripes end 24 nm from the signal pins. The router
+  drew pin wires into that strip and left about 1,170 spacing violations
+  there, so we generate a view whose M4 obstruction covers the whole macro,
+  as the RAM macro's view does.
+- Hold is repaired on global route wires with 20 ps to spare, because the
+  routed wires take a few picoseconds off the macros' write data at the BC
+  corner.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - result
+     - measured by
+   * - reduced build, synthesis estimate
+     - met with 26 ps to spare, 203,815 cells, 44,091 registers, 39,062 um2
+     - ``make synth``
+   * - reduced build, unbuffered worst slack
+     - +161 ps
+     - ``make synth``
+   * - reduced build, routed worst setup and hold slack, WC
+     - +348 ps setup, +41 ps hold
+     - ``make pnr``
+   * - reduced build, routed worst setup and hold slack, BC
+     - +1,036 ps setup, +2 ps hold
+     - ``make pnr``
+   * - reduced build, routing
+     - every net routed (331,833), no DRC violation
+     - ``make pnr``
+   * - reduced build, area
+     - 49,842 um2 of cells (8,708 um2 of macros) in a core of 78,425 um2, 63.6 %
+     - ``make pnr``
+   * - large build, synthesis estimate and unbuffered worst slack
+     - met with 13 ps to spare (616,445 cells), unbuffered -291 ps
+     - ``make synth``
+   * - small build, synthesis estimate and unbuffered worst slack
+     - met with 78 ps to spare (264,393 cells), unbuffered +146 ps
+     - ``make synth``
+
+The estimate of synthesis is 322 ps short of the routed setup slack at the
+WC corner in the reduced build, because synthesis trades any spare time for
+area and the router's repair then buys some of it back. In the reduced
+build, an estimate that just met closed in layout with room to spare. The
+unbuffered slack of the large build is set by the probe scheduler's pending
+list, whose paths the estimate puts within the clock.
+
+The large and small builds have not been laid out, so their timing rests on
+the synthesis estimate. The only DRC is the router's own check, since the
+PDK has no sign-off deck for ASAP7 beyond the flow's. Power and IR drop were
+not looked at.
