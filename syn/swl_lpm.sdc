@@ -13,6 +13,6 @@ set_output_delay -max 900 -clock clk [all_outputs]
 set_output_delay -min 50 -clock clk [all_outputs]
 
 # rst_ni is asserted asynchronously and released through the reset
-# synchronizer, so no path from the port has a relation to clk. Its delays
-# above stay for tools that want one on every port.
+# synchronizer, so no path from the port has a relation to clk. The false
+# path overrides the delays that the port gets above with the others.
 set_false_path -from [get_ports rst_ni]
