@@ -813,7 +813,11 @@ enabling write that arrives while a switch is being checked waits until the
 switch is decided, and a switch that arrives while an enabling write is
 being checked waits until the write is answered. Neither can therefore hold
 the other off for longer than one check, however often software repeats a
-refused enabling write.
+refused enabling write of another tenant. A write to the switching tenant's
+own configuration banks or ``TENANT_CTRL``, its own enabling write included,
+restarts the switch's checks instead, because it can change what they
+compare, so software must not repeat such writes while that tenant's switch
+is pending.
 
 An accepted switch sets the tenant's bit of ``DRAIN_BUSY`` (and
 ``TENANT_STATUS`` bit 2) together with the flip. The bit is cleared once
