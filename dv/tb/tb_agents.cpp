@@ -34,6 +34,7 @@ void ApbDriver::sample(const Pins& pins) {
   if (phase_ != Phase::Access) return;
 
   access_cycles_++;
+  if (access_cycles_ == 1) beside_switch_ = switch_in_flight && switch_in_flight();
   if (!pins.pready) {
     if (access_cycles_ > 64) {
       checks.fail("APB %s 0x%04x: no PREADY after 64 cycles", current_.write ? "write" : "read",
@@ -45,13 +46,17 @@ void ApbDriver::sample(const Pins& pins) {
 
   const char* kind = current_.write ? "write" : "read";
   if (enabling(current_)) {
-    // An enabling write compares the tenant with every other one and may
-    // take up to T + 3 access cycles
+    // An enabling write may take T + 3 access cycles, or 2T + 6 when it
+    // arrives while a switch is being checked. The checks cannot be seen at
+    // the ports, so we allow the longer bound from the switch's command
+    // handshake to its response.
+    const unsigned limit = beside_switch_ ? 2 * tenants_ + 6 : tenants_ + 3;
     longest_enable_wait = std::max(longest_enable_wait, access_cycles_);
+    if (beside_switch_) longest_enable_wait_switch = std::max(longest_enable_wait_switch, access_cycles_);
     if (current_.exact_wait) {
-      checks.check(access_cycles_ >= 2 && access_cycles_ <= tenants_ + 3,
-                   "APB write 0x%04x setting ENABLE: PREADY in access cycle %u, expected 2 to %u", current_.address,
-                   access_cycles_, tenants_ + 3);
+      checks.check(access_cycles_ >= 2 && access_cycles_ <= limit,
+                   "APB write 0x%04x setting ENABLE%s: PREADY in access cycle %u, expected 2 to %u",
+                   current_.address, beside_switch_ ? " beside a switch" : "", access_cycles_, limit);
     }
   } else if (current_.exact_wait) {
     checks.check(access_cycles_ == 2, "APB %s 0x%04x: PREADY in access cycle %u, expected 2", kind,

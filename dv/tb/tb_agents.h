@@ -41,8 +41,12 @@ class ApbDriver : public Agent {
   void push(const ApbOp& op) { queue_.push_back(op); }
   bool idle() const { return queue_.empty() && phase_ == Phase::Idle; }
   uint64_t completed() const { return completed_; }
-  // Longest PREADY wait of a TENANT_CTRL write that set ENABLE from 0
+  // True from an epoch switch's command handshake to its response
+  std::function<bool()> switch_in_flight;
+  // Longest PREADY wait of a TENANT_CTRL write that set ENABLE from 0, over
+  // all such writes and over those that arrived beside a switch
   unsigned longest_enable_wait = 0;
+  unsigned longest_enable_wait_switch = 0;
 
  private:
   enum class Phase { Idle, Setup, Access };
@@ -54,6 +58,7 @@ class ApbDriver : public Agent {
   ApbOp current_;
   Phase phase_ = Phase::Idle;
   unsigned access_cycles_ = 0;
+  bool beside_switch_ = false;
   uint64_t completed_ = 0;
 };
 
