@@ -3221,6 +3221,7 @@ const std::vector<TestCase> kTests = {
     {"isolation_switch", test_isolation_switch},
     {"isolation_filter_words", test_isolation_filter_words},
     {"isolation_neighbours", test_isolation_neighbours},
+    {"isolation_enable_retry", test_isolation_enable_retry},
     {"perf_update", test_perf_update},
 };
 

@@ -68,6 +68,7 @@ class Updates {
   std::vector<bool> starved;        // tenants that get no credits from the top-up
   uint64_t lookups_accepted = 0;
   uint64_t results = 0;
+  unsigned switches_in_flight = 0;
   uint32_t expected_errors = 0;
   bool drain_done_expected = false;
   std::function<void()> on_tick;
@@ -120,7 +121,9 @@ Updates::Updates(Bench& bench)
   };
   driver.on_accept = [this](const UpdateCommand& command, uint64_t) {
     if (board) board->update_accepted(command);
+    if (command.op == static_cast<unsigned>(UpdateOp::EpochSwitch)) switches_in_flight++;
   };
+  b.apb.switch_in_flight = [this] { return switches_in_flight > 0; };
   responses.on_response = [this](uint32_t word, uint64_t) {
     UpdateResponse response = UpdateResponse::unpack(word);
     if (!board || board->responses() >= sent.size()) {
@@ -130,6 +133,7 @@ Updates::Updates(Bench& bench)
     const UpdateCommand command = sent[board->responses()];
     for (const std::string& message : board->update_response(word)) b.checks.fail("%s", message.c_str());
     received.push_back(response);
+    if (command.op == static_cast<unsigned>(UpdateOp::EpochSwitch) && switches_in_flight) switches_in_flight--;
     if (response.status != UpdateStatus::Ok) {
       expected_errors |= swl::kErrUpdate;
       software->undo(command);
@@ -142,6 +146,7 @@ Updates::Updates(Bench& bench)
 
 Updates::~Updates() {
   b.env.tick = nullptr;
+  b.apb.switch_in_flight = nullptr;
   b.lookups.on_accept = saved_accept_;
   b.results.on_result = saved_result_;
   b.memory.on_ar = saved_ar_;
@@ -155,6 +160,7 @@ void Updates::start(const swl::Config& config) {
   software.reset();
   sent.clear();
   received.clear();
+  switches_in_flight = 0;
   reads_seen.assign(b.tenants(), 0);
   starved.assign(b.tenants(), false);
   expected_errors = 0;
@@ -2663,4 +2669,165 @@ void test_isolation_neighbours(Bench& b) {
                 counts[5], counts[4],
                 static_cast<unsigned>(u.received.size()) - counts[0] - counts[2] - counts[5] - counts[4]);
   b.checks.check(counts[2] > 0, "no filter word refused on the other side of the boundary");
+}
+
+// Tenant 1 is disabled and its window grown over tenant 0's, so that its
+// enabling write is refused. Software repeats that write back to back while
+// tenant 0 switches, once to a valid shadow bank and then several times to
+// one with budget 0. Every switch must be answered within 4T + 40 cycles of
+// its command handshake, with its own status, while lookups go on.
+void test_isolation_enable_retry(Bench& b) {
+  Updates u(b);
+  u.start(spaced_config(b, u.rng));
+  add_initial_routes(b, 8, u.rng);
+  u.take_tables();
+  stress_memory(b);
+  std::vector<Route> live = b.tables->routes();
+  const unsigned t = 1;
+  const unsigned tenants = b.tenants();
+  const uint64_t bound = 4 * tenants + 40;
+  const uint64_t span = 2000;
+  std::vector<unsigned> others;
+  for (unsigned other = 0; other < tenants; other++) {
+    if (other != t) others.push_back(other);
+  }
+
+  // Switch handshakes and responses
+  std::vector<uint64_t> accepted_at;
+  std::vector<uint64_t> answered_at;
+  auto board_accept = u.driver.on_accept;
+  u.driver.on_accept = [&, board_accept](const UpdateCommand& command, uint64_t cycle) {
+    board_accept(command, cycle);
+    if (command.op == static_cast<unsigned>(UpdateOp::EpochSwitch)) accepted_at.push_back(cycle);
+  };
+  u.on_response = [&](const UpdateResponse&, const UpdateCommand& command) {
+    if (command.op == static_cast<unsigned>(UpdateOp::EpochSwitch)) answered_at.push_back(b.env.cycle());
+  };
+  uint64_t longest_switch = 0;
+  auto switch_latency = [&](const std::string& what) {
+    if (answered_at.size() != accepted_at.size() || answered_at.empty()) return;
+    const uint64_t latency = answered_at.back() - accepted_at.back();
+    longest_switch = std::max(longest_switch, latency);
+    b.checks.check(latency <= bound, "%s: response %llu cycles after the command, expected at most %llu",
+                   what.c_str(), static_cast<unsigned long long>(latency), static_cast<unsigned long long>(bound));
+  };
+
+  // Tenant 1 disabled, its window from 0 over tenant 0's and its own
+  set_enable(b, t, false, "disable tenant 1");
+  swl::TenantConfig& own = b.config.tenant[t];
+  own.window_base = 0;
+  own.window_log2 = 33;
+  b.write(swl::reg::tenant(t, swl::reg::kWindowHi), 0, false, "tenant 1's window from 0");
+  b.write(swl::reg::tenant(t, swl::reg::kWindowLog2), 33, false, "tenant 1's window over tenant 0's");
+  const swl::CheckOutcome refusal = swl::enable_checks(b.config, t, own.active_bank);
+  const uint32_t refused_status = swl::kCheckTenantWindow | (t << swl::kCheckTenantShift);
+  b.checks.check(refusal.status == refused_status, "model: tenant 1 over tenant 0's window gives %s, expected %s",
+                 swl::check_status_string(refusal.status).c_str(), swl::check_status_string(refused_status).c_str());
+
+  // The refused enabling write, sent again as soon as it is answered
+  bool repeating = false;
+  uint64_t enabling_writes = 0;
+  uint64_t last_refusal = 0;
+  ApbOp retry;
+  retry.write = true;
+  retry.address = swl::reg::tenant(t, swl::reg::kTenantCtrl);
+  retry.data = 1 | (own.active_bank << 1);
+  retry.expect_error = true;
+  retry.what = "tenant 1 enabled over tenant 0's window";
+  std::function<void(bool, uint32_t)> again = [&](bool, uint32_t) {
+    enabling_writes++;
+    last_refusal = b.env.cycle();
+    if (!repeating) return;
+    ApbOp next = retry;
+    next.done = again;
+    b.apb.push(next);
+  };
+  retry.done = again;
+
+  // A reference switch with the APB port idle
+  auto response = u.run(u.software->epoch_switch(0));
+  if (response) u.expect(*response, UpdateStatus::Ok, UpdateStep::None, "tenant 0 switches alone");
+  switch_latency("tenant 0 switches alone");
+  const uint64_t alone = longest_switch;
+  wait_drain(u, 0);
+
+  // Enabling writes for a span of cycles, with switches of tenant 0 sent
+  // one after another at random offsets
+  auto round = [&](unsigned switches, UpdateStatus status, const std::string& what) {
+    const size_t first = u.received.size();
+    unsigned sent_switches = 0;
+    const uint64_t start = b.env.cycle();
+    const uint64_t writes_before = enabling_writes;
+    const uint64_t results_before = u.results;
+    repeating = true;
+    b.apb.push(retry);
+    lookups_of(u, live, others, 120);
+    b.env.run(200 + u.rng() % (tenants + 4));
+    for (unsigned i = 0; i < switches && !b.env.hung; i++) {
+      const std::string name = what + ", switch " + std::to_string(i + 1);
+      const size_t answered = answered_at.size();
+      const size_t accepted = accepted_at.size();
+      const uint64_t sent = b.env.cycle();
+      u.send(u.software->epoch_switch(0));
+      sent_switches++;
+      while (answered_at.size() == answered && !b.env.hung) {
+        const uint64_t from = accepted_at.size() > accepted ? accepted_at.back() : sent;
+        if (b.env.cycle() > from + bound) break;
+        b.env.step();
+      }
+      if (answered_at.size() == answered) {
+        b.checks.fail("%s: no response %llu cycles after the command, with %llu enabling writes answered meanwhile",
+                      name.c_str(), static_cast<unsigned long long>(b.env.cycle() - sent),
+                      static_cast<unsigned long long>(enabling_writes - writes_before));
+        break;
+      }
+      switch_latency(name);
+      b.env.run(1 + u.rng() % (2 * tenants + 8));
+    }
+    while (b.env.cycle() < start + span && !b.env.hung) b.env.step();
+    b.checks.check(u.board->pending_lookups() == 0, "%s: %zu lookups outstanding after %llu cycles of enabling writes",
+                   what.c_str(), u.board->pending_lookups(), static_cast<unsigned long long>(span));
+    b.checks.check(u.results - results_before >= 120, "%s: %llu of 120 lookups completed beside the writes",
+                   what.c_str(), static_cast<unsigned long long>(u.results - results_before));
+    repeating = false;
+    b.apb_wait();
+
+    // A starved switch gets its answer once the writes stop
+    u.wait_responses();
+    b.checks.check(u.received.size() == first + sent_switches, "%s: %zu responses, expected %u", what.c_str(),
+                   u.received.size() - first, sent_switches);
+    for (size_t i = first; i < u.received.size(); i++) {
+      u.expect(u.received[i], status, status == UpdateStatus::Ok ? UpdateStep::None : UpdateStep::Switch,
+               what.c_str());
+    }
+
+    // The last refusal names tenant 1's window, unless a starved switch was
+    // refused after the writes stopped
+    const bool switch_last = !answered_at.empty() && answered_at.back() > last_refusal;
+    const uint32_t want = switch_last && status != UpdateStatus::Ok ? u.model->check_status() : refusal.status;
+    const uint32_t got = b.read(swl::reg::kCheckStatus, {}, false, "CHECK_STATUS");
+    b.checks.check(got == want, "CHECK_STATUS after %s: %s, expected %s", what.c_str(),
+                   swl::check_status_string(got).c_str(), swl::check_status_string(want).c_str());
+    b.read(swl::reg::tenant(t, swl::reg::kTenantCtrl), retry.data & 2, false, "TENANT_CTRL of tenant 1 after " + what);
+    b.checks.note("%s: %llu enabling writes refused in %llu cycles", what.c_str(),
+                  static_cast<unsigned long long>(enabling_writes - writes_before),
+                  static_cast<unsigned long long>(b.env.cycle() - start));
+  };
+
+  round(1, UpdateStatus::Ok, "a valid shadow bank");
+  wait_drain(u, 0);
+
+  // A shadow bank that fails its checks, refused at several offsets
+  const unsigned shadow = b.config.tenant[0].active_bank ^ 1;
+  b.config.tenant[0].bank[shadow].budget = 0;
+  write_bank(b, 0, shadow, "tenant 0's shadow bank with budget 0");
+  round(8, UpdateStatus::Config, "a shadow bank with budget 0");
+  b.read(swl::reg::tenant(0, swl::reg::kTenantCtrl), 1u | ((shadow ^ 1) << 1), false,
+         "TENANT_CTRL of tenant 0 after refused switches");
+
+  u.finish();
+  b.checks.note("switch answered in %llu cycles alone and in at most %llu beside enabling writes (bound %llu); "
+                "PREADY of an enabling write at most in access cycle %u, %u beside a switch",
+                static_cast<unsigned long long>(alone), static_cast<unsigned long long>(longest_switch),
+                static_cast<unsigned long long>(bound), b.apb.longest_enable_wait, b.apb.longest_enable_wait_switch);
 }

@@ -29,3 +29,4 @@ void test_update_delete_other_tenant(Bench& b);
 void test_isolation_switch(Bench& b);
 void test_isolation_filter_words(Bench& b);
 void test_isolation_neighbours(Bench& b);
+void test_isolation_enable_retry(Bench& b);
