@@ -4,7 +4,8 @@
 // Every access but one takes one wait state: we decode the address in the
 // setup cycle, read, check and commit a write in the first access cycle, and
 // answer from flops in the second. A TENANT_CTRL write that sets ENABLE runs
-// the isolation scan first and commits in the cycle after the scan.
+// the isolation scan first and commits in the cycle after the scan, and when
+// another tenant's switch holds the scan, it waits for that switch's decision.
 module swl_regs
   import swl_lpm_pkg::*;
 #(
@@ -233,9 +234,10 @@ module swl_regs
   logic decoded_q;
   logic access_first;
   logic pready_q;
+  logic enable_pending_q;
   logic enable_wait_q;
 
-  assign capture = psel_i && !decoded_q && !pready_q && !enable_wait_q;
+  assign capture = psel_i && !decoded_q && !pready_q && !enable_pending_q && !enable_wait_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -628,12 +630,16 @@ module swl_regs
       .clear_tenant_i(tenant)
   );
 
-  // Epoch switches, never decided in the first access cycle of an APB access
+  // Epoch switches, never decided in the first access cycle of an APB access.
+  // A switch starts its scan only when no enabling write waits or scans, but
+  // it can be decided while a write waits, because that write takes effect only
+  // after its own scan.
 
   logic flip_valid;
   tenant_idx_t flip_tenant;
   logic [T-1:0][WindowBaseW-1:0] window_mask_base;
   logic epoch_restart;
+  logic epoch_checking;
   logic epoch_scan_start;
   logic [1:0] epoch_scan_counts;
   word_t [1:0] epoch_scan_base;
@@ -659,8 +665,10 @@ module swl_regs
       .req_tenant_i(epoch_req_tenant_i),
       .rsp_valid_o(epoch_rsp_valid_o),
       .rsp_status_o(epoch_rsp_status_o),
-      .hold_i(access_first || enable_wait_q),
+      .start_hold_i(access_first || enable_pending_q || enable_wait_q),
+      .decide_hold_i(access_first || enable_wait_q),
       .restart_i(epoch_restart),
+      .checking_o(epoch_checking),
       .scan_start_o(epoch_scan_start),
       .scan_counts_o(epoch_scan_counts),
       .scan_region_base_o(epoch_scan_base),
@@ -685,9 +693,11 @@ module swl_regs
       .drain_done_o(drain_done)
   );
 
-  // Isolation scan, shared by enabling writes and switches. An enabling write
-  // starts it in its first access cycle and takes it over from a switch, which
-  // starts again once the write is answered.
+  // Isolation scan, shared by enabling writes and switches in the order they
+  // arrive. An enabling write starts it in its first access cycle, unless
+  // another tenant's switch is scanning or waits for its decision. The write
+  // then starts in the cycle after that decision, once the flip is visible in
+  // the claims.
 
   logic [T-1:0][1:0] claimed;
   logic [T-1:0][1:0][1:0] counts;
@@ -706,6 +716,9 @@ module swl_regs
     assign window_held[t] = tenant_enable_q[t] || cmd_in_flight_i[t];
   end
 
+  logic enable_defer;
+  logic enable_resume;
+  logic enable_start;
   logic scan_start;
   tenant_idx_t scan_subject;
   logic [1:0] scan_counts;
@@ -715,24 +728,30 @@ module swl_regs
   assign enable_request = access_first && write_q && is_tenant && strobe_full_q &&
                           (tenant_reg == OffTenantCtrl) && !tenant_enable_q[tenant] &&
                           new_enable && (new_bank == active_bank_q[tenant]);
-  assign scan_start = enable_request || epoch_scan_start;
+  assign enable_defer = enable_request && epoch_checking && (tenant != flip_tenant);
+  assign enable_resume = enable_pending_q && !epoch_checking;
+  assign enable_start = (enable_request && !enable_defer) || enable_resume;
+  assign scan_start = enable_start || epoch_scan_start;
 
-  // A write that could change the shadow bank or the claims restarts a switch
-  assign epoch_restart = enable_request ||
-                         (access_first && write_q && (tenant == flip_tenant) &&
-                          (is_bank || (is_tenant && (tenant_reg == OffTenantCtrl))));
+  // A write that could change the shadow bank restarts a switch. This takes
+  // in an enabling write of the switching tenant, which then starts at once.
+  assign epoch_restart = access_first && write_q && (tenant == flip_tenant) &&
+                         (is_bank || (is_tenant && (tenant_reg == OffTenantCtrl)));
 
+  // The switch never starts in a cycle with an APB access or an enabling
+  // write, so its start alone selects the subject and keeps the write's
+  // decode off the select.
   always_comb begin
-    if (enable_request) begin
-      scan_subject = tenant;
-      scan_counts = counts[tenant][check_bank];
-      scan_base = region_base[tenant][check_bank];
-      scan_log2 = region_log2[tenant][check_bank];
-    end else begin
+    if (epoch_scan_start) begin
       scan_subject = flip_tenant;
       scan_counts = epoch_scan_counts;
       scan_base = epoch_scan_base;
       scan_log2 = epoch_scan_log2;
+    end else begin
+      scan_subject = tenant;
+      scan_counts = counts[tenant][check_bank];
+      scan_base = region_base[tenant][check_bank];
+      scan_log2 = region_log2[tenant][check_bank];
     end
   end
 
@@ -747,7 +766,7 @@ module swl_regs
       .subject_counts_i(scan_counts),
       .subject_region_base_i(scan_base),
       .subject_region_log2_i(scan_log2),
-      .window_check_i(enable_request),
+      .window_check_i(!epoch_scan_start),
       .window_tenant_i(tenant),
       .claimed_i(claimed),
       .counts_i(counts),
@@ -763,18 +782,22 @@ module swl_regs
       .found_o(scan_found)
   );
 
-  // Enabling write: configuration checks registered at the start, scan
-  // results at the end, decided in the done cycle
+  // Enabling write: configuration checks registered in the first access
+  // cycle, scan results at the end, decided in the done cycle. Nothing the
+  // checks read can change while the write waits for a switch, because that
+  // switch is of another tenant.
 
   bank_fail_t  enable_bank_fail_q;
   check_fail_t enable_fail;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      enable_pending_q <= 1'b0;
       enable_wait_q <= 1'b0;
       enable_bank_fail_q <= '0;
     end else begin
-      enable_wait_q <= enable_request || (enable_wait_q && !scan_done);
+      enable_pending_q <= enable_defer || (enable_pending_q && epoch_checking);
+      enable_wait_q <= enable_start || (enable_wait_q && !scan_done);
       if (enable_request) begin
         enable_bank_fail_q <= bank_fail;
       end
@@ -930,10 +953,15 @@ module swl_regs
   `SWL_ASSERT(FirstAccessWaits, setup |=> !pready_o)
   `SWL_ASSERT(SetupCaptured, setup |-> capture)
   `SWL_ASSERT(SecondAccessReady, access_first && !enable_request |=> pready_o)
-  `SWL_ASSERT(EnableAnsweredAfterScan, enable_request |-> ##(T+2) pready_o)
-  `SWL_ASSERT(EnableWaitsQuietly, enable_wait_q |-> !pready_o && !capture && !access_first)
-  `SWL_ASSERT(EnableHeldByRequester, enable_wait_q |-> psel_i && penable_i && pwrite_i)
+  `SWL_ASSERT(EnableAnsweredAfterScan, enable_request && !enable_defer |-> ##(T+2) pready_o)
+  `SWL_ASSERT(ResumedAnsweredAfterScan, enable_resume |-> ##(T+2) pready_o)
+  `SWL_ASSERT(EnableWaitsQuietly,
+              enable_pending_q || enable_wait_q |-> !pready_o && !capture && !access_first)
+  `SWL_ASSERT(EnableHeldByRequester,
+              enable_pending_q || enable_wait_q |-> psel_i && penable_i && pwrite_i)
   `SWL_ASSERT(EnableScanOwned, enable_wait_q |-> scan_busy || scan_done)
+  `SWL_ASSERT(PendingOrScanning, !(enable_pending_q && enable_wait_q))
+  `SWL_ASSERT(PendingBehindSwitch, enable_pending_q |-> !scan_start || enable_resume)
   `SWL_ASSERT(EnableLandsAfterScan, enable_request |=> !tenant_enable_q[$past(tenant)])
   `SWL_ASSERT(ReadDataOnlyWithReady, !pready_o |-> prdata_o == '0)
   `SWL_ASSERT_KNOWN(ReadyKnown, pready_o)
@@ -969,6 +997,32 @@ module swl_regs
     `SWL_ASSERT(WindowMaskDerived, window_mask_q[t] == window_mask(window_log2_q[t]))
   end
   `SWL_ASSERT(NoFlipUnderApb, flip_valid |-> !access_first && !enable_wait_q)
+  `SWL_ASSERT(NoDecisionInFirstAccess, access_first && !enable_request |=> !epoch_rsp_valid_o)
+  `SWL_ASSERT(OneScanStart, !(enable_start && epoch_scan_start))
+  `SWL_ASSERT(
+      SwitchKeepsScan,
+      enable_request && epoch_checking && (tenant != flip_tenant) |-> !epoch_restart && !scan_start)
+  `SWL_COVER(EnableBehindSwitch, enable_defer)
+  `SWL_COVER(SwitchBehindEnable, enable_wait_q && !epoch_checking && epoch_req_valid_i)
+  `SWL_ASSERT(SwitchWaitsForWrite, enable_pending_q || enable_wait_q |-> !epoch_scan_start)
+`ifndef SYNTHESIS
+  // Access cycle of a waiting enabling write, the first one being 1
+  int unsigned enable_cycle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_cycle_q <= 0;
+    end else if (enable_request) begin
+      enable_cycle_q <= 2;
+    end else if (enable_pending_q || enable_wait_q) begin
+      enable_cycle_q <= enable_cycle_q + 1;
+    end
+  end
+
+  `SWL_ASSERT(EnableWaitBounded, enable_pending_q || enable_wait_q |-> enable_cycle_q <= 2 * T + 5)
+  `SWL_ASSERT(EnableAnsweredInTime, pready_o && $past(enable_wait_q)
+                                    |-> enable_cycle_q inside {[T + 3 : 2 * T + 6]})
+`endif
   `SWL_ASSERT(OneRefusalRecorded, !(enable_decide && epoch_check_valid))
   `SWL_ASSERT(CheckStatusOnRefusal, !$stable(check_status_q) |-> $past(check_refusal))
 `ifndef SYNTHESIS

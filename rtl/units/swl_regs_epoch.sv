@@ -1,6 +1,7 @@
 // Epoch switches requested by the update engine, and the drains they start.
 // We register the tenant of a held request, run the isolation scan of the
-// shadow bank, and decide in a later cycle that is not held by the APB side.
+// shadow bank once the APB side lets the scan start, and decide in a later
+// cycle that the APB side does not hold.
 // Drain busy, the checks of the shadow bank, the renumbering rule, the other
 // family's active region and the scan give the status, and a passing switch
 // flips ACTIVE_BANK at the end of that cycle and starts the drain, which ends
@@ -25,10 +26,12 @@ module swl_regs_epoch
     output logic rsp_valid_o,
     output update_status_e rsp_status_o,
 
-    // APB access in its first access cycle or an enabling write under check;
-    // a restart comes with a hold and drops a scan already made
-    input logic hold_i,
-    input logic restart_i,
+    // Holds from the APB side, one on the scan start and one on the decision.
+    // A restart comes with both and drops a scan already made.
+    input  logic start_hold_i,
+    input  logic decide_hold_i,
+    input  logic restart_i,
+    output logic checking_o,
 
     // Isolation scan of the shadow bank
     output logic scan_start_o,
@@ -95,8 +98,9 @@ module swl_regs_epoch
   logic decide;
 
   assign ready = ((state_q == SwitchScan) && scan_done_i) || (state_q == SwitchDecide);
-  assign decide = ready && !hold_i;
-  assign scan_start_o = (state_q == SwitchWait) && !hold_i;
+  assign decide = ready && !decide_hold_i;
+  assign scan_start_o = (state_q == SwitchWait) && !start_hold_i;
+  assign checking_o = (state_q inside {SwitchScan, SwitchDecide});
 
   always_comb begin
     state_d = state_q;
@@ -347,17 +351,18 @@ module swl_regs_epoch
               rsp_valid_o |-> rsp_status_o inside {UpdOk, UpdErrDrainBusy, UpdErrConfig})
 
   // Scan before every decision, restarted by a write that could change it
-  `SWL_ASSERT(RestartOnlyUnderHold, restart_i |-> hold_i)
+  `SWL_ASSERT(RestartOnlyUnderHold, restart_i |-> start_hold_i && decide_hold_i)
   `SWL_ASSERT(ScanStartsFromWait, scan_start_o |-> state_q == SwitchWait)
   `SWL_ASSERT(DecideAfterScan, decide |-> (state_q == SwitchDecide) || scan_done_i)
   `SWL_ASSERT(WaitAfterRestart,
               restart_i && (state_q inside {SwitchScan, SwitchDecide}) |=> state_q == SwitchWait)
+  `SWL_ASSERT(CheckEndsInDecision, checking_o && !restart_i |=> checking_o || rsp_valid_o)
   `SWL_ASSERT(CheckWithStatus, check_valid_o |-> check_fail_o != '0)
   `SWL_ASSERT(ClashesSettled,
               decide |-> (renumber_clash_q == renumber_clash) && (cross_clash_q == cross_clash))
 
   // Flips and drains
-  `SWL_ASSERT(NoFlipUnderApb, flip_valid_o |-> !hold_i)
+  `SWL_ASSERT(NoFlipUnderApb, flip_valid_o |-> !decide_hold_i)
   `SWL_ASSERT(NoFlipWhileDraining, flip_valid_o |-> !drain_busy_q[tenant_q])
   `SWL_ASSERT(FlipStartsDrain, flip_valid_o |=> drain_busy_q[$past(tenant_q)])
   `SWL_ASSERT_ONEHOT0(OneDrainEnds, drain_finish)
