@@ -1483,24 +1483,47 @@ and registers the configuration check bits of the bank in the same cycle.
 It holds PREADY low and captures no new request until the scan is done,
 then decides, commits and writes ``CHECK_STATUS`` in the done cycle, and
 answers in the next one. That is access cycle ``T + 3`` (7 in the small
-build, 19 in the large one), with PREADY and PSLVERR still from flops. An
-enabling write that also changes ``ACTIVE_BANK``, or has a strobe missing,
-is refused in the second access cycle as before and runs no check. The
+build, 19 in the large one) when no switch is being checked, with PREADY
+and PSLVERR still from flops. An enabling write that also changes
+``ACTIVE_BANK``, or has a strobe missing, is refused in the second access
+cycle as before and runs no check. The
 other tenants can still change during the scan through the update engine.
 A drain that ends only removes a claim. A command that comes into flight
 after the scan has passed its tenant adds a held window, but only for a
 disabled tenant, whose commands can write nothing but filter words, and
 the engine checks those against the regions of every tenant.
 
-A switch starts the scan from its wait state in a cycle without a hold.
-Three events restart it: an enabling write, which takes the scanner over
-and changes the claims, and an APB write to the switching tenant's banks or
-``TENANT_CTRL``, which can change the shadow bank under the scan. The switch
-then goes back to its wait state and scans again once the write is answered.
-Writes to other tenants leave it running, since a bank they claim cannot be
-written. Because an enabling write pre-empts a switch, back-to-back enabling
-writes can hold a switch off, by ``T + 3`` cycles each, so software that
-keeps enabling and disabling tenants can delay a switch without bound.
+A switch starts the scan from its wait state in a cycle without an APB
+access in its first access cycle and without an enabling write waiting or
+scanning. An APB write to the switching tenant's banks or ``TENANT_CTRL``,
+an enabling one included, can change the shadow bank or the claims under
+the scan, so it restarts the switch. The switch then goes back to its wait
+state and scans again once the write is answered. Writes to other tenants
+leave it running, since a bank they claim cannot be written.
+
+Enabling writes and switches take the scanner in the order they arrive.
+An enabling write of another tenant that finds a switch scanning, or
+holding its result for the decision, does not take the scanner over. It
+waits with PREADY low, the switch finishes its scan and is decided, and the
+write starts its own scan in the cycle after the decision, when the flip
+already shows in the claims. The switch may be decided while the write
+waits, because the write has not been checked yet and takes effect only at
+its answer. A switch is still never decided in the first access cycle of
+an APB access. We keep the hold on the scan start apart from the hold on
+the decision to avoid a deadlock. A waiting write holds only the start, and
+a write whose scan runs holds both. A switch that arrives while a write is
+checked therefore starts its scan in the cycle of the write's PREADY.
+
+For example, in the small build (``T = 4``) a switch whose scan started in
+the setup cycle of an enabling write is decided in access cycle 5. The
+write starts its scan in cycle 6, is decided in cycle 11 and is answered in
+cycle 12. That is the latest case, ``2T + 4``, within the ``2T + 6`` that
+the interface allows. Software that repeats a refused enabling write back
+to back delays a switch of another tenant by at most one write's check,
+because the switch's scan starts in the PREADY cycle of that write and the
+next enabling write finds it running. Note that this does not hold for the
+switching tenant's own ``TENANT_CTRL``. Repeated writes there, enabling
+ones included, keep restarting its switch.
 
 .. list-table:: ``CHECK_STATUS`` updates
    :header-rows: 1
