@@ -490,8 +490,9 @@ its status, and keeps ``CHECK_STATUS`` as the last refusal leaves it. The
 update model runs the checks of an ``EPOCH_SWITCH`` against the other
 tenants' enables and any drains that the test names for the command, and
 records the refusal in the same way. The testbench lets an enabling write
-take PREADY in any access cycle from 2 to ``T + 3`` and prints the longest
-wait.
+take PREADY in any access cycle from 2 to ``T + 3``, or to ``2T + 6`` when its
+first access cycle falls between an epoch switch's command handshake and its
+response, and prints the longest wait.
 
 Each test below states its intent beside the model, so a case that the
 model itself judged wrongly fails as well. The layouts leave a free gap of
@@ -551,15 +552,44 @@ must be accepted.
        refused), ADD and DELETE in the two boundary buckets and random
        updates of both, under lookups of both: every result is before or
        after the commands it overlaps and the memory matches the model
+   * - ``isolation_enable_retry``
+     - tenant 1 disabled with its window grown over tenant 0's, and its
+       refused enabling write sent again as soon as it is answered, for
+       2,000 cycles in each of two rounds. In the first round tenant 0
+       switches to a valid shadow bank (``UpdOk``), in the second eight
+       times, at random offsets, to a shadow bank with budget 0
+       (``UpdErrConfig``). Every switch must be answered within ``4T + 40``
+       cycles of its command handshake, every enabling write with PSLVERR
+       within its PREADY bound, and the 120 lookups of the other tenants
+       sent at the start of a round within the round. ``CHECK_STATUS``
+       after each round holds the enabling write's refusal, and
+       ``TENANT_CTRL`` of tenant 1 stays clear. A switch with the APB port
+       idle is timed for reference
 
-The five tests and ``registers`` pass in both builds with the register file
-and update engine that make the isolation checks, and so does every other
-top-level test apart from the ``perf_*`` tests, which were not run on that
-design. On the design before, ``isolation_enable``, ``isolation_switch``,
-``isolation_filter_words`` and ``registers`` failed in the small build, the
-third with tenant 0's lookups falling to the default route once tenant 1's
-word was written. ``isolation_neighbours`` passed there as well, since it
-sends only commands that software may send.
+The first five tests and ``registers`` pass in both builds with the register
+file and update engine that make the isolation checks, and so does every
+other top-level test apart from the ``perf_*`` tests, which were not run on
+that design. On the design before, ``isolation_enable``,
+``isolation_switch``, ``isolation_filter_words`` and ``registers`` failed in
+the small build, the third with tenant 0's lookups falling to the default
+route once tenant 1's word was written. ``isolation_neighbours`` passed
+there as well, since it sends only commands that software may send.
+
+The bound of ``4T + 40`` cycles in ``isolation_enable_retry`` covers the
+switch's own checks, the check of one enabling write ahead of it and the
+command and response path, with room to spare. A switch alone is answered in
+15 cycles in the small build and 27 in the large one. With the register file
+in which enabling writes and switches take the checks in turn, the test
+passes in both builds on its default seed and on seeds 1 to 6. On the
+default seed, switches beside the writes were answered in at most 21 (small)
+and 45 (large) cycles,
+and enabling writes in access cycle 12 and 35 at the latest. The other
+isolation tests, ``registers`` and the four ``update_epoch_*`` tests pass in
+both builds on that design as well. The full test list was not run on it. On
+the register file before, where an enabling write restarted a switch's
+checks, the first switch of each round got no response while the writes went
+on and was answered only once they stopped, so the test failed in both
+builds.
 
 Unit testbenches
 ----------------
