@@ -582,14 +582,14 @@ command and response path, with room to spare. A switch alone is answered in
 in which enabling writes and switches take the checks in turn, the test
 passes in both builds on its default seed and on seeds 1 to 6. On the
 default seed, switches beside the writes were answered in at most 21 (small)
-and 45 (large) cycles,
-and enabling writes in access cycle 12 and 35 at the latest. The other
-isolation tests, ``registers`` and the four ``update_epoch_*`` tests pass in
-both builds on that design as well. The full test list was not run on it. On
-the register file before, where an enabling write restarted a switch's
-checks, the first switch of each round got no response while the writes went
-on and was answered only once they stopped, so the test failed in both
-builds.
+and 45 (large) cycles, and enabling writes in access cycle 12 and 35 at the
+latest. On that design every other top-level test passes in both builds as
+well, apart from ``perf_latency`` and the small build's ``perf_update``,
+which are listed as known failures, and the reduced build passes its three
+tests. On the register file before, where an enabling write restarted a
+switch's checks, the first switch of each round got no response while the
+writes went on and was answered only once they stopped, so the test failed
+in both builds.
 
 Unit testbenches
 ----------------
