@@ -19,6 +19,8 @@ module tb_swl_update #(
   localparam int HotBuckets = 3;
   localparam int KeysPerBucket = 7;
   localparam int SparesPerTenant = 6;
+  localparam int TenantWords = Cfg.bank_words / T;
+  localparam int RegionWords = TenantWords / 4;
   localparam int CycleLimit = 3000000;
   localparam int DrainLimit = 60000;
   localparam string Name = "update";
@@ -387,7 +389,9 @@ module tb_swl_update #(
   int responses_at_drain;
   bit reset_due;
 
-  // Configuration: windows, tables, regions and spare pools
+  // Configuration: windows, tables, regions and spare pools. Tenants get
+  // disjoint windows and a slice of TenantWords filter words each, cut into
+  // one region per bank and family.
   function automatic addr_t window_base(int t);
     return addr_t'(t + 1) << 32;
   endfunction
@@ -416,8 +420,8 @@ module tb_swl_update #(
           end
           fc.table_base = table_base(t, b, f);
           fc.table_mask = bucket_idx_t'(1023);
-          fc.region_base = word_t'(256 * (2 * b + f)) & word_t'(Cfg.bank_words - 1);
-          fc.region_mask = word_t'((b == 0) ? 255 : 63);
+          fc.region_base = word_t'(TenantWords * t + RegionWords * (2 * b + f));
+          fc.region_mask = word_t'(RegionWords - 1);
           fc.salt = rand64();
           bank_cfg[t][b].family[f] = fc;
         end
@@ -493,10 +497,25 @@ module tb_swl_update #(
     return 1'b0;
   endfunction
 
+  function automatic bit covers(family_cfg_t fc, word_t w);
+    return w >= fc.region_base && (w - fc.region_base) <= fc.region_mask;
+  endfunction
+
   function automatic bit in_region(int t, int f, word_t w);
-    for (int k = 0; k < 2; k++) begin
-      family_cfg_t fc = bank_cfg[t][k].family[f];
-      if ((w & ~fc.region_mask) == fc.region_base) return 1'b1;
+    for (int k = 0; k < 2; k++) if (covers(bank_cfg[t][k].family[f], w)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Counting regions of the other tenants, both banks and families
+  function automatic bit in_other_region(int t, word_t w);
+    for (int u = 0; u < T; u++) begin
+      if (u == t) continue;
+      for (int k = 0; k < 2; k++) begin
+        for (int f = 0; f < 2; f++) begin
+          family_cfg_t fc = bank_cfg[u][k].family[f];
+          if (fc.slot_valid[NB-1:0] != '0 && covers(fc, w)) return 1'b1;
+        end
+      end
     end
     return 1'b0;
   endfunction
@@ -506,6 +525,7 @@ module tb_swl_update #(
     if (!(c.op inside {OpAdd, OpDelete, OpFilterWrite, OpEpochSwitch}) || int'(c.tenant) >= T) begin
       return UpdErrOpcode;
     end
+    if (bucket_op && !tenant_cfg[c.tenant].enable) return UpdErrWindow;
     if (bucket_op && int'(c.length) > (c.family ? 128 : 32)) return UpdErrConfig;
     if (bucket_op && !in_window(c.tenant, addr_t'(c.bucket) << 6)) return UpdErrWindow;
     if (c.op == OpAdd && c.spare_valid &&
@@ -513,7 +533,8 @@ module tb_swl_update #(
       return UpdErrSpare;
     end
     if ((c.op == OpFilterWrite || (bucket_op && c.filter_valid)) &&
-        (int'(c.filter_bank) >= NB || !in_region(c.tenant, c.family, c.filter_word))) begin
+        (int'(c.filter_bank) >= NB || !in_region(c.tenant, c.family, c.filter_word) ||
+         in_other_region(c.tenant, c.filter_word))) begin
       return UpdErrFilterRegion;
     end
     return UpdOk;
@@ -1523,6 +1544,14 @@ module tb_swl_update #(
     drain(label);
   endtask
 
+  // A directed command whose intake status is known beforehand
+  task automatic send_expect(update_cmd_t c, update_status_e status, string label);
+    update_status_e reference = intake_status(c);
+    check(reference == status, "directed command set up as intended",
+          $sformatf("%s: reference status %s, meant %s", label, reference.name(), status.name()));
+    send_wait(c, label);
+  endtask
+
   // +phase=NAME[+NAME...] runs the phases named
   function automatic bit phase_on(string name);
     string list;
@@ -1644,8 +1673,10 @@ module tb_swl_update #(
     c = base;
     c.op = OpFilterWrite;
     add_filter(c);
-    c.filter_word = bank_cfg[t][0].family[0].region_base + 300;
-    send_wait(c, "filter outside regions");
+    c.filter_word = bank_cfg[t][0].family[1].region_base + 5;
+    send_expect(c, UpdErrFilterRegion, "filter in the other family's region");
+    c.filter_word = bank_cfg[(t + 1) % T][0].family[0].region_base + 5;
+    send_expect(c, UpdErrFilterRegion, "filter in another tenant's region");
     c.filter_word = bank_cfg[t][1].family[0].region_base + 5;
     send_wait(c, "filter in the shadow region");
     if (NB < MaxBanks) begin
@@ -1663,6 +1694,53 @@ module tb_swl_update #(
     add_filter(c);
     c.filter_bank = slot_t'(NB - 1);
     send_wait(c, "DELETE with a filter word");
+    directed_isolation(t);
+  endtask
+
+  // Directed: a filter word inside the tenant's own region that another
+  // tenant's region also covers, and commands of a disabled tenant
+  task automatic directed_isolation(int t);
+    int other = (t + 1) % T;
+    family_cfg_t saved = bank_cfg[other][1].family[1];
+    update_cmd_t c;
+
+    if (T == 1) return;
+
+    // The other tenant's shadow IPv6 region laid over our active IPv4 one
+    bank_cfg[other][1].family[1].region_base = bank_cfg[t][0].family[0].region_base;
+    bank_cfg[other][1].family[1].region_mask = bank_cfg[t][0].family[0].region_mask;
+    bank_cfg[other][1].family[1].slot_valid = '0;
+    bank_cfg[other][1].family[1].slot_valid[0] = 1'b1;
+    c = key_cmd(t, 0, 1, 0, OpFilterWrite);
+    add_filter(c);
+    c.filter_word = bank_cfg[t][0].family[0].region_base + 9;
+    send_expect(c, UpdErrFilterRegion, "filter in a counting region of another tenant");
+    c.op = OpAdd;
+    send_expect(c, UpdErrFilterRegion, "ADD with a filter word in another tenant's region");
+
+    // Without a valid slot that region no longer counts
+    bank_cfg[other][1].family[1].slot_valid = '0;
+    c.op = OpFilterWrite;
+    send_expect(c, UpdOk, "filter over an unused region of another tenant");
+    bank_cfg[other][1].family[1] = saved;
+
+    // Only ADD and DELETE need the tenant enabled
+    tenant_cfg[t].enable = 1'b0;
+    send_expect(key_cmd(t, 0, 1, 0, OpAdd), UpdErrWindow, "ADD of a disabled tenant");
+    c = key_cmd(t, 1, 1, 0, OpDelete);
+    c.length = 8'd129;
+    send_expect(c, UpdErrWindow, "disabled tenant before length");
+    c = key_cmd(t, 0, 1, 0, OpAdd);
+    c.op = update_op_e'(0);
+    send_expect(c, UpdErrOpcode, "opcode before disabled tenant");
+    c = key_cmd(t, 0, 1, 0, OpFilterWrite);
+    add_filter(c);
+    send_expect(c, UpdOk, "filter word of a disabled tenant");
+    c = '0;
+    c.op = OpEpochSwitch;
+    c.tenant = tenant_t'(t);
+    send_wait(c, "switch of a disabled tenant");
+    tenant_cfg[t].enable = 1'b1;
   endtask
 
   // Directed: entries with a clear valid bit but a length other than 255 are not free
