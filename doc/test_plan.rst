@@ -645,9 +645,12 @@ The update engine testbench stands in for every partner of the engine. Its
 memory serves the engine's reads from a bucket image, its AXI subordinate
 lands writes and answers them late and in any order, and it takes filter
 writes, admits and decides lookups of every tenant and answers epoch
-switches. It decides each ADD and DELETE itself from the buckets it served,
-and checks every write (address, strobes, data), filter word and response
-against that decision. The ordering checks follow the update ordering rules:
+switches. Every tenant is enabled, with a window and a slice of the filter
+words that no other tenant shares, so that a legal filter word never lies
+in another tenant's region. The testbench decides each ADD and DELETE
+itself from the buckets it served, and checks every write (address,
+strobes, data), filter word and response against that decision. The
+ordering checks follow the update ordering rules:
 
 * Two commands in flight never hold one bucket, and a spare is written only
   after the last write response of every earlier command of its tenant.
@@ -677,7 +680,10 @@ tenant's traffic.
      - ``checker``, ``basic``, ``checks``, ``free_length``, ``errors``
      - made-up histories for the checks, then insert, next-hop rewrite,
        fill, spare, overflow insert and delete and unlink, every intake
-       check, entries with a clear valid bit and a length other than 255,
+       check, a filter word in a region that another tenant's counting
+       region covers and in one that does not count, ADD, DELETE, filter
+       words and a switch of a disabled tenant, entries with a clear valid
+       bit and a length other than 255,
        an overflow pointer outside the window, read errors and a write
        error at each step
    * - ``update_meet``
@@ -716,6 +722,13 @@ lines of the place, or when an exclusion covers a point that the tests
 reach. The cover points sit in the read tracker: an overflow hop, an
 overflow pointer outside the window, a read error and, in the small build,
 a second beat that directly follows its first.
+
+Four exclusions remain: the package's build function, which runs only at
+elaboration, the defaults of the update context's write kinds and of a
+bank's family registers, whose cases name every value that can arrive,
+and the saturation branch of the scheduler's deficit. On the design with
+the isolation checks the gate reached 99.71% of lines (1389 of 1393),
+98.47% of branches (1351 of 1372) and all four cover points.
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
 the tree and runs the test that the row names, which must then fail. The
