@@ -19,8 +19,11 @@ TESTS = {
     "swl_probe_sched": "unit:small:probe_sched",
     "swl_regs": "harness:small:registers",
     "swl_regs_epoch": "harness:small:update_epoch_random",
+    "swl_regs_isolation": "harness:small:isolation_random",
+    "swl_regs_overlap": "harness:small:isolation_random",
     "swl_regs_stats": "harness:small:statistics",
     "swl_update": "harness:small:update_random",
+    "swl_update_check": "harness:small:update_errors",
 }
 
 ROOT = Path(__file__).resolve().parents[2]
