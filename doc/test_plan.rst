@@ -565,11 +565,11 @@ Unit testbenches
 ----------------
 
 ``dv/unit/`` holds self-checking testbenches of the probe scheduler, of
-priority select, of the update engine and of the register file's
-statistics, built for both builds and run on seed 7 by ``make test``.
-Each build makes nine runs: ``probe_sched``, ``prio_select``,
-``prio_select_backpressure``, ``regs_stats`` and the five runs of the update
-engine testbench. Failures of a unit testbench are listed in
+priority select, of the update engine, of the register file's
+statistics and of the two-port RAM wrapper, built for both builds and run
+on seed 7 by ``make test``. Each build makes ten runs: ``probe_sched``,
+``prio_select``, ``prio_select_backpressure``, ``regs_stats``, ``ram`` and
+the five runs of the update engine testbench. Failures of a unit testbench are listed in
 ``dv/unit/known_failures.txt``.
 
 The scheduler testbench models the read tracker's slot pool, the overflow
@@ -640,6 +640,15 @@ shift the reads by a cycle each against the events, so the carry meets
 every cycle between a LO read and its HI read. Every 48-bit value must lie
 within four events of those sent and must never fall, and each pass must
 read a value past the carry.
+
+The RAM testbench (``ram``) builds ``swl_ram_1r1w`` with ``SYNTHESIS``
+defined, so the array is made of two rows of register file macros (on
+their simulation model) and a word of 100 bits spans two of them. It fills
+all 256 words and then makes random reads and writes for 6,000 cycles,
+never reading the word written on the same edge. The word read must show
+in the next cycle and stay until the next read, whatever the read address
+does meanwhile, as it does in the wrapper's own model. The other tests only
+reach that model, because simulation does not map the macros.
 
 The update engine testbench stands in for every partner of the engine. Its
 memory serves the engine's reads from a bucket image, its AXI subordinate

@@ -4,12 +4,15 @@ FILELIST ?= $(SWL_ROOT)/rtl/swl_lpm.f
 
 UNIT_DIR := $(SWL_ROOT)/dv/unit
 UNIT_OUT := $(SWL_ROOT)/build/unit
-UNIT_BENCHES := prio_select probe_sched update regs_stats
+UNIT_BENCHES := prio_select probe_sched update regs_stats ram
 UNIT_BUILDS := large small
 UNIT_NUMBER_large := 0
 UNIT_NUMBER_small := 1
 UNIT_SEED ?= 7
 UNIT_JOBS ?= $(shell nproc)
+
+# The RAM wrapper is built as synthesis sees it, on the macro model
+UNIT_EXTRA_ram := +define+SYNTHESIS $(SWL_ROOT)/dv/gls/fakeregfile_128x64.sv
 
 # Submodules of a unit that are not in the file list yet are found in the
 # units folder as libraries.
@@ -21,12 +24,12 @@ UNIT_BINS := $(foreach b,$(UNIT_BENCHES),$(foreach m,$(UNIT_BUILDS),$(UNIT_OUT)/
 define UNIT_BENCH_RULES
 $(UNIT_OUT)/$(1)/$(2)/Vtb: $(UNIT_DIR)/$(1)/tb_swl_$(1).sv $(UNIT_DIR)/tb_common.svh $(FILELIST) \
   $(wildcard $(SWL_ROOT)/rtl/common/*.sv $(SWL_ROOT)/rtl/common/*.svh) \
-  $(wildcard $(SWL_ROOT)/rtl/units/swl_$(1)*.sv)
+  $(wildcard $(SWL_ROOT)/rtl/units/swl_$(1)*.sv) $(filter %.sv,$(UNIT_EXTRA_$(1)))
 	@rm -f $$@
 	@mkdir -p $$(@D)
 	@grep -E '^\+incdir|/rtl/common/|/rtl/units/swl_$(1)\.sv' $(FILELIST) > $$(@D)/files.f
 	@echo "unit: building $(1) $(2)"
-	@verilator $(UNIT_VFLAGS) -j $(UNIT_JOBS) -f $$(@D)/files.f $$< \
+	@verilator $(UNIT_VFLAGS) -j $(UNIT_JOBS) -f $$(@D)/files.f $(UNIT_EXTRA_$(1)) $$< \
 	  --top-module tb_swl_$(1) -GBuild=$(UNIT_NUMBER_$(2)) --Mdir $$(@D)/obj -o Vtb \
 	  > $$(@D)/build.log 2>&1 || { tail -n 30 $$(@D)/build.log; exit 1; }
 	@cp $$(@D)/obj/Vtb $$@
@@ -49,7 +52,8 @@ UNIT_RUNS := $(foreach m,$(UNIT_BUILDS),prio_select:$(m):prio_select \
   update_random:$(m):update:+phase=random+dense \
   update_random_errors:$(m):update:+phase=random_errors \
   update_reset:$(m):update:+phase=reset \
-  regs_stats:$(m):regs_stats)
+  regs_stats:$(m):regs_stats \
+  ram:$(m):ram)
 
 unit-test: unit-build
 	@$(UNIT_DIR)/run_unit.sh $(UNIT_OUT) $(UNIT_SEED) $(UNIT_RUNS)
