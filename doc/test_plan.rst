@@ -340,6 +340,9 @@ run is listed, and these top-level tests are:
        the retirement queue of ``2U`` entries is full in 82% of the cycles
        and the start stage stops taking commands.
 
+Three mutants survive as known issues (m47, m50 and m65), described under
+Coverage and mutants.
+
 The lookup rate of ``perf_update`` falls by less than the update share in
 both builds. The large build kept pace on every seed, although the
 retirement queue was full in up to 20% of the cycles.
@@ -728,15 +731,53 @@ a second beat that directly follows its first.
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
 the tree and runs the test that the row names, which must then fail. The
-table holds 45 one-line faults. The first 30 were drawn once across the
-units before the update engine was written, and later draws added 9 on the
-update engine and 6 on the statistics and epoch switch modules of the
-register file. Nine rows (m04, m06, m09, m18, m28, m33, m34, m35 and
-m40) no longer count, because their line is gone or their text can no
-longer be placed, which leaves 36. A row
-that survives its test passes only when its equivalence proof in
-``dv/mutants/proofs/`` holds (m03 has one) or when it is one of the two
-waivers of ``dv/mutants/waivers.tsv``, each with its reason (m12 and m23).
+rows are deliberate test bugs, and the design never contains them. A build
+error or a wall-clock time-out is no kill, but the cycle watchdog of a
+testbench is. A row that survives its test passes only when its
+equivalence proof in ``dv/mutants/proofs/`` holds or when it is one of the
+two waivers of ``dv/mutants/waivers.tsv``, each with its reason. A survivor
+that is settled neither way is listed with its reason in
+``dv/mutants/known.tsv`` and stays a known issue.
+
+The table holds 77 one-line faults from seven draws. The first 30 were
+drawn across the units before the update engine was written, and three
+later draws added 15 on the update engine and on the statistics and epoch
+modules of the register file. Once the isolation checks, the grant pacing
+and the hash timing had changed the RTL, three more draws added 32 rows,
+half of them in control logic. They were weighted toward the units whose
+rows had been lost, toward the isolation scan, the update checks and the
+pacing, and toward the hash unit and the RAM wrappers. Eight rows (m04,
+m06, m09, m18, m33, m34, m35 and m40) no longer count, because their line
+is gone or their text occurs twice in its file, which leaves 69. The text
+of m28 is unique again, so m28 counts again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - outcome
+     - rows
+   * - killed
+     - 62
+   * - proved equivalent by eqy
+     - 2 (m03, m61)
+   * - waived
+     - 2 (m12, m23)
+   * - known survivors
+     - 3 (m47, m50, m65)
+   * - no longer counted
+     - 8
+
+We ran the whole table on the RTL of f6b767d with three jobs
+(``MUTANTS_JOBS=3``) in 29 minutes 25 seconds. Eight rows survived that
+run. Other existing tests catch m43 (``isolation_switch``), m46
+(``update_random``) and m69 (``isolation_filter_words``), and the RAM
+testbench was written for m72 and m73, whose lines sit in the macro branch
+that only synthesis builds. The table names these tests now, and a run of
+the eight rows took 1 minute 52 seconds. The other three stay known
+survivors. In m47 the completion arbiter's round-robin pointer also moves
+on early picks, which no test measures against the bound for unmarked
+tenants. m50 and m65 look equivalent from reset, but the argument is
+sequential and has no proof yet.
 
 Formal proofs
 -------------
