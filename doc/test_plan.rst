@@ -340,9 +340,6 @@ run is listed, and these top-level tests are:
        the retirement queue of ``2U`` entries is full in 82% of the cycles
        and the start stage stops taking commands.
 
-Three mutants survive as known issues (m47, m50 and m65), described under
-Coverage and mutants.
-
 The lookup rate of ``perf_update`` falls by less than the update share in
 both builds. The large build kept pace on every seed, although the
 retirement queue was full in up to 20% of the cycles.
@@ -356,6 +353,9 @@ grant pacing, the second simulator ran ``quota_changes``,
 ``perf_latency`` in the large build, with the same results as the first.
 The present results, and every other test, come from the first simulator
 only.
+
+Three mutants survive as known issues (m47, m50 and m65), described under
+Coverage and mutants.
 
 Updates
 -------
