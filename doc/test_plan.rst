@@ -767,17 +767,18 @@ of m28 is unique again, so m28 counts again.
    * - no longer counted
      - 8
 
-We ran the whole table on the RTL of f6b767d with three jobs
-(``MUTANTS_JOBS=3``) in 29 minutes 25 seconds. Eight rows survived that
-run. Other existing tests catch m43 (``isolation_switch``), m46
+The first run of the whole table on the RTL of f6b767d, with three jobs
+(``MUTANTS_JOBS=3``), took 29 minutes 25 seconds and left eight survivors.
+Other existing tests catch m43 (``isolation_switch``), m46
 (``update_random``) and m69 (``isolation_filter_words``), and the RAM
 testbench was written for m72 and m73, whose lines sit in the macro branch
-that only synthesis builds. The table names these tests now, and a run of
-the eight rows took 1 minute 52 seconds. The other three stay known
-survivors. In m47 the completion arbiter's round-robin pointer also moves
-on early picks, which no test measures against the bound for unmarked
-tenants. m50 and m65 look equivalent from reset, but the argument is
-sequential and has no proof yet.
+that only synthesis builds. The table names these tests now. The figures
+above come from the second run of the whole table, which took 19 minutes 4
+seconds with three jobs and passed. The three known survivors remain. In
+m47 the completion arbiter's round-robin pointer also moves on early picks,
+which no test measures against the bound for unmarked tenants. m50 and m65
+look equivalent from reset, but the argument is sequential and has no
+proof yet.
 
 Formal proofs
 -------------
