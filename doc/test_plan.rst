@@ -354,6 +354,9 @@ grant pacing, the second simulator ran ``quota_changes``,
 The present results, and every other test, come from the first simulator
 only.
 
+Three mutants survive as known issues (m47, m50 and m65), described under
+Coverage and mutants.
+
 Updates
 -------
 
@@ -595,11 +598,11 @@ Unit testbenches
 ----------------
 
 ``dv/unit/`` holds self-checking testbenches of the probe scheduler, of
-priority select, of the update engine and of the register file's
-statistics, built for both builds and run on seed 7 by ``make test``.
-Each build makes nine runs: ``probe_sched``, ``prio_select``,
-``prio_select_backpressure``, ``regs_stats`` and the five runs of the update
-engine testbench. Failures of a unit testbench are listed in
+priority select, of the update engine, of the register file's
+statistics and of the two-port RAM wrapper, built for both builds and run
+on seed 7 by ``make test``. Each build makes ten runs: ``probe_sched``,
+``prio_select``, ``prio_select_backpressure``, ``regs_stats``, ``ram`` and
+the five runs of the update engine testbench. Failures of a unit testbench are listed in
 ``dv/unit/known_failures.txt``.
 
 The scheduler testbench models the read tracker's slot pool, the overflow
@@ -670,6 +673,15 @@ shift the reads by a cycle each against the events, so the carry meets
 every cycle between a LO read and its HI read. Every 48-bit value must lie
 within four events of those sent and must never fall, and each pass must
 read a value past the carry.
+
+The RAM testbench (``ram``) builds ``swl_ram_1r1w`` with ``SYNTHESIS``
+defined, so the array is made of two rows of register file macros (on
+their simulation model) and a word of 100 bits spans two of them. It fills
+all 256 words and then makes random reads and writes for 6,000 cycles,
+never reading the word written on the same edge. The word read must show
+in the next cycle and stay until the next read, whatever the read address
+does meanwhile, as it does in the wrapper's own model. The other tests only
+reach that model, because simulation does not map the macros.
 
 The update engine testbench stands in for every partner of the engine. Its
 memory serves the engine's reads from a bucket image, its AXI subordinate
@@ -762,15 +774,54 @@ the isolation checks the gate reached 99.71% of lines (1389 of 1393),
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
 the tree and runs the test that the row names, which must then fail. The
-table holds 45 one-line faults. The first 30 were drawn once across the
-units before the update engine was written, and later draws added 9 on the
-update engine and 6 on the statistics and epoch switch modules of the
-register file. Nine rows (m04, m06, m09, m18, m28, m33, m34, m35 and
-m40) no longer count, because their line is gone or their text can no
-longer be placed, which leaves 36. A row
-that survives its test passes only when its equivalence proof in
-``dv/mutants/proofs/`` holds (m03 has one) or when it is one of the two
-waivers of ``dv/mutants/waivers.tsv``, each with its reason (m12 and m23).
+rows are deliberate test bugs, and the design never contains them. A build
+error or a wall-clock time-out is no kill, but the cycle watchdog of a
+testbench is. A row that survives its test passes only when its
+equivalence proof in ``dv/mutants/proofs/`` holds or when it is one of the
+two waivers of ``dv/mutants/waivers.tsv``, each with its reason. A survivor
+that is settled neither way is listed with its reason in
+``dv/mutants/known.tsv`` and stays a known issue.
+
+The table holds 77 one-line faults from seven draws. The first 30 were
+drawn across the units before the update engine was written, and three
+later draws added 15 on the update engine and on the statistics and epoch
+modules of the register file. Once the isolation checks, the grant pacing
+and the hash timing had changed the RTL, three more draws added 32 rows,
+half of them in control logic. They were weighted toward the units whose
+rows had been lost, toward the isolation scan, the update checks and the
+pacing, and toward the hash unit and the RAM wrappers. Eight rows (m04,
+m06, m09, m18, m33, m34, m35 and m40) no longer count, because their line
+is gone or their text occurs twice in its file, which leaves 69. The text
+of m28 is unique again, so m28 counts again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - outcome
+     - rows
+   * - killed
+     - 62
+   * - proved equivalent by eqy
+     - 2 (m03, m61)
+   * - waived
+     - 2 (m12, m23)
+   * - known survivors
+     - 3 (m47, m50, m65)
+   * - no longer counted
+     - 8
+
+The first run of the whole table on the RTL of f6b767d, with three jobs
+(``MUTANTS_JOBS=3``), took 29 minutes 25 seconds and left eight survivors.
+Other existing tests catch m43 (``isolation_switch``), m46
+(``update_random``) and m69 (``isolation_filter_words``), and the RAM
+testbench was written for m72 and m73, whose lines sit in the macro branch
+that only synthesis builds. The table names these tests now. The figures
+above come from the second run of the whole table, which took 19 minutes 4
+seconds with three jobs and passed. The three known survivors remain. In
+m47 the completion arbiter's round-robin pointer also moves on early picks,
+which no test measures against the bound for unmarked tenants. m50 and m65
+look equivalent from reset, but the argument is sequential and has no
+proof yet.
 
 Formal proofs
 -------------
