@@ -328,12 +328,13 @@ run is listed, and these top-level tests are:
      - reason
    * - ``perf_latency``
      - both
-     - A lookup with eight reads spends up to 26 cycles in the block, because
-       its last AR goes out up to 18 cycles after the request and its result
-       follows the last beat by 8
+     - A lookup with eight reads spends up to 26 cycles (large) and 28
+       cycles (small) in the block, because its last AR goes out up to 18
+       and 20 cycles after the request and its result follows the last beat
+       by 8. Lookups with up to five reads stay within 21
    * - ``perf_update``
      - small
-     - The engine answers 831 of 924 commands. Its DELETEs wait about 3,800
+     - The engine answers 874 of 924 commands. Its DELETEs wait about 3,800
        cycles for their first write, because each waits for the earlier
        commands of its tenant and then for its fence, and with four tenants
        these chains are nearly full. Responses leave in command order, so
