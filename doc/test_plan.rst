@@ -334,12 +334,12 @@ run is listed, and these top-level tests are:
        by 8. Lookups with up to five reads stay within 21
    * - ``perf_update``
      - small
-     - The engine answers 874 of 924 commands. Its DELETEs wait about 3,800
+     - The engine answers 874 of 924 commands. Its DELETEs wait about 2,600
        cycles for their first write, because each waits for the earlier
        commands of its tenant and then for its fence, and with four tenants
        these chains are nearly full. Responses leave in command order, so
-       the retirement queue of ``2U`` entries is full in 82% of the cycles
-       and the start stage stops taking commands.
+       the retirement queue of ``2U`` entries is full in about a third of
+       the cycles, and the start stage then stops taking commands.
 
 The lookup rate of ``perf_update`` falls by less than the update share in
 both builds. The large build kept pace on every seed, although the
