@@ -124,4 +124,106 @@ Which tool runs each step, and every tool-specific command, is in `tools/`
 | `sw/` | C register header |
 | `tools/` | tool commands and their versions |
 
-@@RESULTS@@
+## Measured results
+
+The figures below were measured on the released tree. The targets are the
+requirements' figures, with 16 tenants backlogged (4 in the small build) and
+a memory latency drawn uniformly from 200 to 400 cycles.
+
+| figure | requirement | measured | make target |
+|---|---|---|---|
+| request handshake to ARVALID, empty pipeline, budget of at least the candidates | at most 12 cycles | 12, both builds | `make test` (`latency`) |
+| last R beat to result TVALID | at most 8 cycles | 8, both builds | `make test` (`latency`) |
+| lookups admitted per cycle, no reads | 1 | 1.000, both builds | `make test` (`throughput`) |
+| lookups per cycle against the memory bound | at least 90% of the bound | 0.427 at a bound of 0.455, 94% (large); 0.244 at 0.260, 94% (small) | `make test` (`perf_throughput`) |
+| read-beat share over weight share, 100,000 cycles, equal, unequal and fault-loaded | 0.95 to 1.05 | 1.000 in every case, both builds | `make test` (`perf_fairness`) |
+| block's own time of a lookup of a tenant under its share, worst over 100,000 cycles | at most 24 cycles | 26 (large) and 28 (small), only for lookups of eight reads; at most 21 with up to five reads, 20 with one | `make test` (`perf_latency`) |
+| lookup rate fall against the memory bound, one update per 64 lookups | at most the update share (5.88% large, 20% small) | 1.51% (large), 1.08% (small); 1.08% to 1.50% and 0.97% to 2.64% on four further seeds | `make test` (`perf_update`), seeds by `make test-one TEST=perf_update ARGS=+seed=N` |
+| commands answered against commands offered in the same run | all, within ``U`` | 2,084 of 2,098 (large); 874 of 924 (small) | `make test` (`perf_update`) |
+| line, branch and cover-point coverage, top-level tests, all builds merged | 90% | 99.7% of lines, 98.0% of branches, 6 of 6 cover points | `make coverage-gate` |
+| formal proofs | pass | 10 proofs pass, 9 of them unbounded and the update engine's response order bounded at 10 cycles, 2 cover runs reach their targets, and the properties pass in both simulators | `make formal` |
+| mutants killed or proved equivalent | 30, at most two waived | 69 live of 77 drawn: 62 killed, 2 proved equivalent, 2 waived, 3 listed survivors | `make mutants` |
+
+The latency figure is the block's own time as the interface specification
+defines it under "Performance targets": request to the AR of the last
+needed read, plus that read's last R beat to TVALID, plus any cycle with
+RVALID high and RREADY low. In the same run the memory's own response time
+of the last needed read was 313 cycles on average, 404 at the 99th
+percentile and 409 at worst (large; 320, 442 and 472 small), and the
+lookups finished up to 57 (large) and 96 (small) cycles past the latency
+the memory drew. The backlogged tenants reached 0.493 lookups per cycle
+against a bound of 0.529 (large) and 0.188 against 0.202 (small), and the
+ARs asked for at most 243 and 250 beats in any 256 cycles.
+
+### Timing, layout and sign-off
+
+The reduced build is laid out. Its timing figure is the router's worst
+slack at both corners. The large and small builds are not laid out, and
+their figure is the synthesis tool's own estimate of the layout, with the
+unbuffered path-report slack beside it for reference only.
+
+| figure | requirement | measured | make target |
+|---|---|---|---|
+| reduced build, routed: worst setup and hold slack, slow corner (WC) | no negative slack at 3,125 ps | +852.6 ps setup, +38.8 ps hold | `make pnr` |
+| reduced build, routed: worst setup and hold slack, fast corner (BC) | no negative slack | +1,153.3 ps setup, +6.8 ps hold | `make pnr` |
+| reduced build, routing | every net routed, no DRC violation | 330,883 nets routed, 0 violations; 334,491 cells, 49,957 um2 of cells (8,708 um2 of macros) in a 79,472 um2 core, 62.9% | `make pnr` |
+| reduced build, synthesis estimate of the same netlist | | met with 256 ps to spare, so the estimate was 597 ps pessimistic against the routed slow-corner slack (322 ps on an earlier netlist); unbuffered path report +645 ps | `make synth` |
+| large build, synthesis estimate | met at 3,125 ps | met with 189 ps to spare; unbuffered path report +9.8 ps; 652,515 cells, 109,305 registers, 464,570 um2 | `make synth` |
+| small build, synthesis estimate | met at 3,125 ps | met with 12 ps to spare; unbuffered path report +480.8 ps; 273,372 cells, 50,930 registers, 91,971 um2 | `make synth` |
+| reduced build, synthesized netlist against the RTL | equivalent | equivalent, whole design, macros at their pins, 188 s | `make equivalence` |
+| reduced build, routed netlist against the RTL | equivalent | equivalent, whole design, 160 s | `make equivalence` |
+| reduced build, synthesized netlist, top-level test `random` on its fixed seed | pass | pass, 63,805 checks | `make gls` |
+| reduced build, synthesized netlist started from unknown state | every control output known after reset | 12 control outputs known for 32 cycles after reset | `make gls` |
+
+The equivalence checker runs with its rule on clock and reset glitches
+turned off, because it cannot pair the last stage of the reset
+synchronizer with the RTL and otherwise gives no answer. A script traces
+every clear and preset pin of the netlists back to `rst_ni`, the
+synchronizer or a tie cell through buffers and inverters only, and finds
+none through logic. `tools/README.rst` gives the details.
+
+## Known issues
+
+This is release 1.0, and the ID register reads 1.0. No data corruption or
+hang is known. These targets are missed or checks are incomplete:
+
+- The latency target is missed for lookups of eight reads: 26 (large) and
+  28 (small) cycles of the block's own time against 24. The AR channel
+  carries one address a cycle, so the eighth read leaves at least seven
+  cycles after the first, and the fixed path of 12 cycles to AR and 8 from
+  the last beat leaves no room when that read returns last. Meeting it
+  needs three cycles off the fixed path, which was not attempted.
+  `perf_latency` is listed in `dv/tb/known_failures.txt`.
+- The update engine does not keep pace with one command per 64 lookups in
+  the small build: 874 of 924 commands are answered in the window. DELETEs
+  of one tenant run one after another, each waiting for the tenant's
+  earlier commands and a fence of about one lookup time, and responses
+  leave in command order, so the retirement queue fills. The lookup-rate
+  target itself is met. `perf_update:small` is listed.
+- The reduced layout build synthesizes to about 204,000 cells, not the
+  40,000 or so aimed at, because the hash matrix and the 128-bit keys do
+  not scale with the build.
+- The large and small builds are not laid out. Their timing rests on the
+  synthesis estimate, which was pessimistic against the reduced layout, but
+  the small build meets it with only 12 ps to spare.
+- The fast-corner hold slack of the layout is 6.8 ps, met by the router's
+  hold repair with a 20 ps margin.
+- A filter word is refused when it lies in a region of either bank of
+  another tenant. A tenant whose shadow bank is pointed at another tenant's
+  region can therefore stop that tenant's filter writes there. They fail
+  with `UpdErrFilterRegion` and no result is wrong, but the other tenant's
+  updates do not land until the regions are moved apart.
+- Writes to a switching tenant's own banks or `TENANT_CTRL` restart its
+  epoch switch's checks, so software must not repeat them while that
+  switch is pending.
+- Three mutants survive and are listed in `dv/mutants/known.tsv`. m47 moves
+  completion's round-robin pointer on early picks as well, which no test
+  catches because no test measures the bound of 2T - 1 choices for an
+  unmarked tenant. m50 and m65 look equivalent, but have no proof.
+- The Murphi models leave out the epoch switch, read errors and more than
+  two tenants, and the two-tenant pipeline model runs three-command
+  scripts only (see the interface specification, "Model checking").
+- Only the reduced build's netlists are proved equivalent and simulated,
+  and only the synthesized one is simulated, not the routed one.
+- No counter reaches bit 32 in the top-level tests. The statistics unit
+  testbench forces the counters near the carry to check it.
