@@ -762,16 +762,20 @@ cover point was never hit. Every exclusion in
 ``dv/formal/coverage_exclusions.txt`` gives its place, the text found
 there and its reason. The gate fails when that text is not within five
 lines of the place, or when an exclusion covers a point that the tests
-reach. The cover points sit in the read tracker: an overflow hop, an
+reach. Four cover points sit in the read tracker: an overflow hop, an
 overflow pointer outside the window, a read error and, in the small build,
-a second beat that directly follows its first.
+a second beat that directly follows its first. Two sit in the register
+file: an enabling write that waits behind an epoch switch under check, and
+a switch that waits behind an enabling write, both reached by
+``isolation_enable_retry``.
 
 Four exclusions remain: the package's build function, which runs only at
 elaboration, the defaults of the update context's write kinds and of a
 bank's family registers, whose cases name every value that can arrive,
-and the saturation branch of the scheduler's deficit. On the design with
-the isolation checks the gate reached 99.71% of lines (1389 of 1393),
-98.47% of branches (1351 of 1372) and all four cover points.
+and the saturation branch of the scheduler's deficit. On the released
+tree the gate reached 99.71% of lines (1394 of 1398), 98.04% of branches
+(1349 of 1376) and all six cover points, with the data of the large, small
+and reduced builds merged.
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
 the tree and runs the test that the row names, which must then fail. The
@@ -823,6 +827,40 @@ m47 the completion arbiter's round-robin pointer also moves on early picks,
 which no test measures against the bound for unmarked tenants. m50 and m65
 look equivalent from reset, but the argument is sequential and has no
 proof yet.
+
+What continuous integration runs
+--------------------------------
+
+``make ci`` runs lint and elaboration of the three builds, the model
+self-test, every unit testbench run listed above in the large and small
+builds, every top-level test above in the large and small builds, the
+tests ``random``, ``latency`` and ``registers`` of the reduced build, the
+coverage gate with its six cover points, the formal proofs with their
+property runs in both simulators, and the whole mutant table. Each
+performance test runs on its fixed seed only.
+
+These are not run by it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - reason
+   * - the other top-level tests on the reduced build
+     - The reduced build exists for the layout and the netlist checks, and
+       its three tests show that the RTL works at its sizes. The
+       performance tests are defined for the product builds.
+   * - ``perf_update`` and ``perf_latency`` on further seeds
+     - Each takes several minutes. The seeds are run by hand with
+       ``make test-one ... ARGS=+seed=N`` when the figures are quoted.
+   * - ``make test-sim``, the top-level tests in the second simulator
+     - It doubles the test time. The formal property modules run in both
+       simulators within ``make formal``.
+   * - ``make model``, the Murphi models
+     - Its runs take over ten minutes in all and need the rumur package.
+   * - ``make synth``, ``make pnr``, ``make equivalence`` and ``make gls``
+     - These are the sign-off steps of a release, outside the per-landing
+       run, and take about 25 minutes together.
 
 Formal proofs
 -------------
