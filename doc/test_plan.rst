@@ -857,7 +857,7 @@ These are not run by it:
      - It doubles the test time. The formal property modules run in both
        simulators within ``make formal``.
    * - ``make model``, the Murphi models
-     - Its runs take over ten minutes in all and need the rumur package.
+     - Its 29 runs take several minutes in all and need the rumur package.
    * - ``make synth``, ``make pnr``, ``make equivalence`` and ``make gls``
      - These are the sign-off steps of a release, outside the per-landing
        run, and take about 25 minutes together.
