@@ -32,9 +32,9 @@ TB_COVERAGE_FLAGS := --coverage-line --coverage-user
 TB_BINARIES := $(foreach b,$(TB_BUILDS),$(TB_OUT)/$(b)/harness)
 
 .PHONY: tb-build tb-binaries tb-test test-one coverage tb-coverage
-# Two builds compile at once, whatever -j the caller gave
+# Every build compiles at once, whatever -j the caller gave
 tb-build:
-	@$(MAKE) --no-print-directory -s -j2 -f $(firstword $(MAKEFILE_LIST)) tb-binaries
+	@$(MAKE) --no-print-directory -s -j$(words $(TB_BUILDS)) -f $(firstword $(MAKEFILE_LIST)) tb-binaries
 tb-binaries: $(TB_BINARIES)
 
 $(TB_OUT)/%/harness: $(TB_DEPS)

@@ -10,6 +10,8 @@ UNIT_NUMBER_large := 0
 UNIT_NUMBER_small := 1
 UNIT_SEED ?= 7
 UNIT_JOBS ?= $(shell nproc)
+# Benches built side by side; each build's own compile takes UNIT_JOBS
+UNIT_PARALLEL ?= 4
 
 # The RAM wrapper is built as synthesis sees it, on the macro model
 UNIT_EXTRA_ram := +define+SYNTHESIS $(SWL_ROOT)/dv/gls/fakeregfile_128x64.sv
@@ -40,7 +42,7 @@ $(foreach b,$(UNIT_BENCHES),$(foreach m,$(UNIT_BUILDS),$(eval $(call UNIT_BENCH_
 # A testbench that does not build is reported by the run script as failed
 .PHONY: unit-build unit-test
 unit-build:
-	-@$(MAKE) -k -s --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(UNIT_BINS)
+	-@$(MAKE) -k -s -j$(UNIT_PARALLEL) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(UNIT_BINS)
 
 # Runs are NAME:BUILD:BENCH[:PLUSARGS], plusargs separated by commas. The long
 # round_ready backpressure of priority select runs on its own.
