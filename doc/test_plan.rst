@@ -822,7 +822,9 @@ Other existing tests catch m43 (``isolation_switch``), m46
 testbench was written for m72 and m73, whose lines sit in the macro branch
 that only synthesis builds. The table names these tests now. The figures
 above come from the second run of the whole table, which took 19 minutes 4
-seconds with three jobs and passed. The three known survivors remain. In
+seconds with three jobs and passed. Within ``make ci`` on the released
+tree, with one mutant per core on eight cores, the table ran in 13.5
+minutes with the same result. The three known survivors remain. In
 m47 the completion arbiter's round-robin pointer also moves on early picks,
 which no test measures against the bound for unmarked tenants. m50 and m65
 look equivalent from reset, but the argument is sequential and has no

@@ -143,6 +143,7 @@ a memory latency drawn uniformly from 200 to 400 cycles.
 | line, branch and cover-point coverage, top-level tests, all builds merged | 90% | 99.7% of lines, 98.0% of branches, 6 of 6 cover points | `make coverage-gate` |
 | formal proofs | pass | 10 proofs pass, 9 of them unbounded and the update engine's response order bounded at 10 cycles, 2 cover runs reach their targets, and the properties pass in both simulators | `make formal` |
 | mutants killed or proved equivalent | 30, at most two waived | 69 live of 77 drawn: 62 killed, 2 proved equivalent, 2 waived, 3 listed survivors | `make mutants` |
+| CI in a fresh clone with an empty HOME | about 30 minutes | 33 min 36 s on 8 cores, of which the mutant table took 13.5 min | `.ci/run` (`make ci`) |
 
 The latency figure is the block's own time as the interface specification
 defines it under "Performance targets": request to the AR of the last
