@@ -126,7 +126,7 @@ Which tool runs each step, and every tool-specific command, is in `tools/`
 
 ## Measured results
 
-The figures below were measured on the released tree. The targets are the
+The figures below were measured on the released tree, except where a row says otherwise. The targets are the
 requirements' figures, with 16 tenants backlogged (4 in the small build) and
 a memory latency drawn uniformly from 200 to 400 cycles.
 
@@ -138,8 +138,8 @@ a memory latency drawn uniformly from 200 to 400 cycles.
 | lookups per cycle against the memory bound | at least 90% of the bound | 0.427 at a bound of 0.455, 94% (large); 0.244 at 0.260, 94% (small) | `make test` (`perf_throughput`) |
 | read-beat share over weight share, 100,000 cycles, equal, unequal and fault-loaded | 0.95 to 1.05 | 1.000 in every case, both builds | `make test` (`perf_fairness`) |
 | block's own time of a lookup of a tenant under its share, worst over 100,000 cycles | at most 24 cycles | 26 (large) and 28 (small), only for lookups of eight reads; at most 21 with up to five reads, 20 with one | `make test` (`perf_latency`) |
-| lookup rate fall against the memory bound, one update per 64 lookups | at most the update share (5.88% large, 20% small) | 1.51% (large), 1.08% (small); 1.08% to 1.50% and 0.97% to 2.64% on four further seeds | `make test` (`perf_update`), seeds by `make test-one TEST=perf_update ARGS=+seed=N` |
-| commands answered against commands offered in the same run | all, within ``U`` | 2,084 of 2,098 (large); 874 of 924 (small) | `make test` (`perf_update`) |
+| lookup rate fall against the memory bound, one update per 64 lookups | at most the update share (5.88% large, 20% small) | 1.51% (large), 1.08% (small); on four further seeds 1.08% to 1.50% and 0.97% to 2.64%, run on the tree before the isolation checks were merged | `make test` (`perf_update`), seeds by `make test-one TEST=perf_update ARGS=+seed=N` |
+| commands answered against commands offered in the same run | all, within `U` | 2,084 of 2,098 (large); 874 of 924 (small) | `make test` (`perf_update`) |
 | line, branch and cover-point coverage, top-level tests, all builds merged | 90% | 99.7% of lines, 98.0% of branches, 6 of 6 cover points | `make coverage-gate` |
 | formal proofs | pass | 10 proofs pass, 9 of them unbounded and the update engine's response order bounded at 10 cycles, 2 cover runs reach their targets, and the properties pass in both simulators | `make formal` |
 | mutants killed or proved equivalent | 30, at most two waived | 69 live of 77 drawn: 62 killed, 2 proved equivalent, 2 waived, 3 listed survivors | `make mutants` |
