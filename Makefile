@@ -69,6 +69,7 @@ include $(SWL_ROOT)/tools/signoff.mk
 include $(SWL_ROOT)/dv/mutants/mutants.mk
 include $(SWL_ROOT)/dv/formal/formal.mk
 include $(SWL_ROOT)/dv/murphi/murphi.mk
+include $(SWL_ROOT)/dv/flow/flow.mk
 
 # Model self-test, unit testbenches, then the top-level tests, whose closing
 # line counts every top-level check

@@ -8,7 +8,7 @@ out=$1
 seed=$2
 shift 2
 here=$(cd "$(dirname "$0")" && pwd)
-known_file=$here/known_failures.txt
+known_file=${KNOWN_FAILURES:-$here/known_failures.txt}
 
 # A known failure is listed as "name reason" for both builds or "name:build reason"
 is_known() {
