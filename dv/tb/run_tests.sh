@@ -2,13 +2,14 @@
 # Runs every harness test of the given builds and sums up the results.
 # Usage: run_tests.sh OUT_DIR JOBS BUILD [BUILD...], with harness binaries in OUT_DIR/BUILD/.
 # TB_TESTS_<build>, where set, names the only tests that run on that build.
+# KNOWN_FAILURES, where set, names the known failures list instead of the one beside this script.
 set -u
 
 out=$1
 jobs=$2
 shift 2
 here=$(cd "$(dirname "$0")" && pwd)
-known_file=$here/known_failures.txt
+known_file=${KNOWN_FAILURES:-$here/known_failures.txt}
 list=$(mktemp)
 trap 'rm -f "$list"' EXIT
 

@@ -1,0 +1,71 @@
+// Flow table harness entry: one named test on one build per run
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <string>
+
+#include "flow_tests.h"
+
+#ifndef TB_BUILD
+#define TB_BUILD 0
+#endif
+
+using namespace swl::flow;
+
+static uint64_t name_seed(const std::string& name) {
+  uint64_t hash = 1469598103934665603ull;
+  for (char c : name) hash = (hash ^ static_cast<unsigned char>(c)) * 1099511628211ull;
+  return hash;
+}
+
+static const char* plusarg(int argc, char** argv, const char* prefix) {
+  size_t length = std::strlen(prefix);
+  for (int i = 1; i < argc; i++) {
+    if (std::strncmp(argv[i], prefix, length) == 0) return argv[i] + length;
+  }
+  return nullptr;
+}
+
+int main(int argc, char** argv) {
+  const char* name = nullptr;
+  for (int i = 1; i < argc; i++) {
+    if (argv[i][0] != '+' && argv[i][0] != '-') name = argv[i];
+  }
+  if (!name || std::strcmp(name, "list") == 0) {
+    for (const TestCase& test : test_cases()) std::printf("%s\n", test.name);
+    return name ? 0 : 2;
+  }
+  const TestCase* test = nullptr;
+  for (const TestCase& candidate : test_cases()) {
+    if (std::strcmp(candidate.name, name) == 0) test = &candidate;
+  }
+  if (!test) {
+    std::printf("%s: no such test\n", name);
+    return 2;
+  }
+
+  FlowBuild build = TB_BUILD ? FlowBuild::Small : FlowBuild::Large;
+  uint64_t seed = name_seed(name) + TB_BUILD * 7919;
+  if (const char* value = plusarg(argc, argv, "+seed=")) seed = std::strtoull(value, nullptr, 0);
+
+  Checks checks(name);
+  FlowDut dut(argc, argv, true, seed);
+  uint64_t cycles = 0;
+  {
+    FlowEnv env(dut, checks, build, seed);
+    env.cycle_limit = test->cycle_limit;
+    if (const char* value = plusarg(argc, argv, "+cycles=")) env.cycle_limit = std::strtoull(value, nullptr, 0);
+    try {
+      test->run(env);
+    } catch (const Watchdog& watchdog) {
+      checks.fail("stopped by the watchdog: %s", watchdog.what.c_str());
+    }
+    cycles = env.cycle();
+  }
+  dut.finish();
+  checks.note("%s build, %llu cycles, seed %llu", TB_BUILD ? "small" : "large",
+              static_cast<unsigned long long>(cycles), static_cast<unsigned long long>(seed));
+  std::printf("%s: %llu passed, %llu failed\n", name, static_cast<unsigned long long>(checks.passed()),
+              static_cast<unsigned long long>(checks.failed()));
+  return checks.failed() ? 1 : 0;
+}

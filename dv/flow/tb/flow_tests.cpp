@@ -1,0 +1,1022 @@
+// Flow table harness tests
+#include "flow_tests.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <set>
+
+namespace swl::flow {
+
+namespace {
+
+using TenantKey = std::pair<unsigned, Key>;
+
+uint64_t new_action(FlowEnv& env) { return env.rng()() & kActionMask; }
+
+void start(FlowEnv& env, unsigned tenants, bool random_matrices = true) {
+  env.wait_ready();
+  if (random_matrices) env.random_matrices();
+  for (unsigned t = 0; t < tenants && t < env.params.tenants; t++) env.enable_tenant(t);
+}
+
+unsigned all_tenants(FlowEnv& env) { return env.params.tenants; }
+
+// Inserts new random keys until count of them are held, with no lookups
+std::vector<TenantKey> fill(FlowEnv& env, unsigned count, const std::function<unsigned()>& tenant) {
+  std::vector<TenantKey> keys;
+  unsigned sent = 0;
+  env.wait_until(
+      [&] {
+        unsigned held = env.model.total_entries();
+        if (held + env.commands_in_flight() < count && env.commands_waiting() < 16) {
+          TenantKey key{tenant(), random_key(env.rng())};
+          env.command(OpInsert, key.first, key.second, new_action(env));
+          keys.push_back(key);
+          sent++;
+        }
+        return held >= count || sent > 2 * count + 64;
+      },
+      200ull * count + 100000, "the table to fill");
+  env.drain();
+  return keys;
+}
+
+// Keys of every entry the model holds, by tenant
+std::vector<std::vector<Key>> held_keys(FlowEnv& env) {
+  std::vector<std::vector<Key>> keys(env.params.tenants);
+  const FlowWays& ways = env.model.ways();
+  for (unsigned w = 0; w < kWays; w++) {
+    for (unsigned i = 0; i < ways.depth(); i++) {
+      const Slot& slot = ways.at({w, i});
+      if (slot.valid) keys[slot.tenant].push_back(slot.key);
+    }
+  }
+  return keys;
+}
+
+void check_counts(FlowEnv& env) {
+  env.read(reg::kEntries);
+  for (unsigned t = 0; t < env.params.tenants; t++) env.read(reg::tenant(t, reg::kTenantEntries));
+  env.read(reg::kStatus);
+  env.checks.check(env.model.consistent(), "model ways and dictionaries disagree");
+}
+
+void aging_on(FlowEnv& env, unsigned interval) {
+  env.write(reg::kSweepInterval, interval);
+  env.write(reg::kCtrl, 1);
+}
+
+// Chains built from single-bit keys. With the other rows zero every key sits
+// at index 0 of every way; keys 0 to 3 fill those slots and keys 5 to 7 make
+// the path (0,0) -> (1,1) -> (2,2) -> (3,3) -> (0,4) of the search.
+const std::vector<std::pair<unsigned, std::array<uint32_t, kWays>>> kChainRows = {
+    {0, {0, 1, 0, 0}}, {5, {0, 1, 2, 0}}, {6, {0, 1, 2, 3}}, {7, {4, 1, 2, 3}}, {8, {4, 4, 4, 4}}};
+
+std::vector<Key> chain_setup(FlowEnv& env, unsigned length) {
+  for (unsigned t = 0; t < env.params.tenants; t++) {
+    if (env.model.tenant(t).enable) env.enable_tenant(t, false);
+  }
+  for (const auto& [row, index] : kChainRows) {
+    for (unsigned w = 0; w < kWays; w++) env.write(reg::matrix(w, row), index[w]);
+  }
+  env.enable_tenant(0);
+  std::vector<unsigned> order = {0, 1, 2, 3};
+  if (length >= 2) order.push_back(5);
+  if (length >= 3) order.push_back(6);
+  if (length >= 4) order.insert(order.end(), {8, 7});
+  for (unsigned bit : order) env.command(OpInsert, 0, single_bit_key(bit), 0x100 + bit);
+  if (length >= 4) env.command(OpDelete, 0, single_bit_key(8));
+  env.drain();
+  std::vector<Key> moved = {single_bit_key(0), single_bit_key(5), single_bit_key(6), single_bit_key(7)};
+  moved.resize(length);
+  return moved;
+}
+
+void chain_teardown(FlowEnv& env) {
+  for (unsigned bit : {0, 1, 2, 3, 4, 5, 6, 7, 8}) env.command(OpDelete, 0, single_bit_key(bit));
+  env.drain();
+  env.enable_tenant(0, false);
+}
+
+// Keeps lookups of the keys going, one a cycle
+void keep_looking(FlowEnv& env, const std::vector<TenantKey>& keys, size_t* next) {
+  env.tick = [&env, keys, next] {
+    while (env.lookups_waiting() < 4 && !keys.empty()) {
+      const TenantKey& key = keys[(*next)++ % keys.size()];
+      env.lookup(key.first, key.second);
+    }
+  };
+}
+
+double lookup_rate(FlowEnv& env, uint64_t cycles) {
+  uint64_t before = env.lookups_accepted;
+  env.run(cycles);
+  return double(env.lookups_accepted - before) / cycles;
+}
+
+// Commands
+
+void cmd_status(FlowEnv& env) {
+  start(env, 1, false);
+  std::vector<Key> key;
+  for (unsigned bit = 0; bit < 6; bit++) key.push_back(single_bit_key(bit));
+
+  env.command(OpBad, 0, key[0]);
+  env.command(OpInsert, 1, key[0], 1);
+  env.command(OpInsert, 15, key[0], 1);
+  env.command(OpUpdate, 0, key[0], 2);
+  env.command(OpDelete, 0, key[0]);
+  for (unsigned k = 0; k < 4; k++) env.command(OpInsert, 0, key[k], 0x10 + k);
+  env.command(OpInsert, 0, key[2], 0x99);
+  env.command(OpInsert, 0, key[4], 0x14);
+  env.command(OpUpdate, 0, key[2], 0x22);
+  env.command(OpDelete, 0, key[1]);
+  env.command(OpBad, 3, key[3]);
+  for (unsigned k = 0; k < 6; k++) {
+    env.lookup(0, key[k]);
+    env.lookup(1, key[k]);
+  }
+  env.drain();
+  env.write(reg::tenant(0, reg::kEntryLimit), 3);
+  env.command(OpInsert, 0, key[5], 0x15);
+  env.command(OpDelete, 0, key[0]);
+  env.command(OpInsert, 0, key[5], 0x15);
+  for (unsigned k = 0; k < 6; k++) env.lookup(0, key[k]);
+  env.drain();
+
+  for (unsigned status = CmdOk; status <= CmdBadOpcode; status++) {
+    env.checks.check(env.status_seen[status] > 0, "no response with status %s", cmd_status_name(status));
+  }
+  check_counts(env);
+}
+
+// INSERT, DELETE, INSERT, UPDATE, EXISTS and DELETE of a few keys at once,
+// each looked up all the time, in two tenants that share the keys
+void cmd_key_sequence(FlowEnv& env) {
+  start(env, 2);
+  env.result_ready_rate = 0.7;
+  env.response_ready_rate = 0.5;
+  env.command_rate = 0.6;
+  for (unsigned round = 0; round < 40; round++) {
+    std::vector<TenantKey> keys;
+    for (unsigned k = 0; k < 4; k++) {
+      Key key = random_key(env.rng());
+      keys.push_back({0, key});
+      keys.push_back({1, key});
+    }
+    size_t next = 0;
+    keep_looking(env, keys, &next);
+    for (unsigned opcode : {OpInsert, OpDelete, OpInsert, OpUpdate, OpInsert, OpDelete, OpUpdate, OpInsert}) {
+      for (const TenantKey& key : keys) {
+        if (env.uniform() < 0.8) env.command(opcode, key.first, key.second, new_action(env));
+      }
+      env.run(env.range(0, 12));
+    }
+    env.tick = nullptr;
+    env.drain();
+  }
+  check_counts(env);
+}
+
+// An UPDATE or DELETE of a key queued while an INSERT moves it
+void during_move(FlowEnv& env, unsigned opcode) {
+  env.wait_ready();
+  env.response_ready_rate = 0.8;
+  for (unsigned delay = 0; delay < 24; delay++) {
+    std::vector<Key> moved = chain_setup(env, 4);
+    std::vector<TenantKey> watched = {{0, single_bit_key(4)}};
+    for (const Key& key : moved) watched.push_back({0, key});
+    size_t next = 0;
+    keep_looking(env, watched, &next);
+    env.run(8);
+    env.command(OpInsert, 0, single_bit_key(4), 0x104);
+    env.run(delay);
+    const Key& target = moved[delay % moved.size()];
+    env.command(opcode, 0, target, 0xabc0 + delay);
+    env.command(opcode, 0, moved[(delay + 1) % moved.size()], 0xdef0 + delay);
+    env.run(40);
+    env.tick = nullptr;
+    env.drain();
+    chain_teardown(env);
+  }
+  check_counts(env);
+}
+
+void cmd_update_during_move(FlowEnv& env) { during_move(env, OpUpdate); }
+void cmd_delete_during_move(FlowEnv& env) { during_move(env, OpDelete); }
+
+// Chains of one to four moves, every moved key looked up all the time
+void move_chains(FlowEnv& env) {
+  env.wait_ready();
+  std::vector<unsigned> seen(kMaxMoves + 1, 0);
+  env.on_commit = [&](const CommandRecord& record, const Response& response, const Placement&) {
+    if (record.command.opcode == OpInsert && response.status == CmdOk) seen[std::min(response.moves, kMaxMoves)]++;
+  };
+  for (unsigned round = 0; round < 3; round++) {
+    for (unsigned length = 1; length <= kMaxMoves; length++) {
+      std::vector<Key> moved = chain_setup(env, length);
+      std::fill(seen.begin(), seen.end(), 0);
+      std::vector<TenantKey> watched = {{0, single_bit_key(4)}};
+      for (const Key& key : moved) watched.push_back({0, key});
+      size_t next = round;
+      keep_looking(env, watched, &next);
+      env.run(6 + round);
+      env.command(OpInsert, 0, single_bit_key(4), 0x104);
+      env.run(60);
+      env.tick = nullptr;
+      env.drain();
+      env.checks.check(seen[length] == 1, "chain of %u moves not made (moves seen %u %u %u %u %u)", length, seen[0],
+                       seen[1], seen[2], seen[3], seen[4]);
+      chain_teardown(env);
+    }
+  }
+  env.on_commit = nullptr;
+}
+
+// Near full with random matrices: each INSERT whose search the model
+// predicts to move entries runs under lookups of every key on its chain
+void move_chains_random(FlowEnv& env) {
+  start(env, all_tenants(env));
+  unsigned slots = kWays * env.params.depth;
+  fill(env, slots * 90 / 100, [&] { return static_cast<unsigned>(env.rng()() % env.params.tenants); });
+  std::vector<unsigned> seen(kMaxMoves + 1, 0);
+  env.result_ready_rate = 0.8;
+  for (unsigned attempt = 0; attempt < 4000 && seen[4] < 2; attempt++) {
+    unsigned tenant = static_cast<unsigned>(env.rng()() % env.params.tenants);
+    Key key = random_key(env.rng());
+    Placement placement = env.model.ways().place(tenant, key);
+    if (placement.status != CmdOk) break;
+    if (placement.moves == 0) {
+      env.command(OpInsert, tenant, key, new_action(env));
+      continue;
+    }
+    env.drain();
+    placement = env.model.ways().place(tenant, key);
+    std::vector<TenantKey> watched = {{tenant, key}};
+    for (const Move& move : placement.chain) {
+      const Slot& slot = env.model.ways().at(move.from);
+      watched.push_back({slot.tenant, slot.key});
+    }
+    size_t next = 0;
+    keep_looking(env, watched, &next);
+    env.run(4);
+    env.command(OpInsert, tenant, key, new_action(env));
+    env.wait_until([&] { return env.commands_in_flight() == 0; }, 4000, "the INSERT with moves");
+    env.run(8);
+    env.tick = nullptr;
+    seen[placement.moves]++;
+  }
+  env.drain();
+  env.checks.note("chains run under lookups: 1 move %u, 2 moves %u, 3 moves %u, 4 moves %u", seen[1], seen[2],
+                  seen[3], seen[4]);
+  for (unsigned m = 1; m <= 3; m++) env.checks.check(seen[m] > 0, "no chain of %u moves reached", m);
+  check_counts(env);
+}
+
+// Random commands and lookups of every tenant against the model
+struct RandomTraffic {
+  FlowEnv& env;
+  std::vector<std::vector<Key>> pool;
+  double command_share = 0.3;
+  double disabled_share = 0.03;
+
+  explicit RandomTraffic(FlowEnv& e) : env(e), pool(e.params.tenants) {}
+
+  const Key& pick(unsigned tenant) {
+    static const Key none;
+    if (pool[tenant].empty()) return none;
+    return pool[tenant][env.rng()() % pool[tenant].size()];
+  }
+
+  void one_command() {
+    unsigned tenant = static_cast<unsigned>(env.rng()() % env.params.tenants);
+    double roll = env.uniform();
+    if (roll < disabled_share) {
+      env.command(OpInsert, static_cast<unsigned>(env.rng()() % 16), random_key(env.rng()), new_action(env));
+    } else if (roll < 0.05) {
+      env.command(OpBad, tenant, pick(tenant));
+    } else if (roll < 0.5 || pool[tenant].empty()) {
+      Key key = random_key(env.rng());
+      pool[tenant].push_back(key);
+      env.command(OpInsert, tenant, key, new_action(env));
+    } else if (roll < 0.55) {
+      env.command(OpInsert, tenant, pick(tenant), new_action(env));
+    } else if (roll < 0.75) {
+      env.command(OpUpdate, tenant, env.uniform() < 0.9 ? pick(tenant) : random_key(env.rng()), new_action(env));
+    } else {
+      size_t index = env.rng()() % pool[tenant].size();
+      env.command(OpDelete, tenant, env.uniform() < 0.9 ? pool[tenant][index] : random_key(env.rng()));
+      if (env.uniform() < 0.9) {
+        pool[tenant][index] = pool[tenant].back();
+        pool[tenant].pop_back();
+      }
+    }
+  }
+
+  void one_lookup() {
+    unsigned tenant = static_cast<unsigned>(env.rng()() % env.params.tenants);
+    if (env.params.small && env.uniform() < 0.01) tenant = 4 + static_cast<unsigned>(env.rng()() % 12);
+    bool present = tenant < env.params.tenants && !pool[tenant].empty() && env.uniform() < 0.8;
+    env.lookup(tenant, present ? pick(tenant) : random_key(env.rng()));
+  }
+
+  void install() {
+    env.tick = [this] {
+      if (env.commands_waiting() < 4 && env.uniform() < command_share) one_command();
+      if (env.lookups_waiting() < 4 && env.uniform() < 0.9) one_lookup();
+    };
+  }
+};
+
+void random_traffic(FlowEnv& env) {
+  start(env, all_tenants(env) - 1);
+  env.result_ready_rate = 0.6;
+  env.response_ready_rate = 0.6;
+  env.event_ready_rate = 0.6;
+  env.credit_low_water = 8;
+  RandomTraffic traffic(env);
+  traffic.install();
+  env.run(60000);
+  env.tick = nullptr;
+  env.drain();
+  check_counts(env);
+}
+
+// Aging and inserts on a nearly full table, every commit checked exactly
+void f5_random_aging_placement(FlowEnv& env) {
+  start(env, all_tenants(env));
+  unsigned slots = kWays * env.params.depth;
+  fill(env, slots * 88 / 100, [&] { return static_cast<unsigned>(env.rng()() % env.params.tenants); });
+  for (unsigned t = 0; t < env.params.tenants; t++) env.write(reg::tenant(t, reg::kAgeLimit), 1 + t % 2);
+  aging_on(env, 4);
+  env.aging_slack = env.model.sweep_cycles();
+  env.response_ready_rate = 0.7;
+  env.event_ready_rate = 0.7;
+  RandomTraffic traffic(env);
+  traffic.pool = held_keys(env);
+  traffic.command_share = 0.08;
+  traffic.disabled_share = 0;
+  traffic.install();
+  uint64_t removals = 0;
+  uint64_t moved_inserts = 0;
+  env.on_event = [&](const Event&) { removals++; };
+  env.on_commit = [&](const CommandRecord&, const Response& response, const Placement&) {
+    if (response.moves) moved_inserts++;
+  };
+  env.run(2 * env.model.sweep_cycles());
+  env.tick = nullptr;
+  env.drain();
+  env.checks.note("%llu removals, %llu INSERTs with moves, %u entries at the end",
+                  static_cast<unsigned long long>(removals), static_cast<unsigned long long>(moved_inserts),
+                  env.model.total_entries());
+  env.checks.check(removals > 0 && moved_inserts > 0, "no removal or no move to interleave");
+}
+
+// Tenants
+
+void tenant_entry_limit(FlowEnv& env) {
+  start(env, 2);
+  env.write(reg::tenant(0, reg::kEntryLimit), 10);
+  std::vector<Key> keys;
+  for (unsigned k = 0; k < 14; k++) {
+    keys.push_back(random_key(env.rng()));
+    env.command(OpInsert, 0, keys.back(), k);
+    env.command(OpInsert, 1, keys.back(), k);
+  }
+  env.drain();
+  env.checks.check(env.model.entries(0) == 10 && env.model.entries(1) == 14, "tenant entries %u and %u",
+                   env.model.entries(0), env.model.entries(1));
+  env.command(OpDelete, 0, keys[0]);
+  env.command(OpInsert, 0, keys[12], 12);
+  env.command(OpInsert, 0, keys[13], 13);
+  for (const Key& key : keys) env.lookup(0, key);
+  env.drain();
+  env.write(reg::tenant(0, reg::kEntryLimit), 0);
+  env.command(OpInsert, 0, random_key(env.rng()), 1);
+  env.command(OpUpdate, 0, keys[1], 7);
+  env.drain();
+  env.checks.check(env.status_seen[CmdQuota] == 4, "%llu QUOTA responses, expected 4",
+                   static_cast<unsigned long long>(env.status_seen[CmdQuota]));
+  check_counts(env);
+  for (unsigned counter : {StatInserts, StatInsertFails}) env.read_counter(reg::stat(0, counter));
+}
+
+// One tenant gets no credits; the others keep their results flowing
+void tenant_no_credits(FlowEnv& env) {
+  start(env, all_tenants(env));
+  unsigned starved = 1;
+  env.credit_auto[starved] = false;
+  std::vector<Key> keys;
+  for (unsigned k = 0; k < 8; k++) {
+    keys.push_back(random_key(env.rng()));
+    for (unsigned t = 0; t < env.params.tenants; t++) env.command(OpInsert, t, keys.back(), t * 100 + k);
+  }
+  env.drain();
+
+  for (unsigned k = 0; k < 12; k++) env.lookup(starved, keys[k % keys.size()]);
+  env.run(50);
+  std::vector<uint64_t> before = env.results_by_tenant;
+  size_t next = 0;
+  std::vector<TenantKey> others;
+  for (unsigned t = 0; t < env.params.tenants; t++) {
+    if (t != starved) others.push_back({t, keys[t % keys.size()]});
+  }
+  keep_looking(env, others, &next);
+  double rate = lookup_rate(env, 20000);
+  env.tick = nullptr;
+  env.checks.note("lookup rate of the other tenants while tenant %u has no credits: %.3f", starved, rate);
+  env.checks.check(env.results_by_tenant[starved] == 0, "tenant without credits got %llu results",
+                   static_cast<unsigned long long>(env.results_by_tenant[starved]));
+  for (unsigned t = 0; t < env.params.tenants; t++) {
+    if (t != starved) {
+      env.checks.check(env.results_by_tenant[t] > before[t] + 1000, "tenant %u got %llu results", t,
+                       static_cast<unsigned long long>(env.results_by_tenant[t] - before[t]));
+    }
+  }
+  env.checks.check(rate > 0.9, "lookup rate %.3f of the other tenants", rate);
+  uint64_t stall = env.read_counter(reg::stat(starved, StatCreditStall));
+  env.checks.check(stall >= 20000, "credit stall count %llu of the tenant without credits",
+                   static_cast<unsigned long long>(stall));
+  env.read(reg::tenant(starved, reg::kCredits));
+
+  env.give_credit(starved, 5);
+  env.run(200);
+  env.checks.check(env.results_by_tenant[starved] == 5, "tenant got %llu results for 5 credits",
+                   static_cast<unsigned long long>(env.results_by_tenant[starved]));
+  env.credit_auto[starved] = true;
+  env.drain();
+  check_counts(env);
+}
+
+void tenant_disabled(FlowEnv& env) {
+  start(env, 2);
+  unsigned off = 2;
+  std::vector<Key> keys;
+  for (unsigned k = 0; k < 16; k++) keys.push_back(random_key(env.rng()));
+  for (const Key& key : keys) {
+    env.command(OpInsert, 0, key, 1);
+    env.command(OpInsert, off, key, 2);
+    env.lookup(off, key);
+    env.lookup(0, key);
+  }
+  env.drain();
+  env.enable_tenant(off);
+  for (const Key& key : keys) env.command(OpInsert, off, key, 3);
+  env.drain();
+  env.enable_tenant(off, false);
+  for (const Key& key : keys) {
+    env.lookup(off, key);
+    env.lookup(0, key);
+    env.command(OpUpdate, off, key, 4);
+    env.command(OpDelete, off, key);
+  }
+  env.drain();
+  env.checks.check(env.model.entries(off) == keys.size(), "disabled tenant lost its entries");
+  env.checks.check(env.status_seen[CmdDisabled] == 3 * keys.size(), "%llu DISABLED responses",
+                   static_cast<unsigned long long>(env.status_seen[CmdDisabled]));
+  check_counts(env);
+  env.read_counter(reg::stat(off, StatLookups));
+}
+
+// A matrix write is refused while an INSERT waits behind a stalled response
+// stream, and accepted once the engine is idle
+void f3_matrix_write_refused(FlowEnv& env) {
+  start(env, 1);
+  env.response_ready_rate = 0;
+  for (unsigned k = 0; k < 24; k++) env.command(OpDelete, 0, random_key(env.rng()));
+  Key stranded = random_key(env.rng());
+  env.command(OpInsert, 0, stranded, 0x5a5a);
+  env.wait_until([&] { return env.commands_waiting() == 0 || !env.pins().cmd_ready; }, 2000, "the queue to fill");
+  env.wait_until([&] { return env.commands_waiting() == 0; }, 20000, "the INSERT to be queued");
+  env.run(200);
+  env.enable_tenant(0, false);
+  uint32_t status = env.read(reg::kStatus, false);
+  env.checks.check((status & 7) == 5, "STATUS 0x%x with an INSERT queued on an empty table, expected READY, EMPTY", status);
+  env.write(reg::matrix(0, 0), 0x155, 0xf, 1);
+  env.write(reg::matrix(2, 100), 0x0aa, 0xf, 1);
+  env.read(reg::matrix(0, 0));
+
+  env.response_ready_rate = 1;
+  env.drain();
+  env.checks.check(env.status_seen[CmdDisabled] == 1, "the stranded INSERT was answered %s",
+                   env.status_seen[CmdOk] ? "OK" : "other than DISABLED");
+
+  // Accepted now; a command offered in the accepting cycle waits a cycle
+  env.command(OpInsert, 0, stranded, 1);
+  env.command_start = env.cycle() + 2;
+  env.write(reg::matrix(0, 0), 0x155);
+  uint64_t written = env.last_apb_cycle;
+  env.command_start = 0;
+  env.drain();
+  env.random_matrices();
+  env.enable_tenant(0);
+  std::vector<Key> keys;
+  for (unsigned k = 0; k < env.params.depth; k++) {
+    keys.push_back(random_key(env.rng()));
+    env.command(OpInsert, 0, keys.back(), k);
+    if (k % 4 == 0) env.lookup(0, keys[env.rng()() % keys.size()]);
+  }
+  env.drain(400000);
+  for (const Key& key : keys) env.lookup(0, key);
+  env.drain();
+  (void)written;
+  check_counts(env);
+}
+
+// Aging
+
+void f1_hot_key_aging(FlowEnv& env) {
+  start(env, 2);
+  env.write(reg::tenant(0, reg::kAgeLimit), 2);
+  Key hot = random_key(env.rng());
+  env.command(OpInsert, 0, hot, 0x40);
+  for (unsigned k = 0; k < 200; k++) env.command(OpInsert, k % 2, random_key(env.rng()), k);
+  env.drain();
+  bool hot_removed = false;
+  env.on_event = [&](const Event& event) { hot_removed |= event.tenant == 0 && event.key == hot; };
+  size_t next = 0;
+  keep_looking(env, {{0, hot}}, &next);
+  aging_on(env, 4);
+  double rate = lookup_rate(env, 5 * env.model.sweep_cycles() / 2);
+  env.wait_until([&] { return env.model.entries(0) == 1; }, 2 * env.model.sweep_cycles(), "tenant 0 to age out");
+  env.tick = nullptr;
+  env.drain();
+  env.checks.note("lookups per cycle with one key hit every cycle and aging on: %.4f (target %.4f)", rate, 0.75);
+  env.checks.check(rate >= 0.75, "lookup rate %.4f with SWEEP_INTERVAL 4", rate);
+  env.checks.check(!hot_removed && env.model.value(0, hot), "the key hit every cycle was removed");
+  env.checks.check(env.model.entries(1) == 100, "tenant 1 without an age limit lost entries");
+  env.read_counter(reg::stat(0, StatAged));
+}
+
+// Idle entries of a disabled tenant keep being moved by another tenant's
+// inserts and must still age out within the bounds
+void f4_moved_idle_aging(FlowEnv& env) {
+  start(env, 2);
+  unsigned slots = kWays * env.params.depth;
+  fill(env, slots * 85 / 100, [] { return 1u; });
+  for (unsigned k = 0; k < slots / 20; k++) env.command(OpInsert, 0, random_key(env.rng()), k);
+  env.drain();
+  unsigned idle = env.model.entries(0);
+  env.write(reg::tenant(0, reg::kAgeLimit), 2);
+  env.enable_tenant(0, false);
+  uint64_t idle_moves = 0;
+  env.on_commit = [&](const CommandRecord&, const Response&, const Placement& placement) {
+    for (const Move& move : placement.chain) idle_moves += env.model.ways().at(move.to).tenant == 0;
+  };
+  std::vector<Key> churn = held_keys(env)[1];
+  env.tick = [&] {
+    if (env.commands_waiting() < 4) {
+      size_t index = env.rng()() % churn.size();
+      env.command(OpDelete, 1, churn[index]);
+      churn[index] = random_key(env.rng());
+      env.command(OpInsert, 1, churn[index], 1);
+    }
+  };
+  aging_on(env, 4);
+  env.wait_until([&] { return env.model.entries(0) == 0; }, 8 * env.model.sweep_cycles(), "the idle tenant to empty");
+  env.tick = nullptr;
+  env.drain();
+  env.checks.note("%u idle entries removed, %llu moves of idle entries", idle,
+                  static_cast<unsigned long long>(idle_moves));
+  env.checks.check(idle_moves > 0, "no idle entry was moved");
+  env.read_counter(reg::stat(0, StatAged));
+}
+
+// Removals wait while the event stream is full; each is reported once
+void aging_event_stall(FlowEnv& env) {
+  start(env, 2);
+  env.write(reg::tenant(0, reg::kAgeLimit), 1);
+  std::vector<Key> keys;
+  for (unsigned k = 0; k < 300; k++) {
+    keys.push_back(random_key(env.rng()));
+    env.command(OpInsert, 0, keys.back(), k);
+  }
+  Key marker = random_key(env.rng());
+  env.command(OpInsert, 1, marker, 0);
+  env.drain();
+  uint64_t events = 0;
+  env.on_event = [&](const Event&) { events++; };
+  env.event_ready_rate = 0;
+  uint64_t count = 0;
+  env.tick = [&] {
+    if (++count % 256 == 0) env.command(OpUpdate, 1, marker, count);
+    if (count % 16 == 0 && env.lookups_waiting() < 2) env.lookup(0, keys[env.rng()() % keys.size()]);
+  };
+  aging_on(env, 4);
+  env.run(3 * env.model.sweep_cycles() / 2);
+  env.checks.check(events == 0, "%llu events while the stream was held", static_cast<unsigned long long>(events));
+  env.event_ready_rate = 0.5;
+  env.wait_until([&] { return env.model.entries(0) == 0; }, 6 * env.model.sweep_cycles(), "tenant 0 to empty");
+  env.tick = nullptr;
+  env.drain();
+  env.run(env.model.sweep_cycles());
+  env.checks.check(events == keys.size(), "%llu events for %zu entries", static_cast<unsigned long long>(events),
+                   keys.size());
+  env.read_counter(reg::stat(0, StatAged));
+}
+
+// Every tenant with its own limit; kept keys hit within limit - 1 sweeps
+void aging_bounds(FlowEnv& env) {
+  start(env, all_tenants(env));
+  std::vector<TenantKey> kept;
+  std::vector<unsigned> held(env.params.tenants, 0);
+  for (unsigned t = 0; t < env.params.tenants; t++) {
+    unsigned limit = t % 4;
+    env.write(reg::tenant(t, reg::kAgeLimit), limit);
+    for (unsigned k = 0; k < 24; k++) {
+      Key key = random_key(env.rng());
+      env.command(OpInsert, t, key, k);
+      if (limit >= 2 && k < 6) kept.push_back({t, key});
+    }
+  }
+  env.drain();
+  aging_on(env, 4);
+  uint64_t sweep = env.model.sweep_cycles();
+  uint64_t period = sweep / 2;
+  uint64_t count = 0;
+  env.tick = [&] {
+    if (++count % period == 0) {
+      for (const TenantKey& key : kept) env.lookup(key.first, key.second);
+    }
+  };
+  env.run(6 * sweep);
+  env.tick = nullptr;
+  env.drain();
+  for (unsigned t = 0; t < env.params.tenants; t++) {
+    unsigned limit = t % 4;
+    unsigned expected = limit == 0 ? 24 : limit >= 2 ? 6 : 0;
+    env.checks.check(env.model.entries(t) == expected, "tenant %u with AGE_LIMIT %u holds %u entries, expected %u", t,
+                     limit, env.model.entries(t), expected);
+  }
+  for (const TenantKey& key : kept) {
+    env.checks.check(env.model.value(key.first, key.second).has_value(), "a key of tenant %u hit every half sweep was removed",
+                     key.first);
+  }
+}
+
+// Registers
+
+void reg_reset_values(FlowEnv& env) {
+  env.wait_ready();
+  for (unsigned address : {reg::kId, reg::kCtrl, reg::kStatus, reg::kErrStatus, reg::kIrqMask, reg::kErrTenant,
+                           reg::kSweepInterval, reg::kWeights, reg::kSharedInUse, reg::kEntries}) {
+    env.read(address);
+  }
+  for (unsigned t = 0; t < 16; t++) {
+    for (unsigned offset = 0; offset < reg::kTenantStride; offset += 4) env.read(reg::tenant(t, offset));
+    for (unsigned counter = 0; counter < TenantStats; counter++) env.read_counter(reg::stat(t, counter));
+  }
+  for (unsigned counter = 0; counter < GlobalStats; counter++) env.read_counter(reg::global_stat(counter));
+  for (unsigned w = 0; w < kWays; w++) {
+    for (unsigned row : {0u, 1u, 319u, 320u, 323u, 324u, 511u}) env.read(reg::matrix(w, row));
+  }
+  for (unsigned address : {0x0028u, 0x003Cu, 0x0084u, 0x0200u, 0x0418u, 0x2000u, 0x3000u, 0x7ffcu, 0xfffcu}) {
+    env.read(address);
+  }
+  env.checks.check(!env.pins().irq, "irq high after reset");
+}
+
+void reg_access(FlowEnv& env) {
+  env.wait_ready();
+
+  // Read-write fields, reserved bits
+  for (unsigned address : {reg::kCtrl, reg::kIrqMask, reg::kSweepInterval, reg::kWeights}) {
+    for (uint32_t value : {0xffffffffu, 0u, 0x5a5a5a5au, 0xa5a5a5a5u}) {
+      env.write(address, value);
+      env.read(address);
+    }
+  }
+  for (unsigned t = 0; t < env.params.tenants; t++) {
+    for (unsigned offset : {reg::kTenantCtrl, reg::kEntryLimit, reg::kAgeLimit}) {
+      env.write(reg::tenant(t, offset), static_cast<uint32_t>(env.rng()()));
+      env.read(reg::tenant(t, offset));
+      env.write(reg::tenant(t, offset), offset == reg::kEntryLimit ? kWays * env.params.depth : 0);
+    }
+  }
+  for (unsigned w = 0; w < kWays; w++) {
+    for (unsigned row = 0; row < kHashRows; row += 37) {
+      env.write(reg::matrix(w, row), 0xffffffff);
+      env.read(reg::matrix(w, row));
+      env.write(reg::matrix(w, row), 0);
+    }
+  }
+
+  // Refusals: read-only, unlisted, strobes, quotas, matrices
+  for (unsigned address : {reg::kId, reg::kStatus, reg::kErrTenant, reg::kSharedInUse, reg::kEntries,
+                           reg::global_stat(0), reg::tenant(0, reg::kTenantEntries), reg::tenant(1, reg::kCredits),
+                           reg::stat(0, StatLookups), reg::stat(0, StatLookups) + 4, 0x0028u, 0x0418u, 0x7000u}) {
+    env.write(address, 0xffffffff);
+  }
+  env.write(reg::tenant(0, reg::kTenantCtrl), 1, 0x7);
+  env.write(reg::kWeights, 0x0303, 0x1);
+  env.read(reg::kWeights);
+  unsigned buffer = env.params.result_entries;
+  env.write(reg::tenant(0, reg::kQuota), buffer | (buffer << 16));
+  env.write(reg::tenant(0, reg::kQuota), 0 | (7u << 16));
+  env.write(reg::tenant(1, reg::kQuota), (buffer - buffer / env.params.tenants * (env.params.tenants - 2)) | (3u << 16));
+  env.write(reg::tenant(1, reg::kQuota), (buffer - buffer / env.params.tenants * (env.params.tenants - 2) + 1));
+  env.read(reg::tenant(1, reg::kQuota));
+  env.enable_tenant(3);
+  env.write(reg::matrix(1, 1), 5);
+  env.read(reg::matrix(1, 1));
+  env.enable_tenant(3, false);
+
+  // Error causes, mask and clear
+  env.write(reg::kIrqMask, 7);
+  env.credit_auto[0] = false;
+  for (unsigned k = 0; k < 258; k++) env.give_credit(0, 255);
+  env.wait_until([&] { return env.model.err_status() & reg::kErrCreditOverflow; }, 2000, "the credit overflow");
+  env.run(4);
+  env.read(reg::tenant(0, reg::kCredits));
+  env.read(reg::kErrStatus);
+  env.read(reg::kErrTenant);
+  env.checks.check(env.pins().irq, "irq low with CREDIT_OVERFLOW set and unmasked");
+  env.write(reg::kErrStatus, reg::kErrCreditOverflow);
+  env.read(reg::kErrStatus);
+  env.checks.check(!env.pins().irq, "irq high after the clear");
+
+  env.enable_tenant(2);
+  for (unsigned bit = 0; bit < 5; bit++) env.command(OpInsert, 2, single_bit_key(bit), bit);
+  env.drain();
+  if (env.params.small) {
+    env.lookup(9, random_key(env.rng()));
+    env.drain();
+  }
+  env.write(reg::kIrqMask, 2);
+  env.read(reg::kErrStatus);
+  env.read(reg::kErrTenant);
+  env.checks.check(env.pins().irq == env.model.irq(), "irq %d with ERR_STATUS 0x%x and mask 2", env.pins().irq,
+                   env.model.err_status());
+  env.write(reg::kErrStatus, 0);
+  env.read(reg::kErrStatus);
+  env.write(reg::kErrStatus, 7);
+  env.read(reg::kErrStatus);
+  env.checks.check(!env.pins().irq, "irq high with ERR_STATUS clear");
+}
+
+void reg_counters(FlowEnv& env) {
+  env.wait_ready();
+  for (unsigned length = 1; length <= kMaxMoves; length++) {
+    chain_setup(env, length);
+    env.command(OpInsert, 0, single_bit_key(4), 4);
+    env.drain();
+    chain_teardown(env);
+  }
+  chain_setup(env, 1);
+  env.command(OpInsert, 0, single_bit_key(4), 4);
+  env.command(OpInsert, 0, single_bit_key(9), 9);
+  env.drain();
+  env.enable_tenant(1);
+  env.random_matrices();
+  start(env, all_tenants(env), false);
+  RandomTraffic traffic(env);
+  traffic.install();
+  env.run(20000);
+  env.tick = nullptr;
+  env.drain();
+
+  for (unsigned t = 0; t < env.params.tenants; t++) {
+    for (unsigned counter = 0; counter < TenantStats; counter++) env.read_counter(reg::stat(t, counter));
+  }
+  for (unsigned counter = 0; counter < GlobalStats; counter++) {
+    uint64_t value = env.read_counter(reg::global_stat(counter));
+    (void)value;
+  }
+  uint64_t passes = env.model.global_stat(StatPasses);
+  env.checks.note("PASSES at least %llu by the model", static_cast<unsigned long long>(passes));
+
+  // The HI read returns what the LO read held
+  env.read(reg::stat(1, StatLookups));
+  for (unsigned k = 0; k < 50; k++) env.lookup(1, random_key(env.rng()));
+  env.drain();
+  env.read(reg::stat(1, StatLookups) + 4);
+
+  env.write(reg::stat(0, reg::kStatClear / 8), 1);
+  env.write(reg::kGlobalStatClear, 1);
+  for (unsigned counter = 0; counter < TenantStats; counter++) env.read_counter(reg::stat(0, counter));
+  for (unsigned counter = 0; counter < GlobalStats; counter++) env.read_counter(reg::global_stat(counter));
+  env.read_counter(reg::stat(1, StatLookups));
+}
+
+// Reset
+
+void reset_mid_traffic(FlowEnv& env) {
+  for (unsigned round = 0; round < 3; round++) {
+    start(env, all_tenants(env));
+    env.write(reg::tenant(0, reg::kAgeLimit), 1);
+    aging_on(env, 4);
+    env.result_ready_rate = 0.7;
+    env.response_ready_rate = 0.7;
+    RandomTraffic traffic(env);
+    traffic.install();
+    env.run(env.range(3000, 12000));
+    env.tick = nullptr;
+    env.reset(static_cast<unsigned>(env.range(1, 6)));
+    env.wait_ready();
+    for (unsigned address : {reg::kCtrl, reg::kStatus, reg::kEntries, reg::tenant(0, reg::kTenantCtrl),
+                             reg::matrix(0, 0), reg::stat(0, StatLookups)}) {
+      env.read(address);
+    }
+    env.enable_tenant(0);
+    for (const Key& key : traffic.pool[0]) env.lookup(0, key);
+    env.drain();
+  }
+}
+
+void first_cycle_access(FlowEnv& env) {
+  for (unsigned round = 0; round < 2; round++) {
+    std::vector<Key> keys;
+    for (unsigned k = 0; k < 8; k++) {
+      keys.push_back(random_key(env.rng()));
+      env.lookup(0, keys.back());
+      env.command(OpInsert, 0, keys.back(), k);
+    }
+    env.read(reg::kId);
+    env.checks.check(env.ready(), "register access completed before initialization");
+    env.drain();
+    env.enable_tenant(0);
+    for (const Key& key : keys) {
+      env.command(OpInsert, 0, key, 7);
+      env.lookup(0, key);
+    }
+    env.drain();
+    check_counts(env);
+    RandomTraffic traffic(env);
+    traffic.install();
+    env.run(env.range(500, 3000));
+    env.tick = nullptr;
+    env.reset(1);
+  }
+  env.wait_ready();
+}
+
+// Targets
+
+void fill_to_full(FlowEnv& env, bool every_tenant) {
+  start(env, every_tenant ? all_tenants(env) : 1);
+  unsigned slots = kWays * env.params.depth;
+  double fill_at_full = 0;
+  bool full = false;
+  env.on_commit = [&](const CommandRecord&, const Response& response, const Placement&) {
+    if (response.status == CmdFull && !full) {
+      full = true;
+      fill_at_full = double(env.model.total_entries()) / slots;
+    }
+  };
+  env.tick = [&] {
+    if (!full && env.commands_waiting() < 16) {
+      unsigned tenant = every_tenant ? static_cast<unsigned>(env.rng()() % env.params.tenants) : 0;
+      env.command(OpInsert, tenant, random_key(env.rng()), new_action(env));
+    }
+  };
+  env.wait_until([&] { return full; }, 400ull * slots, "the first FULL");
+  env.tick = nullptr;
+  env.drain();
+  env.checks.note("fill before the first FULL (%s): %.2f%% of %u slots (target 95%%)",
+                  every_tenant ? "all tenants" : "one tenant", 100 * fill_at_full, slots);
+  env.checks.check(fill_at_full >= 0.95, "fill %.2f%% before the first FULL", 100 * fill_at_full);
+  check_counts(env);
+}
+
+void f2_fill_one_tenant(FlowEnv& env) { fill_to_full(env, false); }
+void f2_fill_all_tenants(FlowEnv& env) { fill_to_full(env, true); }
+
+void perf_lookup_rate(FlowEnv& env) {
+  start(env, all_tenants(env));
+  std::vector<TenantKey> keys;
+  for (unsigned k = 0; k < 256; k++) {
+    keys.push_back({k % env.params.tenants, random_key(env.rng())});
+    env.command(OpInsert, keys.back().first, keys.back().second, k);
+  }
+  env.drain();
+  size_t next = 0;
+  keep_looking(env, keys, &next);
+  env.run(2000);
+  double off = lookup_rate(env, 100000);
+  aging_on(env, 64);
+  env.run(2000);
+  double on = lookup_rate(env, 100000);
+  env.tick = nullptr;
+  env.drain();
+  double target = 1.0 - 1.0 / 64;
+  env.checks.note("lookups per cycle, no commands: %.5f with sweeping off (target 1), %.5f with SWEEP_INTERVAL 64 "
+                  "(target %.5f)", off, on, target);
+  env.checks.check(off >= 1.0, "lookup rate %.5f with sweeping off", off);
+  env.checks.check(on >= target, "lookup rate %.5f with sweeping on", on);
+}
+
+void perf_latency(FlowEnv& env) {
+  start(env, 2);
+  Key key = random_key(env.rng());
+  env.command(OpInsert, 0, key, 1);
+  env.drain();
+  env.latency.clear();
+  for (unsigned k = 0; k < 200; k++) {
+    env.lookup(k % 2, k % 3 ? key : random_key(env.rng()));
+    env.drain();
+    env.run(env.range(0, 20));
+  }
+  uint64_t worst = *std::max_element(env.latency.begin(), env.latency.end());
+  uint64_t best = *std::min_element(env.latency.begin(), env.latency.end());
+  env.checks.note("request handshake to result TVALID: %llu to %llu cycles (target 12)",
+                  static_cast<unsigned long long>(best), static_cast<unsigned long long>(worst));
+  env.checks.check(worst <= 12, "latency %llu cycles", static_cast<unsigned long long>(worst));
+}
+
+void perf_insert_rate(FlowEnv& env) {
+  start(env, all_tenants(env));
+  unsigned target = kWays * env.params.depth * 80 / 100;
+  unsigned sent = 0;
+  uint64_t first = 0;
+  uint64_t last = 0;
+  unsigned done = 0;
+  env.on_commit = [&](const CommandRecord& record, const Response& response, const Placement&) {
+    if (record.index == 0) first = record.accepted;
+    if (response.status == CmdOk && ++done == target) last = env.cycle();
+  };
+  env.tick = [&] {
+    if (sent < target + 64 && env.commands_waiting() < 16) {
+      env.command(OpInsert, static_cast<unsigned>(env.rng()() % env.params.tenants), random_key(env.rng()), sent++);
+    }
+  };
+  env.wait_until([&] { return done >= target; }, 64ull * target, "the table to reach 80%");
+  env.tick = nullptr;
+  env.drain();
+  double per_insert = double(last - first) / target;
+  env.checks.note("INSERTs of new keys from 0%% to 80%% full: %.2f cycles each over %u (target 16)", per_insert,
+                  target);
+  env.checks.check(per_insert <= 16.0, "%.2f cycles per INSERT", per_insert);
+}
+
+void perf_lookup_share(FlowEnv& env) {
+  start(env, all_tenants(env));
+  unsigned slots = kWays * env.params.depth;
+  std::vector<TenantKey> keys;
+  for (unsigned k = 0; k < 256; k++) keys.push_back({k % env.params.tenants, random_key(env.rng())});
+  for (const TenantKey& key : keys) env.command(OpInsert, key.first, key.second, 1);
+  std::vector<TenantKey> churn = fill(env, slots / 2, [&] { return static_cast<unsigned>(env.rng()() % env.params.tenants); });
+  size_t next = 0;
+  keep_looking(env, keys, &next);
+  env.run(2000);
+  double alone = lookup_rate(env, 50000);
+
+  auto lookups = env.tick;
+  size_t victim = 0;
+  uint64_t commits_before = env.responses_seen;
+  env.tick = [&] {
+    lookups();
+    while (env.commands_waiting() < 16) {
+      TenantKey& old = churn[victim++ % churn.size()];
+      env.command(OpDelete, old.first, old.second);
+      old.second = random_key(env.rng());
+      env.command(OpInsert, old.first, old.second, 2);
+    }
+  };
+  env.run(2000);
+  double shared = lookup_rate(env, 50000);
+  uint64_t commits = env.responses_seen - commits_before;
+  env.tick = nullptr;
+  env.drain();
+  double share = double(env.model.cmd_weight()) / (env.model.cmd_weight() + env.model.lookup_weight());
+  double fall = 1.0 - shared / alone;
+  env.checks.note("lookup rate %.4f alone, %.4f with commands backlogged (%llu commits): fall %.4f, update share %.4f",
+                  alone, shared, static_cast<unsigned long long>(commits), fall, share);
+  env.checks.check(fall <= share, "lookup rate fell by %.4f, more than the update share %.4f", fall, share);
+}
+
+}  // namespace
+
+const std::vector<TestCase>& test_cases() {
+  static const std::vector<TestCase> tests = {
+      {"cmd_status", cmd_status},
+      {"cmd_key_sequence", cmd_key_sequence},
+      {"cmd_update_during_move", cmd_update_during_move},
+      {"cmd_delete_during_move", cmd_delete_during_move},
+      {"move_chains", move_chains},
+      {"move_chains_random", move_chains_random},
+      {"random_traffic", random_traffic},
+      {"f5_random_aging_placement", f5_random_aging_placement, 2000000},
+      {"tenant_entry_limit", tenant_entry_limit},
+      {"tenant_no_credits", tenant_no_credits},
+      {"tenant_disabled", tenant_disabled},
+      {"f3_matrix_write_refused", f3_matrix_write_refused},
+      {"f1_hot_key_aging", f1_hot_key_aging},
+      {"f4_moved_idle_aging", f4_moved_idle_aging, 4000000},
+      {"aging_event_stall", aging_event_stall},
+      {"aging_bounds", aging_bounds},
+      {"reg_reset_values", reg_reset_values},
+      {"reg_access", reg_access},
+      {"reg_counters", reg_counters},
+      {"reset_mid_traffic", reset_mid_traffic},
+      {"first_cycle_access", first_cycle_access},
+      {"f2_fill_one_tenant", f2_fill_one_tenant, 8000000},
+      {"f2_fill_all_tenants", f2_fill_all_tenants, 8000000},
+      {"perf_lookup_rate", perf_lookup_rate},
+      {"perf_latency", perf_latency},
+      {"perf_insert_rate", perf_insert_rate},
+      {"perf_lookup_share", perf_lookup_share},
+  };
+  return tests;
+}
+
+}  // namespace swl::flow
