@@ -1,0 +1,18 @@
+# Constraints of swl_flow for synthesis and layout
+set period 3125
+create_clock -name clk -period $period [get_ports clk_i]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# Port delays
+# Every port is registered on the partner's side, which takes up to 900 ps of
+# the period and holds its outputs for at least 50 ps.
+set inputs [delete_from_list [all_inputs] [get_ports clk_i]]
+set_input_delay -max 900 -clock clk $inputs
+set_input_delay -min 50 -clock clk $inputs
+set_output_delay -max 900 -clock clk [all_outputs]
+set_output_delay -min 50 -clock clk [all_outputs]
+
+# rst_ni is asserted asynchronously and released through the reset
+# synchronizer, so no path from the port has a relation to clk. The false
+# path overrides the delays that the port gets above with the others.
+set_false_path -from [get_ports rst_ni]
