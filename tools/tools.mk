@@ -41,20 +41,26 @@ $(SYNTH_DIR)/%/swl_lpm.v: $(SYNTH_DEPS)
 .PHONY: synth synth-summary
 synth: $(foreach b,$(SYNTH_BUILDS),$(SYNTH_DIR)/$(b)/swl_lpm.v)
 	@$(MAKE) --no-print-directory synth-summary
+	@$(MAKE) --no-print-directory flow-synth
 
 synth-summary:
-	@for b in $(SYNTH_BUILDS); do \
-	  dir=$(SYNTH_DIR)/$$b; \
-	  note=$$(grep -o "FLOW-040\] .*" $$dir/synth.log | sed 's/^FLOW-040\] //'); \
-	  path=$$(grep -m1 "^Path from" $$dir/estimate.txt); \
-	  worst=$$(sed -n 's/^worst slack //p' $$dir/worst_slack.txt); \
-	  if [ -z "$$note" ] || [ -z "$$path" ] || [ -z "$$worst" ]; then \
-	    echo "synth: $$b has no timing figures in $$dir"; exit 1; \
-	  fi; \
-	  echo "synth $$b: estimate of the layout (FLOW-040): $$note"; \
-	  echo "synth $$b: latest path by the estimate: $$path"; \
-	  echo "synth $$b: unbuffered worst slack (ideal clocks, wires by fan-out): $$worst ps"; \
-	done
+	@$(call SYNTH_SUMMARY,synth,$(SYNTH_BUILDS),$(SYNTH_DIR))
+
+# Arguments: label, builds, folder holding one subfolder per build
+define SYNTH_SUMMARY
+for b in $(2); do \
+  dir=$(3)/$$b; \
+  note=$$(grep -o "FLOW-040\] .*" $$dir/synth.log | sed 's/^FLOW-040\] //'); \
+  path=$$(grep -m1 "^Path from" $$dir/estimate.txt); \
+  worst=$$(sed -n 's/^worst slack //p' $$dir/worst_slack.txt); \
+  if [ -z "$$note" ] || [ -z "$$path" ] || [ -z "$$worst" ]; then \
+    echo "$(1): $$b has no timing figures in $$dir"; exit 1; \
+  fi; \
+  echo "$(1) $$b: estimate of the layout (FLOW-040): $$note"; \
+  echo "$(1) $$b: latest path by the estimate: $$path"; \
+  echo "$(1) $$b: unbuffered worst slack (ideal clocks, wires by fan-out): $$worst ps"; \
+done
+endef
 
 # Layout of the reduced build: the stock flow with laypnr as its OpenROAD,
 # from the netlist above. Results, reports and logs go under build/pnr, and
@@ -75,3 +81,36 @@ pnr: $(SYNTH_DIR)/reduced/swl_lpm.v $(MACRO_DIR)/fakeregfile_128x64.lef
 
 pnr-report:
 	@python3 $(SWL_ROOT)/syn/pnr_report.py $(PNR_DIR) swl_lpm_reduced
+
+# Flow table: elaboration check and synthesis of its two builds
+FLOW_SYNTH_BUILDS := large small
+FLOW_SYNTH_NUMBER_large := 0
+FLOW_SYNTH_NUMBER_small := 1
+FLOW_SYNTH_DIR := $(BUILD_DIR)/flow/synth
+FLOW_SYNTH_DEPS := $(SWL_ROOT)/tools/synth.tcl $(SWL_ROOT)/syn/swl_flow.sdc $(SWL_ROOT)/rtl/swl_flow.f \
+  $(wildcard $(SWL_ROOT)/rtl/flow/*.sv $(SWL_ROOT)/rtl/common/*.sv $(SWL_ROOT)/rtl/common/*.svh)
+
+.PHONY: flow-elab flow-synth flow-synth-summary
+flow-elab:
+	@mkdir -p $(BUILD_DIR)/flow/elab
+	@for b in 0 1; do \
+	  echo "flow-elab: build $$b"; \
+	  $(GATESYN) lint --top swl_flow --rules chip --no-latches --check-all \
+	    --ours $(SWL_ROOT)/syn/macro_stubs.v --empty-blackboxes \
+	    -G Build=$$b -f $(SWL_ROOT)/rtl/swl_flow.f > $(BUILD_DIR)/flow/elab/$$b.log 2>&1; \
+	  rc=$$?; grep -E "^(Warning|ERROR|Error)" $(BUILD_DIR)/flow/elab/$$b.log; \
+	  if [ $$rc -ne 0 ]; then echo "flow-elab: $$b failed (exit $$rc)"; exit 1; fi; \
+	  echo "flow-elab: $$b clean"; \
+	done
+
+$(FLOW_SYNTH_DIR)/%/swl_flow.v: $(FLOW_SYNTH_DEPS)
+	@mkdir -p $(@D)
+	@echo "flow-synth: building $*"
+	@$(GATESYN) $(SWL_ROOT)/tools/synth.tcl $(FLOW_SYNTH_NUMBER_$*) $(@D) - swl_flow \
+	  > $(@D)/synth.log 2>&1 || { tail -n 20 $(@D)/synth.log; rm -f $@; exit 1; }
+
+flow-synth: $(foreach b,$(FLOW_SYNTH_BUILDS),$(FLOW_SYNTH_DIR)/$(b)/swl_flow.v)
+	@$(MAKE) --no-print-directory flow-synth-summary
+
+flow-synth-summary:
+	@$(call SYNTH_SUMMARY,flow-synth,$(FLOW_SYNTH_BUILDS),$(FLOW_SYNTH_DIR))
