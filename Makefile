@@ -84,6 +84,13 @@ coverage-gate:
 	@verilator_coverage --write $(BUILD_DIR)/harness/coverage.dat $(BUILD_DIR)/harness/*/cov/*.dat
 	@$(MAKE) --no-print-directory coverage-check
 
-# Continuous integration: the command named in the README
-.PHONY: ci
-ci: lint elab test coverage-gate formal mutants
+# Continuous integration: the command named in the README. The two blocks'
+# suites run side by side, each printing its output when it ends.
+.PHONY: ci lpm-ci
+lpm-ci:
+	@status=0; for step in lint elab test coverage-gate formal mutants; do \
+	  $(MAKE) --no-print-directory $$step || status=1; \
+	done; exit $$status
+
+ci:
+	@$(MAKE) --no-print-directory -j2 -Otarget lpm-ci flow-ci

@@ -63,3 +63,27 @@ flow-unit-test: flow-unit-build
 	  $(SWL_ROOT)/dv/unit/run_unit.sh $(FLOW_UNIT_OUT) $(FLOW_SEED) $(FLOW_UNIT_RUNS)
 
 -include $(FLOW_DIR)/tb/tb.mk
+
+# Mutants of the flow table's own table, in a work folder of their own
+FLOW_MUTANTS_DIR := $(FLOW_DIR)/mutants
+.PHONY: flow-mutants flow-mutants-draw
+flow-mutants-draw:
+	@test -n "$(SEED)" || { echo "flow-mutants-draw: give the seed, as in SEED=1234"; exit 1; }
+	@python3 $(MUTANTS_DIR)/draw.py --seed $(SEED) --count 30 --out $(FLOW_MUTANTS_DIR)/mutants.tsv \
+	  --sources 'rtl/flow/*.sv' $(if $(filter 1,$(APPEND)),--append)
+
+flow-mutants:
+	@python3 $(MUTANTS_DIR)/run.py --table $(FLOW_MUTANTS_DIR)/mutants.tsv \
+	  --waivers $(FLOW_MUTANTS_DIR)/waivers.tsv --known $(FLOW_MUTANTS_DIR)/known.tsv \
+	  --out $(SWL_ROOT)/build/flow/mutants $(if $(MUTANTS_JOBS),-j $(MUTANTS_JOBS)) $(MUTANTS)
+
+# Unit testbenches, then the top-level tests
+.PHONY: flow-test flow-ci
+flow-test:
+	@$(MAKE) --no-print-directory flow-unit-test
+	@$(MAKE) --no-print-directory flow-tb-test
+
+flow-ci:
+	@status=0; for step in flow-lint flow-elab flow-test flow-mutants; do \
+	  $(MAKE) --no-print-directory $$step || status=1; \
+	done; exit $$status

@@ -28,7 +28,7 @@ TESTS = {
 
 ROOT = Path(__file__).resolve().parents[2]
 SOURCES = ["rtl/units/*.sv", "rtl/common/*.sv"]
-EXCLUDED = {"rtl/common/swl_lpm_pkg.sv"}
+EXCLUDED = {"rtl/common/swl_lpm_pkg.sv", "rtl/flow/swl_flow_pkg.sv"}
 COLUMNS = ["id", "unit", "file", "line", "class", "old", "new", "test", "removed"]
 
 HEADER = """\
@@ -548,8 +548,11 @@ def shuffle(items, count, seed):
 
 def unit_of(rel):
     stem = Path(rel).stem
-    if rel.startswith("rtl/units/"):
-        tops = sorted(p.stem for p in (ROOT / "rtl/units").glob("*.sv"))
+    folder = Path(rel).parent
+    if folder.as_posix() in ("rtl/units", "rtl/flow"):
+        # A block's top and package are no unit of their own
+        tops = sorted(p.stem for p in (ROOT / folder).glob("*.sv")
+                      if p.stem not in ("swl_flow", "swl_flow_pkg"))
         for top in tops:
             if stem == top or stem.startswith(top + "_"):
                 return top
@@ -574,9 +577,9 @@ def tree_version():
     return f"RTL of {commit}" + (" with uncommitted changes" if changed else "")
 
 
-def candidates(files=None):
+def candidates(files=None, sources=None):
     lines = []
-    for pattern in SOURCES:
+    for pattern in sources or SOURCES:
         for path in sorted(ROOT.glob(pattern)):
             rel = path.relative_to(ROOT).as_posix()
             if rel in EXCLUDED:
@@ -607,9 +610,11 @@ def main():
     parser.add_argument("--list", action="store_true", help="print the candidate lines only")
     parser.add_argument("--files", nargs="+", metavar="PATTERN",
                         help="draw only from these files, as globs relative to the root")
+    parser.add_argument("--sources", nargs="+", metavar="PATTERN",
+                        help="folders' files to draw from, as globs, instead of the LPM engine's")
     args = parser.parse_args()
 
-    lines = candidates(args.files)
+    lines = candidates(args.files, args.sources)
     if args.list:
         for line in lines:
             names = list(applicable(line))

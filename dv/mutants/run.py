@@ -92,37 +92,45 @@ def call(command, log, timeout, cwd=None):
 
 
 class Test:
-    """One entry of the test column: harness:BUILD:TEST or unit:BUILD:BENCH."""
+    """One entry of the test column: harness:BUILD:TEST or unit:BUILD:BENCH for
+    the LPM engine, flow:BUILD:TEST or flowunit:BUILD:BENCH for the flow table."""
+
+    # Kind: output folder, binary, jobs variable, seed variable, one-test target
+    KINDS = {
+        "harness": ("build/harness/{build}", "harness", "TB_JOBS", None, "test-one"),
+        "unit": ("build/unit/{name}/{build}", "Vtb", "UNIT_JOBS", "UNIT_SEED", None),
+        "flow": ("build/flow/harness/{build}", "harness", "FLOW_JOBS", None, "flow-test-one"),
+        "flowunit": ("build/flow/unit/{name}/{build}", "Vtb", "FLOW_JOBS", "FLOW_SEED", None),
+    }
 
     def __init__(self, spec):
         self.spec = spec
         self.kind, self.build, self.name = spec.split(":")
-        if self.kind not in ("harness", "unit"):
+        if self.kind not in self.KINDS:
             raise ValueError(f"unknown test kind in {spec}")
+        self.folder, self.binary, self.jobs_variable, self.seed_variable, self.target = \
+            self.KINDS[self.kind]
 
     def outputs(self, tree):
-        if self.kind == "harness":
-            return tree / "build/harness" / self.build
-        return tree / "build/unit" / self.name / self.build
+        return tree / self.folder.format(build=self.build, name=self.name)
 
     def make(self, tree, jobs):
-        jobs_variable = "TB_JOBS" if self.kind == "harness" else "UNIT_JOBS"
         return ["make", "-C", tree, "--no-print-directory", f"SWL_ROOT={tree}",
-                f"{jobs_variable}={jobs}"] + MAKE_VARIABLES
+                f"{self.jobs_variable}={jobs}"] + MAKE_VARIABLES
 
     def build_command(self, tree, jobs):
-        binary = "harness" if self.kind == "harness" else "Vtb"
-        return self.make(tree, jobs) + [self.outputs(tree) / binary]
+        return self.make(tree, jobs) + [self.outputs(tree) / self.binary]
 
     def run_command(self, tree, jobs):
-        if self.kind == "harness":
-            return self.make(tree, jobs) + ["test-one", f"BUILD={self.build}", f"TEST={self.name}"]
+        if self.target:
+            return self.make(tree, jobs) + [self.target, f"BUILD={self.build}", f"TEST={self.name}"]
         seed = subprocess.run(
-            self.make(tree, jobs) + ["-s", "--eval", "mutants-seed: ; @echo $(UNIT_SEED)",
+            self.make(tree, jobs) + ["-s", "--eval",
+                                     f"mutants-seed: ; @echo $({self.seed_variable})",
                                      "mutants-seed"],
             capture_output=True, text=True, env=clean_environment()).stdout.strip()
         if not seed:
-            raise RuntimeError("no UNIT_SEED in the unit testbench makefile")
+            raise RuntimeError(f"no {self.seed_variable} in the testbench makefiles")
         return [self.outputs(tree) / "Vtb", f"+seed={seed}"]
 
 
@@ -286,11 +294,14 @@ def prepare_base(tests, args):
 
 
 def main():
+    global OUT, PROOFS
     cores = os.cpu_count() or 2
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("ids", nargs="*", help="mutants to run, all when none are given")
     parser.add_argument("--table", type=Path, default=ROOT / "dv/mutants/mutants.tsv")
     parser.add_argument("--waivers", type=Path, default=ROOT / "dv/mutants/waivers.tsv")
+    parser.add_argument("--known", type=Path, default=ROOT / "dv/mutants/known.tsv")
+    parser.add_argument("--out", type=Path, default=OUT, help="work folder")
     parser.add_argument("-j", "--jobs", type=int, default=cores)
     parser.add_argument("--timeout", type=int, default=300, help="seconds per test run")
     parser.add_argument("--build-timeout", type=int, default=1200, help="seconds per build")
@@ -299,9 +310,13 @@ def main():
     args = parser.parse_args()
     args.build_jobs = max(2, cores // args.jobs)
 
+    # Each table has its own work folder and its proofs beside it
+    OUT = args.out.resolve()
+    PROOFS = args.table.resolve().parent / "proofs"
+
     rows = read_table(args.table)
     waivers = read_waivers(args.waivers)
-    known = read_known(ROOT / "dv/mutants/known.tsv")
+    known = read_known(args.known)
     if args.ids:
         unknown = set(args.ids) - {row["id"] for row in rows}
         if unknown:
