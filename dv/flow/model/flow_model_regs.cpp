@@ -153,6 +153,10 @@ ApbResult FlowModel::apb_write(unsigned address, uint32_t data, unsigned strobe,
 
 ApbResult FlowModel::apb_read(unsigned address) {
   ApbResult result;
+  if (address & 3) {
+    result.error = true;
+    return result;
+  }
   bool high = false;
   if (auto counter = counter_at(address, &high)) {
     uint64_t* value = *counter;

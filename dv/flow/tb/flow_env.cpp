@@ -478,7 +478,7 @@ void FlowEnv::apply(const CommitRecord& record) {
   status_seen[std::min(seen.status, 7u)]++;
   bool located = expected.status == CmdOk || expected.status == CmdExists;
   bool good = seen.status == expected.status && seen.moves == expected.moves &&
-              (!located || (seen.way == expected.way && seen.index == expected.index));
+              (located ? seen.way == expected.way && seen.index == expected.index : seen.way == 0 && seen.index == 0);
   checks.check(good,
                "command seq %u op %u tenant %u key %s: status %s way %u index %u moves %u, expected %s way %u "
                "index %u moves %u",

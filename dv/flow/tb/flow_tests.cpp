@@ -670,7 +670,8 @@ void reg_reset_values(FlowEnv& env) {
   for (unsigned w = 0; w < kWays; w++) {
     for (unsigned row : {0u, 1u, 319u, 320u, 323u, 324u, 511u}) env.read(reg::matrix(w, row));
   }
-  for (unsigned address : {0x0028u, 0x003Cu, 0x0084u, 0x0200u, 0x0418u, 0x2000u, 0x3000u, 0x7ffcu, 0xfffcu}) {
+  for (unsigned address : {0x0006u, 0x0028u, 0x003Cu, 0x0084u, 0x0200u, 0x0418u, 0x1510u, 0x1ffcu, 0x3000u, 0x7ffcu,
+                           0x8002u, 0x8044u, 0xfffcu}) {
     env.read(address);
   }
   env.checks.check(!env.pins().irq, "irq high after reset");
@@ -704,7 +705,7 @@ void reg_access(FlowEnv& env) {
   // Refusals: read-only, unlisted, strobes, quotas, matrices
   for (unsigned address : {reg::kId, reg::kStatus, reg::kErrTenant, reg::kSharedInUse, reg::kEntries,
                            reg::global_stat(0), reg::tenant(0, reg::kTenantEntries), reg::tenant(1, reg::kCredits),
-                           reg::stat(0, StatLookups), reg::stat(0, StatLookups) + 4, 0x0028u, 0x0418u, 0x7000u}) {
+                           reg::stat(0, StatLookups), reg::stat(0, StatLookups) + 4, 0x0028u, 0x0418u, 0x7000u, 0x0005u}) {
     env.write(address, 0xffffffff);
   }
   env.write(reg::tenant(0, reg::kTenantCtrl), 1, 0x7);

@@ -2,8 +2,7 @@
 include $(SWL_ROOT)/dv/flow/model/flow_model.mk
 
 FLOW_TB_DIR := $(SWL_ROOT)/dv/flow/tb
-FLOW_TB_OUT := $(FLOW_OUT)/tb
-FLOW_TB_JOBS ?= 2
+FLOW_TB_OUT := $(FLOW_OUT)/harness
 FLOW_TB_SRCS := $(addprefix $(FLOW_TB_DIR)/,flow_main.cpp flow_tests.cpp flow_env.cpp flow_dut.cpp) $(FLOW_MODEL_SRCS)
 FLOW_TB_DEPS := $(FLOW_TB_SRCS) $(wildcard $(FLOW_TB_DIR)/*.h) $(FLOW_MODEL_HDRS) $(FLOW_TB_DIR)/swl_flow_tb_top.sv \
   $(FLOW_TB_DIR)/tb.mk $(FLOW_SOURCES)
@@ -20,17 +19,17 @@ FLOW_TB_BINARIES := $(foreach b,$(FLOW_BUILDS),$(FLOW_TB_OUT)/$(b)/harness)
 $(FLOW_TB_OUT)/%/harness: $(FLOW_TB_DEPS)
 	@mkdir -p $(FLOW_TB_OUT)/$*
 	@echo "flow harness: building $*"
-	@verilator $(call FLOW_TB_FLAGS,$*) -j $(FLOW_TB_JOBS) --Mdir $(FLOW_TB_OUT)/$*/obj \
+	@verilator $(call FLOW_TB_FLAGS,$*) -j $(FLOW_JOBS) --Mdir $(FLOW_TB_OUT)/$*/obj \
 	  > $(FLOW_TB_OUT)/$*/build.log 2>&1 || { tail -n 40 $(FLOW_TB_OUT)/$*/build.log; exit 1; }
 	@cp $(FLOW_TB_OUT)/$*/obj/harness $@.new && mv -f $@.new $@
 
 .PHONY: flow-tb-build flow-tb-test flow-test-one
 flow-tb-build: $(FLOW_TB_BINARIES)
 
-# Tests run two at a time; the known failures are the flow table's own list
+# FLOW_JOBS tests run at a time; the known failures are the flow table's own list
 flow-tb-test: flow-tb-build
 	@KNOWN_FAILURES=$(FLOW_TB_DIR)/known_failures.txt $(SWL_ROOT)/dv/tb/run_tests.sh $(FLOW_TB_OUT) \
-	  $(FLOW_TB_JOBS) $(FLOW_BUILDS)
+	  $(FLOW_JOBS) $(FLOW_BUILDS)
 
 # BUILD is large or small; ARGS takes plusargs such as +seed=N
 BUILD ?= large
