@@ -123,6 +123,28 @@ static void check_search() {
   CHECK(two.consistent());
 }
 
+// The single-bit chains of the harness: rows of keys 0 and 5 to 8 lay the
+// path (0,0) -> (1,1) -> (2,2) -> (3,3) -> (0,4), so key 4 makes 1 to 4 moves
+static void check_designed_chains() {
+  const unsigned rows[][5] = {{0, 0, 1, 0, 0}, {5, 0, 1, 2, 0}, {6, 0, 1, 2, 3}, {7, 4, 1, 2, 3}, {8, 4, 4, 4, 4}};
+  for (unsigned length = 1; length <= kMaxMoves; length++) {
+    FlowModel model(FlowBuild::Large);
+    for (const auto& row : rows) {
+      for (unsigned w = 0; w < kWays; w++) model.apb_write(reg::matrix(w, row[0]), row[1 + w], 0xf);
+    }
+    model.tenant(0).enable = true;
+    std::vector<unsigned> order = {0, 1, 2, 3};
+    if (length >= 2) order.push_back(5);
+    if (length >= 3) order.push_back(6);
+    if (length >= 4) order.insert(order.end(), {8, 7});
+    for (unsigned bit : order) CHECK(model.commit(make(OpInsert, 0, single_bit_key(bit))).status == CmdOk);
+    if (length >= 4) CHECK(model.commit(make(OpDelete, 0, single_bit_key(8))).status == CmdOk);
+    Response response = model.commit(make(OpInsert, 0, single_bit_key(4)));
+    CHECK(response.status == CmdOk && response.moves == length && response.way == 0 && response.index == 0);
+    CHECK(model.consistent());
+  }
+}
+
 // Every move of a random fill goes to a candidate of its key and leaves
 // every key findable
 static void check_random_moves(FlowBuild build) {
@@ -209,6 +231,7 @@ int main(int argc, char** argv) {
   check_hash();
   check_statuses();
   check_search();
+  check_designed_chains();
   check_random_moves(FlowBuild::Small);
   check_registers();
   check_fill(verbose);

@@ -204,7 +204,7 @@ void FlowEnv::drive() {
         unsigned t = (credit_next_ + i) % params.tenants;
         if (credit_auto[t] && credits[t] < credit_low_water) {
           credit_tenant_ = t;
-          credit_count_ = static_cast<unsigned>(range(64, 255));
+          credit_count_ = static_cast<unsigned>(range(credit_count_low, credit_count_high));
           credit_offered_ = true;
           credit_next_ = t + 1;
           break;
@@ -420,13 +420,14 @@ void FlowEnv::apply_commits() {
   }
 }
 
+// A hit can be seen before the INSERT's response reaches the model, so the
+// track is made here too and merged when the INSERT is applied
 void FlowEnv::touch(unsigned tenant, const Key& key, uint64_t early, uint64_t late) {
-  auto it = age.find({tenant, key});
-  if (it == age.end()) return;
-  it->second.touch_early = std::max(it->second.touch_early, early);
-  it->second.touch_late = late;
-  it->second.moves = 0;
-  it->second.stall_at_touch = event_stall_cycles;
+  AgeTrack& track = age[{tenant, key}];
+  track.touch_early = std::max(track.touch_early, early);
+  track.touch_late = std::max(track.touch_late, late);
+  track.moves = 0;
+  track.stall_at_touch = event_stall_cycles;
 }
 
 void FlowEnv::record_value(unsigned tenant, const Key& key, uint32_t seq, std::optional<uint64_t> value) {
@@ -490,16 +491,12 @@ void FlowEnv::apply(const CommitRecord& record) {
     unsigned tenant = command.tenant;
     if (command.opcode == OpInsert) {
       record_value(tenant, command.key, expected.seq, command.action);
-      AgeTrack track;
-      track.touch_early = record.command.accepted;
-      track.touch_late = record.cycle;
-      track.stall_at_touch = event_stall_cycles;
       for (const Move& move : placement.chain) {
         const Slot& moved = model.ways().at(move.to);
         auto it = age.find({moved.tenant, moved.key});
         if (it != age.end()) it->second.moves++;
       }
-      age[{tenant, command.key}] = track;
+      touch(tenant, command.key, record.command.accepted, record.cycle);
     } else if (command.opcode == OpUpdate) {
       record_value(tenant, command.key, expected.seq, command.action);
     } else {
@@ -578,7 +575,10 @@ void FlowEnv::check_aging_bounds() {
     uint64_t stalled = event_stall_cycles - track.stall_at_touch;
     uint64_t bound = (limit + 1 + track.moves + (stalled ? 1 : 0)) * sweep + stalled + aging_slack;
     uint64_t base = std::max(track.touch_late, aging_epoch);
-    if (limit != 0 && cycle_ > base + bound) {
+    if (!model.value(it->first.first, it->first.second)) {
+      // Left over from a hit whose entry has gone since
+      it = age.erase(it);
+    } else if (limit != 0 && cycle_ > base + bound) {
       checks.fail("entry of tenant %u key %s not removed %llu cycles after its last hit (bound %llu, %u moves)",
                   it->first.first, key_text(it->first.second).c_str(),
                   static_cast<unsigned long long>(cycle_ - base), static_cast<unsigned long long>(bound),
@@ -618,6 +618,7 @@ uint32_t FlowEnv::read(unsigned address, bool check) {
     throw Watchdog{"APB read"};
   }
   if (ready_at_start) checks.check(access == 2, "APB read of 0x%04x took %u access cycles, expected 2", address, access);
+  for (unsigned t = 0; t < params.tenants; t++) model.set_credits(t, static_cast<unsigned>(credits[t]));
   ApbResult expected = model.apb_read(address);
   if (check) {
     if (expected.error_known) {
@@ -681,9 +682,9 @@ void FlowEnv::random_matrices() {
   }
 }
 
-uint64_t FlowEnv::read_counter(unsigned address) {
-  uint64_t low = read(address);
-  uint64_t high = read(address + 4);
+uint64_t FlowEnv::read_counter(unsigned address, bool check) {
+  uint64_t low = read(address, check);
+  uint64_t high = read(address + 4, check);
   return low | (high << 32);
 }
 

@@ -121,7 +121,7 @@ class FlowEnv {
   bool write(unsigned address, uint32_t data, unsigned strobe = 0xf, int expect_error = -1);
   void enable_tenant(unsigned tenant, bool enable = true);
   void random_matrices();
-  uint64_t read_counter(unsigned address);
+  uint64_t read_counter(unsigned address, bool check = true);
 
   // Port behaviour
   double lookup_rate = 1.0;
@@ -132,6 +132,8 @@ class FlowEnv {
   double event_ready_rate = 1.0;
   std::vector<bool> credit_auto;
   unsigned credit_low_water = 64;
+  unsigned credit_count_low = 64;
+  unsigned credit_count_high = 255;
   void give_credit(unsigned tenant, unsigned count);
   std::vector<uint64_t> credits;
 

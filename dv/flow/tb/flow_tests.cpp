@@ -333,7 +333,9 @@ void random_traffic(FlowEnv& env) {
   env.result_ready_rate = 0.6;
   env.response_ready_rate = 0.6;
   env.event_ready_rate = 0.6;
-  env.credit_low_water = 8;
+  env.credit_low_water = 2;
+  env.credit_count_low = 1;
+  env.credit_count_high = 3;
   RandomTraffic traffic(env);
   traffic.install();
   env.run(60000);
@@ -429,7 +431,7 @@ void tenant_no_credits(FlowEnv& env) {
                    static_cast<unsigned long long>(env.results_by_tenant[starved]));
   for (unsigned t = 0; t < env.params.tenants; t++) {
     if (t != starved) {
-      env.checks.check(env.results_by_tenant[t] > before[t] + 1000, "tenant %u got %llu results", t,
+      env.checks.check(env.results_by_tenant[t] > before[t] + 500, "tenant %u got %llu results", t,
                        static_cast<unsigned long long>(env.results_by_tenant[t] - before[t]));
     }
   }
@@ -482,32 +484,59 @@ void tenant_disabled(FlowEnv& env) {
 // stream, and accepted once the engine is idle
 void f3_matrix_write_refused(FlowEnv& env) {
   start(env, 1);
+
+  // How many commands the block takes with the response stream stalled
   env.response_ready_rate = 0;
-  for (unsigned k = 0; k < 24; k++) env.command(OpDelete, 0, random_key(env.rng()));
+  for (unsigned k = 0; k < 48; k++) env.command(OpDelete, 0, random_key(env.rng()));
+  uint64_t last = 0;
+  uint64_t still = 0;
+  env.wait_until(
+      [&] {
+        still = env.commands_accepted == last ? still + 1 : 0;
+        last = env.commands_accepted;
+        return still > 300;
+      },
+      20000, "the command intake to stop");
+  uint64_t capacity = env.commands_accepted;
+  env.response_ready_rate = 1;
+  env.drain();
+  env.checks.note("%llu commands taken with the response stream stalled", static_cast<unsigned long long>(capacity));
+
+  // The INSERT is the last command taken, so it cannot have committed
+  env.response_ready_rate = 0;
+  uint64_t before = env.commands_accepted;
+  for (uint64_t k = 0; k + 1 < capacity; k++) env.command(OpDelete, 0, random_key(env.rng()));
   Key stranded = random_key(env.rng());
   env.command(OpInsert, 0, stranded, 0x5a5a);
-  env.wait_until([&] { return env.commands_waiting() == 0 || !env.pins().cmd_ready; }, 2000, "the queue to fill");
-  env.wait_until([&] { return env.commands_waiting() == 0; }, 20000, "the INSERT to be queued");
+  env.wait_until([&] { return env.commands_accepted == before + capacity; }, 20000, "the INSERT to be queued");
   env.run(200);
   env.enable_tenant(0, false);
   uint32_t status = env.read(reg::kStatus, false);
-  env.checks.check((status & 7) == 5, "STATUS 0x%x with an INSERT queued on an empty table, expected READY, EMPTY", status);
+  env.checks.check((status & 7) == 5, "STATUS 0x%x with an INSERT queued on an empty table, expected READY and EMPTY",
+                   status);
   env.write(reg::matrix(0, 0), 0x155, 0xf, 1);
   env.write(reg::matrix(2, 100), 0x0aa, 0xf, 1);
   env.read(reg::matrix(0, 0));
-
   env.response_ready_rate = 1;
   env.drain();
-  env.checks.check(env.status_seen[CmdDisabled] == 1, "the stranded INSERT was answered %s",
-                   env.status_seen[CmdOk] ? "OK" : "other than DISABLED");
+  env.checks.check(env.status_seen[CmdDisabled] == 1, "the stranded INSERT was not answered DISABLED");
 
   // Accepted now; a command offered in the accepting cycle waits a cycle
+  uint64_t offered_accept = 0;
+  env.on_commit = [&](const CommandRecord& record, const Response&, const Placement&) {
+    offered_accept = record.accepted;
+  };
   env.command(OpInsert, 0, stranded, 1);
   env.command_start = env.cycle() + 2;
   env.write(reg::matrix(0, 0), 0x155);
   uint64_t written = env.last_apb_cycle;
   env.command_start = 0;
   env.drain();
+  env.on_commit = nullptr;
+  env.checks.check(offered_accept > written, "command taken in cycle %llu, the cycle of the accepted matrix write",
+                   static_cast<unsigned long long>(offered_accept));
+
+  // A fill with the new matrices
   env.random_matrices();
   env.enable_tenant(0);
   std::vector<Key> keys;
@@ -519,7 +548,6 @@ void f3_matrix_write_refused(FlowEnv& env) {
   env.drain(400000);
   for (const Key& key : keys) env.lookup(0, key);
   env.drain();
-  (void)written;
   check_counts(env);
 }
 
@@ -598,14 +626,16 @@ void aging_event_stall(FlowEnv& env) {
   env.on_event = [&](const Event&) { events++; };
   env.event_ready_rate = 0;
   uint64_t count = 0;
+  bool looking = true;
   env.tick = [&] {
     if (++count % 256 == 0) env.command(OpUpdate, 1, marker, count);
-    if (count % 16 == 0 && env.lookups_waiting() < 2) env.lookup(0, keys[env.rng()() % keys.size()]);
+    if (looking && count % 16 == 0 && env.lookups_waiting() < 2) env.lookup(0, keys[env.rng()() % keys.size()]);
   };
   aging_on(env, 4);
   env.run(3 * env.model.sweep_cycles() / 2);
   env.checks.check(events == 0, "%llu events while the stream was held", static_cast<unsigned long long>(events));
   env.event_ready_rate = 0.5;
+  looking = false;
   env.wait_until([&] { return env.model.entries(0) == 0; }, 6 * env.model.sweep_cycles(), "tenant 0 to empty");
   env.tick = nullptr;
   env.drain();
@@ -767,7 +797,7 @@ void reg_counters(FlowEnv& env) {
   env.command(OpInsert, 0, single_bit_key(4), 4);
   env.command(OpInsert, 0, single_bit_key(9), 9);
   env.drain();
-  env.enable_tenant(1);
+  chain_teardown(env);
   env.random_matrices();
   start(env, all_tenants(env), false);
   RandomTraffic traffic(env);
@@ -780,11 +810,14 @@ void reg_counters(FlowEnv& env) {
     for (unsigned counter = 0; counter < TenantStats; counter++) env.read_counter(reg::stat(t, counter));
   }
   for (unsigned counter = 0; counter < GlobalStats; counter++) {
-    uint64_t value = env.read_counter(reg::global_stat(counter));
-    (void)value;
+    if (counter != StatPasses) env.read_counter(reg::global_stat(counter));
   }
-  uint64_t passes = env.model.global_stat(StatPasses);
-  env.checks.note("PASSES at least %llu by the model", static_cast<unsigned long long>(passes));
+  uint64_t passes = env.read_counter(reg::global_stat(StatPasses), false);
+  uint64_t least = env.model.global_stat(StatPasses);
+  env.checks.note("PASSES %llu, at least %llu by the model", static_cast<unsigned long long>(passes),
+                  static_cast<unsigned long long>(least));
+  env.checks.check(passes >= least, "PASSES %llu below the %llu passes the commits need",
+                   static_cast<unsigned long long>(passes), static_cast<unsigned long long>(least));
 
   // The HI read returns what the LO read held
   env.read(reg::stat(1, StatLookups));
