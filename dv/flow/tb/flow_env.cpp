@@ -115,6 +115,7 @@ void FlowEnv::clear_traffic() {
   event_held_ = false;
   age.clear();
   commands_accepted = 0;
+  config_changes_.clear();
 }
 
 void FlowEnv::reset(unsigned cycles) {
@@ -474,7 +475,7 @@ void FlowEnv::apply(const CommitRecord& record) {
 
   const Command& command = record.command.command;
   const Response& seen = record.response;
-  Response expected = model.commit(command);
+  Response expected = commit_in_flight(record.command, seen, record.cycle);
   Placement placement = model.last_placement();
   status_seen[std::min(seen.status, 7u)]++;
   bool located = expected.status == CmdOk || expected.status == CmdExists;
@@ -505,6 +506,45 @@ void FlowEnv::apply(const CommitRecord& record) {
     }
   }
   if (on_commit) on_commit(record.command, seen, placement);
+}
+
+TenantConfig FlowEnv::config_at(unsigned tenant, uint64_t cycle) const {
+  for (const ConfigChange& change : config_changes_) {
+    if (change.tenant == tenant && change.cycle > cycle) return change.before;
+  }
+  return model.tenant(tenant);
+}
+
+// When the tenant's configuration changed between the command's handshake and
+// its response, the commit may have seen either, so every configuration of
+// that span is tried and the one that matches the response is kept
+Response FlowEnv::commit_in_flight(const CommandRecord& record, const Response& seen, uint64_t responded) {
+  unsigned tenant = record.command.tenant;
+  if (tenant >= params.tenants) return model.commit(record.command);
+  std::vector<TenantConfig> options = {config_at(tenant, record.accepted)};
+  for (const ConfigChange& change : config_changes_) {
+    if (change.tenant == tenant && change.cycle > record.accepted && change.cycle <= responded) {
+      options.push_back(config_at(tenant, change.cycle));
+    }
+  }
+  if (options.size() == 1) return model.commit(record.command);
+
+  TenantConfig now = model.tenant(tenant);
+  for (const TenantConfig& option : options) {
+    FlowModel trial = model;
+    trial.tenant(tenant) = option;
+    Response expected = trial.commit(record.command);
+    if (expected.status == seen.status && expected.way == seen.way && expected.index == seen.index &&
+        expected.moves == seen.moves) {
+      model = trial;
+      model.tenant(tenant) = now;
+      return expected;
+    }
+  }
+  model.tenant(tenant) = options.back();
+  Response expected = model.commit(record.command);
+  model.tenant(tenant) = now;
+  return expected;
 }
 
 bool FlowEnv::check_result(const ResultRecord& record, uint32_t seq_high) {
@@ -661,7 +701,11 @@ bool FlowEnv::write(unsigned address, uint32_t data, unsigned strobe, int expect
 
   last_apb_cycle = cycle_ - 1;
   bool idle = in_flight_.empty();
+  bool tenant_register = address >= reg::kTenantBase && address < reg::kTenantBase + reg::kTenantStride * params.tenants;
+  unsigned tenant = tenant_register ? (address - reg::kTenantBase) / reg::kTenantStride : 0;
+  TenantConfig before = model.tenant(tenant);
   ApbResult expected = model.apb_write(address, data, strobe, idle);
+  if (tenant_register && !expected.error) config_changes_.push_back({cycle_, tenant, before});
   bool want = expect_error >= 0 ? expect_error != 0 : expected.error;
   checks.check(error == want, "APB write of 0x%08x to 0x%04x: PSLVERR %d, expected %d", data, address, error, want);
   if (address == reg::kCtrl || address == reg::kSweepInterval ||

@@ -61,6 +61,13 @@ struct ResultRecord {
   bool enabled = false;
 };
 
+// A tenant configuration that a write replaced, for commits in flight across it
+struct ConfigChange {
+  uint64_t cycle = 0;
+  unsigned tenant = 0;
+  TenantConfig before;
+};
+
 struct CommandRecord {
   Command command;
   uint64_t accepted = 0;
@@ -174,6 +181,8 @@ class FlowEnv {
   void check_aging_bounds();
   void clear_traffic();
   void touch(unsigned tenant, const Key& key, uint64_t early, uint64_t late);
+  TenantConfig config_at(unsigned tenant, uint64_t cycle) const;
+  Response commit_in_flight(const CommandRecord& record, const Response& seen, uint64_t responded);
 
   FlowDut& dut_;
   FlowPins pins_;
@@ -212,8 +221,8 @@ class FlowEnv {
   bool event_held_ = false;
   std::array<uint32_t, 14> event_last_{};
 
-  // APB
-  bool apb_busy_ = false;
+  // Tenant configuration history
+  std::vector<ConfigChange> config_changes_;
 };
 
 std::string key_text(const Key& key);

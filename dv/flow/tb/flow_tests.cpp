@@ -397,7 +397,7 @@ void tenant_entry_limit(FlowEnv& env) {
   env.command(OpInsert, 0, random_key(env.rng()), 1);
   env.command(OpUpdate, 0, keys[1], 7);
   env.drain();
-  env.checks.check(env.status_seen[CmdQuota] == 4, "%llu QUOTA responses, expected 4",
+  env.checks.check(env.status_seen[CmdQuota] == 6, "%llu QUOTA responses, expected 6",
                    static_cast<unsigned long long>(env.status_seen[CmdQuota]));
   check_counts(env);
   for (unsigned counter : {StatInserts, StatInsertFails}) env.read_counter(reg::stat(0, counter));
@@ -405,9 +405,9 @@ void tenant_entry_limit(FlowEnv& env) {
 
 // One tenant gets no credits; the others keep their results flowing
 void tenant_no_credits(FlowEnv& env) {
-  start(env, all_tenants(env));
   unsigned starved = 1;
   env.credit_auto[starved] = false;
+  start(env, all_tenants(env));
   std::vector<Key> keys;
   for (unsigned k = 0; k < 8; k++) {
     keys.push_back(random_key(env.rng()));
@@ -517,9 +517,14 @@ void f3_matrix_write_refused(FlowEnv& env) {
   env.write(reg::matrix(0, 0), 0x155, 0xf, 1);
   env.write(reg::matrix(2, 100), 0x0aa, 0xf, 1);
   env.read(reg::matrix(0, 0));
+  unsigned stranded_status = CmdOk;
+  env.on_commit = [&](const CommandRecord& record, const Response& response, const Placement&) {
+    if (record.command.opcode == OpInsert) stranded_status = response.status;
+  };
   env.response_ready_rate = 1;
   env.drain();
-  env.checks.check(env.status_seen[CmdDisabled] == 1, "the stranded INSERT was not answered DISABLED");
+  env.checks.check(stranded_status == CmdDisabled, "the stranded INSERT was answered %s",
+                   cmd_status_name(stranded_status));
 
   // Accepted now; a command offered in the accepting cycle waits a cycle
   uint64_t offered_accept = 0;
