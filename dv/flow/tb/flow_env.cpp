@@ -429,6 +429,7 @@ void FlowEnv::touch(unsigned tenant, const Key& key, uint64_t early, uint64_t la
   track.touch_late = std::max(track.touch_late, late);
   track.moves = 0;
   track.stall_at_touch = event_stall_cycles;
+  track.events_at_touch = events_seen;
 }
 
 void FlowEnv::record_value(unsigned tenant, const Key& key, uint32_t seq, std::optional<uint64_t> value) {
@@ -613,7 +614,8 @@ void FlowEnv::check_aging_bounds() {
     unsigned limit = model.tenant(it->first.first).age_limit;
     const AgeTrack& track = it->second;
     uint64_t stalled = event_stall_cycles - track.stall_at_touch;
-    uint64_t bound = (limit + 1 + track.moves + (stalled ? 1 : 0)) * sweep + stalled + aging_slack;
+    uint64_t bound = (limit + 1 + track.moves + (stalled ? 1 : 0)) * sweep + stalled + aging_slack +
+                     (events_seen - track.events_at_touch) * removal_cycles;
     uint64_t base = std::max(track.touch_late, aging_epoch);
     if (!model.value(it->first.first, it->first.second)) {
       // Left over from a hit whose entry has gone since

@@ -89,6 +89,7 @@ struct AgeTrack {
   uint64_t touch_late = 0;
   unsigned moves = 0;
   uint64_t stall_at_touch = 0;
+  uint64_t events_at_touch = 0;
 };
 
 class FlowEnv {
@@ -166,6 +167,9 @@ class FlowEnv {
   bool check_aging = true;
   // Set when a removal's slot could have been taken by the hit mark of a former occupant
   uint64_t aging_slack = 1024;
+  // The sweeper waits while its removal queue is full, so each removal after
+  // an entry's last hit may stretch the sweeps by up to this many cycles
+  uint64_t removal_cycles = 64;
 
   std::map<std::pair<unsigned, Key>, AgeTrack> age;
   Checks& checks;
