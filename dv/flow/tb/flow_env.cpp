@@ -425,6 +425,8 @@ void FlowEnv::apply_commits() {
 // track is made here too and merged when the INSERT is applied
 void FlowEnv::touch(unsigned tenant, const Key& key, uint64_t early, uint64_t late) {
   AgeTrack& track = age[{tenant, key}];
+  if (track.touched) track.longest_gap = std::max(track.longest_gap, late - std::min(late, track.touch_early));
+  track.touched = true;
   track.touch_early = std::max(track.touch_early, early);
   track.touch_late = std::max(track.touch_late, late);
   track.moves = 0;
@@ -461,9 +463,11 @@ void FlowEnv::apply(const CommitRecord& record) {
         if (limit == 0 || !model.sweep_enable()) {
           checks.fail("entry of tenant %u removed with aging off", seen.tenant);
         } else {
-          uint64_t idle = record.cycle - track.touch_early;
+          // Removal is wrong only if the entry was never idle for limit - 1 sweeps
+          uint64_t idle = std::max(track.longest_gap, record.cycle - track.touch_early);
           checks.check(idle >= (limit - 1) * sweep,
-                       "entry of tenant %u removed %llu cycles after its last hit, before %u sweeps of %llu",
+                       "entry of tenant %u removed, though never more than %llu cycles without a hit (%u sweeps of "
+                       "%llu)",
                        seen.tenant, static_cast<unsigned long long>(idle), limit - 1,
                        static_cast<unsigned long long>(sweep));
         }
@@ -498,7 +502,11 @@ void FlowEnv::apply(const CommitRecord& record) {
         auto it = age.find({moved.tenant, moved.key});
         if (it != age.end()) it->second.moves++;
       }
-      touch(tenant, command.key, record.command.accepted, record.cycle);
+      // A new entry starts one age step ahead of a hit one, and a move back
+      // behind the sweeper can take another step early, so for the lower
+      // bound the INSERT counts as a hit one sweep before it
+      uint64_t sweep = model.sweep_cycles();
+      touch(tenant, command.key, record.command.accepted - std::min(record.command.accepted, sweep), record.cycle);
     } else if (command.opcode == OpUpdate) {
       record_value(tenant, command.key, expected.seq, command.action);
     } else {

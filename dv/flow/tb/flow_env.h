@@ -90,6 +90,9 @@ struct AgeTrack {
   unsigned moves = 0;
   uint64_t stall_at_touch = 0;
   uint64_t events_at_touch = 0;
+  // Longest span between two touches that the entry may have gone without a hit
+  uint64_t longest_gap = 0;
+  bool touched = false;
 };
 
 class FlowEnv {
