@@ -215,8 +215,9 @@ Each tenant has a 16-bit credit counter, zero after reset. A credit transfer
 the counter of ``credit_tenant_i``. A result of a tenant is offered only
 while its counter exceeds the number of its results already chosen for the
 output and not yet sent, and its handshake takes one credit. A transfer and a
-handshake of the same tenant in one cycle both count. A value above 65,535
-saturates at 65,535 and sets ``ERR_STATUS.CREDIT_OVERFLOW``. A transfer naming
+handshake of the same tenant in one cycle both count: the new value is the
+old one plus the transfer minus one. A new value above 65,535 saturates at
+65,535 and sets ``ERR_STATUS.CREDIT_OVERFLOW``. A transfer naming
 a tenant of ``T`` or above is ignored. ``credit_ready_o`` is low only while
 the block is not ready. Results are chosen round robin among the tenants
 that have a result waiting and a credit for it, at most one a cycle.
@@ -294,7 +295,9 @@ Command and response
      - ``seq``
      - commit sequence number
 
-``way`` and ``index`` give the new key's slot for an INSERT with status OK,
+The response echoes the command's tag and its 4-bit tenant as given, also
+for a tenant of ``T`` or above. ``way`` and ``index`` give the new key's
+slot for an INSERT with status OK,
 and the slot of the entry found for EXISTS and for UPDATE and DELETE with
 status OK. They are zero for every other status.
 
@@ -329,9 +332,9 @@ A command is checked when it commits, in this order:
      - OK, 0 moves
      - the key is written into the free candidate of the lowest way
    * - INSERT with four taken candidates and a chain found by the search
-     - OK, 1 to 4 moves
+     - OK, 1 to 5 moves
      - the chain is moved and the key written
-   * - INSERT with no chain of four moves or fewer
+   * - INSERT with no chain of five moves or fewer
      - FULL
      - none, and ``ERR_STATUS.FULL`` is set
    * - UPDATE of a present key
@@ -372,9 +375,13 @@ tenant ``u``, the block looks at ``K``'s candidates in the other three ways
 of ``n`` or of one of ``n``'s ancestors is skipped, so that no chain moves an
 entry over itself. The first free candidate ends the search, and the number
 of moves is the level of ``n``. Otherwise, when the level of ``n`` is below
-four, each taken candidate that was not skipped becomes a node of the next
-level. The search fails with FULL after the last node of level 4. It handles
-at most 4 + 12 + 36 + 108 nodes.
+five, each taken candidate that was not skipped becomes a node of the next
+level. The search fails with FULL after the last node of level 5. It handles
+at most 4 + 12 + 36 + 108 + 324 nodes. We search five moves deep because
+four leave the large build short of the fill target on about one table in
+four: with random matrices and keys, the reference model fills 95.2% of the
+slots on average before the first FULL, and 94.2% at worst over 20 seeds,
+against 96.3% at worst with five.
 
 The moves are made from the free end of the chain. The occupant of the
 deepest node is written into the free slot, then the occupant of its parent
@@ -466,8 +473,9 @@ listed under each register and for:
 * a write to a read-only register;
 * a write with a PSTRB other than 1111.
 
-Reserved bits are ignored on writes and read as zero. An accepted write
-takes effect at the end of its first access cycle.
+Reserved bits are ignored on writes and read as zero. A read of a
+write-only register returns zero without PSLVERR. An accepted write takes
+effect at the end of its first access cycle.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -525,16 +533,17 @@ Global registers
    * - 0x0040 + 8k
      - global counters
      - RO
-     - 48-bit counters, ``k`` = 0 ``MOVES``, 1 ``PASSES``, 2 to 6
-       ``DEPTH[0..4]``, 7 ``DEPTH_FULL``
-   * - 0x0080
+     - 48-bit counters, ``k`` = 0 ``MOVES``, 1 ``PASSES``, 2 to 7
+       ``DEPTH[0..5]``, 8 ``DEPTH_FULL``
+   * - 0x00C0
      - ``GLOBAL_STAT_CLEAR``
      - WO
      - 0 ``CLEAR``: writing 1 clears the global counters
 
 Reset values are zero, except ``SWEEP_INTERVAL`` (64) and ``WEIGHTS``
 (``LOOKUP_WEIGHT`` 15, ``CMD_WEIGHT`` 1). ``MOVES`` counts move writes,
-``PASSES`` the table reads made for commands and removals, and
+``PASSES`` the table reads made for commands and removals (replays
+included), and
 ``DEPTH[m]`` the INSERTs answered OK with ``m`` moves, ``DEPTH_FULL`` those
 answered FULL.
 
@@ -629,7 +638,8 @@ and wrap after 2^48 - 1.
      - removals by aging
    * - 0x38
      - ``CREDIT_STALL``
-     - cycles in which the tenant had a result waiting and no credit for it
+     - cycles in which the tenant had a result not yet chosen for the output
+       and no credit left for it
    * - 0x40
      - ``STAT_CLEAR``
      - WO, 0 ``CLEAR``: writing 1 clears the tenant's counters

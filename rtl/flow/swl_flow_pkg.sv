@@ -35,7 +35,7 @@ package swl_flow_pkg;
   localparam int unsigned EntryW = 384;
   localparam int unsigned SeqW = 32;
   localparam int unsigned WriteSeqW = 16;
-  localparam int unsigned MaxMoves = 4;
+  localparam int unsigned MaxMoves = 5;
   localparam int unsigned MovesW = 3;
   localparam int unsigned AgeW = 4;
   localparam int unsigned CreditW = 8;
@@ -52,10 +52,10 @@ package swl_flow_pkg;
   // Queue sizes
   localparam int unsigned IngressDepth = 4;
   localparam int unsigned CmdQueueDepth = 8;
-  localparam int unsigned SearchEntries = 128;
+  localparam int unsigned SearchEntries = 512;
   localparam int unsigned MinSweepInterval = 4;
 
-  // Search depth histogram: bins for 0 to 4 moves, then FULL
+  // Search depth histogram: bins for 0 to 5 moves, then FULL
   localparam int unsigned DepthBins = MaxMoves + 2;
   localparam int unsigned DepthBinW = 3;
 
