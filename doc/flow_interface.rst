@@ -684,6 +684,88 @@ Requests that meet
      - an event in the clear's first access cycle is counted after the
        clear
 
+Model checking
+--------------
+
+The commit protocol of the command engine is checked in Murphi
+(``dv/murphi/flow_commit.m``, run by ``make model``). The model has two ways
+of two slots, three keys of one tenant, a command queue of two, a write log
+of two, a pipe of two slots from the engine to the RAM stage and an age stage
+of two writes behind it. The keys are hashed so that they collide: keys 1
+and 2 share slot 0 of both ways, and keys 2 and 3 share both candidates, so a
+third INSERT needs a move. Every script of three commands (INSERT, UPDATE or
+DELETE of any key) is explored, from an empty table and from a table that
+already holds keys 1 and 2 in key 3's candidates, with one sweeper removal of
+any valid slot at any time. The search goes two moves deep at this size.
+
+Each part steps on its own: intake, the issue of each pass or write into the
+pipe (in any order, as admission may delay any of them), the RAM stage, the
+age stage, the sweeper, both kinds of commit, and the drain of the response
+and event streams. A lookup reads all ways in one RAM-stage cycle, so the
+model checks its property in every state instead of carrying lookups through
+the pipe. A pass result that its owner does not expect is an error. The
+model checks that:
+
+* a key whose INSERT has landed, and whose DELETE or removal has not, is in
+  at least one slot, so a lookup never misses it;
+* a key sits in two slots only while writes are in flight, and a quiet table
+  holds exactly the committed keys;
+* every INSERT, UPDATE and DELETE decides as a dictionary would;
+* commands commit once each and in order, and a removal clears only the
+  entry whose age entry the sweeper read;
+* every state can still reach the end of its script.
+
+The model passes with 5,351,537 states in about four minutes on two
+threads. Four variants that each drop one rule fail as expected:
+
+.. list-table::
+   :header-rows: 1
+
+   * - variant
+     - rule dropped
+     - failure found
+   * - ``flow_commit_no_replay``
+     - a stale pass is repeated
+     - an INSERT answers EXISTS for a key removed after its pass
+   * - ``flow_commit_no_window``
+     - a pass older than the log window is repeated
+     - an INSERT answers EXISTS after a move and a removal pushed the write
+       out of the log
+   * - ``flow_commit_removal_since_pass``
+     - a removal is checked against every write since the sweeper's read
+     - the next occupant of a slot whose entry was deleted is removed
+   * - ``flow_commit_early``
+     - a commit waits until every write of the commit before it has entered
+       the pipeline
+     - an INSERT answers EXISTS for a key removed just before it
+
+The first run found one more fault, fixed in the design before the variants
+were written. A search that ends at a free candidate can still have passes of
+later nodes in the pipeline, and their results reached a search that no
+longer expected them. Every pass of a search now carries an epoch bit that
+flips at the end of the search, and results of an earlier epoch are dropped.
+One bit is enough because the next search cannot end before the passes of
+the previous one have returned.
+
+These rules follow from the model, and the design keeps them:
+
+* a write takes its place in the write log, and its write sequence number,
+  when it is handed to the pipeline, because only then is its order against
+  passes fixed;
+* a pass is stale when a write numbered above the count at its issue hit one
+  of its four candidates, or when more writes than the log holds were issued
+  since;
+* a removal is dropped when any write numbered above its sweeper count hit
+  its slot, whether before or after its own pass;
+* a dropped removal does not wait for event space and takes no sequence
+  number;
+* a commit starts only when every write of the commit before it has entered
+  the pipeline.
+
+The model leaves out more than one tenant, aging itself (the sweeper's
+removals are drawn at random) and searches deeper than two moves. The
+search order is checked against the reference model in simulation instead.
+
 Performance targets
 -------------------
 
