@@ -25,7 +25,7 @@ const FlowParams& flow_params(FlowBuild build);
 constexpr unsigned kWays = 4;
 constexpr unsigned kKeyBits = 320;
 constexpr unsigned kHashRows = 324;
-constexpr unsigned kMaxMoves = 4;
+constexpr unsigned kMaxMoves = 5;
 constexpr unsigned kCmdQueueDepth = 8;
 constexpr unsigned kIngressDepth = 4;
 constexpr uint64_t kActionMask = (1ull << 48) - 1;
@@ -172,7 +172,7 @@ enum TenantStat : unsigned {
 };
 
 // Global statistics, in register order
-enum GlobalStat : unsigned { StatMoves, StatPasses, StatDepth0, StatDepthFull = StatDepth0 + 5, GlobalStats };
+enum GlobalStat : unsigned { StatMoves, StatPasses, StatDepth0, StatDepthFull = StatDepth0 + kMaxMoves + 1, GlobalStats };
 
 // Register offsets
 namespace reg {
@@ -187,7 +187,7 @@ constexpr unsigned kWeights = 0x001C;
 constexpr unsigned kSharedInUse = 0x0020;
 constexpr unsigned kEntries = 0x0024;
 constexpr unsigned kGlobalStats = 0x0040;
-constexpr unsigned kGlobalStatClear = 0x0080;
+constexpr unsigned kGlobalStatClear = 0x00C0;
 constexpr unsigned kTenantBase = 0x0400;
 constexpr unsigned kTenantStride = 0x20;
 constexpr unsigned kTenantCtrl = 0x00;
@@ -214,7 +214,6 @@ inline unsigned global_stat(unsigned counter) { return kGlobalStats + 8 * counte
 struct ApbResult {
   uint32_t data = 0;
   bool error = false;
-  // False where the specification leaves PSLVERR open (reads of write-only registers)
   bool error_known = true;
   // Bits of data that the model knows exactly
   uint32_t mask = 0xffffffffu;

@@ -251,16 +251,12 @@ ApbResult FlowModel::apb_read(unsigned address) {
       result.data = total_entries();
       return result;
     case reg::kGlobalStatClear:
-      result.mask = 0;
-      result.error_known = false;
       return result;
     default:
       break;
   }
   if (address >= reg::kStatBase && (address - reg::kStatBase) % reg::kStatStride == reg::kStatClear &&
       (address - reg::kStatBase) / reg::kStatStride < params_.tenants) {
-    result.mask = 0;
-    result.error_known = false;
     return result;
   }
   result.error = true;

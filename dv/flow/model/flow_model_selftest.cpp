@@ -124,9 +124,9 @@ static void check_search() {
 }
 
 // The single-bit chains of the harness: rows of keys 0 and 5 to 8 lay the
-// path (0,0) -> (1,1) -> (2,2) -> (3,3) -> (0,4), so key 4 makes 1 to 4 moves
+// path (0,0) -> (1,1) -> (2,2) -> (3,3) -> (0,4) -> (1,5), so key 4 makes 1 to 5 moves
 static void check_designed_chains() {
-  const unsigned rows[][5] = {{0, 0, 1, 0, 0}, {5, 0, 1, 2, 0}, {6, 0, 1, 2, 3}, {7, 4, 1, 2, 3}, {8, 4, 4, 4, 4}};
+  const unsigned rows[][5] = {{0, 0, 1, 0, 0}, {5, 0, 1, 2, 0}, {6, 0, 1, 2, 3}, {7, 4, 1, 2, 3}, {8, 4, 5, 4, 4}};
   for (unsigned length = 1; length <= kMaxMoves; length++) {
     FlowModel model(FlowBuild::Large);
     for (const auto& row : rows) {
@@ -138,7 +138,7 @@ static void check_designed_chains() {
     if (length >= 3) order.push_back(6);
     if (length >= 4) order.insert(order.end(), {8, 7});
     for (unsigned bit : order) CHECK(model.commit(make(OpInsert, 0, single_bit_key(bit))).status == CmdOk);
-    if (length >= 4) CHECK(model.commit(make(OpDelete, 0, single_bit_key(8))).status == CmdOk);
+    if (length == 4) CHECK(model.commit(make(OpDelete, 0, single_bit_key(8))).status == CmdOk);
     Response response = model.commit(make(OpInsert, 0, single_bit_key(4)));
     CHECK(response.status == CmdOk && response.moves == length && response.way == 0 && response.index == 0);
     CHECK(model.consistent());
@@ -211,10 +211,10 @@ static void check_fill(bool print) {
         low = std::min(low, figure.fill);
         sum += figure.fill;
         if (print) {
-          std::printf("fill %s %s seed %llu: %.2f%% (%u entries, depth 0-4: %u %u %u %u %u, %.2f passes per insert)\n",
+          std::printf("fill %s %s seed %llu: %.2f%% (%u entries, depth 0-5: %u %u %u %u %u %u, %.2f passes per insert)\n",
                       build == FlowBuild::Large ? "large" : "small", all ? "all-tenants" : "one-tenant",
                       static_cast<unsigned long long>(seed), 100 * figure.fill, figure.inserted, figure.depth[0],
-                      figure.depth[1], figure.depth[2], figure.depth[3], figure.depth[4],
+                      figure.depth[1], figure.depth[2], figure.depth[3], figure.depth[4], figure.depth[5],
                       double(figure.passes) / figure.inserted);
         }
       }

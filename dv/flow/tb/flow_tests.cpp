@@ -67,10 +67,11 @@ void aging_on(FlowEnv& env, unsigned interval) {
 }
 
 // Chains built from single-bit keys. With the other rows zero every key sits
-// at index 0 of every way; keys 0 to 3 fill those slots and keys 5 to 7 make
-// the path (0,0) -> (1,1) -> (2,2) -> (3,3) -> (0,4) of the search.
+// at index 0 of every way; keys 0 to 3 fill those slots and keys 5 to 8 make
+// the path (0,0) -> (1,1) -> (2,2) -> (3,3) -> (0,4) -> (1,5) of the search.
+// Key 8 is deleted again for a chain of four moves.
 const std::vector<std::pair<unsigned, std::array<uint32_t, kWays>>> kChainRows = {
-    {0, {0, 1, 0, 0}}, {5, {0, 1, 2, 0}}, {6, {0, 1, 2, 3}}, {7, {4, 1, 2, 3}}, {8, {4, 4, 4, 4}}};
+    {0, {0, 1, 0, 0}}, {5, {0, 1, 2, 0}}, {6, {0, 1, 2, 3}}, {7, {4, 1, 2, 3}}, {8, {4, 5, 4, 4}}};
 
 std::vector<Key> chain_setup(FlowEnv& env, unsigned length) {
   for (unsigned t = 0; t < env.params.tenants; t++) {
@@ -85,9 +86,10 @@ std::vector<Key> chain_setup(FlowEnv& env, unsigned length) {
   if (length >= 3) order.push_back(6);
   if (length >= 4) order.insert(order.end(), {8, 7});
   for (unsigned bit : order) env.command(OpInsert, 0, single_bit_key(bit), 0x100 + bit);
-  if (length >= 4) env.command(OpDelete, 0, single_bit_key(8));
+  if (length == 4) env.command(OpDelete, 0, single_bit_key(8));
   env.drain();
-  std::vector<Key> moved = {single_bit_key(0), single_bit_key(5), single_bit_key(6), single_bit_key(7)};
+  std::vector<Key> moved = {single_bit_key(0), single_bit_key(5), single_bit_key(6), single_bit_key(7),
+                            single_bit_key(8)};
   moved.resize(length);
   return moved;
 }
@@ -225,8 +227,8 @@ void move_chains(FlowEnv& env) {
       env.run(60);
       env.tick = nullptr;
       env.drain();
-      env.checks.check(seen[length] == 1, "chain of %u moves not made (moves seen %u %u %u %u %u)", length, seen[0],
-                       seen[1], seen[2], seen[3], seen[4]);
+      env.checks.check(seen[length] == 1, "chain of %u moves not made (moves seen %u %u %u %u %u %u)", length,
+                       seen[0], seen[1], seen[2], seen[3], seen[4], seen[5]);
       chain_teardown(env);
     }
   }
@@ -267,8 +269,8 @@ void move_chains_random(FlowEnv& env) {
     seen[placement.moves]++;
   }
   env.drain();
-  env.checks.note("chains run under lookups: 1 move %u, 2 moves %u, 3 moves %u, 4 moves %u", seen[1], seen[2],
-                  seen[3], seen[4]);
+  env.checks.note("chains run under lookups: 1 move %u, 2 moves %u, 3 moves %u, 4 moves %u, 5 moves %u", seen[1],
+                  seen[2], seen[3], seen[4], seen[5]);
   for (unsigned m = 1; m <= 3; m++) env.checks.check(seen[m] > 0, "no chain of %u moves reached", m);
   check_counts(env);
 }
@@ -705,7 +707,7 @@ void reg_reset_values(FlowEnv& env) {
   for (unsigned w = 0; w < kWays; w++) {
     for (unsigned row : {0u, 1u, 319u, 320u, 323u, 324u, 511u}) env.read(reg::matrix(w, row));
   }
-  for (unsigned address : {0x0006u, 0x0028u, 0x003Cu, 0x0084u, 0x0200u, 0x0418u, 0x1510u, 0x1ffcu, 0x3000u, 0x7ffcu,
+  for (unsigned address : {0x0006u, 0x0028u, 0x003Cu, 0x0088u, 0x00C4u, 0x0200u, 0x0418u, 0x1510u, 0x1ffcu, 0x3000u, 0x7ffcu,
                            0x8002u, 0x8044u, 0xfffcu}) {
     env.read(address);
   }
