@@ -177,6 +177,11 @@ bool FlowEnv::drain(uint64_t limit) {
   return done;
 }
 
+bool FlowEnv::drain_commands(uint64_t limit) {
+  return wait_until([&] { return command_queue_.empty() && in_flight_.empty() && commits_.empty(); }, limit,
+                    "the commands to drain");
+}
+
 // Port agents
 
 void FlowEnv::drive() {

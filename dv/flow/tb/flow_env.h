@@ -126,6 +126,8 @@ class FlowEnv {
   bool quiet() const;
   // Waits until every lookup has its result and every command its commit
   bool drain(uint64_t limit = 200000);
+  // Waits for the commands only, with lookups still running
+  bool drain_commands(uint64_t limit = 200000);
 
   // Registers
   uint32_t read(unsigned address, bool check = true);

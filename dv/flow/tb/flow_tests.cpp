@@ -691,6 +691,243 @@ void aging_bounds(FlowEnv& env) {
   }
 }
 
+// Commit protocol races
+
+// Commands queued behind a stalled response stream, up to the most the
+// block takes; returns that number
+uint64_t stall_capacity(FlowEnv& env, unsigned tenant) {
+  env.response_ready_rate = 0;
+  uint64_t start_count = env.commands_accepted;
+  for (unsigned k = 0; k < 48; k++) env.command(OpDelete, tenant, random_key(env.rng()));
+  uint64_t last = 0;
+  uint64_t still = 0;
+  env.wait_until(
+      [&] {
+        still = env.commands_accepted == last ? still + 1 : 0;
+        last = env.commands_accepted;
+        return still > 300;
+      },
+      20000, "the command intake to stop");
+  env.response_ready_rate = 1;
+  env.drain();
+  return last - start_count;
+}
+
+// A removal commits while an INSERT of the same key waits, its pass made,
+// behind a stalled response stream
+void commit_removal_race(FlowEnv& env) {
+  start(env, 2);
+  uint64_t capacity = stall_capacity(env, 1);
+  env.write(reg::tenant(0, reg::kAgeLimit), 1);
+  for (unsigned round = 0; round < 3; round++) {
+    Key key = random_key(env.rng());
+    env.command(OpInsert, 0, key, 0x100 + round);
+    env.drain();
+    if (round == 0) aging_on(env, 4);
+
+    env.response_ready_rate = 0;
+    for (uint64_t k = 0; k + 1 < capacity; k++) env.command(OpDelete, 1, random_key(env.rng()));
+    env.command(OpInsert, 0, key, 0x200 + round);
+    uint64_t removed_seq = UINT64_MAX;
+    uint64_t insert_seq = 0;
+    unsigned insert_status = CmdOk;
+    env.on_event = [&](const Event& event) {
+      if (event.key == key) removed_seq = event.seq;
+    };
+    env.on_commit = [&](const CommandRecord& record, const Response& response, const Placement&) {
+      if (record.command.opcode == OpInsert && record.command.key == key) {
+        insert_seq = response.seq;
+        insert_status = response.status;
+      }
+    };
+    bool evented = false;
+    uint64_t events_before = env.events_seen;
+    env.wait_until(
+        [&] {
+          evented = env.events_seen > events_before;
+          return evented || env.cycle() > env.aging_epoch + 16 * env.model.sweep_cycles();
+        },
+        4 * env.model.sweep_cycles(), "the removal");
+    env.response_ready_rate = 1;
+    env.drain();
+    env.lookup(0, key);
+    env.drain();
+    env.checks.check(removed_seq < insert_seq && insert_status == CmdOk,
+                     "round %u: removal seq %lld and INSERT seq %llu %s, expected the removal first and OK", round,
+                     removed_seq == UINT64_MAX ? -1ll : static_cast<long long>(removed_seq),
+                     static_cast<unsigned long long>(insert_seq), cmd_status_name(insert_status));
+    env.on_event = nullptr;
+    env.on_commit = nullptr;
+    env.command(OpDelete, 0, key);
+    env.drain();
+  }
+}
+
+// Slot pairs for races at a sweeper visit: keys 16 + 2j and 17 + 2j share
+// slot (0, 32 + 60j) in every way
+struct VisitRace {
+  unsigned index;
+  Key first;
+  Key second;
+};
+
+std::vector<VisitRace> visit_races(FlowEnv& env) {
+  std::vector<VisitRace> races;
+  for (unsigned j = 0; j < 16; j++) {
+    VisitRace race{32 + 60 * j, single_bit_key(16 + 2 * j), single_bit_key(17 + 2 * j)};
+    for (unsigned w = 0; w < kWays; w++) {
+      env.write(reg::matrix(w, 16 + 2 * j), race.index);
+      env.write(reg::matrix(w, 17 + 2 * j), race.index);
+    }
+    races.push_back(race);
+  }
+  return races;
+}
+
+// Runs one round: the first key of each pair is inserted while the sweeper
+// is past way 0, so with AGE_LIMIT L the L-th visit of its slot after that
+// asks for its removal. At an offset of -40 + 5j cycles from that visit the
+// commands given by issue go out.
+void visit_round(FlowEnv& env, const std::vector<VisitRace>& races, unsigned limit, int shift,
+                 const std::function<void(const VisitRace&)>& issue) {
+  uint64_t sweep = env.model.sweep_cycles();
+  unsigned interval = env.model.sweep_interval();
+  uint64_t way_pass = uint64_t(env.params.depth) * interval;
+  env.wait_until(
+      [&] {
+        uint64_t phase = (env.cycle() - env.aging_epoch) % sweep;
+        return phase > way_pass + 200 && phase < sweep - 2000;
+      },
+      2 * sweep, "the sweeper to leave way 0");
+  uint64_t sweep_start = env.cycle() - (env.cycle() - env.aging_epoch) % sweep + sweep * limit;
+  for (const VisitRace& race : races) env.command(OpInsert, 0, race.first, race.index);
+  env.drain_commands();
+  std::vector<uint64_t> when;
+  for (unsigned j = 0; j < races.size(); j++) {
+    when.push_back(sweep_start + uint64_t(races[j].index) * interval - 40 + 5 * j + shift);
+  }
+  size_t next = 0;
+  auto lookups = env.tick;
+  env.tick = [&] {
+    if (lookups) lookups();
+    while (next < when.size() && env.cycle() >= when[next]) issue(races[next++]);
+  };
+  env.wait_until([&] { return next == when.size(); }, (limit + 2) * sweep, "the races");
+  env.run(2000);
+  env.tick = lookups;
+  env.drain_commands();
+}
+
+// DELETE of an entry at its age limit and an INSERT of another key into the
+// same slot, around the visit that asks for the removal
+void commit_slot_reuse(FlowEnv& env) {
+  env.wait_ready();
+  std::vector<VisitRace> races = visit_races(env);
+  env.write(reg::tenant(0, reg::kAgeLimit), 2);
+  env.enable_tenant(0);
+  aging_on(env, 4);
+  bool second_removed = false;
+  for (int shift : {0, 2}) {
+    std::set<Key> seconds;
+    for (const VisitRace& race : races) seconds.insert(race.second);
+    env.on_event = [&](const Event& event) { second_removed |= seconds.count(event.key) > 0; };
+    visit_round(env, races, 2, shift, [&](const VisitRace& race) {
+      env.command(OpDelete, 0, race.first);
+      env.command(OpInsert, 0, race.second, 0x77);
+    });
+    env.on_event = nullptr;
+    for (const VisitRace& race : races) {
+      env.checks.check(env.model.value(0, race.second).has_value(), "key %s gone right after its INSERT",
+                       key_text(race.second).c_str());
+      env.command(OpDelete, 0, race.second);
+    }
+    env.drain();
+  }
+  env.checks.check(!second_removed, "an entry was removed by the removal of its slot's former occupant");
+  env.checks.note("%llu DELETEs answered OK, %llu NOT_FOUND",
+                  static_cast<unsigned long long>(env.model.stat(0, StatDeletes)),
+                  static_cast<unsigned long long>(env.status_seen[CmdNotFound]));
+}
+
+// An INSERT of a key whose removal is under way, while admission holds
+// command slots back behind backlogged lookups
+void commit_after_removal(FlowEnv& env) {
+  env.wait_ready();
+  std::vector<VisitRace> races = visit_races(env);
+  env.write(reg::tenant(0, reg::kAgeLimit), 1);
+  env.write(reg::kWeights, 0x01ff);
+  env.enable_tenant(0);
+  env.enable_tenant(1);
+  std::vector<TenantKey> busy;
+  for (unsigned k = 0; k < 64; k++) busy.push_back({1, single_bit_key(100 + k)});
+  for (const TenantKey& key : busy) env.command(OpInsert, 1, key.second, 1);
+  env.drain();
+  size_t next = 0;
+  keep_looking(env, busy, &next);
+  aging_on(env, 4);
+  for (int shift : {0, 2, 4}) {
+    visit_round(env, races, 1, shift, [&](const VisitRace& race) { env.command(OpInsert, 0, race.first, 0x55); });
+    for (const VisitRace& race : races) env.command(OpDelete, 0, race.first);
+    env.drain_commands();
+  }
+  env.tick = nullptr;
+  env.drain();
+  env.checks.note("%llu EXISTS and %llu events over %zu races", static_cast<unsigned long long>(env.status_seen[CmdExists]),
+                  static_cast<unsigned long long>(env.events_seen), 3 * races.size());
+}
+
+// Aging removals and INSERTs with moves on a nearly full table, with INSERTs
+// of keys whose removal is under way: passes go stale and the write log
+// window is passed
+void commit_stale_pass(FlowEnv& env) {
+  start(env, 2);
+  unsigned slots = kWays * env.params.depth;
+  fill(env, slots * 80 / 100, [] { return 1u; });
+  std::vector<Key> idle;
+  for (unsigned k = 0; k < slots / 10; k++) {
+    idle.push_back(random_key(env.rng()));
+    env.command(OpInsert, 0, idle.back(), k);
+  }
+  env.drain();
+  env.write(reg::tenant(0, reg::kAgeLimit), 1);
+  aging_on(env, 4);
+  env.aging_slack = env.model.sweep_cycles();
+  env.response_ready_rate = 0.8;
+  uint64_t moved = 0;
+  env.on_commit = [&](const CommandRecord&, const Response& response, const Placement&) { moved += response.moves > 0; };
+  env.tick = [&] {
+    if (env.commands_waiting() < 2) {
+      env.command(OpInsert, 1, random_key(env.rng()), 1);
+      env.command(OpInsert, 0, idle[env.rng()() % idle.size()], 2);
+    }
+  };
+  env.run(2 * env.model.sweep_cycles());
+  env.tick = nullptr;
+  env.drain();
+  env.checks.note("%llu INSERTs with moves, %llu removals, %llu EXISTS", static_cast<unsigned long long>(moved),
+                  static_cast<unsigned long long>(env.events_seen),
+                  static_cast<unsigned long long>(env.status_seen[CmdExists]));
+  env.checks.check(moved > 0 && env.events_seen > 0, "no moves or no removals");
+}
+
+// A search that ends early while passes of later nodes are still in the
+// pipeline, followed at once by more INSERTs that search
+void commit_search_tail(FlowEnv& env) {
+  env.wait_ready();
+  for (unsigned length = 1; length <= kMaxMoves; length++) {
+    chain_setup(env, length);
+    env.command(OpInsert, 0, single_bit_key(4), 4);
+    env.command(OpInsert, 0, single_bit_key(9), 9);
+    env.command(OpInsert, 0, single_bit_key(10), 10);
+    env.command(OpUpdate, 0, single_bit_key(0), 0xaa);
+    for (unsigned bit : {0, 4, 5, 6, 7, 8, 9, 10}) env.lookup(0, single_bit_key(bit));
+    env.drain();
+    for (unsigned bit : {9, 10}) env.command(OpDelete, 0, single_bit_key(bit));
+    chain_teardown(env);
+  }
+  check_counts(env);
+}
+
 // Registers
 
 void reg_reset_values(FlowEnv& env) {
@@ -1037,6 +1274,11 @@ const std::vector<TestCase>& test_cases() {
       {"move_chains_random", move_chains_random},
       {"random_traffic", random_traffic},
       {"f5_random_aging_placement", f5_random_aging_placement, 2000000},
+      {"commit_removal_race", commit_removal_race, 4000000},
+      {"commit_slot_reuse", commit_slot_reuse},
+      {"commit_after_removal", commit_after_removal},
+      {"commit_stale_pass", commit_stale_pass},
+      {"commit_search_tail", commit_search_tail},
       {"tenant_entry_limit", tenant_entry_limit},
       {"tenant_no_credits", tenant_no_credits},
       {"tenant_disabled", tenant_disabled},
