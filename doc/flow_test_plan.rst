@@ -1,0 +1,239 @@
+Flow table test plan
+====================
+
+Every top-level test of the flow table drives ``swl_flow`` from the C++
+testbench in ``dv/flow/tb/`` and checks each result, response and event
+against the reference model in ``dv/flow/model/``. Each test runs on a
+fixed seed in both builds, from a random initial state of every register
+and RAM, with assertions on. ``make flow-tb-test`` runs the list below in
+both builds, and ``make flow-test-one TEST=name BUILD=large`` runs one test
+(``ARGS=+seed=N`` picks another seed, ``+cycles=N`` another cycle budget).
+Every test prints a closing line ``name: N passed, M failed``.
+
+Reference model
+---------------
+
+The model holds a dictionary per tenant for lookup results and the four
+ways with the package's H3 matrices, so that it can predict each INSERT
+exactly: the free candidate of the lowest way, or the breadth-first search
+of the interface specification with its chain of moves, or FULL. It
+applies commands and sweeper removals in commit sequence order, keeps the
+entry counts, QUOTA, statuses, statistics and the registers, and answers
+APB reads and writes with the expected data and PSLVERR.
+
+``make flow-model-test`` runs the model's self-test. Besides directed
+cases of the hash, the statuses, the registers and chains of one to five
+moves, it fills both builds with random matrices and random keys, one
+tenant and all tenants, until the first FULL, and fails when a seed stays
+below 95% of the slots. These figures decided the search depth:
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - keys
+     - four moves, mean (lowest) over 20 seeds
+     - five moves, mean (lowest) over 20 seeds
+   * - large
+     - one tenant
+     - 95.20% (94.20%)
+     - 96.59% (96.30%)
+   * - large
+     - all tenants
+     - 95.17% (94.21%)
+     - 96.43% (96.15%)
+   * - small
+     - one tenant
+     - 95.76% (94.90%)
+     - 96.75% (96.12%)
+   * - small
+     - all tenants
+     - 95.90% (95.09%)
+     - 96.88% (96.19%)
+
+With four moves one large table in four stops short of 95%, so the search
+goes five moves deep.
+
+How the testbench checks
+------------------------
+
+Agents drive the lookup, command and credit streams and the APB port, and
+take the result, response and event streams with TREADY drawn at random
+per cycle where a test asks for backpressure. Every output stream is
+checked to hold TVALID and TDATA until TREADY. Until initialization is
+done no port may take a transfer and no valid output may be high, and
+initialization must take at least ``D`` cycles. A test that runs past its
+cycle budget, or waits for a transfer that never comes, stops with a
+failure.
+
+Responses and events are matched in commit sequence order. A response is
+paired with the oldest command in flight and must carry its tag and tenant.
+The model then commits the command and its status, way, index and moves
+must match exactly (way and index zero for statuses without an entry). An
+event is applied as a removal of its slot, and its key and action must be
+those the model holds there. A sequence number seen twice, or a gap left
+at the end, fails the test.
+
+A lookup result is checked once the model has caught up with every commit
+that could have come before it. The result must be a value the key held
+between the lookup's handshake and the first command accepted after the
+result left, so a lookup that overlaps a command may see the table from
+before or after it, and a key that is present throughout may never miss.
+Results of one tenant must come in request order, and a result may only be
+offered while its tenant has a credit. When a tenant's configuration
+changes while a command is in flight, the command may commit under either
+configuration, and the model keeps the one that matches.
+
+For aging, the testbench keeps for every entry the earliest and latest
+time of its last hit, the longest span it may have gone without a hit and
+the number of times it was moved since. A removal is wrong when the entry
+never went ``AGE_LIMIT - 1`` sweeps without a hit. An entry still held
+``AGE_LIMIT + 1`` sweeps after its last hit, plus one sweep per move and
+one sweep and the stall time when the event stream was held, fails. An
+INSERT counts as a hit one sweep early for the lower bound, because a new
+entry starts one age step ahead of a hit one. The upper bound also allows
+1,024 cycles of pipeline time and 64 cycles for every removal since the
+last hit, because the sweeper waits while its removal queue is full.
+
+Top-level tests
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - ``cmd_status``
+     - every status: BAD_OPCODE, DISABLED (disabled tenant, tenant 15),
+       NOT_FOUND for UPDATE and DELETE, OK, EXISTS, FULL (with zero
+       matrices every key has index 0 in every way, so a fifth key finds no
+       chain), QUOTA after ``ENTRY_LIMIT`` is lowered
+   * - ``cmd_key_sequence``
+     - INSERT, DELETE, INSERT, UPDATE, INSERT (EXISTS), DELETE and UPDATE
+       (NOT_FOUND) of four keys in two tenants, each key looked up every
+       cycle, with TREADY backpressure on results and responses
+   * - ``cmd_update_during_move``, ``cmd_delete_during_move``
+     - an UPDATE or DELETE of a key queued 0 to 23 cycles after an INSERT
+       that moves it along a chain of four, every key on the chain looked
+       up every cycle
+   * - ``move_chains``
+     - chains of exactly one to five moves, built from single-bit keys
+       whose matrix rows lay the path (0,0), (1,1), (2,2), (3,3), (0,4),
+       (1,5), each key on the chain looked up every cycle, three times
+   * - ``move_chains_random``
+     - random matrices at 90% fill: every INSERT that the model predicts to
+       move entries runs under lookups of every key on its chain
+   * - ``random_traffic``
+     - random commands of every opcode and lookups of every tenant, one
+       tenant disabled, tenants of ``T`` and above in the small build,
+       TREADY backpressure on every output and credits given one to three
+       at a time
+   * - ``f5_random_aging_placement``
+     - finding F5: 88% full, every tenant with ``AGE_LIMIT`` 1 or 2, random
+       commands and lookups, placement, moves and FULL checked exactly
+       against the model in commit sequence order while removals interleave
+   * - ``commit_removal_race``
+     - a removal commits while an INSERT of the same key, its pass made,
+       waits behind a stalled response stream; the removal must come first
+       and the INSERT answer OK
+   * - ``commit_slot_reuse``
+     - a DELETE of an entry at its age limit and an INSERT of another key
+       into the same slot, issued from 40 cycles before to 37 cycles after
+       the sweeper visit that asks for the removal, in 16 slots and two
+       rounds; the new key must never be removed
+   * - ``commit_after_removal``
+     - an INSERT of a key whose removal is under way, at the same offsets,
+       with lookups backlogged and ``LOOKUP_WEIGHT`` 255
+   * - ``commit_stale_pass``
+     - INSERTs with moves at 80% fill next to INSERTs of keys that are aging
+       out, so that passes go stale and the write log window is passed
+   * - ``commit_search_tail``
+     - a search that ends early while passes of later nodes are still in the
+       pipeline, followed at once by two more searching INSERTs and an
+       UPDATE
+   * - ``tenant_entry_limit``
+     - QUOTA at ``ENTRY_LIMIT``, a DELETE that makes room, a limit of zero,
+       and a second tenant unaffected
+   * - ``tenant_no_credits``
+     - a tenant without credits while the others look up at full rate: it
+       gets no result, the others lose nothing, ``CREDIT_STALL`` counts, and
+       five credits let exactly five results out
+   * - ``tenant_disabled``
+     - DISABLED lookups and commands, enabling, and disabling again with
+       entries kept
+   * - ``f3_matrix_write_refused``
+     - finding F3: an INSERT queued behind a stalled response stream on an
+       empty table, every tenant disabled, matrix writes refused; after the
+       INSERT answers DISABLED a write is accepted, a command offered in its
+       accepting cycle waits a cycle, and a fill with the new matrices
+   * - ``f1_hot_key_aging``
+     - finding F1: one key hit every cycle while 100 other entries of its
+       tenant must age out on time and the key itself stays; lookups per
+       cycle at ``SWEEP_INTERVAL`` 4 must reach 0.75
+   * - ``f4_moved_idle_aging``
+     - finding F4: a disabled tenant's idle entries at 90% fill, moved by
+       another tenant's INSERTs, must all age out within the bounds
+   * - ``aging_event_stall``
+     - the event stream held full for one and a half sweeps: no event, then
+       every removal reported exactly once
+   * - ``aging_bounds``
+     - every tenant with its own ``AGE_LIMIT`` from 0 to 3, some keys hit
+       every half sweep, the bounds checked for every entry
+   * - ``reg_reset_values``
+     - every register of every tenant, the counters and matrix rows after
+       reset, unlisted and misaligned addresses
+   * - ``reg_access``
+     - RW fields with reserved bits, PSLVERR for read-only registers,
+       unlisted addresses, PSTRB other than 1111, QUOTA sums above ``B``
+       and matrix writes with a tenant enabled, ``CREDIT_OVERFLOW``,
+       ``FULL`` and (small build) ``BAD_TENANT`` with ``ERR_TENANT``,
+       ``IRQ_MASK``, ``irq_o`` and write-1-to-clear
+   * - ``reg_counters``
+     - every 48-bit counter against the model after traffic with moves of
+       every depth and FULL (``PASSES`` as a lower bound, since replays
+       count), the LO/HI holding register, ``STAT_CLEAR`` and
+       ``GLOBAL_STAT_CLEAR``
+   * - ``reset_mid_traffic``
+     - reset at a random cycle under traffic with aging, three times: the
+       registers, counters and table are back to their reset state
+   * - ``first_cycle_access``
+     - lookups, commands, credits and an APB read offered from the first
+       cycle after reset; nothing is taken before initialization is done
+
+Performance targets
+-------------------
+
+Each target is measured in both builds, printed beside its target and
+fails its test when missed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - measured
+     - target
+   * - ``perf_lookup_rate``
+     - lookups per cycle over 100,000 cycles, every tenant in turn, all
+       hits, with sweeping off and then at ``SWEEP_INTERVAL`` 64
+     - 1, and 1 - 1/64
+   * - ``perf_latency``
+     - request handshake to result TVALID for 200 lookups on an idle block
+     - at most 12 cycles
+   * - ``f2_fill_one_tenant``, ``f2_fill_all_tenants``
+     - finding F2: slots taken before the first FULL with random matrices
+       and keys
+     - at least 95%
+   * - ``perf_insert_rate``
+     - cycles per INSERT of new random keys, no lookups, from empty to 80%
+       full
+     - at most 16
+   * - ``perf_lookup_share``
+     - fall of the lookup rate over 50,000 cycles when DELETE and INSERT
+       commands are kept backlogged, against the same run without commands
+     - at most ``CMD_WEIGHT / (LOOKUP_WEIGHT + CMD_WEIGHT)``, 1/16 at reset
+
+Known failures
+--------------
+
+A failing test stays in the suite and is named, with its reason, in
+``dv/flow/tb/known_failures.txt``.
