@@ -1,4 +1,9 @@
-// Interface of the flow table's admission unit; the logic follows
+// Flow table admission. Lookups wait in a queue of four per tenant, and each
+// cycle we pick one tenant round robin among those with a queued lookup and a
+// result buffer entry it may charge. Deficit round robin on pipeline slots then
+// chooses between that lookup and the command engine's slot, and the winner is
+// registered onto the pipeline. Whether a tenant can be charged is worked out
+// a cycle ahead, so the pick starts from flops.
 module swl_flow_admission
   import swl_flow_pkg::*;
 #(
@@ -9,21 +14,35 @@ module swl_flow_admission
     input logic clk_i,
     input logic rst_ni,
     input logic ready_i,
+
+    // Lookup requests
     input logic s_lookup_tvalid_i,
     output logic s_lookup_tready_o,
     input flow_lookup_req_t s_lookup_tdata_i,
     output logic [T-1:0] ingress_space_o,
+
+    // Configuration
     input flow_tenant_cfg_t [T-1:0] tenant_cfg_i,
     input weight_t lookup_weight_i,
     input weight_t cmd_weight_i,
+
+    // Result buffer releases from completion
     input logic release_valid_i,
     input tenant_t release_tenant_i,
+
+    // Command engine slots
     input logic cmd_slot_valid_i,
     output logic cmd_slot_ready_o,
     input pipe_slot_t cmd_slot_i,
+
+    // Empty lookup slot for the age unit's hit mark buffer
     input logic drain_req_i,
+
+    // Pipeline
     output logic pipe_valid_o,
     output pipe_slot_t pipe_o,
+
+    // Quota state and statistics
     output quota_t [T-1:0] in_use_o,
     output logic [QuotaW:0] shared_in_use_o,
     output logic lookup_o,
@@ -31,15 +50,378 @@ module swl_flow_admission
     output logic bad_tenant_o
 );
 
-  assign s_lookup_tready_o = '0;
-  assign ingress_space_o = '0;
-  assign cmd_slot_ready_o = '0;
-  assign pipe_valid_o = '0;
-  assign pipe_o = '0;
-  assign in_use_o = '0;
-  assign shared_in_use_o = '0;
-  assign lookup_o = '0;
-  assign lookup_tenant_o = '0;
-  assign bad_tenant_o = '0;
+  `include "swl_assert.svh"
+
+  localparam int unsigned B = Cfg.result_entries;
+  localparam int unsigned TenantIdxW = (T > 1) ? $clog2(T) : 1;
+  localparam int unsigned QueueCountW = $clog2(IngressDepth + 1);
+  localparam int unsigned SumW = QuotaW + TenantIdxW + 1;
+
+  typedef logic [TenantIdxW-1:0] tenant_idx_t;
+  typedef logic [SumW-1:0] sum_t;
+
+  typedef struct packed {
+    tag_t tag;
+    key_t key;
+  } queued_t;
+
+  typedef enum logic {
+    SideLookup = 1'b0,
+    SideCmd = 1'b1
+  } side_e;
+
+  // Request intake
+
+  logic in_bad;
+  tenant_idx_t in_index;
+  logic in_fire;
+  queued_t in_entry;
+  logic [T-1:0] queue_push;
+  logic [T-1:0] queue_in_ready;
+  logic [T-1:0] queue_valid;
+  logic [T-1:0] queue_pop;
+  queued_t [T-1:0] queue_head;
+  logic [T-1:0][QueueCountW-1:0] queue_count;
+
+  if (T < MaxTenants) begin : gen_bad_tenant
+    assign in_bad = (s_lookup_tdata_i.tenant >= tenant_t'(T));
+  end else begin : gen_no_bad_tenant
+    assign in_bad = 1'b0;
+  end
+
+  assign in_index = s_lookup_tdata_i.tenant[TenantIdxW-1:0];
+  assign in_entry.tag = s_lookup_tdata_i.tag;
+  assign in_entry.key = s_lookup_tdata_i.key;
+
+  assign s_lookup_tready_o = ready_i && (in_bad || queue_in_ready[in_index]);
+  assign in_fire = s_lookup_tvalid_i && s_lookup_tready_o;
+  assign bad_tenant_o = in_fire && in_bad;
+
+  // Ingress queues
+
+  for (genvar t = 0; t < T; t++) begin : gen_queue
+    assign queue_push[t] = in_fire && !in_bad && (in_index == tenant_idx_t'(t));
+
+    swl_fifo #(
+        .Depth(IngressDepth),
+        .Width($bits(queued_t))
+    ) u_queue (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .in_valid_i(queue_push[t]),
+        .in_ready_o(queue_in_ready[t]),
+        .in_data_i(in_entry),
+        .out_valid_o(queue_valid[t]),
+        .out_ready_i(queue_pop[t]),
+        .out_data_o(queue_head[t]),
+        .count_o(queue_count[t])
+    );
+
+    assign ingress_space_o[t] = (queue_count[t] <= QueueCountW'(IngressDepth - 2));
+  end
+
+  // Quota configuration. A change of any quota blocks the pick for a cycle,
+  // because the chargeable flags of that cycle were formed from the old values.
+  quota_t [T-1:0] guaranteed_q;
+  quota_t [T-1:0] shared_limit_q;
+  logic quota_moved;
+
+  always_comb begin
+    quota_moved = 1'b0;
+    for (int unsigned t = 0; t < T; t++) begin
+      quota_moved |= (tenant_cfg_i[t].quota_guaranteed != guaranteed_q[t]) ||
+          (tenant_cfg_i[t].quota_shared != shared_limit_q[t]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      guaranteed_q   <= '0;
+      shared_limit_q <= '0;
+    end else begin
+      for (int unsigned t = 0; t < T; t++) begin
+        guaranteed_q[t]   <= tenant_cfg_i[t].quota_guaranteed;
+        shared_limit_q[t] <= tenant_cfg_i[t].quota_shared;
+      end
+    end
+  end
+
+  // Tenant pick
+
+  logic [T-1:0] chargeable_q;
+  logic [T-1:0] eligible;
+  logic lookup_want;
+  logic grant_valid;
+  logic [T-1:0] grant;
+  tenant_idx_t grant_index;
+  logic lookup_go;
+
+  assign eligible = (quota_moved || !ready_i) ? '0 : (queue_valid & chargeable_q);
+  assign lookup_want = grant_valid && !drain_req_i;
+
+  swl_rr_arb #(
+      .N(T)
+  ) u_arb (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .req_i(eligible),
+      .advance_i(lookup_go),
+      .gnt_valid_o(grant_valid),
+      .gnt_o(grant),
+      .gnt_idx_o(grant_index)
+  );
+
+  assign queue_pop = lookup_go ? grant : '0;
+
+  // Slot split between lookups and commands. Each side's turn lasts its
+  // weight in slots, and a side that sends alone starts a fresh turn, so an
+  // idle side loses what was left of its own. A drain cycle leaves the turn
+  // as it was.
+  side_e turn_q;
+  side_e turn_d;
+  weight_t left_q;
+  weight_t left_d;
+  weight_t lookup_quantum;
+  weight_t cmd_quantum;
+  weight_t sent_left;
+  logic cmd_want;
+  logic cmd_go;
+  side_e sent_side;
+
+  assign lookup_quantum = (lookup_weight_i == '0) ? weight_t'(1) : lookup_weight_i;
+  assign cmd_quantum = (cmd_weight_i == '0) ? weight_t'(1) : cmd_weight_i;
+
+  assign cmd_want = ready_i && cmd_slot_valid_i && !(drain_req_i && (cmd_slot_i.kind == SlotWrite));
+  assign lookup_go = lookup_want && (!cmd_want || (turn_q == SideLookup));
+  assign cmd_go = cmd_want && !lookup_go;
+  assign cmd_slot_ready_o = cmd_go;
+
+  assign sent_side = lookup_go ? SideLookup : SideCmd;
+
+  always_comb begin
+    if (sent_side == turn_q) begin
+      sent_left = left_q;
+    end else begin
+      sent_left = (sent_side == SideLookup) ? lookup_quantum : cmd_quantum;
+    end
+  end
+
+  always_comb begin
+    turn_d = turn_q;
+    left_d = left_q;
+    if (!drain_req_i) begin
+      if (lookup_go || cmd_go) begin
+        if (sent_left <= weight_t'(1)) begin
+          turn_d = (sent_side == SideLookup) ? SideCmd : SideLookup;
+          left_d = (sent_side == SideLookup) ? cmd_quantum : lookup_quantum;
+        end else begin
+          turn_d = sent_side;
+          left_d = sent_left - weight_t'(1);
+        end
+      end else begin
+        left_d = (turn_q == SideLookup) ? lookup_quantum : cmd_quantum;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_q <= SideLookup;
+      left_q <= weight_t'(1);
+    end else begin
+      turn_q <= turn_d;
+      left_q <= left_d;
+    end
+  end
+
+  // Pipeline register
+
+  logic pipe_valid_q;
+  pipe_slot_t pipe_q;
+  pipe_slot_t lookup_slot;
+  logic lookup_sent_q;
+
+  always_comb begin
+    lookup_slot = '0;
+    lookup_slot.kind = SlotLookup;
+    lookup_slot.disabled = !tenant_cfg_i[grant_index].enable;
+    lookup_slot.tenant = tenant_t'(grant_index);
+    lookup_slot.tag = queue_head[grant_index].tag;
+    lookup_slot.key = queue_head[grant_index].key;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pipe_valid_q  <= 1'b0;
+      lookup_sent_q <= 1'b0;
+    end else begin
+      pipe_valid_q  <= lookup_go || cmd_go;
+      lookup_sent_q <= lookup_go;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (lookup_go) begin
+      pipe_q <= lookup_slot;
+    end else if (cmd_go) begin
+      pipe_q <= cmd_slot_i;
+    end
+  end
+
+  assign pipe_valid_o = pipe_valid_q;
+  assign pipe_o = pipe_q;
+  assign lookup_o = lookup_sent_q;
+  assign lookup_tenant_o = pipe_q.tenant;
+
+  // Releases are registered on entry and counted a cycle later, which only
+  // holds an entry back for that cycle
+  logic release_valid_q;
+  tenant_idx_t release_index_q;
+  logic [T-1:0] released;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_valid_q <= 1'b0;
+      release_index_q <= '0;
+    end else begin
+      release_valid_q <= release_valid_i;
+      release_index_q <= release_tenant_i[TenantIdxW-1:0];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned t = 0; t < T; t++) begin
+      released[t] = release_valid_q && (release_index_q == tenant_idx_t'(t));
+    end
+  end
+
+  // Quota counters
+
+  quota_t [T-1:0] in_use_q;
+  quota_t [T-1:0] in_use_base;
+  quota_t [T-1:0] in_use_d;
+  quota_t total_q;
+  quota_t total_base;
+  quota_t total_d;
+
+  always_comb begin
+    for (int unsigned t = 0; t < T; t++) begin
+      in_use_base[t] = in_use_q[t] - quota_t'(released[t]);
+      in_use_d[t] = in_use_base[t] + quota_t'(queue_pop[t]);
+    end
+    total_base = total_q - quota_t'(release_valid_q);
+    total_d = total_base + quota_t'(lookup_go);
+  end
+
+  // Chargeable flags for the next cycle. Every outcome of this cycle's pick
+  // is formed from flops and the configuration, and the pick only selects, so
+  // the quota sums stay off the arbiter's path.
+  sum_t guaranteed_sum;
+  sum_t shared_base;
+  sum_t pool;
+  logic [T-1:0] over_guarantee;
+  logic shared_charge;
+  logic [1:0] pool_open;
+  logic [1:0] total_open;
+  logic [T-1:0][1:0] guarantee_open;
+  logic [T-1:0][1:0] limit_open;
+  logic [T-1:0] chargeable_d;
+  logic [QuotaW:0] shared_in_use_q;
+
+  always_comb begin
+    guaranteed_sum = '0;
+    shared_base = '0;
+    for (int unsigned t = 0; t < T; t++) begin
+      guaranteed_sum += sum_t'(tenant_cfg_i[t].quota_guaranteed);
+      over_guarantee[t] = (in_use_base[t] >= tenant_cfg_i[t].quota_guaranteed);
+      if (in_use_base[t] > tenant_cfg_i[t].quota_guaranteed) begin
+        shared_base += sum_t'(in_use_base[t]) - sum_t'(tenant_cfg_i[t].quota_guaranteed);
+      end
+    end
+    pool = (guaranteed_sum >= sum_t'(B)) ? '0 : sum_t'(B) - guaranteed_sum;
+  end
+
+  always_comb begin
+    for (int unsigned c = 0; c < 2; c++) begin
+      pool_open[c]  = (shared_base + sum_t'(c) < pool);
+      total_open[c] = (sum_t'(total_base) + sum_t'(c) < sum_t'(B));
+      for (int unsigned t = 0; t < T; t++) begin
+        guarantee_open[t][c] = (sum_t'(in_use_base[t]) + sum_t'(c) <
+                                sum_t'(tenant_cfg_i[t].quota_guaranteed));
+        limit_open[t][c] = (sum_t'(in_use_base[t]) + sum_t'(c) <
+                            sum_t'(tenant_cfg_i[t].quota_guaranteed) +
+                            sum_t'(tenant_cfg_i[t].quota_shared));
+      end
+    end
+  end
+
+  assign shared_charge = lookup_go && ((grant & over_guarantee) != '0);
+
+  always_comb begin
+    for (int unsigned t = 0; t < T; t++) begin
+      chargeable_d[t] = total_open[lookup_go] && (guarantee_open[t][queue_pop[t]] ||
+          (limit_open[t][queue_pop[t]] && pool_open[shared_charge]));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_use_q <= '0;
+      total_q <= '0;
+      chargeable_q <= '0;
+      shared_in_use_q <= '0;
+    end else begin
+      in_use_q <= in_use_d;
+      total_q <= total_d;
+      chargeable_q <= chargeable_d;
+      shared_in_use_q <= (QuotaW + 1)'(shared_base + sum_t'(shared_charge));
+    end
+  end
+
+  assign in_use_o = in_use_q;
+  assign shared_in_use_o = shared_in_use_q;
+
+  // Fields that admission does not use
+  logic unused_inputs;
+
+  always_comb begin
+    unused_inputs = ^{s_lookup_tdata_i.reserved, release_tenant_i};
+    for (int unsigned t = 0; t < T; t++) begin
+      unused_inputs ^= ^{tenant_cfg_i[t].entry_limit, tenant_cfg_i[t].age_limit};
+    end
+  end
+
+  // Assertions
+
+`ifndef SYNTHESIS
+  sum_t in_use_sum;
+
+  always_comb begin
+    in_use_sum = '0;
+    for (int unsigned t = 0; t < T; t++) begin
+      in_use_sum += sum_t'(in_use_q[t]);
+    end
+  end
+
+  `SWL_ASSERT(TotalMatches, in_use_sum == sum_t'(total_q))
+`endif
+
+  `SWL_ASSERT_HANDSHAKE(LookupHeld, s_lookup_tvalid_i, s_lookup_tready_o, s_lookup_tdata_i)
+  `SWL_ASSERT_HANDSHAKE(CmdSlotHeld, cmd_slot_valid_i, cmd_slot_ready_o, cmd_slot_i)
+  `SWL_ASSERT_KNOWN(LookupReadyKnown, s_lookup_tready_o)
+  `SWL_ASSERT_KNOWN(PipeValidKnown, pipe_valid_o)
+  `SWL_ASSERT_KNOWN(PipeKnown, pipe_valid_o ? pipe_o : '0)
+  `SWL_ASSERT_KNOWN(ReleaseValidKnown, release_valid_i)
+  `SWL_ASSERT_ONEHOT0(PopOneHot, queue_pop)
+  `SWL_ASSERT(PushOnlyWithRoom, (queue_push & ~queue_in_ready) == '0)
+  `SWL_ASSERT(NoSlotBeforeReady, !ready_i |=> !pipe_valid_o)
+  `SWL_ASSERT(NoLookupInDrain, drain_req_i |=> !lookup_o)
+  `SWL_ASSERT(NoWriteInDrain, drain_req_i && cmd_go |-> cmd_slot_i.kind != SlotWrite)
+  `SWL_ASSERT(ReleaseOnlyInUse, release_valid_q |-> in_use_q[release_index_q] != '0)
+  `SWL_ASSERT(TotalWithinBuffer, total_q <= quota_t'(B))
+  `SWL_ASSERT(SharedWithinBuffer, shared_in_use_q <= (QuotaW + 1)'(B))
+  if (T < MaxTenants) begin : gen_release_check
+    `SWL_ASSERT(ReleaseInRange, release_valid_i |-> release_tenant_i < tenant_t'(T))
+  end
 
 endmodule
