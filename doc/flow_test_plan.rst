@@ -7,7 +7,8 @@ against the reference model in ``dv/flow/model/``. Each test runs on a
 fixed seed in both builds, from a random initial state of every register
 and RAM, with assertions on. ``make flow-tb-test`` runs the list below in
 both builds, and ``make flow-test-one TEST=name BUILD=large`` runs one test
-(``ARGS=+seed=N`` picks another seed, ``+cycles=N`` another cycle budget).
+(``ARGS=+seed=N`` picks another seed, ``+cycles=N`` another cycle budget,
+and ``+trace=N`` prints every handshake of the first ``N`` cycles).
 Every test prints a closing line ``name: N passed, M failed``.
 
 Reference model

@@ -269,6 +269,10 @@ void FlowEnv::sample() {
       lookup_offered_ = false;
       record.accepted = cycle_;
       lookups_accepted++;
+      if (cycle_ < trace_cycles) {
+        std::printf("@%llu lookup tenant %u tag %u key %s\n", static_cast<unsigned long long>(cycle_), record.tenant,
+                    record.tag, key_text(record.key).c_str());
+      }
       if (record.tenant >= params.tenants) {
         model.count_bad_tenant(record.tenant);
       } else {
@@ -297,6 +301,10 @@ void FlowEnv::sample() {
       record.cycle = cycle_;
       record.command_after = commands_accepted;
       results_seen++;
+      if (cycle_ < trace_cycles) {
+        std::printf("@%llu result tenant %u tag %u status %u action %llx\n", static_cast<unsigned long long>(cycle_),
+                    tenant, tag, record.status, static_cast<unsigned long long>(record.action));
+      }
       if (tenant >= params.tenants || pending_[tenant].empty()) {
         checks.fail("result of tenant %u tag %u with no lookup waiting", tenant, tag);
       } else {
@@ -340,6 +348,10 @@ void FlowEnv::sample() {
     command_offered_ = false;
     record.accepted = cycle_;
     record.index = commands_accepted++;
+    if (cycle_ < trace_cycles) {
+      std::printf("@%llu command op %u tenant %u tag %u key %s\n", static_cast<unsigned long long>(cycle_),
+                  record.command.opcode, record.command.tenant, record.command.tag, key_text(record.command.key).c_str());
+    }
     in_flight_.push_back(record);
   }
 
@@ -360,6 +372,11 @@ void FlowEnv::sample() {
       response.moves = static_cast<unsigned>(get_field(p.rsp_data, 37, 3));
       response.seq = static_cast<uint32_t>(get_field(p.rsp_data, 40, 32));
       record.cycle = cycle_;
+      if (cycle_ < trace_cycles) {
+        std::printf("@%llu response tag %u status %s way %u index %u moves %u seq %u\n",
+                    static_cast<unsigned long long>(cycle_), response.tag, cmd_status_name(response.status),
+                    response.way, response.index, response.moves, response.seq);
+      }
       if (in_flight_.empty()) {
         checks.fail("response tag %u with no command outstanding", response.tag);
       } else {
@@ -398,6 +415,10 @@ void FlowEnv::sample() {
       event.index = static_cast<unsigned>(get_field(p.event_data, 374, 12));
       event.seq = static_cast<uint32_t>(get_field(p.event_data, 386, 32));
       checks.check(get_field(p.event_data, 418, 6) == 0, "event reserved bits set");
+      if (cycle_ < trace_cycles) {
+        std::printf("@%llu event tenant %u way %u index %u seq %u key %s\n", static_cast<unsigned long long>(cycle_),
+                    event.tenant, event.way, event.index, event.seq, key_text(event.key).c_str());
+      }
       record.cycle = cycle_;
       if (event.seq < model.next_seq() || commits_.count(event.seq)) {
         checks.fail("event carries sequence number %u twice or late", event.seq);
@@ -675,6 +696,10 @@ uint32_t FlowEnv::read(unsigned address, bool check) {
   if (ready_at_start) checks.check(access == 2, "APB read of 0x%04x took %u access cycles, expected 2", address, access);
   for (unsigned t = 0; t < params.tenants; t++) model.set_credits(t, static_cast<unsigned>(credits[t]));
   ApbResult expected = model.apb_read(address);
+  if (cycle_ < trace_cycles) {
+    std::printf("@%llu APB read 0x%04x: 0x%08x%s\n", static_cast<unsigned long long>(cycle_), address, data,
+                error ? " PSLVERR" : "");
+  }
   if (check) {
     if (expected.error_known) {
       checks.check(error == expected.error, "APB read of 0x%04x: PSLVERR %d, expected %d", address, error,

@@ -168,6 +168,8 @@ class FlowEnv {
   std::function<void(const Event&)> on_event;
   std::function<void(const ResultRecord&)> on_result;
   uint64_t cycle_limit = 3000000;
+  // Handshakes of cycles below this are printed
+  uint64_t trace_cycles = 0;
   uint64_t aging_epoch = 0;
   bool check_aging = true;
   // Set when a removal's slot could have been taken by the hit mark of a former occupant

@@ -55,6 +55,7 @@ int main(int argc, char** argv) {
     FlowEnv env(dut, checks, build, seed);
     env.cycle_limit = test->cycle_limit;
     if (const char* value = plusarg(argc, argv, "+cycles=")) env.cycle_limit = std::strtoull(value, nullptr, 0);
+    if (const char* value = plusarg(argc, argv, "+trace=")) env.trace_cycles = std::strtoull(value, nullptr, 0);
     try {
       test->run(env);
     } catch (const Watchdog& watchdog) {
