@@ -105,3 +105,57 @@ done
 
 echo "model: $passed passed, $failed failed"
 [ "$failed" -eq 0 ]
+
+# Flow table command engine. The commit model runs whole and must pass; each
+# variant drops one rule of the engine and must be caught.
+flow_runs=(
+  "flow_commit:flow_commit.m:pass"
+  "flow_commit_no_replay:flow_commit.m:fail:s/Replay: true/Replay: false/"
+  "flow_commit_no_window:flow_commit.m:fail:s/WindowCheck: true/WindowCheck: false/"
+  "flow_commit_removal_since_pass:flow_commit.m:fail:s/RemovalSinceSweep: true/RemovalSinceSweep: false/"
+  "flow_commit_early:flow_commit.m:fail:s/CommitWaitsWrites: true/CommitWaitsWrites: false/"
+)
+
+flow_passed=0
+flow_failed=0
+for item in "${flow_runs[@]}"; do
+  IFS=: read -r name model expect edit <<< "$item"
+  dir=$out/$name
+  mkdir -p "$dir"
+  sed -e "${edit:-s/^//}" "$src/$model" > "$dir/model.m"
+
+  result=error
+  seconds=0
+  if rumur --deadlock-detection stuck --threads "$threads" --output "$dir/model.c" \
+      "$dir/model.m" > "$dir/rumur.log" 2>&1 \
+    && cc -std=gnu11 -O2 -mcx16 -o "$dir/verifier" "$dir/model.c" -lpthread \
+      > "$dir/cc.log" 2>&1; then
+    start=$(date +%s)
+    timeout $limit "$dir/verifier" > "$dir/run.log" 2>&1
+    rc=$?
+    seconds=$(( $(date +%s) - start ))
+    if [ $rc -eq 124 ]; then
+      result=timeout
+    elif grep -q "read of undefined value" "$dir/run.log"; then
+      result=error
+    elif grep -q "No error found" "$dir/run.log" && [ $rc -eq 0 ]; then
+      result=pass
+    elif grep -q "error(s) found" "$dir/run.log"; then
+      result=fail
+    fi
+  fi
+
+  states=$(grep -Eo '[0-9]+ states' "$dir/run.log" 2>/dev/null | tail -n 1)
+  cause=$(grep -m1 -E 'failed|violated|deadlock|undefined' "$dir/run.log" 2>/dev/null \
+    | sed -e 's/^[[:space:]]*//' -e 's#[^ ]*model[.]m:[0-9.-]*: ##')
+  if [ "$result" = "$expect" ]; then
+    flow_passed=$((flow_passed + 1))
+    echo "model $name: $result as expected, ${states:-no count}, $seconds s ${cause:+($cause)}"
+  else
+    flow_failed=$((flow_failed + 1))
+    echo "model $name: $result, expected $expect, ${states:-no count} ${cause:+($cause)} (log: $dir)"
+  fi
+done
+
+echo "model (flow table): $flow_passed passed, $flow_failed failed"
+[ "$failed" -eq 0 ] && [ "$flow_failed" -eq 0 ]
