@@ -10,6 +10,8 @@ ${SWL_ROOT}/rtl/common/swl_ram_1r1w.sv
 ${SWL_ROOT}/rtl/flow/swl_flow_admission.sv
 ${SWL_ROOT}/rtl/flow/swl_flow_hash.sv
 ${SWL_ROOT}/rtl/flow/swl_flow_table.sv
+${SWL_ROOT}/rtl/flow/swl_flow_cmd_pkg.sv
+${SWL_ROOT}/rtl/flow/swl_flow_cmd_search.sv
 ${SWL_ROOT}/rtl/flow/swl_flow_cmd.sv
 ${SWL_ROOT}/rtl/flow/swl_flow_age.sv
 ${SWL_ROOT}/rtl/flow/swl_flow_completion.sv
