@@ -1,0 +1,883 @@
+// Unit testbench of swl_flow_cmd
+
+module tb_swl_flow_cmd #(
+  parameter int Build = 0,
+  parameter int Seed = 1
+);
+  import swl_flow_pkg::*;
+
+  localparam flow_cfg_t Cfg = flow_cfg(flow_build_e'(Build));
+  localparam int T = Cfg.num_tenants;
+  localparam int D = Cfg.way_depth;
+  localparam int IdxW = $clog2(D);
+  localparam int CycleLimit = 3000000;
+  localparam int DrainLimit = 400000;
+  localparam int LogWindow = 16;
+  localparam int InsertTarget = 16;
+  localparam string Name = "cmd";
+
+  // DUT
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic ready;
+  logic cmd_valid;
+  logic cmd_ready;
+  flow_cmd_t cmd_data;
+  logic rsp_valid;
+  logic rsp_ready;
+  flow_rsp_t rsp_data;
+  flow_tenant_cfg_t [T-1:0] tenant_cfg;
+  logic matrix_write;
+  logic slot_valid;
+  logic slot_ready;
+  pipe_slot_t slot;
+  logic pass_valid;
+  pass_result_t pass;
+  logic removal_valid;
+  logic removal_ready;
+  removal_t removal;
+  logic event_valid;
+  flow_event_t event_data;
+  logic event_space;
+  entry_count_t [T-1:0] entries;
+  logic table_empty;
+  logic idle;
+  logic insert_pulse;
+  logic insert_fail_pulse;
+  logic delete_pulse;
+  logic aged_pulse;
+  tenant_t stat_tenant;
+  logic move_pulse;
+  logic pass_pulse;
+  logic depth_valid;
+  logic [DepthBinW-1:0] depth;
+
+  swl_flow_cmd #(
+    .Build(flow_build_e'(Build))
+  ) dut (
+    .clk_i(clk),
+    .rst_ni(rst_n),
+    .ready_i(ready),
+    .s_cmd_tvalid_i(cmd_valid),
+    .s_cmd_tready_o(cmd_ready),
+    .s_cmd_tdata_i(cmd_data),
+    .m_rsp_tvalid_o(rsp_valid),
+    .m_rsp_tready_i(rsp_ready),
+    .m_rsp_tdata_o(rsp_data),
+    .tenant_cfg_i(tenant_cfg),
+    .matrix_write_i(matrix_write),
+    .slot_valid_o(slot_valid),
+    .slot_ready_i(slot_ready),
+    .slot_o(slot),
+    .pass_valid_i(pass_valid),
+    .pass_i(pass),
+    .removal_valid_i(removal_valid),
+    .removal_ready_o(removal_ready),
+    .removal_i(removal),
+    .event_valid_o(event_valid),
+    .event_o(event_data),
+    .event_space_i(event_space),
+    .entries_o(entries),
+    .table_empty_o(table_empty),
+    .idle_o(idle),
+    .insert_o(insert_pulse),
+    .insert_fail_o(insert_fail_pulse),
+    .delete_o(delete_pulse),
+    .aged_o(aged_pulse),
+    .stat_tenant_o(stat_tenant),
+    .move_o(move_pulse),
+    .pass_o(pass_pulse),
+    .depth_valid_o(depth_valid),
+    .depth_o(depth)
+  );
+
+  always #5 clk = ~clk;
+
+  `include "tb_common.svh"
+
+  // Run settings
+  int latency;
+  int ram_delay;
+  int index_bits;
+  int ready_pct;
+  int rsp_pct;
+  int space_pct;
+  int removal_pct;
+  int cmd_pct;
+  bit trace;
+
+  // Hash matrices, the table behind the pipeline and its age view
+  matrix_t matrices[Ways];
+  flow_entry_t table_q[Ways][D];
+
+  typedef struct packed {
+    logic valid;
+    tenant_t tenant;
+    key_t key;
+  } age_view_t;
+
+  age_view_t age_view[Ways][D];
+  int applied;
+  int handed;
+  int last_write[Ways][D];
+
+  // Reference table, changed in commit order
+  flow_entry_t ref_table[Ways][D];
+  int ref_entries[T];
+
+  // Pipeline
+  typedef struct {
+    int due;
+    pipe_slot_t s;
+  } pipe_t;
+
+  typedef struct {
+    int due;
+    pass_result_t r;
+  } back_t;
+
+  typedef struct {
+    int due;
+    age_req_t a;
+    key_t key;
+  } age_t;
+
+  pipe_t pipe_q[$];
+  back_t back_q[$];
+  age_t age_q[$];
+
+  // Commands, responses and events
+  flow_cmd_t to_send[$];
+  flow_cmd_t sent[$];
+  flow_cmd_t sent_by_tag[int];
+  bit cmd_held;
+  int next_tag;
+  int next_seq;
+  flow_rsp_t rsp_by_seq[int];
+  flow_event_t event_by_seq[int];
+  int responses;
+  int events;
+
+  // Removals
+  typedef struct {
+    removal_t r;
+    age_view_t ghost;
+    bit window;
+    bit window_sure;
+    bit open;
+  } removal_rec_t;
+
+  bit removal_held;
+  removal_rec_t held;
+  removal_rec_t open_removal;
+  int removals_dropped;
+  bit sweep_on;
+
+  typedef struct {
+    int way;
+    int index;
+    int after;
+    int limit;
+  } drop_t;
+
+  drop_t dropped_q[$];
+  int written_slot[$];
+
+  // Counts of the statistics pulses and of the reference
+  int seen_insert, seen_fail, seen_delete, seen_aged, seen_moves, seen_passes;
+  int exp_insert, exp_fail, exp_delete, exp_aged, exp_moves, passes_handed;
+  int seen_depth[DepthBins];
+  int exp_depth[DepthBins];
+
+  // Throughput
+  int fill_first;
+  int fill_last;
+  int fill_inserts;
+
+  function automatic key_t random_key();
+    key_t k;
+    for (int i = 0; i < KeyW / 32; i++) k[i*32+:32] = rand32();
+    return k;
+  endfunction
+
+  function automatic action_t random_action();
+    return {rand32(), rand32()};
+  endfunction
+
+  function automatic int cand(int w, tenant_t t, key_t k);
+    index_t h = h3(matrices[w], t, k);
+    return int'(h) % D;
+  endfunction
+
+  function automatic bit holds(flow_entry_t e, tenant_t t, key_t k);
+    return e.valid && e.tenant == t && e.key == k;
+  endfunction
+
+  function automatic bit enabled(int t);
+    return t < T && tenant_cfg[t].enable;
+  endfunction
+
+  // Matrices restricted to the low index bits, so that keys collide
+  task automatic new_matrices(int bits);
+    for (int w = 0; w < Ways; w++) begin
+      for (int i = 0; i < HashInW; i++) begin
+        matrices[w][i] = index_t'(rand32() & ((1 << bits) - 1));
+      end
+    end
+  endtask
+
+  task automatic clear_tables();
+    for (int w = 0; w < Ways; w++) begin
+      for (int i = 0; i < D; i++) begin
+        table_q[w][i] = '0;
+        ref_table[w][i] = '0;
+        age_view[w][i] = '0;
+        last_write[w][i] = 0;
+      end
+    end
+    for (int t = 0; t < T; t++) ref_entries[t] = 0;
+  endtask
+
+  // Reference search, breadth first in the stated node order
+  typedef struct {
+    int way;
+    int index;
+    int level;
+    int parent;
+    flow_entry_t e;
+  } node_t;
+
+  function automatic bit on_chain(node_t nodes[$], int n, int w, int i);
+    int p = n;
+    while (p >= 0) begin
+      if (nodes[p].way == w && nodes[p].index == i) return 1'b1;
+      p = nodes[p].parent;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void reference_insert(flow_cmd_t c, inout flow_rsp_t e);
+    node_t nodes[$];
+    int idx[Ways];
+    flow_entry_t fresh;
+    fresh = '0;
+    fresh.valid = 1'b1;
+    fresh.tenant = c.tenant;
+    fresh.key = c.key;
+    fresh.action = c.action;
+    for (int w = 0; w < Ways; w++) idx[w] = cand(w, c.tenant, c.key);
+    for (int w = 0; w < Ways; w++) begin
+      if (!ref_table[w][idx[w]].valid) begin
+        ref_table[w][idx[w]] = fresh;
+        e.status = CmdOk;
+        e.way = way_t'(w);
+        e.index = index_t'(idx[w]);
+        return;
+      end
+    end
+    for (int w = 0; w < Ways; w++) begin
+      nodes.push_back('{way: w, index: idx[w], level: 1, parent: -1, e: ref_table[w][idx[w]]});
+    end
+    for (int n = 0; n < nodes.size(); n++) begin
+      for (int w = 0; w < Ways; w++) begin
+        int i;
+        if (w == nodes[n].way) continue;
+        i = cand(w, nodes[n].e.tenant, nodes[n].e.key);
+        if (on_chain(nodes, n, w, i)) continue;
+        if (!ref_table[w][i].valid) begin
+          int dw = w;
+          int di = i;
+          int p = n;
+          while (p >= 0) begin
+            ref_table[dw][di] = ref_table[nodes[p].way][nodes[p].index];
+            dw = nodes[p].way;
+            di = nodes[p].index;
+            p = nodes[p].parent;
+          end
+          ref_table[dw][di] = fresh;
+          e.status = CmdOk;
+          e.way = way_t'(dw);
+          e.index = index_t'(di);
+          e.moves = moves_t'(nodes[n].level);
+          return;
+        end
+        if (nodes[n].level < MaxMoves) begin
+          nodes.push_back('{way: w, index: i, level: nodes[n].level + 1, parent: n,
+                            e: ref_table[w][i]});
+        end
+      end
+    end
+    e.status = CmdFull;
+  endfunction
+
+  // Expected response of a command at its commit, applied to the reference
+  function automatic flow_rsp_t reference_command(flow_cmd_t c, int seq);
+    flow_rsp_t e;
+    int hit_way = -1;
+    int hit_index = 0;
+    e = '0;
+    e.tag = c.tag;
+    e.tenant = c.tenant;
+    e.seq = seq_t'(seq);
+    if (c.opcode == OpBad) begin
+      e.status = CmdBadOpcode;
+      return e;
+    end
+    if (!enabled(int'(c.tenant))) begin
+      e.status = CmdDisabled;
+      return e;
+    end
+    for (int w = Ways - 1; w >= 0; w--) begin
+      int i = cand(w, c.tenant, c.key);
+      if (holds(ref_table[w][i], c.tenant, c.key)) begin
+        hit_way = w;
+        hit_index = i;
+      end
+    end
+    if (hit_way >= 0) begin
+      e.way = way_t'(hit_way);
+      e.index = index_t'(hit_index);
+    end
+    case (c.opcode)
+      OpInsert: begin
+        if (hit_way >= 0) begin
+          e.status = CmdExists;
+        end else if (ref_entries[c.tenant] >= int'(tenant_cfg[c.tenant].entry_limit)) begin
+          e.status = CmdQuota;
+          exp_fail++;
+        end else begin
+          reference_insert(c, e);
+          if (e.status == CmdOk) begin
+            ref_entries[c.tenant]++;
+            exp_insert++;
+            exp_moves += int'(e.moves);
+            exp_depth[e.moves]++;
+          end else begin
+            exp_fail++;
+            exp_depth[MaxMoves+1]++;
+          end
+        end
+      end
+      OpUpdate: begin
+        if (hit_way >= 0) begin
+          e.status = CmdOk;
+          ref_table[hit_way][hit_index].action = c.action;
+        end else begin
+          e.status = CmdNotFound;
+        end
+      end
+      default: begin
+        if (hit_way >= 0) begin
+          e.status = CmdOk;
+          ref_table[hit_way][hit_index] = '0;
+          ref_entries[c.tenant]--;
+          exp_delete++;
+        end else begin
+          e.status = CmdNotFound;
+        end
+      end
+    endcase
+    return e;
+  endfunction
+
+  // Responses and events in commit order
+  function automatic void settle();
+    forever begin
+      if (rsp_by_seq.exists(next_seq)) begin
+        flow_rsp_t got = rsp_by_seq[next_seq];
+        flow_rsp_t want;
+        rsp_by_seq.delete(next_seq);
+        if (!sent_by_tag.exists(int'(got.tag))) begin
+          fail("response names a sent command", $sformatf("tag %0d", got.tag));
+        end else begin
+          want = reference_command(sent_by_tag[int'(got.tag)], next_seq);
+          sent_by_tag.delete(int'(got.tag));
+          check(got.status == want.status, "status as the reference",
+                $sformatf("seq %0d tag %0d: %s, expected %s", next_seq, got.tag,
+                          got.status.name(), want.status.name()));
+          check(got == want, "response fields as the reference",
+                $sformatf("seq %0d: got %p expected %p", next_seq, got, want));
+        end
+      end else if (event_by_seq.exists(next_seq)) begin
+        flow_event_t ev = event_by_seq[next_seq];
+        flow_entry_t e = ref_table[ev.way][ev.index];
+        event_by_seq.delete(next_seq);
+        check(e.valid && e.tenant == ev.tenant && e.key == ev.key && e.action == ev.action,
+              "event names the entry held at its commit",
+              $sformatf("seq %0d slot %0d/%0d", next_seq, ev.way, ev.index));
+        ref_table[ev.way][ev.index] = '0;
+        if (ev.tenant < T) ref_entries[ev.tenant]--;
+        exp_aged++;
+      end else begin
+        return;
+      end
+      next_seq++;
+    end
+  endfunction
+
+  // A removal that ended without an event must have had its slot written
+  // after its write_seq. The engine may have seen writes still in its skid,
+  // so the check waits until two more writes have been handed over.
+  function automatic void close_removal();
+    if (!open_removal.open) return;
+    if (!open_removal.window) begin
+      dropped_q.push_back('{way: int'(open_removal.r.way), index: int'(open_removal.r.index),
+                            after: int'(open_removal.r.write_seq), limit: handed + 2});
+    end
+    removals_dropped++;
+    open_removal.open = 1'b0;
+  endfunction
+
+  function automatic void check_drops(bit all);
+    while (dropped_q.size() > 0 && (all || dropped_q[0].limit <= handed)) begin
+      drop_t d = dropped_q.pop_front();
+      bit written = 1'b0;
+      for (int n = d.after + 1; n <= d.limit && n <= handed; n++) begin
+        if (written_slot[n-1] == d.way * D + d.index) written = 1'b1;
+      end
+      check(written, "dropped removal had its slot written",
+            $sformatf("slot %0d/%0d write_seq %0d", d.way, d.index, d.after));
+    end
+  endfunction
+
+  task automatic drive();
+    // Commands, held until taken
+    if (!cmd_held) begin
+      cmd_valid = 1'b0;
+      if (to_send.size() > 0 && chance(cmd_pct)) begin
+        cmd_valid = 1'b1;
+        cmd_data = to_send[0];
+      end
+    end
+    rsp_ready = chance(rsp_pct);
+    slot_ready = chance(ready_pct);
+    event_space = chance(space_pct);
+
+    // Pass results after the fixed latency
+    pass_valid = 1'b0;
+    pass = '0;
+    if (back_q.size() > 0 && back_q[0].due <= cycle) begin
+      pass_valid = 1'b1;
+      pass = back_q.pop_front().r;
+      if (trace) $display("[%0d] result tag %h valid %b match %b", cycle, pass.pass_tag,
+                          {pass.entry[3].valid, pass.entry[2].valid, pass.entry[1].valid,
+                           pass.entry[0].valid}, pass.match);
+    end
+
+    // Sweeper: an occupied slot by its age entry
+    if (sweep_on && !removal_held && removal_pct > 0 && chance(removal_pct)) begin
+      int w = urange(0, Ways - 1);
+      int i = urange(0, D - 1);
+      if (index_bits < IdxW) i = i % (1 << index_bits);
+      if (age_view[w][i].valid) begin
+        removal_held = 1'b1;
+        held.r = '{way: way_t'(w), index: index_t'(i), tenant: age_view[w][i].tenant,
+                   write_seq: write_seq_t'(applied)};
+        held.ghost = age_view[w][i];
+        held.open = 1'b1;
+      end
+    end
+    removal_valid = removal_held;
+    removal = held.r;
+  endtask
+
+  // RAM stage of one slot
+  function automatic void ram_stage(pipe_slot_t s);
+    pass_result_t r;
+    r = '0;
+    r.pass_tag = s.pass_tag;
+    r.kind = s.kind;
+    r.tenant = s.tenant;
+    r.key = s.key;
+    case (s.kind)
+      SlotPassKey, SlotPassLoc: begin
+        for (int w = 0; w < Ways; w++) begin
+          int i = (s.kind == SlotPassKey) ? cand(w, s.tenant, s.key) : int'(s.index);
+          r.index[w] = index_t'(i);
+          r.entry[w] = table_q[w][i];
+          r.match[w] = holds(table_q[w][i], s.tenant, s.key);
+        end
+        back_q.push_back('{due: cycle + latency - ram_delay, r: r});
+      end
+      SlotWrite: begin
+        flow_entry_t old = table_q[s.way][s.index];
+        flow_entry_t e = '0;
+        if (s.write_valid) begin
+          e.valid = 1'b1;
+          e.tenant = s.tenant;
+          e.key = s.key;
+          e.action = s.action;
+        end
+        table_q[s.way][s.index] = e;
+
+        // A key written over by another must still be in the table
+        if (old.valid && e.valid && !(old.tenant == e.tenant && old.key == e.key)) begin
+          bit found = 1'b0;
+          for (int w = 0; w < Ways; w++) begin
+            if (holds(table_q[w][cand(w, old.tenant, old.key)], old.tenant, old.key)) begin
+              found = 1'b1;
+            end
+          end
+          check(found, "a move keeps every key in the table",
+                $sformatf("key of slot %0d/%0d lost", s.way, s.index));
+        end
+        age_q.push_back('{due: cycle + 2, a: '{op: s.age_op, way: s.way, index: s.index,
+                                                tenant: s.tenant, src_way: s.src_way,
+                                                src_index: s.src_index}, key: s.key});
+      end
+      default: fail("slot kind", "the engine sent a lookup");
+    endcase
+  endfunction
+
+  task automatic sample();
+    // RAM stage, then the age stage
+    while (pipe_q.size() > 0 && pipe_q[0].due <= cycle) ram_stage(pipe_q.pop_front().s);
+    while (age_q.size() > 0 && age_q[0].due <= cycle) begin
+      age_t entry = age_q.pop_front();
+      age_req_t a = entry.a;
+      case (a.op)
+        AgeFresh: age_view[a.way][a.index] = '{valid: 1'b1, tenant: a.tenant, key: entry.key};
+        AgeCopy: age_view[a.way][a.index] = age_view[a.src_way][a.src_index];
+        default: age_view[a.way][a.index] = '0;
+      endcase
+      applied++;
+    end
+
+    // Slots handed over
+    if (slot_valid && slot_ready) begin
+      if (trace) $display("[%0d] slot %s tag %h way %0d index %0d", cycle, slot.kind.name(),
+                          slot.pass_tag, slot.way, slot.index);
+      pipe_q.push_back('{due: cycle + ram_delay, s: slot});
+      if (slot.kind == SlotWrite) begin
+        if (trace) $display("[%0d] write %0d/%0d valid %0d age %s", cycle, slot.way, slot.index,
+                            slot.write_valid, slot.age_op.name());
+        handed++;
+        last_write[slot.way][slot.index] = handed;
+        written_slot.push_back(int'(slot.way) * D + int'(slot.index));
+      end else begin
+        passes_handed++;
+      end
+    end
+
+    // Commands
+    if (cmd_valid && cmd_ready) begin
+      flow_cmd_t c = to_send.pop_front();
+      sent.push_back(c);
+      sent_by_tag[int'(c.tag)] = c;
+      cmd_held = 1'b0;
+      if (fill_first < 0) fill_first = cycle;
+    end else begin
+      cmd_held = cmd_valid;
+    end
+
+    // Responses, in command order
+    if (rsp_valid && rsp_ready) begin
+      if (sent.size() == 0) begin
+        fail("response for a sent command", "response with nothing outstanding");
+      end else begin
+        flow_cmd_t c = sent.pop_front();
+        check(rsp_data.tag == c.tag && rsp_data.tenant == c.tenant, "responses in command order",
+              $sformatf("tag %0d, expected %0d", rsp_data.tag, c.tag));
+      end
+      check(!rsp_by_seq.exists(int'(rsp_data.seq)) && !event_by_seq.exists(int'(rsp_data.seq))
+            && int'(rsp_data.seq) >= next_seq, "sequence number used once",
+            $sformatf("seq %0d", rsp_data.seq));
+      rsp_by_seq[int'(rsp_data.seq)] = rsp_data;
+      responses++;
+      fill_last = cycle;
+      if (rsp_data.status == CmdOk && sent_by_tag.exists(int'(rsp_data.tag))
+          && sent_by_tag[int'(rsp_data.tag)].opcode == OpInsert) begin
+        fill_inserts++;
+      end
+    end
+
+    // Events
+    if (event_valid) begin
+      if (trace) $display("[%0d] event %0d/%0d seq %0d", cycle, event_data.way, event_data.index,
+                          event_data.seq);
+      check(event_space, "event only with space", "event_valid without event_space");
+      check(open_removal.open && event_data.way == open_removal.r.way
+            && event_data.index == open_removal.r.index, "event for the removal held",
+            $sformatf("event for slot %0d/%0d", event_data.way, event_data.index));
+      check(event_data.tenant == open_removal.ghost.tenant
+            && event_data.key == open_removal.ghost.key, "event names the entry the sweeper saw",
+            $sformatf("slot %0d/%0d", event_data.way, event_data.index));
+      check(last_write[event_data.way][event_data.index] <= int'(open_removal.r.write_seq)
+            && !open_removal.window_sure,
+            "removal only of a slot not written since the read",
+            $sformatf("slot %0d/%0d", event_data.way, event_data.index));
+      open_removal.open = 1'b0;
+      check(!rsp_by_seq.exists(int'(event_data.seq)) && int'(event_data.seq) >= next_seq,
+            "sequence number used once", $sformatf("seq %0d", event_data.seq));
+      event_by_seq[int'(event_data.seq)] = event_data;
+      events++;
+    end
+
+    // Removals taken
+    if (removal_valid && removal_ready) begin
+      if (trace) $display("[%0d] removal %0d/%0d write_seq %0d handed %0d", cycle, held.r.way,
+                          held.r.index, held.r.write_seq, handed);
+      close_removal();
+      open_removal = held;
+      open_removal.window = (handed + 2 - int'(held.r.write_seq)) > LogWindow;
+      open_removal.window_sure = (handed - int'(held.r.write_seq)) > LogWindow;
+      removal_held = 1'b0;
+    end
+
+    // Statistics
+    seen_insert += int'(insert_pulse);
+    seen_fail += int'(insert_fail_pulse);
+    seen_delete += int'(delete_pulse);
+    seen_aged += int'(aged_pulse);
+    seen_moves += int'(move_pulse);
+    seen_passes += int'(pass_pulse);
+    if (depth_valid) seen_depth[depth]++;
+    check(int'(insert_pulse) + int'(insert_fail_pulse) + int'(delete_pulse) + int'(aged_pulse)
+          <= 1, "at most one commit a cycle", "two commit pulses");
+
+    check_drops(1'b0);
+    settle();
+  endtask
+
+  task automatic finish();
+    string name = Name;
+    void'($value$plusargs("name=%s", name));
+    $display("responses %0d, events %0d, dropped removals %0d, writes %0d, passes %0d", responses,
+             events, removals_dropped, handed, passes_handed);
+    $display("INSERTs by moves 0 to 4 and FULL: %p", seen_depth);
+    begin
+      int live = 0;
+      for (int w = 0; w < Ways; w++) for (int i = 0; i < D; i++) live += int'(age_view[w][i].valid);
+      $display("age view %0d valid, applied %0d, sweep %0d", live, applied, sweep_on);
+    end
+    close_checks(name);
+  endtask
+
+  // Wait until the engine and the pipeline are quiet
+  task automatic drain(string label);
+    int n = 0;
+    while (n < DrainLimit && (to_send.size() > 0 || cmd_held || sent.size() > 0)) begin
+      step();
+      n++;
+    end
+    sweep_on = 1'b0;
+    while (n < DrainLimit && !(to_send.size() == 0 && !cmd_held && sent.size() == 0 && idle
+           && pipe_q.size() == 0 && back_q.size() == 0 && age_q.size() == 0 && !slot_valid
+           && !removal_held && !removal_valid)) begin
+      step();
+      n++;
+    end
+    check(n < DrainLimit, "engine drains", $sformatf("%s: not idle after %0d cycles", label, n));
+    repeat (4) step();
+  endtask
+
+  // Table, counts and statistics against the reference while quiet
+  task automatic compare(string label);
+    int wrong = 0;
+    if (trace) $display("[%0d] compare %s", cycle, label);
+    close_removal();
+    check_drops(1'b1);
+    for (int w = 0; w < Ways; w++) begin
+      for (int i = 0; i < D; i++) begin
+        if (table_q[w][i] != ref_table[w][i]) wrong++;
+      end
+    end
+    check(wrong == 0, "table as the reference", $sformatf("%s: %0d slots differ", label, wrong));
+    check(rsp_by_seq.size() == 0 && event_by_seq.size() == 0, "no gap in sequence numbers",
+          $sformatf("%s: %0d responses and %0d events waiting", label, rsp_by_seq.size(),
+                    event_by_seq.size()));
+    for (int t = 0; t < T; t++) begin
+      check(int'(entries[t]) == ref_entries[t], "entries per tenant",
+            $sformatf("%s: tenant %0d has %0d, expected %0d", label, t, entries[t],
+                      ref_entries[t]));
+    end
+    check(table_empty == (ref_entries.sum() == 0), "table_empty", label);
+    check(seen_insert == exp_insert && seen_fail == exp_fail && seen_delete == exp_delete
+          && seen_aged == exp_aged && seen_moves == exp_moves, "statistics pulses",
+          $sformatf("%s: %0d/%0d/%0d/%0d/%0d, expected %0d/%0d/%0d/%0d/%0d", label, seen_insert,
+                    seen_fail, seen_delete, seen_aged, seen_moves, exp_insert, exp_fail,
+                    exp_delete, exp_aged, exp_moves));
+    for (int d = 0; d < DepthBins; d++) begin
+      check(seen_depth[d] == exp_depth[d], "depth histogram",
+            $sformatf("%s: bin %0d has %0d, expected %0d", label, d, seen_depth[d], exp_depth[d]));
+    end
+    check(seen_passes == passes_handed, "one pass pulse per pass", label);
+  endtask
+
+  function automatic flow_cmd_t make_cmd(cmd_op_e op, int tenant, key_t k);
+    flow_cmd_t c = '0;
+    c.opcode = op;
+    c.tenant = tenant_t'(tenant);
+    c.tag = tag_t'(next_tag);
+    c.key = k;
+    c.action = random_action();
+    next_tag = (next_tag + 1) % 65536;
+    return c;
+  endfunction
+
+  task automatic configure(int limit_tenant, int limit);
+    for (int t = 0; t < T; t++) begin
+      tenant_cfg[t] = '0;
+      tenant_cfg[t].enable = (t != T - 1);
+      tenant_cfg[t].entry_limit = limit_t'(4 * D);
+    end
+    if (limit_tenant >= 0) tenant_cfg[limit_tenant].entry_limit = limit_t'(limit);
+  endtask
+
+  // Random commands on a small pool of keys per tenant
+  task automatic mixed(int count, int pool);
+    key_t keys[$];
+    for (int i = 0; i < pool; i++) keys.push_back(random_key());
+    for (int n = 0; n < count; n++) begin
+      int r = urange(0, 99);
+      int t = urange(0, 2);
+      cmd_op_e op = (r < 55) ? OpInsert : (r < 70) ? OpUpdate : (r < 96) ? OpDelete : OpBad;
+      if (chance(3)) t = urange(0, 15);
+      to_send.push_back(make_cmd(op, t, keys[urange(0, pool - 1)]));
+    end
+  endtask
+
+  // Reset in the middle of traffic: everything held is gone
+  task automatic reset_engine();
+    running = 1'b0;
+    rst_n = 1'b0;
+    ready = 1'b0;
+    @(negedge clk);
+    #1;
+    check(!cmd_ready && !rsp_valid && !slot_valid && !event_valid && !removal_ready && idle,
+          "outputs low in reset", "a valid or ready output is high during reset");
+    repeat (3) @(negedge clk);
+    to_send.delete();
+    sent.delete();
+    sent_by_tag.delete();
+    rsp_by_seq.delete();
+    event_by_seq.delete();
+    pipe_q.delete();
+    back_q.delete();
+    age_q.delete();
+    cmd_held = 1'b0;
+    cmd_valid = 1'b0;
+    removal_held = 1'b0;
+    removal_valid = 1'b0;
+    open_removal.open = 1'b0;
+    pass_valid = 1'b0;
+    next_seq = 0;
+    applied = 0;
+    handed = 0;
+    clear_tables();
+    seen_insert = 0;
+    seen_fail = 0;
+    seen_delete = 0;
+    seen_aged = 0;
+    seen_moves = 0;
+    exp_insert = 0;
+    exp_fail = 0;
+    exp_delete = 0;
+    exp_aged = 0;
+    exp_moves = 0;
+    seen_depth = '{default: 0};
+    exp_depth = '{default: 0};
+    dropped_q.delete();
+    written_slot.delete();
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+    ready = 1'b1;
+    running = 1'b1;
+    repeat (3) step();
+    check(idle && table_empty && !rsp_valid && entries == '0, "clean after reset",
+          "state left over after reset");
+  endtask
+
+  // INSERTs of new random keys from empty to 80% full, no lookups
+  task automatic throughput();
+    int target = (4 * D * 8) / 10;
+    real per_insert;
+    new_matrices(IdxW);
+    configure(-1, 0);
+    fill_first = -1;
+    fill_inserts = 0;
+    ready_pct = 100;
+    rsp_pct = 100;
+    cmd_pct = 100;
+    for (int n = 0; n < target; n++) to_send.push_back(make_cmd(OpInsert, 0, random_key()));
+    drain("fill");
+    per_insert = real'(fill_last - fill_first) / real'(fill_inserts);
+    $display("fill to 80%%: %0d INSERTs OK of %0d in %0d cycles, %.2f cycles each", fill_inserts,
+             target, fill_last - fill_first, per_insert);
+    check(per_insert <= real'(InsertTarget), "INSERT rate to 80% full",
+          $sformatf("%.2f cycles per INSERT, target %0d", per_insert, InsertTarget));
+    compare("fill");
+  endtask
+
+  initial begin
+    int seed;
+    int rounds;
+    string phase;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = Seed;
+    trace = $test$plusargs("trace");
+    rng ^= longint'(seed) * 64'h2545_F491_4F6C_DD1D;
+    repeat (4) void'(rand32());
+    if (!$value$plusargs("latency=%d", latency)) latency = urange(4, 8);
+    ram_delay = latency / 2;
+    if (!$value$plusargs("index_bits=%d", index_bits)) index_bits = 3;
+    if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 70;
+    if (!$value$plusargs("rsp=%d", rsp_pct)) rsp_pct = 70;
+    if (!$value$plusargs("space=%d", space_pct)) space_pct = 60;
+    if (!$value$plusargs("removals=%d", removal_pct)) removal_pct = 0;
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 4;
+    if (!$value$plusargs("phase=%s", phase)) phase = "mixed";
+    cmd_pct = 80;
+    $display("latency %0d, index bits %0d, ready %0d%%, removals %0d%%", latency, index_bits,
+             ready_pct, removal_pct);
+
+    ready = 1'b0;
+    cmd_valid = 1'b0;
+    cmd_data = '0;
+    rsp_ready = 1'b0;
+    matrix_write = 1'b0;
+    slot_ready = 1'b0;
+    pass_valid = 1'b0;
+    pass = '0;
+    removal_valid = 1'b0;
+    removal = '0;
+    event_space = 1'b0;
+    removal_held = 1'b0;
+    open_removal.open = 1'b0;
+    sweep_on = 1'b1;
+    fill_first = -1;
+    seen_depth = '{default: 0};
+    exp_depth = '{default: 0};
+    configure(1, 6);
+    new_matrices(index_bits);
+    clear_tables();
+
+    repeat (5) @(negedge clk);
+    check(!cmd_ready && !rsp_valid && !slot_valid && !event_valid && !removal_ready,
+          "outputs low in reset", "a valid or ready output is high during reset");
+    rst_n = 1'b1;
+    repeat (3) @(negedge clk);
+    #1;
+    check(!cmd_ready && !removal_ready, "nothing taken before ready", "ready output high");
+    ready = 1'b1;
+    running = 1'b1;
+
+    if (phase == "throughput") begin
+      throughput();
+    end else begin
+      for (int r = 0; r < rounds; r++) begin
+        mixed(400, 24);
+        if (phase == "reset" && r == 1) begin
+          repeat (urange(50, 300)) step();
+          reset_engine();
+          continue;
+        end
+        drain($sformatf("round %0d", r));
+        compare($sformatf("round %0d", r));
+        sweep_on = 1'b1;
+      end
+    end
+    finish();
+  end
+
+endmodule
