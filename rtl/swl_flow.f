@@ -11,6 +11,8 @@ ${SWL_ROOT}/rtl/flow/swl_flow_admission.sv
 ${SWL_ROOT}/rtl/flow/swl_flow_hash.sv
 ${SWL_ROOT}/rtl/flow/swl_flow_table.sv
 ${SWL_ROOT}/rtl/flow/swl_flow_cmd.sv
+${SWL_ROOT}/rtl/flow/swl_flow_age_marks.sv
+${SWL_ROOT}/rtl/flow/swl_flow_age_sweep.sv
 ${SWL_ROOT}/rtl/flow/swl_flow_age.sv
 ${SWL_ROOT}/rtl/flow/swl_flow_completion.sv
 ${SWL_ROOT}/rtl/flow/swl_flow_regs.sv
