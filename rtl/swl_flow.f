@@ -13,5 +13,6 @@ ${SWL_ROOT}/rtl/flow/swl_flow_table.sv
 ${SWL_ROOT}/rtl/flow/swl_flow_cmd.sv
 ${SWL_ROOT}/rtl/flow/swl_flow_age.sv
 ${SWL_ROOT}/rtl/flow/swl_flow_completion.sv
+${SWL_ROOT}/rtl/flow/swl_flow_regs_stats.sv
 ${SWL_ROOT}/rtl/flow/swl_flow_regs.sv
 ${SWL_ROOT}/rtl/flow/swl_flow.sv
