@@ -1,9 +1,9 @@
-// Way RAMs of the flow table. Every slot does its one access of the four way
-// RAMs in the RAM stage, in slot order: a lookup or a pass reads all four ways,
-// a write writes one. The compare stage checks key, tenant and valid bit of
-// each way in ten parts, and the select stage reports the lowest matching way
-// and issues the result, pass and age outputs together, four cycles after the
-// slot enters. After reset we clear every slot of all four ways before init_done_o.
+// Way RAMs of the flow table. Every slot makes its one access of the four way
+// RAMs in the RAM stage, in slot order: a lookup or a pass reads all four ways
+// and a write writes one. The next two stages compare key, tenant and valid bit
+// and pick the lowest matching way, and the result, pass and age outputs leave
+// together four cycles after the slot enters. After reset we clear every slot
+// before init_done_o rises.
 module swl_flow_table
   import swl_flow_pkg::*;
 #(
