@@ -17,5 +17,6 @@ ${SWL_ROOT}/rtl/flow/swl_flow_age_marks.sv
 ${SWL_ROOT}/rtl/flow/swl_flow_age_sweep.sv
 ${SWL_ROOT}/rtl/flow/swl_flow_age.sv
 ${SWL_ROOT}/rtl/flow/swl_flow_completion.sv
+${SWL_ROOT}/rtl/flow/swl_flow_regs_stats.sv
 ${SWL_ROOT}/rtl/flow/swl_flow_regs.sv
 ${SWL_ROOT}/rtl/flow/swl_flow.sv
