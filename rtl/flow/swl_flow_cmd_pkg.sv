@@ -9,15 +9,16 @@ package swl_flow_cmd_pkg;
   localparam int unsigned QueueCountW = $clog2(CmdQueueDepth + 1);
 
   // Search: up to three children per node, one group of them per RAM word.
-  // Levels 1 to 3 can have children, so 4 + 12 + 36 = 52 groups at most.
+  // Levels 1 to 4 can have children, so 4 + 12 + 36 + 108 = 160 groups at
+  // most, and every node with children keeps its occupant for the moves.
   localparam int unsigned Children = Ways - 1;
   localparam int unsigned GroupEntries = SearchEntries / 2;
   localparam int unsigned GroupAddrW = $clog2(GroupEntries);
-  localparam int unsigned ParentEntries = 64;
+  localparam int unsigned ParentEntries = GroupEntries;
   localparam int unsigned ParentIdW = $clog2(ParentEntries);
   localparam int unsigned Ancestors = MaxMoves - 1;
   localparam int unsigned MetaDepth = 16;
-  localparam int unsigned NodeCountW = 8;
+  localparam int unsigned NodeCountW = 10;
 
   typedef struct packed {
     way_t   way;

@@ -644,7 +644,7 @@ module tb_swl_flow_cmd #(
     void'($value$plusargs("name=%s", name));
     $display("responses %0d, events %0d, dropped removals %0d, writes %0d, passes %0d", responses,
              events, removals_dropped, handed, passes_handed);
-    $display("INSERTs by moves 0 to 4 and FULL: %p", seen_depth);
+    $display("INSERTs by moves from 0, then FULL: %p", seen_depth);
     begin
       int live = 0;
       for (int w = 0; w < Ways; w++) for (int i = 0; i < D; i++) live += int'(age_view[w][i].valid);
