@@ -166,7 +166,7 @@ Top-level tests
      - finding F3: an INSERT queued behind a stalled response stream on an
        empty table, every tenant disabled, matrix writes refused; after the
        INSERT answers DISABLED a write is accepted, a command offered in its
-       accepting cycle waits a cycle, and a fill with the new matrices
+       first access cycle waits a cycle, and a fill with the new matrices
    * - ``f1_hot_key_aging``
      - finding F1: one key hit every cycle while 100 other entries of its
        tenant must age out on time and the key itself stays; lookups per

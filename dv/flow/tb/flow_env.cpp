@@ -697,7 +697,7 @@ uint32_t FlowEnv::read(unsigned address, bool check) {
   for (unsigned t = 0; t < params.tenants; t++) model.set_credits(t, static_cast<unsigned>(credits[t]));
   ApbResult expected = model.apb_read(address);
   if (cycle_ < trace_cycles) {
-    std::printf("@%llu APB read 0x%04x: 0x%08x%s\n", static_cast<unsigned long long>(cycle_), address, data,
+    std::printf("@%llu APB read 0x%04x: 0x%08x%s\n", static_cast<unsigned long long>(last_apb_cycle), address, data,
                 error ? " PSLVERR" : "");
   }
   if (check) {
@@ -722,6 +722,8 @@ bool FlowEnv::write(unsigned address, uint32_t data, unsigned strobe, int expect
   pins_.pstrb = strobe;
   pins_.pprot = 0;
   step();
+  // The write decides at the end of its first access cycle
+  bool idle = in_flight_.empty();
   pins_.penable = true;
   unsigned access = 0;
   do {
@@ -740,7 +742,10 @@ bool FlowEnv::write(unsigned address, uint32_t data, unsigned strobe, int expect
   if (ready_at_start) checks.check(access == 2, "APB write of 0x%04x took %u access cycles, expected 2", address, access);
 
   last_apb_cycle = cycle_ - 1;
-  bool idle = in_flight_.empty();
+  if (cycle_ < trace_cycles) {
+    std::printf("@%llu APB write 0x%04x: 0x%08x%s\n", static_cast<unsigned long long>(last_apb_cycle), address, data,
+                error ? " PSLVERR" : "");
+  }
   bool tenant_register = address >= reg::kTenantBase && address < reg::kTenantBase + reg::kTenantStride * params.tenants;
   unsigned tenant = tenant_register ? (address - reg::kTenantBase) / reg::kTenantStride : 0;
   TenantConfig before = model.tenant(tenant);

@@ -528,15 +528,16 @@ void f3_matrix_write_refused(FlowEnv& env) {
   env.checks.check(stranded_status == CmdDisabled, "the stranded INSERT was answered %s",
                    cmd_status_name(stranded_status));
 
-  // Accepted now; a command offered in the accepting cycle waits a cycle
+  // Accepted now. The write takes effect at the end of its first access
+  // cycle, so a command offered in that cycle must wait a cycle
   uint64_t offered_accept = 0;
   env.on_commit = [&](const CommandRecord& record, const Response&, const Placement&) {
     offered_accept = record.accepted;
   };
   env.command(OpInsert, 0, stranded, 1);
-  env.command_start = env.cycle() + 2;
+  env.command_start = env.cycle() + 1;
   env.write(reg::matrix(0, 0), 0x155);
-  uint64_t written = env.last_apb_cycle;
+  uint64_t written = env.last_apb_cycle - 1;
   env.command_start = 0;
   env.drain();
   env.on_commit = nullptr;
