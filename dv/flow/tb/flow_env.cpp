@@ -119,6 +119,7 @@ void FlowEnv::clear_traffic() {
 }
 
 void FlowEnv::reset(unsigned cycles) {
+  resets++;
   pins_.rst_n = false;
   pins_.psel = false;
   pins_.penable = false;
@@ -180,6 +181,22 @@ bool FlowEnv::drain(uint64_t limit) {
 bool FlowEnv::drain_commands(uint64_t limit) {
   return wait_until([&] { return command_queue_.empty() && in_flight_.empty() && commits_.empty(); }, limit,
                     "the commands to drain");
+}
+
+void FlowEnv::report_cover() {
+  auto list = [](const std::vector<uint64_t>& values, size_t count) {
+    std::string text;
+    for (size_t i = 0; i < count; i++) text += (i ? "/" : "") + std::to_string(values[i]);
+    return text;
+  };
+  checks.note("cover: statuses %s, moves %s, lookups %s, %llu events, stall cycles result %llu response %llu "
+              "event %llu, %llu bad-tenant lookups, %llu resets, %llu commits across a configuration write",
+              list(status_seen, 7).c_str(), list(moves_seen, kMaxMoves + 1).c_str(),
+              list(lookup_status_seen, 3).c_str(), static_cast<unsigned long long>(events_seen),
+              static_cast<unsigned long long>(result_stall_cycles),
+              static_cast<unsigned long long>(response_stall_cycles),
+              static_cast<unsigned long long>(event_stall_cycles), static_cast<unsigned long long>(bad_tenant_lookups),
+              static_cast<unsigned long long>(resets), static_cast<unsigned long long>(commits_across_config));
 }
 
 // Port agents
@@ -274,6 +291,7 @@ void FlowEnv::sample() {
                     record.tag, key_text(record.key).c_str());
       }
       if (record.tenant >= params.tenants) {
+        bad_tenant_lookups++;
         model.count_bad_tenant(record.tenant);
       } else {
         record.seq_low = model.next_seq();
@@ -293,6 +311,7 @@ void FlowEnv::sample() {
     }
     result_held_ = !p.result_ready;
     result_last_ = p.result_data;
+    if (!p.result_ready) result_stall_cycles++;
     if (p.result_ready) {
       ResultRecord record;
       unsigned tag = static_cast<unsigned>(get_field(p.result_data, 0, 16));
@@ -319,6 +338,7 @@ void FlowEnv::sample() {
         record.enabled = model.tenant(tenant).enable;
         if (record.status == LookupHit) touch(tenant, record.lookup.key, record.lookup.accepted, cycle_);
         model.count_lookup(tenant, record.status);
+        lookup_status_seen[std::min(record.status, 3u)]++;
         if (on_result) on_result(record);
         unresolved_.push_back(record);
       }
@@ -360,6 +380,7 @@ void FlowEnv::sample() {
     if (response_held_ && p.rsp_data != response_last_) checks.fail("response TDATA changed while TVALID was held");
     response_held_ = !p.rsp_ready;
     response_last_ = p.rsp_data;
+    if (!p.rsp_ready) response_stall_cycles++;
     if (p.rsp_ready) {
       responses_seen++;
       CommitRecord record;
@@ -509,6 +530,7 @@ void FlowEnv::apply(const CommitRecord& record) {
   Response expected = commit_in_flight(record.command, seen, record.cycle);
   Placement placement = model.last_placement();
   status_seen[std::min(seen.status, 7u)]++;
+  if (seen.status == CmdOk && command.opcode == OpInsert) moves_seen[std::min(seen.moves, 7u)]++;
   bool located = expected.status == CmdOk || expected.status == CmdExists;
   bool good = seen.status == expected.status && seen.moves == expected.moves &&
               (located ? seen.way == expected.way && seen.index == expected.index : seen.way == 0 && seen.index == 0);
@@ -563,6 +585,7 @@ Response FlowEnv::commit_in_flight(const CommandRecord& record, const Response& 
     }
   }
   if (options.size() == 1) return model.commit(record.command);
+  commits_across_config++;
 
   TenantConfig now = model.tenant(tenant);
   for (const TenantConfig& option : options) {

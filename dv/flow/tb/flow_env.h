@@ -162,6 +162,15 @@ class FlowEnv {
   const FlowPins& pins() const { return pins_; }
   std::vector<uint64_t> results_by_tenant;
   std::vector<uint64_t> status_seen = std::vector<uint64_t>(8, 0);
+  std::vector<uint64_t> moves_seen = std::vector<uint64_t>(8, 0);
+  std::vector<uint64_t> lookup_status_seen = std::vector<uint64_t>(4, 0);
+  uint64_t result_stall_cycles = 0;
+  uint64_t response_stall_cycles = 0;
+  uint64_t bad_tenant_lookups = 0;
+  uint64_t resets = 0;
+  uint64_t commits_across_config = 0;
+  // One line of what the run reached, for the cover points of the test plan
+  void report_cover();
   std::vector<uint64_t> latency;
   std::function<void()> tick;
   std::function<void(const CommandRecord&, const Response&, const Placement&)> on_commit;

@@ -61,6 +61,7 @@ int main(int argc, char** argv) {
     } catch (const Watchdog& watchdog) {
       checks.fail("stopped by the watchdog: %s", watchdog.what.c_str());
     }
+    env.report_cover();
     cycles = env.cycle();
   }
   dut.finish();
