@@ -372,39 +372,22 @@ module swl_flow_completion
     end
   end
 
-  // Credit transfers are registered on entry and counted a cycle later
-
-  logic credit_valid_q;
-  tenant_t credit_tenant_q;
-  logic [CreditW-1:0] credit_count_q;
+  // Credit transfers. A transfer is counted in its own cycle, so that it nets
+  // against a handshake of that cycle as the interface specifies.
   logic credit_known;
   logic credit_take;
   tenant_idx_t credit_index;
 
   assign credit_ready_o = ready_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      credit_valid_q  <= 1'b0;
-      credit_tenant_q <= '0;
-      credit_count_q  <= '0;
-    end else begin
-      credit_valid_q <= credit_valid_i && ready_i;
-      if (credit_valid_i && ready_i) begin
-        credit_tenant_q <= credit_tenant_i;
-        credit_count_q  <= credit_count_i;
-      end
-    end
-  end
-
   if (T < MaxTenants) begin : gen_credit_check
-    assign credit_known = (credit_tenant_q < tenant_t'(T));
+    assign credit_known = (credit_tenant_i < tenant_t'(T));
   end else begin : gen_no_credit_check
     assign credit_known = 1'b1;
   end
 
-  assign credit_take  = credit_valid_q && credit_known;
-  assign credit_index = credit_tenant_q[TenantIdxW-1:0];
+  assign credit_take  = credit_valid_i && ready_i && credit_known;
+  assign credit_index = credit_tenant_i[TenantIdxW-1:0];
 
   // Counters. A transfer and a handshake of one tenant in the same cycle are
   // netted before saturation. Both outcomes of the handshake are formed first
@@ -422,7 +405,7 @@ module swl_flow_completion
   reserved_t [T-1:0] reserved_d;
   logic overflow;
 
-  assign credit_sum = CreditSumW'(credit_q[credit_index]) + CreditSumW'(credit_count_q);
+  assign credit_sum = CreditSumW'(credit_q[credit_index]) + CreditSumW'(credit_count_i);
   assign credit_sum_less = credit_sum - CreditSumW'(1);
   assign credit_over = (credit_sum > CreditSumW'(CreditMax));
   assign credit_over_less = (credit_sum_less > CreditSumW'(CreditMax));
@@ -461,7 +444,7 @@ module swl_flow_completion
       reserved_q <= reserved_d;
       credit_overflow_o <= overflow;
       if (overflow) begin
-        credit_overflow_tenant_o <= credit_tenant_q;
+        credit_overflow_tenant_o <= credit_tenant_i;
       end
     end
   end

@@ -67,9 +67,9 @@ module tb_swl_flow_completion #(
   int arrived_at[T][$];
   int outstanding;
   longint credit_model[T];
-  bit pending_valid;
-  int pending_tenant;
-  int pending_count;
+  bit transfer_valid;
+  int transfer_tenant;
+  int transfer_count;
   bit overflow_due;
   int overflow_tenant_due;
   int overflow_seen;
@@ -128,8 +128,7 @@ module tb_swl_flow_completion #(
       longint most = 0;
       credit_valid = 1'b0;
       for (int u = 0; u < T; u++) begin
-        longint owed = longint'(expected[u].size()) - credit_model[u] -
-            ((pending_valid && pending_tenant == u) ? pending_count : 0);
+        longint owed = longint'(expected[u].size()) - credit_model[u];
         if (owed > most) begin
           most = owed;
           credit_valid = 1'b1;
@@ -224,11 +223,14 @@ module tb_swl_flow_completion #(
       check(!release_valid, "release only at handshake", "release pulse without a handshake");
     end
 
-    // Credit model, the transfer of last cycle and this cycle's send netted
+    // Credit model, a transfer and a send of one cycle netted
+    transfer_valid = credit_valid && credit_ready && credit_tenant < T;
+    transfer_tenant = credit_tenant;
+    transfer_count = credit_count;
     overflow_due = 1'b0;
     for (int u = 0; u < T; u++) begin
       next_credit = credit_model[u];
-      if (pending_valid && pending_tenant == u) next_credit += pending_count;
+      if (transfer_valid && transfer_tenant == u) next_credit += transfer_count;
       if (sent && sent_tenant == u) next_credit -= 1;
       if (next_credit > CreditMax) begin
         next_credit = CreditMax;
@@ -237,9 +239,6 @@ module tb_swl_flow_completion #(
       end
       credit_model[u] = next_credit;
     end
-    pending_valid  = credit_valid && credit_ready && credit_tenant < T;
-    pending_tenant = credit_tenant;
-    pending_count  = credit_count;
 
     // Arrivals
     if (result_valid) begin
@@ -416,7 +415,7 @@ module tb_swl_flow_completion #(
       repeat (3) step();
       check(credits[1%T] == CreditMax, "counter saturates", $sformatf("counter %0d", credits[1%T]));
       check(overflow_seen > 0, "overflow reported", "no overflow pulse");
-      set_phase(100, 100, 0, 0, 1 % T, 100);
+      set_phase(100, 100, 100, 2, 1 % T, 100);
       feeding = 1'b1;
       repeat (500) step();
       drain("saturate");
