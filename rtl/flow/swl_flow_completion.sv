@@ -245,9 +245,14 @@ module swl_flow_completion
   logic [T-1:0] head_valid;
   logic [T-1:0] pop;
 
+  // Selects below loop over the entries, so the unused pointer value 3 reads
+  // nothing instead of passing the end of an array
   always_comb begin
     for (int unsigned t = 0; t < T; t++) begin
-      head_valid[t] = front_full_q[t][front_rd_q[t]];
+      head_valid[t] = 1'b0;
+      for (int unsigned s = 0; s < FrontDepth; s++) begin
+        head_valid[t] |= front_full_q[t][s] && (front_rd_q[t] == front_ptr_t'(s));
+      end
     end
   end
 
@@ -314,9 +319,15 @@ module swl_flow_completion
   flow_result_t pick_result;
   stored_t pick_entry;
 
+  logic [T-1:0] credit_free;
+
   always_comb begin
     for (int unsigned t = 0; t < T; t++) begin
-      out_ready[t] = head_valid[t] && credit_above_q[t][reserved_q[t]];
+      credit_free[t] = 1'b0;
+      for (int unsigned k = 0; k <= OutSlots; k++) begin
+        credit_free[t] |= credit_above_q[t][k] && (reserved_q[t] == reserved_t'(k));
+      end
+      out_ready[t] = head_valid[t] && credit_free[t];
     end
   end
 
@@ -333,8 +344,18 @@ module swl_flow_completion
   );
 
   assign pick = out_valid && skid_ready;
-  assign pop = pick ? out_grant : '0;
-  assign pick_entry = front_data_q[out_index][front_rd_q[out_index]];
+  assign pop  = pick ? out_grant : '0;
+
+  always_comb begin
+    pick_entry = '0;
+    for (int unsigned t = 0; t < T; t++) begin
+      for (int unsigned s = 0; s < FrontDepth; s++) begin
+        if (out_grant[t] && (front_rd_q[t] == front_ptr_t'(s))) begin
+          pick_entry |= front_data_q[t][s];
+        end
+      end
+    end
+  end
 
   always_comb begin
     pick_result = '0;
@@ -454,8 +475,7 @@ module swl_flow_completion
   // Statistics: a result waits and every credit is spoken for
   always_comb begin
     for (int unsigned t = 0; t < T; t++) begin
-      credit_stall_o[t] = ((front_count_q[t] != '0) || (list_count_q[t] != '0)) &&
-          !credit_above_q[t][reserved_q[t]];
+      credit_stall_o[t] = ((front_count_q[t] != '0) || (list_count_q[t] != '0)) && !credit_free[t];
     end
   end
 
@@ -494,8 +514,7 @@ module swl_flow_completion
     `SWL_ASSERT(LandIntoEmpty,
                 land_valid_q && land_index_q == tenant_idx_t'(t) |-> !front_full_q[t][land_slot_q])
     `SWL_ASSERT(ReservedCovered, credit_q[t] >= credit_count_t'(reserved_q[t]))
-    `SWL_ASSERT(CreditFlagMatches,
-                credit_above_q[t][reserved_q[t]] == (credit_q[t] > credit_count_t'(reserved_q[t])))
+    `SWL_ASSERT(CreditFlagMatches, credit_free[t] == (credit_q[t] > credit_count_t'(reserved_q[t])))
   end
 
 endmodule
