@@ -1,7 +1,7 @@
-// Flow table admission. Lookups wait in a queue of four per tenant, and each
-// cycle we pick one tenant round robin among those with a queued lookup and a
-// result buffer entry it may charge. Deficit round robin on pipeline slots then
-// chooses between that lookup and the command engine's slot, and the winner is
+// Lookups wait in a queue of four per tenant, and each cycle we pick one
+// tenant round robin among those with a queued lookup and a result buffer
+// entry it may charge. Deficit round robin on pipeline slots then chooses
+// between that lookup and the command engine's slot, and the winner is
 // registered onto the pipeline. Whether a tenant can be charged is worked out
 // a cycle ahead, so the pick starts from flops.
 module swl_flow_admission
@@ -120,31 +120,48 @@ module swl_flow_admission
     assign ingress_space_o[t] = (queue_count[t] <= QueueCountW'(IngressDepth - 2));
   end
 
-  // Quota configuration. A change of any quota blocks the pick for a cycle,
-  // because the chargeable flags of that cycle were formed from the old values.
+  // Quota configuration, registered with its sums. A change of any quota
+  // blocks lookups for two cycles, because the chargeable flags used in them
+  // were formed from the old values.
   quota_t [T-1:0] guaranteed_q;
   quota_t [T-1:0] shared_limit_q;
+  sum_t [T-1:0] limit_q;
+  sum_t pool_q;
+  sum_t guaranteed_sum;
   logic quota_moved;
+  logic quota_moved_q;
+  logic quota_block;
 
   always_comb begin
     quota_moved = 1'b0;
+    guaranteed_sum = '0;
     for (int unsigned t = 0; t < T; t++) begin
       quota_moved |= (tenant_cfg_i[t].quota_guaranteed != guaranteed_q[t]) ||
           (tenant_cfg_i[t].quota_shared != shared_limit_q[t]);
+      guaranteed_sum += sum_t'(tenant_cfg_i[t].quota_guaranteed);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      guaranteed_q   <= '0;
+      guaranteed_q <= '0;
       shared_limit_q <= '0;
+      limit_q <= '0;
+      pool_q <= '0;
+      quota_moved_q <= 1'b1;
     end else begin
       for (int unsigned t = 0; t < T; t++) begin
-        guaranteed_q[t]   <= tenant_cfg_i[t].quota_guaranteed;
+        guaranteed_q[t] <= tenant_cfg_i[t].quota_guaranteed;
         shared_limit_q[t] <= tenant_cfg_i[t].quota_shared;
+        limit_q[t] <= sum_t'(tenant_cfg_i[t].quota_guaranteed) +
+            sum_t'(tenant_cfg_i[t].quota_shared);
       end
+      pool_q <= (guaranteed_sum >= sum_t'(B)) ? '0 : sum_t'(B) - guaranteed_sum;
+      quota_moved_q <= quota_moved;
     end
   end
+
+  assign quota_block = quota_moved || quota_moved_q;
 
   // Tenant pick
 
@@ -156,7 +173,7 @@ module swl_flow_admission
   tenant_idx_t grant_index;
   logic lookup_go;
 
-  assign eligible = (quota_moved || !ready_i) ? '0 : (queue_valid & chargeable_q);
+  assign eligible = ready_i ? (queue_valid & chargeable_q) : '0;
   assign lookup_want = grant_valid && !drain_req_i;
 
   swl_rr_arb #(
@@ -186,14 +203,20 @@ module swl_flow_admission
   weight_t sent_left;
   logic cmd_want;
   logic cmd_go;
+  logic lookup_turn;
   side_e sent_side;
 
   assign lookup_quantum = (lookup_weight_i == '0) ? weight_t'(1) : lookup_weight_i;
   assign cmd_quantum = (cmd_weight_i == '0) ? weight_t'(1) : cmd_weight_i;
 
+  // A write also waits out a drain cycle, because its age operation would take
+  // the age RAM write port that the drain is meant to free
   assign cmd_want = ready_i && cmd_slot_valid_i && !(drain_req_i && (cmd_slot_i.kind == SlotWrite));
-  assign lookup_go = lookup_want && (!cmd_want || (turn_q == SideLookup));
-  assign cmd_go = cmd_want && !lookup_go;
+  // A lookup held back by a quota change still keeps its turn from the
+  // command side, which keeps the quota compare off cmd_slot_ready_o
+  assign lookup_turn = lookup_want && (!cmd_want || (turn_q == SideLookup));
+  assign lookup_go = lookup_turn && !quota_block;
+  assign cmd_go = cmd_want && !lookup_turn;
   assign cmd_slot_ready_o = cmd_go;
 
   assign sent_side = lookup_go ? SideLookup : SideCmd;
@@ -314,11 +337,9 @@ module swl_flow_admission
   end
 
   // Chargeable flags for the next cycle. Every outcome of this cycle's pick
-  // is formed from flops and the configuration, and the pick only selects, so
-  // the quota sums stay off the arbiter's path.
-  sum_t guaranteed_sum;
+  // is formed from flops, and the pick only selects, so the quota sums stay
+  // off the arbiter's path.
   sum_t shared_base;
-  sum_t pool;
   logic [T-1:0] over_guarantee;
   logic shared_charge;
   logic [1:0] pool_open;
@@ -329,28 +350,22 @@ module swl_flow_admission
   logic [QuotaW:0] shared_in_use_q;
 
   always_comb begin
-    guaranteed_sum = '0;
     shared_base = '0;
     for (int unsigned t = 0; t < T; t++) begin
-      guaranteed_sum += sum_t'(tenant_cfg_i[t].quota_guaranteed);
-      over_guarantee[t] = (in_use_base[t] >= tenant_cfg_i[t].quota_guaranteed);
-      if (in_use_base[t] > tenant_cfg_i[t].quota_guaranteed) begin
-        shared_base += sum_t'(in_use_base[t]) - sum_t'(tenant_cfg_i[t].quota_guaranteed);
+      over_guarantee[t] = (in_use_base[t] >= guaranteed_q[t]);
+      if (in_use_base[t] > guaranteed_q[t]) begin
+        shared_base += sum_t'(in_use_base[t]) - sum_t'(guaranteed_q[t]);
       end
     end
-    pool = (guaranteed_sum >= sum_t'(B)) ? '0 : sum_t'(B) - guaranteed_sum;
   end
 
   always_comb begin
     for (int unsigned c = 0; c < 2; c++) begin
-      pool_open[c]  = (shared_base + sum_t'(c) < pool);
+      pool_open[c]  = (shared_base + sum_t'(c) < pool_q);
       total_open[c] = (sum_t'(total_base) + sum_t'(c) < sum_t'(B));
       for (int unsigned t = 0; t < T; t++) begin
-        guarantee_open[t][c] = (sum_t'(in_use_base[t]) + sum_t'(c) <
-                                sum_t'(tenant_cfg_i[t].quota_guaranteed));
-        limit_open[t][c] = (sum_t'(in_use_base[t]) + sum_t'(c) <
-                            sum_t'(tenant_cfg_i[t].quota_guaranteed) +
-                            sum_t'(tenant_cfg_i[t].quota_shared));
+        guarantee_open[t][c] = (sum_t'(in_use_base[t]) + sum_t'(c) < sum_t'(guaranteed_q[t]));
+        limit_open[t][c] = (sum_t'(in_use_base[t]) + sum_t'(c) < limit_q[t]);
       end
     end
   end

@@ -1,10 +1,9 @@
-// Flow table result completion. Each tenant keeps its oldest results in a
-// front of three flop entries, and the rest in a linked list in one result RAM
-// (a free list of entries, head and tail per tenant, next pointers in flops).
-// A result for a tenant with an empty list goes straight into its front, and
-// a refill arbiter moves list heads into fronts with room. Each cycle we send
-// the front head of one tenant, round robin among those whose counter exceeds
-// the results they already have on the way out.
+// Each tenant keeps its oldest results in a front of three flop entries and
+// the rest in a linked list in one result RAM, with a free list of entries and
+// next pointers in flops. A result goes straight into its tenant's front when
+// the list is empty, and a refill arbiter moves list heads into fronts with
+// room. Each cycle we send the front head of one tenant, round robin among
+// those whose credits exceed the results they already have on the way out.
 module swl_flow_completion
   import swl_flow_pkg::*;
 #(

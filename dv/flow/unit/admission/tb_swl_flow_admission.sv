@@ -214,6 +214,7 @@ module tb_swl_flow_admission #(
     int t;
     int shared_model;
     bit any_eligible;
+    int prev_total;
 
     // Releases reach the counters two cycles after their pulse
     while (landing.size() > 0 && landing[0].due <= cycle) begin
@@ -239,6 +240,9 @@ module tb_swl_flow_admission #(
               "tenant %0d: tag %0h, want %0h", t, pipe.tag, q.tag));
         check(pipe.disabled == !prev_cfg[t].enable, "disabled flag", $sformatf(
               "tenant %0d: disabled %0b, enable %0b", t, pipe.disabled, prev_cfg[t].enable));
+        check(cycle - 1 - cfg_changed_at > 1 || cycle - 1 < cfg_changed_at,
+              "no lookup right after a quota change", $sformatf(
+              "tenant %0d picked %0d cycles after the change", t, cycle - 1 - cfg_changed_at));
         if (prev_cfg_steady) begin
           check(chargeable(prev_in_use, prev_cfg, t), "charged within quota", $sformatf(
                 "tenant %0d charged at %0d in use, quota %0d + %0d",
@@ -269,13 +273,15 @@ module tb_swl_flow_admission #(
     end else begin
       empty_in_phase++;
       any_eligible = 1'b0;
+      prev_total   = 0;
+      for (int u = 0; u < T; u++) prev_total += prev_in_use[u];
       for (int u = 0; u < T; u++) begin
         if (prev_queued[u] && chargeable(prev_in_use, prev_cfg, u)) any_eligible = 1'b1;
       end
       if (prev_ready && prev_cfg_steady) begin
         check(!(prev_cmd_valid && !(prev_drain && prev_cmd_write)), "command slot taken when free",
               "an empty slot while a command slot could go");
-        check(!(any_eligible && !prev_drain), "lookup taken when free",
+        check(!(any_eligible && !prev_drain && prev_total < B), "lookup taken when free",
               "an empty slot while a lookup could be charged");
       end
     end
@@ -350,13 +356,16 @@ module tb_swl_flow_admission #(
   endtask
 
   task automatic configure(int guarantee, int shared, int enable_pct);
+    bit moved = 1'b0;
     for (int u = 0; u < T; u++) begin
+      moved |= cfg_want[u].quota_guaranteed != quota_t'(guarantee) ||
+          cfg_want[u].quota_shared != quota_t'(shared);
       cfg_want[u] = '0;
       cfg_want[u].enable = chance(enable_pct);
       cfg_want[u].quota_guaranteed = quota_t'(guarantee);
       cfg_want[u].quota_shared = quota_t'(shared);
     end
-    cfg_changed_at = cycle;
+    if (moved) cfg_changed_at = cycle;
   endtask
 
   // Lets every queued lookup and command out and every release back
@@ -556,6 +565,21 @@ module tb_swl_flow_admission #(
             "tenant 0 holds %0d, guarantee %0d", in_use[0], B / T));
       drain("quota guarantee only");
       configure(B / T, B, 100);
+    end
+
+    // Quotas changed under traffic
+    if (phase_on("reconfigure")) begin
+      release_min = 10;
+      release_max = 80;
+      set_phase(90, 20, 5, -1, 0);
+      repeat (60) begin
+        configure(urange(0, B / T), urange(0, B), 100);
+        repeat (urange(3, 100)) step();
+      end
+      drain("reconfigure");
+      configure(B / T, B, 100);
+      release_min = 8;
+      release_max = 20;
     end
 
     // Random traffic, commands, drains, quotas, disabled and unknown tenants
