@@ -296,25 +296,20 @@ module swl_flow_admission
   assign lookup_o = lookup_sent_q;
   assign lookup_tenant_o = pipe_q.tenant;
 
-  // Releases are registered on entry and counted a cycle later, which only
-  // holds an entry back for that cycle
+  // Releases are registered on entry, already decoded, and counted a cycle
+  // later, which only holds an entry back for that cycle
   logic release_valid_q;
-  tenant_idx_t release_index_q;
-  logic [T-1:0] released;
+  logic [T-1:0] released_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       release_valid_q <= 1'b0;
-      release_index_q <= '0;
+      released_q <= '0;
     end else begin
       release_valid_q <= release_valid_i;
-      release_index_q <= release_tenant_i[TenantIdxW-1:0];
-    end
-  end
-
-  always_comb begin
-    for (int unsigned t = 0; t < T; t++) begin
-      released[t] = release_valid_q && (release_index_q == tenant_idx_t'(t));
+      for (int unsigned t = 0; t < T; t++) begin
+        released_q[t] <= release_valid_i && (release_tenant_i[TenantIdxW-1:0] == tenant_idx_t'(t));
+      end
     end
   end
 
@@ -329,7 +324,7 @@ module swl_flow_admission
 
   always_comb begin
     for (int unsigned t = 0; t < T; t++) begin
-      in_use_base[t] = in_use_q[t] - quota_t'(released[t]);
+      in_use_base[t] = in_use_q[t] - quota_t'(released_q[t]);
       in_use_d[t] = in_use_base[t] + quota_t'(queue_pop[t]);
     end
     total_base = total_q - quota_t'(release_valid_q);
@@ -410,15 +405,18 @@ module swl_flow_admission
 
 `ifndef SYNTHESIS
   sum_t in_use_sum;
+  logic [T-1:0] in_use_nonzero;
 
   always_comb begin
     in_use_sum = '0;
     for (int unsigned t = 0; t < T; t++) begin
       in_use_sum += sum_t'(in_use_q[t]);
+      in_use_nonzero[t] = (in_use_q[t] != '0);
     end
   end
 
   `SWL_ASSERT(TotalMatches, in_use_sum == sum_t'(total_q))
+  `SWL_ASSERT_ONEHOT0(ReleaseOneHot, released_q)
 `endif
 
   `SWL_ASSERT_HANDSHAKE(LookupHeld, s_lookup_tvalid_i, s_lookup_tready_o, s_lookup_tdata_i)
@@ -432,7 +430,7 @@ module swl_flow_admission
   `SWL_ASSERT(NoSlotBeforeReady, !ready_i |=> !pipe_valid_o)
   `SWL_ASSERT(NoLookupInDrain, drain_req_i |=> !lookup_o)
   `SWL_ASSERT(NoWriteInDrain, drain_req_i && cmd_go |-> cmd_slot_i.kind != SlotWrite)
-  `SWL_ASSERT(ReleaseOnlyInUse, release_valid_q |-> in_use_q[release_index_q] != '0)
+  `SWL_ASSERT(ReleaseOnlyInUse, (released_q & ~in_use_nonzero) == '0)
   `SWL_ASSERT(TotalWithinBuffer, total_q <= quota_t'(B))
   `SWL_ASSERT(SharedWithinBuffer, shared_in_use_q <= (QuotaW + 1)'(B))
   if (T < MaxTenants) begin : gen_release_check
