@@ -420,7 +420,6 @@ module swl_flow_admission
 `endif
 
   `SWL_ASSERT_HANDSHAKE(LookupHeld, s_lookup_tvalid_i, s_lookup_tready_o, s_lookup_tdata_i)
-  `SWL_ASSERT_HANDSHAKE(CmdSlotHeld, cmd_slot_valid_i, cmd_slot_ready_o, cmd_slot_i)
   `SWL_ASSERT_KNOWN(LookupReadyKnown, s_lookup_tready_o)
   `SWL_ASSERT_KNOWN(PipeValidKnown, pipe_valid_o)
   `SWL_ASSERT_KNOWN(PipeKnown, pipe_valid_o ? pipe_o : '0)

@@ -50,8 +50,8 @@ module swl_flow_completion
   localparam int unsigned CreditMax = (1 << CreditCountW) - 1;
   localparam int unsigned CreditSumW = CreditCountW + 1;
 
-  // Three front entries cover the refill loop: a pop is seen by the refill
-  // arbiter a cycle later, and the RAM returns the entry a cycle after that,
+  // Three front entries cover the refill loop. A pop is seen by the refill
+  // arbiter a cycle later and the RAM returns the entry a cycle after that,
   // so a tenant with a long list still sends one result every cycle.
   localparam int unsigned FrontDepth = 3;
   localparam int unsigned FrontPtrW = 2;
@@ -206,7 +206,8 @@ module swl_flow_completion
     end
   end
 
-  // Links, not reset: a pointer is read only behind an entry that wrote it
+  // Links are not reset, since a pointer is read only behind the entry that
+  // wrote it
   always_ff @(posedge clk_i) begin
     if (append_any && (list_count_q[arrive_index] != '0)) begin
       next_q[tail_q[arrive_index]] <= alloc_id;
@@ -471,7 +472,7 @@ module swl_flow_completion
 
   assign credits_o = credit_q;
 
-  // Statistics: a result waits and every credit is spoken for
+  // Stall while a result waits and every credit is spoken for
   always_comb begin
     for (int unsigned t = 0; t < T; t++) begin
       credit_stall_o[t] = ((front_count_q[t] != '0) || (list_count_q[t] != '0)) && !credit_free[t];

@@ -529,7 +529,7 @@ module tb_swl_flow_admission #(
       drain("drain");
     end
 
-    // Releases held: the counters stop at the quotas
+    // Counters stop at the quotas while releases are held
     if (phase_on("quota")) begin
       int total;
       hold_releases = 1'b1;

@@ -61,8 +61,8 @@ module tb_swl_flow_completion #(
 
   `include "tb_common.svh"
 
-  // Model: results not yet sent per tenant, in arrival order, and the credit
-  // counters with the transfer taken last cycle
+  // Model of the results not yet sent, per tenant in arrival order, and of
+  // the credit counters
   flow_result_t expected[T][$];
   int arrived_at[T][$];
   int outstanding;
@@ -377,7 +377,7 @@ module tb_swl_flow_completion #(
       end
     end
 
-    // Sparse results with credits and TREADY open: the fixed path to TVALID
+    // Fixed path to TVALID, sparse results with credits and TREADY open
     if (phase_on("latency")) begin
       set_phase(0, 100, 30, 255, -1, 0);
       give_credits();
