@@ -289,6 +289,8 @@ module swl_flow_age
   addr_t sweep_index;
   age_entry_t sweep_data;
   logic visit_marked;
+  tenant_t visit_tenant;
+  logic visit_drop;
   logic buffer_full;
   logic removal_push;
   logic removal_room;
@@ -316,6 +318,8 @@ module swl_flow_age
       .stage_index_i(addr_t'(w_q.index)),
       .write_count_i(write_count_q),
       .marked_i(visit_marked),
+      .marked_tenant_i(visit_tenant),
+      .drop_mark_o(visit_drop),
       .buffer_full_i(buffer_full),
       .write_valid_o(sweep_we),
       .write_way_o(sweep_way),
@@ -374,6 +378,8 @@ module swl_flow_age
       .visit_way_i(pos_way),
       .visit_index_i(pos_index),
       .visit_marked_o(visit_marked),
+      .visit_tenant_o(visit_tenant),
+      .drop_visit_i(visit_drop),
       .drop_dst_i(w_write || mark_granted),
       .drop_src_i(w_copy),
       .insert_i(w_mark && !mark_granted),

@@ -26,6 +26,8 @@ module swl_flow_age_marks
     input way_t visit_way_i,
     input logic [IdxW-1:0] visit_index_i,
     output logic visit_marked_o,
+    output tenant_t visit_tenant_o,
+    input logic drop_visit_i,
 
     // Updates of the write stage
     input logic drop_dst_i,
@@ -79,6 +81,15 @@ module swl_flow_age_marks
 
   assign visit_marked_o = |visit_match;
   assign src_marked_o   = |src_match;
+
+  always_comb begin
+    visit_tenant_o = '0;
+    for (int unsigned e = 0; e < Depth; e++) begin
+      if (visit_match[e]) begin
+        visit_tenant_o = mark_q[e].tenant;
+      end
+    end
+  end
 
   always_comb begin
     src_tenant_o = '0;
@@ -140,6 +151,9 @@ module swl_flow_age_marks
     end
     if (drop_src_i) begin
       valid_d &= ~src_match;
+    end
+    if (drop_visit_i) begin
+      valid_d &= ~visit_match;
     end
     valid_d |= alloc;
   end

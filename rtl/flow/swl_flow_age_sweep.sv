@@ -39,6 +39,8 @@ module swl_flow_age_sweep
 
     // Mark buffer
     input logic marked_i,
+    input tenant_t marked_tenant_i,
+    output logic drop_mark_o,
     input logic buffer_full_i,
 
     // Visit write, below the write age operations on the port
@@ -112,30 +114,40 @@ module swl_flow_age_sweep
 
   // New entry and removal
   age_entry_t seen;
+  age_entry_t current;
   age_entry_t next;
   age_t limit;
   logic remove;
 
   assign seen = bypass(entry_q, prev_we_i, prev_index_i, prev_data_i, pos_way_q, pos_index_q);
 
+  // A mark still waiting in the buffer arrived before our read point, so we
+  // take the entry as marked and drop the buffered mark when we commit
   always_comb begin
-    limit = '0;
-    if (int'(seen.tenant) < T) begin
-      limit = tenant_cfg_i[TenantIdxW'(seen.tenant)].age_limit;
+    current = seen;
+    if (marked_i) begin
+      current = '{valid: 1'b1, tenant: marked_tenant_i, hit: 1'b1, age: '0, parity: 1'b0};
     end
   end
 
   always_comb begin
-    next = seen;
-    if (seen.hit) begin
+    limit = '0;
+    if (int'(current.tenant) < T) begin
+      limit = tenant_cfg_i[TenantIdxW'(current.tenant)].age_limit;
+    end
+  end
+
+  always_comb begin
+    next = current;
+    if (current.hit) begin
       next.hit = 1'b0;
       next.age = '0;
       next.parity = parity_q;
-    end else if (seen.parity != parity_q) begin
-      next.age = (seen.age == '1) ? seen.age : seen.age + age_t'(1);
+    end else if (current.parity != parity_q) begin
+      next.age = (current.age == '1) ? current.age : current.age + age_t'(1);
       next.parity = parity_q;
     end
-    remove = seen.valid && !seen.hit && (limit != '0) && (next.age >= limit);
+    remove = current.valid && !current.hit && (limit != '0) && (next.age >= limit);
   end
 
   // Commit
@@ -152,6 +164,7 @@ module swl_flow_age_sweep
   assign commit = done && !cancel_q && !touched;
 
   assign write_valid_o = commit && write_q;
+  assign drop_mark_o = commit;
   assign write_way_o = pos_way_q;
   assign write_index_o = pos_index_q;
   assign write_data_o = next_q;
@@ -191,8 +204,7 @@ module swl_flow_age_sweep
         end
         VisitDecide: begin
           stage_q  <= VisitCommit;
-          // A mark still waiting in the buffer is missing from our read
-          cancel_q <= marked_i || touched;
+          cancel_q <= touched;
         end
         VisitCommit: begin
           cancel_q <= cancel_q || touched;
@@ -220,7 +232,7 @@ module swl_flow_age_sweep
     end
     if (stage_q == VisitDecide) begin
       next_q <= next;
-      write_q <= seen.valid && (next != seen);
+      write_q <= current.valid && (next != seen);
       remove_q <= remove;
       seq_q <= write_count_i;
     end
