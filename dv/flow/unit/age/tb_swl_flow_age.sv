@@ -117,7 +117,8 @@ module tb_swl_flow_age #(
     ActMark,
     ActFresh,
     ActCopy,
-    ActUpdate
+    ActUpdate,
+    ActClear
   } act_e;
 
   typedef struct {
@@ -126,9 +127,21 @@ module tb_swl_flow_age #(
     int   slot;
     int   src;
     int   key;
+    int   tenant;
   } act_t;
 
   act_t act_queue[$];
+
+  // Age entries as the requests leave them, and the visit in progress
+  age_entry_t model_entry[Slots];
+  bit redirect_valid;
+  int redirect_src;
+  int redirect_dst;
+  bit visit_open;
+  int visit_slot;
+  age_entry_t visit_snapshot;
+  age_entry_t visit_seen;
+  bit visit_touched;
 
   // Removal engine and event stream
   bit engine_busy;
@@ -193,11 +206,13 @@ module tb_swl_flow_age #(
 
   // Full write sequence number of a 16-bit one, never ahead of writes
   function automatic int full_seq(write_seq_t seq);
-    return writes - int'(write_seq_t'(writes) - seq);
+    write_seq_t behind = write_seq_t'(writes) - seq;
+    return writes - int'(behind);
   endfunction
 
   task automatic clear_model();
     foreach (occ[s]) begin
+      model_entry[s] = '0;
       occ[s] = 1'b0;
       tenant_of[s] = 0;
       key_of[s] = -1;
@@ -210,6 +225,8 @@ module tb_swl_flow_age #(
       removal_live[s] = 1'b0;
     end
     key_home.delete();
+    redirect_valid = 1'b0;
+    visit_open = 1'b0;
     act_queue.delete();
     event_expect.delete();
     foreach (hole_ring[i]) hole_ring[i] = 0;
@@ -243,8 +260,8 @@ module tb_swl_flow_age #(
   endtask
 
   task automatic queue_act(act_e kind, int slot, int src, int key);
-    act_queue.push_back('{due: cycle + StreamStages, kind: kind, slot: slot, src: src, key: key
-                        });
+    act_queue.push_back('{due: cycle + StreamStages, kind: kind, slot: slot, src: src,
+                        key: key, tenant: int'(age_req.tenant)});
   endtask
 
   task automatic do_insert(int s);
@@ -271,6 +288,7 @@ module tb_swl_flow_age #(
     hot[s] = 1'b0;
     act_sweep[s] = Never;
     send(AgeClear, s, 0, s);
+    queue_act(ActClear, s, s, -1);
   endtask
 
   task automatic do_update(int s);
@@ -355,6 +373,132 @@ module tb_swl_flow_age #(
       end
       default: ;
     endcase
+  endtask
+
+  // The sweeper has read the slot in this sweep
+  function automatic bit slot_visited(int s);
+    int pos = int'(dut.u_sweep.pos_way_q) * D + int'(dut.u_sweep.pos_index_q);
+    return s < pos || (s == pos && dut.u_sweep.stage_q >= 2'd2);
+  endfunction
+
+  function automatic age_entry_t visit_result(age_entry_t e, bit parity);
+    age_entry_t n = e;
+    if (e.hit) begin
+      n.hit = 1'b0;
+      n.age = '0;
+      n.parity = parity;
+    end else if (e.parity != parity) begin
+      n.age = (e.age == '1) ? e.age : e.age + age_t'(1);
+      n.parity = parity;
+    end
+    return n;
+  endfunction
+
+  // The parity of a marked entry carries no meaning
+  function automatic bit same_entry(age_entry_t a, age_entry_t b);
+    if (a.hit && b.hit) begin
+      a.parity = 1'b0;
+      b.parity = 1'b0;
+    end
+    return a == b;
+  endfunction
+
+  // Age entries at the write stage, from the rule of each operation
+  task automatic apply_entry(act_t a);
+    bit parity = sweeps_done[0];
+    int slot = a.slot;
+    age_entry_t e;
+
+    if (a.kind != ActMark && redirect_valid && slot == redirect_src) redirect_valid = 1'b0;
+    unique case (a.kind)
+      ActMark: begin
+        if (redirect_valid && slot == redirect_src) slot = redirect_dst;
+        model_entry[slot] = '{
+            valid: 1'b1,
+            tenant: tenant_t'(a.tenant),
+            hit: 1'b1,
+            age: '0,
+            parity: 1'b0
+        };
+      end
+      ActFresh: begin
+        model_entry[slot] = '{
+            valid: 1'b1,
+            tenant: tenant_t'(a.tenant),
+            hit: 1'b0,
+            age: '0,
+            parity: slot_visited(slot) ? parity : !parity
+        };
+      end
+      ActCopy, ActUpdate: begin
+        e = model_entry[a.src];
+        e.parity = (e.parity == parity || slot_visited(slot)) ? parity : !parity;
+        model_entry[slot] = e;
+        if (a.kind == ActCopy) begin
+          redirect_valid = 1'b1;
+          redirect_src   = a.src;
+          redirect_dst   = slot;
+        end
+      end
+      default: model_entry[slot] = '0;
+    endcase
+    if (visit_open && slot == visit_slot) visit_touched = 1'b1;
+  endtask
+
+  task automatic apply_due();
+    while (act_queue.size() > 0 && act_queue[0].due <= cycle) begin
+      act_t a = act_queue.pop_front();
+      apply_act(a);
+      apply_entry(a);
+    end
+  endtask
+
+  // Visit checks: the entry read, the cancel rule, the new entry and removal
+  task automatic check_visit();
+    bit parity = sweeps_done[0];
+    age_entry_t next;
+    bit remove;
+    int limit;
+
+    if (dut.u_sweep.stage_q == 2'd2) visit_seen = dut.u_sweep.current;
+    if (!dut.u_sweep.done || !visit_open) return;
+    visit_open = 1'b0;
+    if (!dut.u_sweep.commit) begin
+      check(visit_touched, "visit cancel rule", $sformatf(
+            "slot %0d/%0d cancelled untouched", way_of(visit_slot), index_of(visit_slot)));
+      return;
+    end
+    check(!visit_touched, "visit cancel rule", $sformatf(
+          "slot %0d/%0d written after its read", way_of(visit_slot), index_of(visit_slot)));
+    check(same_entry(visit_seen, visit_snapshot), "visit read", $sformatf(
+          "slot %0d/%0d read %p, model %p",
+          way_of(
+              visit_slot
+          ),
+          index_of(
+              visit_slot
+          ),
+          visit_seen,
+          visit_snapshot
+          ));
+    if (!visit_snapshot.valid) return;
+    next   = visit_result(visit_snapshot, parity);
+    limit  = age_limit[int'(visit_snapshot.tenant)%T];
+    remove = !visit_snapshot.hit && limit != 0 && int'(next.age) >= limit;
+    check(dut.u_sweep.next_q == next && dut.u_sweep.remove_q == remove, "visit result", $sformatf(
+          "slot %0d/%0d wrote %p remove %0d, model %p remove %0d",
+          way_of(
+              visit_slot
+          ),
+          index_of(
+              visit_slot
+          ),
+          dut.u_sweep.next_q,
+          dut.u_sweep.remove_q,
+          next,
+          remove
+          ));
+    model_entry[visit_slot] = next;
   endtask
 
   // Entries that must have been condemned by the end of the last sweep
@@ -582,7 +726,15 @@ module tb_swl_flow_age #(
     end
 
     while (act_queue.size() > 0 && act_queue[0].due <= cycle) begin
-      apply_act(act_queue.pop_front());
+      act_t a = act_queue.pop_front();
+      apply_act(a);
+      apply_entry(a);
+    end
+    if (dut.u_sweep.stage_q == 2'd1) begin
+      visit_open = 1'b1;
+      visit_slot = int'(dut.u_sweep.pos_way_q) * D + int'(dut.u_sweep.pos_index_q);
+      visit_snapshot = model_entry[visit_slot];
+      visit_touched = 1'b0;
     end
 
     // Empty slots requested by the age unit
@@ -666,6 +818,7 @@ module tb_swl_flow_age #(
       end
     end
 
+    check_visit();
     if (dut.u_sweep.done) visits++;
 
     count = $countones(dut.u_marks.valid_q);
@@ -766,7 +919,7 @@ module tb_swl_flow_age #(
       if (s >= 0) do_insert(s);
       @(negedge clk);
       cycle++;
-      while (act_queue.size() > 0 && act_queue[0].due <= cycle) apply_act(act_queue.pop_front());
+      apply_due();
     end
     age_valid = 1'b0;
     if (mode == "hot") begin
@@ -782,7 +935,7 @@ module tb_swl_flow_age #(
     repeat (4) begin
       @(negedge clk);
       cycle++;
-      while (act_queue.size() > 0 && act_queue[0].due <= cycle) apply_act(act_queue.pop_front());
+      apply_due();
     end
 
     sweep_enable = 1'b1;
