@@ -87,6 +87,8 @@ module tb_swl_flow_age #(
   int event_ready_percent = 80;
   int limit_max = 3;
   int reset_at = -1;
+  bit toggle = 1'b0;
+  int sweep_min_interval;
 
   // Table model, per slot
   bit occ[Slots];
@@ -705,9 +707,23 @@ module tb_swl_flow_age #(
       in_reset = 1'b0;
       reset_at = -1;
       sweep_start = cycle;
+      sweep_min_interval = interval_eff();
     end
     if (!init_done) return;
     cycles_ready++;
+
+    // Sweeper paused now and then, and a new interval
+    if (toggle && chance(1)) begin
+      if (sweep_enable && chance(20)) begin
+        sweep_enable = 1'b0;
+      end else if (!sweep_enable) begin
+        sweep_enable = 1'b1;
+      end else if (chance(30)) begin
+        interval = urange(1, 9);
+        sweep_interval = interval_t'(interval);
+        if (interval_eff() < sweep_min_interval) sweep_min_interval = interval_eff();
+      end
+    end
     check(event_space == (event_fifo < EventDepth), "event space", $sformatf(
           "%0d queued", event_fifo));
 
@@ -716,9 +732,10 @@ module tb_swl_flow_age #(
       int length = cycle - sweep_start;
       last_parity = dut.u_sweep.parity_q;
       sweeps_done++;
-      check(length >= Slots * interval_eff() - interval_eff(), "sweep length", $sformatf(
-            "sweep of %0d cycles, interval %0d", length, interval_eff()));
+      check(length >= Slots * sweep_min_interval - sweep_min_interval, "sweep length", $sformatf(
+            "sweep of %0d cycles, interval %0d", length, sweep_min_interval));
       sweep_start = cycle;
+      sweep_min_interval = interval_eff();
       check_deadlines();
       if (sweeps_done >= run_sweeps) begin
         finish();
@@ -880,6 +897,7 @@ module tb_swl_flow_age #(
     void'($value$plusargs("event_ready=%d", event_ready_percent));
     void'($value$plusargs("limit=%d", limit_max));
     void'($value$plusargs("reset_at=%d", reset_at));
+    toggle = $test$plusargs("toggle");
 
     clear_model();
     next_key   = 1;
@@ -940,6 +958,7 @@ module tb_swl_flow_age #(
 
     sweep_enable = 1'b1;
     sweep_start = cycle;
+    sweep_min_interval = interval_eff();
     running = 1'b1;
   end
 
