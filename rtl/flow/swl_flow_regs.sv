@@ -268,31 +268,28 @@ module swl_flow_regs
 
   assign quota_refused = (tenant_offset == OffQuota) && (32'(quota_sum) > B);
 
-  // Refusals and commit
+  // Refusals and commit. Each area takes an enable of its own with only its
+  // own refusal, which keeps the quota sum and the datapath state of the
+  // matrix check off the paths into the other registers and counters.
 
   logic matrix_refused;
   logic access_error;
-  logic commit;
+  logic write_allowed;
   logic global_write;
   logic tenant_write;
   logic matrix_write;
+  logic clear_write;
 
   assign matrix_refused = (|tenant_enable_q) || !table_empty_i || !cmd_idle_i;
+  assign access_error = (dec_q.area == AreaNone) || (write_q && (!strobe_full_q ||
+                        dec_q.read_only || (is_matrix && matrix_refused) ||
+                        (is_tenant && quota_refused)));
 
-  always_comb begin
-    access_error = 1'b0;
-    if (dec_q.area == AreaNone) begin
-      access_error = 1'b1;
-    end else if (write_q) begin
-      access_error = !strobe_full_q || dec_q.read_only || (is_matrix && matrix_refused) ||
-                     (is_tenant && quota_refused);
-    end
-  end
-
-  assign commit = access_first && write_q && !access_error;
-  assign global_write = commit && is_global;
-  assign tenant_write = commit && is_tenant;
-  assign matrix_write = commit && is_matrix;
+  assign write_allowed = access_first && write_q && strobe_full_q && !dec_q.read_only;
+  assign global_write = write_allowed && is_global;
+  assign tenant_write = write_allowed && is_tenant && !quota_refused;
+  assign matrix_write = write_allowed && is_matrix && !matrix_refused;
+  assign clear_write = write_allowed && (dec_q.area == AreaStatClear);
   assign matrix_write_o = matrix_write;
 
   // Answer
@@ -544,7 +541,7 @@ module swl_flow_regs
 
   assign counter_setup = capture && (dec_d.area == AreaCounter);
   assign counter_access = access_first && !write_q && (dec_q.area == AreaCounter);
-  assign stat_clear_tenant = commit && (dec_q.area == AreaStatClear) && wdata_q[0];
+  assign stat_clear_tenant = clear_write && wdata_q[0];
   assign stat_clear_global = global_write && (dec_q.offset == OffGlobalStatClear) && wdata_q[0];
 
   swl_flow_regs_stats #(
@@ -581,6 +578,9 @@ module swl_flow_regs
   `SWL_ASSERT(ErrorOnlyWithReady, pslverr_o |-> pready_o)
   `SWL_ASSERT(MatrixWriteAllowed,
               matrix_write_o |-> tenant_enable_q == '0 && table_empty_i && cmd_idle_i)
+  `SWL_ASSERT(
+      CommitMatchesAnswer,
+      access_first && write_q |-> (global_write || tenant_write || matrix_write || clear_write) == !access_error)
   `SWL_ASSERT(NoDataOnWrite, pready_o && $past(write_q) |-> prdata_o == '0)
 
 endmodule

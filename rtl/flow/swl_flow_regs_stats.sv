@@ -1,6 +1,6 @@
 // Statistics counters of the flow table register file: eight per tenant and
-// the global ones after them. Events are registered on entry and counted a
-// cycle later into 48-bit counters built from two 24-bit halves. A read
+// the global ones after them. Events and clears are registered on entry and
+// applied a cycle later to 48-bit counters built from two 24-bit halves. A read
 // selects its counter in the APB setup cycle, and a LO read copies bits 47:32
 // into that counter's holding register, which the HI read returns.
 module swl_flow_regs_stats
@@ -93,26 +93,35 @@ module swl_flow_regs_stats
     end
   end
 
-  // Clears
+  // Clears, registered so that the APB decode stays off the counters. A
+  // clear lands with the step of its own cycle, which is then the first event
+  // counted after it, and drops the events counted before.
 
-  logic [Counters-1:0] clear;
+  logic [Counters-1:0] clear_d;
+  logic [Counters-1:0] clear_q;
 
   always_comb begin
-    clear = '0;
+    clear_d = '0;
     for (int unsigned t = 0; t < T; t++) begin
       for (int unsigned k = 0; k < TenantCounters; k++) begin
-        clear[t*TenantCounters+k] = clear_tenant_valid_i && (clear_tenant_i == tenant_t'(t));
+        clear_d[t*TenantCounters+k] = clear_tenant_valid_i && (clear_tenant_i == tenant_t'(t));
       end
     end
     for (int unsigned k = GlobalBase; k < Counters; k++) begin
-      clear[k] = clear_global_i;
+      clear_d[k] = clear_global_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_q <= '0;
+    end else begin
+      clear_q <= clear_d;
     end
   end
 
   // Counters. The upper half counts when the lower half wraps, which a flag
   // registered beside it predicts, so the count is exact at every cycle.
-  // A clear drops the registered step, so the first event counted after it
-  // is the one of the clear's own cycle.
 
   half_t [Counters-1:0] low_q;
   half_t [Counters-1:0] high_q;
@@ -124,8 +133,8 @@ module swl_flow_regs_stats
         low_q[c] <= '0;
         high_q[c] <= '0;
         low_full_q[c] <= 1'b0;
-      end else if (clear[c]) begin
-        low_q[c] <= '0;
+      end else if (clear_q[c]) begin
+        low_q[c] <= half_t'(step_q[c]);
         high_q[c] <= '0;
         low_full_q[c] <= 1'b0;
       end else if (step_q[c]) begin

@@ -139,6 +139,9 @@ module tb_swl_flow_regs #(
   int access_cycles;
   bit event_in_access;
   logic [FlowErrCauses-1:0] access_event;
+  bit stat_around_access;
+  flow_stat_t setup_stat;
+  flow_stat_t access_stat;
 
   task automatic apb(bit write, logic [15:0] addr, logic [31:0] data, logic [3:0] strb,
                      output logic [31:0] rdata, output bit err);
@@ -148,12 +151,15 @@ module tb_swl_flow_regs #(
     paddr = addr;
     pwdata = data;
     pstrb = strb;
+    if (stat_around_access) stat = setup_stat;
     step();
     penable = 1'b1;
     access_cycles = 1;
     if (event_in_access) err_event = access_event;
+    if (stat_around_access) stat = access_stat;
     step();
     err_event = '0;
+    stat = '0;
     access_cycles++;
     while (!pready) begin
       step();
@@ -487,6 +493,21 @@ module tb_swl_flow_regs #(
     read_counter(RegCounters + 0, 0, "MOVES after clear");
     read_counter(16'(RegCounters + 16 + 8 * (DepthBins - 1)), 0, "DEPTH_FULL after clear");
 
+    // An event in the clear's first access cycle counts after it, one in the
+    // setup cycle does not
+    s = '0;
+    s.lookup = 1'b1;
+    s.lookup_tenant = tenant_t'(t1);
+    for (int i = 0; i < 3; i++) pulse(s, '0);
+    setup_stat = s;
+    access_stat = s;
+    access_stat.lookup_tenant = tenant_t'(t1);
+    stat_around_access = 1'b1;
+    write_ok(stat_reg(t1, 'h40), 1, "STAT_CLEAR");
+    stat_around_access = 1'b0;
+    repeat (3) step();
+    read_counter(stat_reg(t1, 'h00), 1, "LOOKUPS counted from the clear cycle on");
+
     credit_stall = '0;
     credit_stall[t0] = 1'b1;
     step();
@@ -519,6 +540,7 @@ module tb_swl_flow_regs #(
     err_event = '0;
     err_tenant = '0;
     event_in_access = 1'b0;
+    stat_around_access = 1'b0;
     matrix_writes = 0;
     running = 1'b1;
 
