@@ -104,6 +104,7 @@ module tb_swl_flow_cmd #(
   int space_pct;
   int removal_pct;
   int cmd_pct;
+  int matrix_pct;
   bit trace;
 
   // Hash matrices, the table behind the pipeline and its age view
@@ -451,6 +452,7 @@ module tb_swl_flow_cmd #(
     end
     rsp_ready = chance(rsp_pct);
     slot_ready = chance(ready_pct);
+    matrix_write = chance(matrix_pct);
     event_space = chance(space_pct);
 
     // Pass results after the fixed latency
@@ -560,6 +562,8 @@ module tb_swl_flow_cmd #(
     end
 
     // Commands
+    check(!(matrix_write && cmd_ready), "no command taken in a matrix write cycle",
+          "s_cmd_tready_o high with matrix_write_i");
     if (cmd_valid && cmd_ready) begin
       flow_cmd_t c = to_send.pop_front();
       sent.push_back(c);
@@ -788,6 +792,33 @@ module tb_swl_flow_cmd #(
           "state left over after reset");
   endtask
 
+  // Tenants enabled and disabled while their commands wait behind a stalled
+  // response stream, and matrix writes that close the intake
+  task automatic config_change();
+    key_t keys[$];
+    int late = T - 1;
+    for (int i = 0; i < 8; i++) keys.push_back(random_key());
+    rsp_pct = 0;
+    for (int i = 0; i < 3; i++) to_send.push_back(make_cmd(OpInsert, 0, keys[i]));
+    for (int i = 0; i < 2; i++) to_send.push_back(make_cmd(OpInsert, late, keys[i]));
+    for (int i = 0; i < 3; i++) to_send.push_back(make_cmd(OpInsert, 2, keys[4+i]));
+    repeat (100) step();
+    check(sent.size() == 8 && to_send.size() == 0, "queue takes eight commands",
+          $sformatf("%0d taken", sent.size()));
+    tenant_cfg[late].enable = 1'b1;
+    tenant_cfg[2].enable = 1'b0;
+    rsp_pct = 70;
+    drain("config");
+    compare("config");
+    tenant_cfg[late].enable = 1'b0;
+    tenant_cfg[2].enable = 1'b1;
+    matrix_pct = 30;
+    mixed(200, 24);
+    drain("matrix writes");
+    compare("matrix writes");
+    matrix_pct = 0;
+  endtask
+
   // INSERTs of new random keys from empty to 80% full, no lookups
   task automatic throughput();
     int target = (4 * D * 8) / 10;
@@ -828,6 +859,7 @@ module tb_swl_flow_cmd #(
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 4;
     if (!$value$plusargs("phase=%s", phase)) phase = "mixed";
     cmd_pct = 80;
+    matrix_pct = 0;
     $display("latency %0d, index bits %0d, ready %0d%%, removals %0d%%", latency, index_bits,
              ready_pct, removal_pct);
 
@@ -864,6 +896,8 @@ module tb_swl_flow_cmd #(
 
     if (phase == "throughput") begin
       throughput();
+    end else if (phase == "config") begin
+      config_change();
     end else begin
       for (int r = 0; r < rounds; r++) begin
         mixed(400, 24);
