@@ -14,6 +14,14 @@ const
   MaxNodes: 4;
   MaxWrites: 3;
 
+  -- Starting tables: 0 empty, 1 keys 1 and 2 in key 3's candidates
+  FirstTable: 0;
+  LastTable: 1;
+
+  -- Keys of the first command, so that a run can be split
+  FirstKey: 1;
+  LastKey: 3;
+
   -- Commands available to the scripts
   WithUpdate: true;
 
@@ -310,8 +318,8 @@ begin
   return false;
 end;
 
-ruleset o1: op_t; o2: op_t; o3: op_t; k1: real_key_t; k2: real_key_t; k3: real_key_t;
-        preload: boolean do
+ruleset o1: op_t; o2: op_t; o3: op_t; k1: FirstKey..LastKey; k2: real_key_t; k3: real_key_t;
+        start_table: FirstTable..LastTable do
 startstate "script"
   for c: cmd_t do
     cmd[c].accepted := false;
@@ -342,7 +350,7 @@ startstate "script"
     present[k] := false;
     spec[k] := false;
   end;
-  if preload then
+  if start_table = 1 then
     table[0][0] := 1;
     table[1][1] := 2;
     age[0][0].valid := true;

@@ -106,10 +106,18 @@ done
 echo "model: $passed passed, $failed failed"
 [ "$failed" -eq 0 ]
 
-# Flow table command engine. The commit model runs whole and must pass; each
-# variant drops one rule of the engine and must be caught.
+# Flow table command engine. The commit model must pass from both starting
+# tables, the loaded one split by the first command's key to stay within the
+# time limit; each variant drops one rule of the engine and must be caught.
+flow_key() {
+  echo "s/FirstTable: 0/FirstTable: 1/;s/FirstKey: 1/FirstKey: $1/;s/LastKey: 3/LastKey: $1/"
+}
+
 flow_runs=(
-  "flow_commit:flow_commit.m:pass"
+  "flow_commit_empty:flow_commit.m:pass:s/LastTable: 1/LastTable: 0/"
+  "flow_commit_loaded_1:flow_commit.m:pass:$(flow_key 1)"
+  "flow_commit_loaded_2:flow_commit.m:pass:$(flow_key 2)"
+  "flow_commit_loaded_3:flow_commit.m:pass:$(flow_key 3)"
   "flow_commit_no_replay:flow_commit.m:fail:s/Replay: true/Replay: false/"
   "flow_commit_no_window:flow_commit.m:fail:s/WindowCheck: true/WindowCheck: false/"
   "flow_commit_removal_since_pass:flow_commit.m:fail:s/RemovalSinceSweep: true/RemovalSinceSweep: false/"
