@@ -43,8 +43,9 @@ module swl_flow_age
 
   // An entry is added to the mark buffer only when a mark loses its port to a
   // sweeper commit, at most once per visit of four or more cycles. The
-  // threshold leaves room for those added while requested empty slots travel
-  // from admission to the write stage, plus two cycles of request latency.
+  // threshold leaves room for the entries added while requested empty slots
+  // travel from admission to the write stage, and three more for the latency
+  // of the request itself.
   localparam int unsigned HoleDelay = MarkPipeDepth + StreamStages;
   localparam int unsigned DrainMargin = (HoleDelay + MinSweepInterval - 1) / MinSweepInterval + 3;
   localparam int unsigned DrainThreshold = MarkBufferDepth - DrainMargin;
