@@ -424,8 +424,9 @@ enabled and the tenant's ``AGE_LIMIT`` is unchanged:
 * an entry hit at least once in every ``AGE_LIMIT - 1`` sweeps is never
   removed;
 * an entry not hit for ``AGE_LIMIT + 1`` sweeps is removed, at the latest
-  one further sweep later for each time it was moved in that period, and one
-  more sweep later for each sweep in which the event stream was full.
+  one further sweep later for each time it was moved or updated in that
+  period, and one more sweep later for each sweep in which the event stream
+  was full.
 
 A move copies the age entry with the entry, so a move neither resets nor
 advances an entry's age. A hit mark that lands while its entry moves is kept
