@@ -1322,6 +1322,12 @@ and PREADY are registered, so the second access cycle answers from flops.
 Because the check and the commit fall in the same cycle, a datapath input
 such as ``bank_busy`` or ``idle`` cannot change between them.
 
+The decode, the refusals and the answer sit in ``swl_regs_access``, the live
+tenant registers and both banks of every tenant in ``swl_regs_tenant``, the
+enabling writes and epoch switches with their isolation scan in
+``swl_regs_sequence``, and the read mux in ``swl_regs_read``. The top module
+keeps the global registers, the hash matrix and the statistics.
+
 Each tenant bank is a ``swl_regs_bank`` instance, two per tenant. It keeps
 the written fields and, beside them, the derived values the datapath uses:
 slot valid bits, the region mask and the table mask. These are computed when

@@ -26,6 +26,10 @@ ${SWL_ROOT}/rtl/units/swl_regs_bank.sv
 ${SWL_ROOT}/rtl/units/swl_regs_stats.sv
 ${SWL_ROOT}/rtl/units/swl_regs_epoch.sv
 ${SWL_ROOT}/rtl/units/swl_regs_isolation.sv
+${SWL_ROOT}/rtl/units/swl_regs_access.sv
+${SWL_ROOT}/rtl/units/swl_regs_tenant.sv
+${SWL_ROOT}/rtl/units/swl_regs_sequence.sv
+${SWL_ROOT}/rtl/units/swl_regs_read.sv
 ${SWL_ROOT}/rtl/units/swl_regs.sv
 ${SWL_ROOT}/rtl/units/swl_update_arb.sv
 ${SWL_ROOT}/rtl/units/swl_update_check.sv

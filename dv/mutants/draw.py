@@ -21,6 +21,7 @@ TESTS = {
     "swl_regs_epoch": "harness:small:update_epoch_random",
     "swl_regs_isolation": "harness:small:isolation_random",
     "swl_regs_overlap": "harness:small:isolation_random",
+    "swl_regs_sequence": "harness:small:isolation_random",
     "swl_regs_stats": "harness:small:statistics",
     "swl_update": "harness:small:update_random",
     "swl_update_check": "harness:small:update_errors",

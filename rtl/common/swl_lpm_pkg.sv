@@ -550,4 +550,23 @@ package swl_lpm_pkg;
   localparam int unsigned StatCreditStallOffset = 'h20;
   localparam int unsigned StatClearOffset = 'h28;
 
+  // Register file access, decoded in the APB setup cycle
+  typedef enum logic [2:0] {
+    AreaNone,
+    AreaGlobal,
+    AreaMatrix,
+    AreaTenant,
+    AreaBank,
+    AreaStats
+  } reg_area_e;
+
+  typedef struct packed {
+    reg_area_e area;
+    logic read_only;
+    tenant_t tenant;
+    logic bank;
+    logic [$clog2(MatrixRows)-1:0] row;
+    logic [ApbAddrW-1:0] addr;
+  } reg_decode_t;
+
 endpackage
