@@ -1348,15 +1348,15 @@ unaligned one, whose bit in ``CHECK_STATUS`` would otherwise depend on
 which other check it failed.
 
 Synthesis builds adders and comparators as carry chains, and a chain as
-wide as a table base (35 bits) takes about two thirds of the clock period.
-``swl_regs_overlap`` therefore builds the end as an incrementer from the
-size's bit up and the compare from the highest differing bit, both with
-prefix ANDs of about six levels. Each bank also registers the overlap of
-its two families (``FAMILY_OVERLAP``) one cycle after its fields, so no
-overlap sits behind the tenant mux of a check. The flag is settled before
-any check reads it, because the next APB access has its first access cycle
-three cycles after a write at the soonest, and a switch of the written
-tenant restarts its scan. Writes into the windows, the banks and the matrix
+wide as a table base (35 bits) takes about two thirds of the clock period,
+so an end and a compare in one cycle do not fit. ``swl_regs_overlap``
+registers both spans' bases and ends (plain additions) and compares them in
+the next cycle, which costs every user of an overlap one cycle. Each bank
+also registers the overlap of its two families (``FAMILY_OVERLAP``) after
+that, two cycles after its fields, so no overlap sits behind the tenant mux
+of a check. The flag is settled before any check reads it, because the next
+APB access has its first access cycle three cycles after a write at the
+soonest, and a switch of the written tenant restarts its scan. Writes into the windows, the banks and the matrix
 take enables of their own that leave out the guarantee sum, as the
 statistics clear already did.
 The guarantee check sums, over all tenants, the larger of the guarantee (the
@@ -1429,16 +1429,18 @@ small build (``T`` = 4):
    * - 2
      - scan started, shadow regions registered
    * - 3 to 6
+     - span ends of tenants 0 to 3 registered, one per cycle
+   * - 4 to 7
      - tenants 0 to 3 compared, one per cycle
-   * - 7
-     - scan done, checks pass, ``ACTIVE_BANK`` and ``DRAIN_BUSY`` change at the end of the cycle
    * - 8
+     - scan done, checks pass, ``ACTIVE_BANK`` and ``DRAIN_BUSY`` change at the end of the cycle
+   * - 9
      - response to the update engine
-   * - 11 or later
+   * - 12 or later
      - old bank seen idle, ``DRAIN_BUSY`` cleared and ``DRAIN_DONE`` raised at the end of the cycle
 
-Without APB traffic a switch is decided ``T + 2`` cycles after its request
-is seen, within the ``T + 4`` that the interface allows.
+Without APB traffic a switch is decided ``T + 3`` cycles after its request
+is seen, within the ``T + 5`` that the interface allows.
 
 The drain of a tenant remembers which bank it waits for and looks at a
 registered copy of ``bank_busy`` only after a settle count of three cycles.
@@ -1464,7 +1466,7 @@ window compares of 34 bits and ``8 (T - 1)`` region compares in one cycle,
 We run the compare over ``T`` cycles instead with one scanner
 (``swl_regs_isolation``), shared by enabling writes and epoch switches.
 
-The scanner has two register stages. A free-running index visits tenants
+The scanner has three register stages. A free-running index visits tenants
 0 to ``T - 1`` in rotation and muxes one tenant per cycle into the fetch
 registers: its four regions with their "has a valid slot" bits, which of
 its banks it claims (the active bank while ``ENABLE`` is set, the bank
@@ -1474,14 +1476,17 @@ being drained while its drain is busy), its window and whether it holds it
 with their "has a valid slot" bits. The subject's window is registered in
 every cycle from the tenant that the APB access addresses, which an
 enabling write holds from its setup cycle on, so no start decision sits in
-front of it. In each of the next ``T`` cycles the fetched tenant is
-compared with the subject, eight region pairs and one window pair, and the
-results are ORed into sticky ``TENANT_REGION`` and ``TENANT_WINDOW`` flags.
+front of it. The overlap units register the span ends of the subject and
+of the fetched tenant, and in each of the ``T`` cycles after that the
+fetched tenant is compared with the subject, eight region pairs and one
+window pair, and the results are ORed into sticky ``TENANT_REGION`` and
+``TENANT_WINDOW`` flags. A scan therefore takes ``T + 1`` cycles from its
+start to its done pulse.
 The fetched tenant equal to the subject is skipped. Since the rotation can
 be anywhere when a scan starts, the tenant to report is kept as the lowest
-failing one seen so far, a 4-bit compare. The path of a scan cycle runs
-from the fetch registers through one 35-bit interval compare into the
-flags, with no mux in front. The result stays in the flags until the next
+failing one seen so far, a 4-bit compare. The path of a compare cycle runs
+from the registered span ends through one 35-bit compare into the flags,
+with no mux in front. The result stays in the flags until the next
 start. Windows are compared in 64-byte units, and a window below 64 bytes
 counts as its whole unit, which overlaps exactly what the window would,
 because every base is a multiple of 64.
@@ -1491,8 +1496,8 @@ unchanged and all strobes set) starts the scan in its first access cycle
 and registers the configuration check bits of the bank in the same cycle.
 It holds PREADY low and captures no new request until the scan is done,
 then decides, commits and writes ``CHECK_STATUS`` in the done cycle, and
-answers in the next one. That is access cycle ``T + 3`` (7 in the small
-build, 19 in the large one) when no switch is being checked, with PREADY
+answers in the next one. That is access cycle ``T + 4`` (8 in the small
+build, 20 in the large one) when no switch is being checked, with PREADY
 and PSLVERR still from flops. An enabling write that also changes
 ``ACTIVE_BANK``, or has a strobe missing, is refused in the second access
 cycle as before and runs no check. The
@@ -1524,9 +1529,9 @@ a write whose scan runs holds both. A switch that arrives while a write is
 checked therefore starts its scan in the cycle of the write's PREADY.
 
 For example, in the small build (``T = 4``) a switch whose scan started in
-the setup cycle of an enabling write is decided in access cycle 5. The
-write starts its scan in cycle 6, is decided in cycle 11 and is answered in
-cycle 12. That is the latest case, ``2T + 4``, within the ``2T + 6`` that
+the setup cycle of an enabling write is decided in access cycle 6. The
+write starts its scan in cycle 7, is decided in cycle 13 and is answered in
+cycle 14. That is the latest case, ``2T + 6``, within the ``2T + 8`` that
 the interface allows. Software that repeats a refused enabling write back
 to back delays a switch of another tenant by at most one write's check,
 because the switch's scan starts in the PREADY cycle of that write and the

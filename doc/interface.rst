@@ -430,8 +430,8 @@ The APB4 port has a 16-bit byte address and 32-bit data. Every access takes
 one wait state: PREADY is asserted in the second cycle of the access phase.
 The one exception is a ``TENANT_CTRL`` write that sets ``ENABLE`` from 0,
 which compares the tenant with every other tenant (see Isolation checks)
-and is answered with PREADY in the ``T + 3``-th cycle of its access phase
-at the latest, or in the ``2T + 6``-th when an epoch switch was being
+and is answered with PREADY in the ``T + 4``-th cycle of its access phase
+at the latest, or in the ``2T + 8``-th when an epoch switch was being
 checked as it arrived (see Epoch switches).
 Writes must have all four PSTRB bits set. PPROT is ignored. PSLVERR is
 returned, and nothing changes, for the cases listed under each register and
@@ -806,7 +806,7 @@ or when the shadow bank fails an isolation check (see Isolation checks).
 Otherwise the status is ``UpdOk``, and ``ACTIVE_BANK`` is inverted at the
 end of one cycle. Lookups admitted up to that cycle use the old bank, and
 later ones the new bank. A switch works the same way for a disabled tenant.
-The checks of a switch may take up to ``T + 4`` cycles, during which no
+The checks of a switch may take up to ``T + 5`` cycles, during which no
 other switch is decided. The switch and the ``TENANT_CTRL`` writes that set
 ``ENABLE`` share the checks, one at a time and in the order they arrive. An
 enabling write that arrives while a switch is being checked waits until the

@@ -494,7 +494,7 @@ its status, and keeps ``CHECK_STATUS`` as the last refusal leaves it. The
 update model runs the checks of an ``EPOCH_SWITCH`` against the other
 tenants' enables and any drains that the test names for the command, and
 records the refusal in the same way. The testbench lets an enabling write
-take PREADY in any access cycle from 2 to ``T + 3``, or to ``2T + 6`` when its
+take PREADY in any access cycle from 2 to ``T + 4``, or to ``2T + 8`` when its
 first access cycle falls between an epoch switch's command handshake and its
 response, and prints the longest wait.
 
@@ -582,12 +582,14 @@ there as well, since it sends only commands that software may send.
 The bound of ``4T + 40`` cycles in ``isolation_enable_retry`` covers the
 switch's own checks, the check of one enabling write ahead of it and the
 command and response path, with room to spare. A switch alone is answered in
-15 cycles in the small build and 27 in the large one. With the register file
+16 cycles in the small build and 28 in the large one, one cycle more than
+before the scan registered its span ends. With the register file
 in which enabling writes and switches take the checks in turn, the test
 passes in both builds on its default seed and on seeds 1 to 6. On the
 default seed, switches beside the writes were answered in at most 21 (small)
 and 45 (large) cycles, and enabling writes in access cycle 12 and 35 at the
-latest. On that design every other top-level test passes in both builds as
+latest. With the registered span ends the default seed gives 23 and 47
+cycles, and access cycles 14 and 38 (``2T + 6``). On that design every other top-level test passes in both builds as
 well, apart from ``perf_latency`` and the small build's ``perf_update``,
 which are listed as known failures, and the reduced build passes its three
 tests. On the register file before, where an enabling write restarted a

@@ -46,11 +46,11 @@ void ApbDriver::sample(const Pins& pins) {
 
   const char* kind = current_.write ? "write" : "read";
   if (enabling(current_)) {
-    // An enabling write may take T + 3 access cycles, or 2T + 6 when it
+    // An enabling write may take T + 4 access cycles, or 2T + 8 when it
     // arrives while a switch is being checked. The checks cannot be seen at
     // the ports, so we allow the longer bound from the switch's command
     // handshake to its response.
-    const unsigned limit = beside_switch_ ? 2 * tenants_ + 6 : tenants_ + 3;
+    const unsigned limit = beside_switch_ ? 2 * tenants_ + 8 : tenants_ + 4;
     longest_enable_wait = std::max(longest_enable_wait, access_cycles_);
     if (beside_switch_) longest_enable_wait_switch = std::max(longest_enable_wait_switch, access_cycles_);
     if (current_.exact_wait) {

@@ -206,10 +206,10 @@ module swl_regs_bank
 
   // Both families with a valid slot and their regions or tables overlapping.
   // The compares are as wide as a table base, so we register the result here
-  // rather than compare behind the tenant mux of a check. It lags a write by
-  // one cycle, and no check reads it that early: the next APB access is
-  // checked three cycles after a write at the soonest, and a switch of this
-  // tenant restarts its scan on the write.
+  // rather than compare behind the tenant mux of a check. With the register
+  // inside the overlap units it lags a write by two cycles, and no check reads
+  // it that early: the next APB access is checked three cycles after a write
+  // at the soonest, and a switch of this tenant restarts its scan on the write.
   logic regions_meet;
   logic tables_meet;
   logic family_overlap;
@@ -263,7 +263,8 @@ module swl_regs_bank
     end
   end
 
-  `SWL_ASSERT(FamilyOverlapSettled, !$past(wr_valid_i) |-> family_overlap_q == family_overlap)
+  `SWL_ASSERT(FamilyOverlapSettled, !$past(wr_valid_i) && !$past(wr_valid_i, 2)
+                                    |-> family_overlap_q == family_overlap)
   `SWL_ASSERT_KNOWN(WriteKnown, wr_valid_i)
   `SWL_ASSERT_KNOWN(WriteDataKnown, wr_valid_i ? {offset_i, wr_data_i} : '0)
 

@@ -2,8 +2,9 @@
 // write its window, with the regions claimed and the windows held by every
 // other tenant. A free-running index fetches one tenant per cycle into
 // registers, and a scan compares the next T fetched tenants with the subject
-// registered at its start, so it can start in any cycle. The result is held
-// from the done pulse until the next start.
+// registered at its start, so it can start in any cycle. The span ends of each
+// pair are registered ahead of the compare, which makes a scan T + 1 cycles
+// long. The result is held from the done pulse until the next start.
 module swl_regs_isolation
   import swl_lpm_pkg::*;
 #(
@@ -102,36 +103,58 @@ module swl_regs_isolation
   // Fetch: one tenant per cycle, in rotation
 
   tenant_idx_t fetch_q;
-  tenant_idx_t other_q;
-  logic [1:0] other_claimed_q;
-  logic [1:0][1:0] other_counts_q;
-  word_t [1:0][1:0] other_base_q;
-  logic [1:0][1:0][RegionLog2W-1:0] other_log2_q;
-  logic other_held_q;
-  logic [WindowBaseW-1:0] other_window_base_q;
-  window_log2_t other_window_log2_q;
+  tenant_idx_t fetched_q;
+  logic [1:0] fetched_claimed_q;
+  logic [1:0][1:0] fetched_counts_q;
+  word_t [1:0][1:0] fetched_base_q;
+  logic [1:0][1:0][RegionLog2W-1:0] fetched_log2_q;
+  logic fetched_held_q;
+  logic [WindowBaseW-1:0] fetched_window_base_q;
+  window_log2_t fetched_window_log2_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fetch_q <= '0;
+      fetched_q <= '0;
+      fetched_claimed_q <= '0;
+      fetched_counts_q <= '0;
+      fetched_base_q <= '0;
+      fetched_log2_q <= '0;
+      fetched_held_q <= 1'b0;
+      fetched_window_base_q <= '0;
+      fetched_window_log2_q <= '0;
+    end else begin
+      fetch_q <= (32'(fetch_q) == T - 1) ? '0 : fetch_q + tenant_idx_t'(1);
+      fetched_q <= fetch_q;
+      fetched_claimed_q <= claimed_i[fetch_q];
+      fetched_counts_q <= counts_i[fetch_q];
+      fetched_base_q <= region_base_i[fetch_q];
+      fetched_log2_q <= region_log2_i[fetch_q];
+      fetched_held_q <= held_i[fetch_q];
+      fetched_window_base_q <= window_base_i[fetch_q];
+      fetched_window_log2_q <= unit_log2(window_log2_i[fetch_q]);
+    end
+  end
+
+  // The fetched tenant again, in step with the span ends that the overlap
+  // units register from it
+
+  tenant_idx_t other_q;
+  logic [1:0] other_claimed_q;
+  logic [1:0][1:0] other_counts_q;
+  logic other_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       other_q <= '0;
       other_claimed_q <= '0;
       other_counts_q <= '0;
-      other_base_q <= '0;
-      other_log2_q <= '0;
       other_held_q <= 1'b0;
-      other_window_base_q <= '0;
-      other_window_log2_q <= '0;
     end else begin
-      fetch_q <= (32'(fetch_q) == T - 1) ? '0 : fetch_q + tenant_idx_t'(1);
-      other_q <= fetch_q;
-      other_claimed_q <= claimed_i[fetch_q];
-      other_counts_q <= counts_i[fetch_q];
-      other_base_q <= region_base_i[fetch_q];
-      other_log2_q <= region_log2_i[fetch_q];
-      other_held_q <= held_i[fetch_q];
-      other_window_base_q <= window_base_i[fetch_q];
-      other_window_log2_q <= unit_log2(window_log2_i[fetch_q]);
+      other_q <= fetched_q;
+      other_claimed_q <= fetched_claimed_q;
+      other_counts_q <= fetched_counts_q;
+      other_held_q <= fetched_held_q;
     end
   end
 
@@ -157,8 +180,8 @@ module swl_regs_isolation
             .rst_ni(rst_ni),
             .a_base_i(subject_base_q[s]),
             .a_log2_i(subject_log2_q[s]),
-            .b_base_i(other_base_q[b][f]),
-            .b_log2_i(other_log2_q[b][f]),
+            .b_base_i(fetched_base_q[b][f]),
+            .b_log2_i(fetched_log2_q[b][f]),
             .overlap_o(pair_meets[s][b][f])
         );
 
@@ -176,8 +199,8 @@ module swl_regs_isolation
       .rst_ni(rst_ni),
       .a_base_i(subject_window_base_q),
       .a_log2_i(subject_window_log2_q),
-      .b_base_i(other_window_base_q),
-      .b_log2_i(other_window_log2_q),
+      .b_base_i(fetched_window_base_q),
+      .b_log2_i(fetched_window_log2_q),
       .overlap_o(window_meets)
   );
 
@@ -187,6 +210,8 @@ module swl_regs_isolation
   // Scan and result
 
   logic run_q;
+  logic compare_q;
+  logic compare_last_q;
   tenant_idx_t count_q;
   logic done_q;
   logic region_fail_q;
@@ -202,6 +227,8 @@ module swl_regs_isolation
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       run_q <= 1'b0;
+      compare_q <= 1'b0;
+      compare_last_q <= 1'b0;
       count_q <= '0;
       done_q <= 1'b0;
       region_fail_q <= 1'b0;
@@ -210,6 +237,7 @@ module swl_regs_isolation
       found_q <= '0;
     end else if (start_i) begin
       run_q <= 1'b1;
+      compare_q <= 1'b0;
       count_q <= '0;
       done_q <= 1'b0;
       region_fail_q <= 1'b0;
@@ -217,17 +245,22 @@ module swl_regs_isolation
       found_valid_q <= 1'b0;
       found_q <= '0;
     end else if (abort_i) begin
-      run_q  <= 1'b0;
+      run_q <= 1'b0;
+      compare_q <= 1'b0;
       done_q <= 1'b0;
     end else begin
-      done_q <= run_q && last;
-      if (run_q) begin
+      compare_q <= run_q;
+      compare_last_q <= run_q && last;
+      done_q <= compare_q && compare_last_q;
+      if (compare_q) begin
         region_fail_q <= region_fail_q || region_hit;
         window_fail_q <= window_fail_q || window_hit;
         if ((region_hit || window_hit) && lower) begin
           found_valid_q <= 1'b1;
           found_q <= other_q;
         end
+      end
+      if (run_q) begin
         if (last) begin
           run_q <= 1'b0;
         end else begin
@@ -237,17 +270,18 @@ module swl_regs_isolation
     end
   end
 
-  assign busy_o = run_q;
+  assign busy_o = run_q || compare_q;
   assign done_o = done_q;
   assign region_fail_o = region_fail_q;
   assign window_fail_o = window_fail_q;
   assign found_o = tenant_t'(found_q);
 
-  // Scan sequence: T cycles from start to done unless aborted, every tenant
-  // once, the lowest failing one reported
+  // Scan sequence: T + 1 cycles from start to done unless aborted, every
+  // tenant once, the lowest failing one reported
   `SWL_ASSERT(StartRuns, start_i |=> busy_o && (count_q == '0))
-  `SWL_ASSERT(ScanTakesT, start_i ##1 (!start_i && !abort_i) [* T] |=> done_o)
-  `SWL_ASSERT(DoneAfterLast, done_o |-> !busy_o && $past(busy_o && last))
+  `SWL_ASSERT(ScanTakesTPlusOne, start_i ##1 (!start_i && !abort_i) [* T + 1] |=> done_o)
+  `SWL_ASSERT(DoneAfterLast, done_o |-> !busy_o && $past(compare_q && compare_last_q))
+  `SWL_ASSERT(CompareFollowsFetch, compare_q |-> $past(run_q))
   `SWL_ASSERT(DonePulse, done_o |=> !done_o)
   `SWL_ASSERT(FetchInRange, 32'(fetch_q) < T)
   `SWL_ASSERT(FoundWithFail, found_valid_q |-> region_fail_q || window_fail_q)
@@ -266,7 +300,7 @@ module swl_regs_isolation
     end else if (start_i) begin
       seen_q   <= '0;
       failed_q <= '0;
-    end else if (run_q) begin
+    end else if (compare_q) begin
       seen_q[other_q]   <= 1'b1;
       failed_q[other_q] <= region_hit || window_hit;
     end

@@ -323,8 +323,8 @@ module swl_regs_sequence
   assign drain_busy_o = drain_busy;
   assign check_status_o = check_status_q;
 
-  `SWL_ASSERT(EnableAnsweredAfterScan, enable_request && !enable_defer |-> ##(T+2) pready_i)
-  `SWL_ASSERT(ResumedAnsweredAfterScan, enable_resume |-> ##(T+2) pready_i)
+  `SWL_ASSERT(EnableAnsweredAfterScan, enable_request && !enable_defer |-> ##(T+3) pready_i)
+  `SWL_ASSERT(ResumedAnsweredAfterScan, enable_resume |-> ##(T+3) pready_i)
   `SWL_ASSERT(EnableScanOwned, enable_wait_q |-> scan_busy || scan_done)
   `SWL_ASSERT(PendingOrScanning, !(enable_pending_q && enable_wait_q))
   `SWL_ASSERT(PendingBehindSwitch, enable_pending_q |-> !scan_start || enable_resume)
@@ -352,9 +352,9 @@ module swl_regs_sequence
     end
   end
 
-  `SWL_ASSERT(EnableWaitBounded, enable_pending_q || enable_wait_q |-> enable_cycle_q <= 2 * T + 5)
+  `SWL_ASSERT(EnableWaitBounded, enable_pending_q || enable_wait_q |-> enable_cycle_q <= 2 * T + 7)
   `SWL_ASSERT(EnableAnsweredInTime, pready_i && $past(enable_wait_q)
-                                    |-> enable_cycle_q inside {[T + 3 : 2 * T + 6]})
+                                    |-> enable_cycle_q inside {[T + 4 : 2 * T + 8]})
 `endif
   `SWL_ASSERT(OneRefusalRecorded, !(enable_decide && epoch_check_valid))
   `SWL_ASSERT(CheckStatusOnRefusal, !$stable(check_status_q) |-> $past(check_refusal))
