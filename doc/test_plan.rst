@@ -57,6 +57,13 @@ Top-level tests
        before the handshake that saturates the counter (then exactly 65,534
        results leave), and saturation with ``CREDIT_OVERFLOW``, whose
        ``ERR_TENANT`` is read once ``irq_o`` is seen
+   * - ``completion_bound``
+     - the result choice for tenants that are not marked: tenants 0 and 1
+       keep a dozen lookups in the block, the others send their next lookup
+       only once their last result has left, so every one of theirs is
+       marked, and results are taken in about one cycle of fifty. At most
+       ``2T - 1`` results of other tenants may leave between two results of
+       tenant 0, or of tenant 1.
    * - ``quota_changes``
      - ``SHARED_MAX`` and ``GUARANTEE`` raised and lowered under traffic
        against the contexts a tenant without credits holds, then ``WEIGHT``
@@ -355,8 +362,9 @@ grant pacing, the second simulator ran ``quota_changes``,
 The present results, and every other test, come from the first simulator
 only.
 
-Three mutants survive as known issues (m47, m50 and m65), described under
-Coverage and mutants.
+No mutant survives as a known issue. m47 is killed by ``completion_bound``,
+and m50 and m65 are proved equivalent, as described under Coverage and
+mutants.
 
 Updates
 -------
@@ -785,7 +793,10 @@ rows are deliberate test bugs, and the design never contains them. A build
 error or a wall-clock time-out is no kill, but the cycle watchdog of a
 testbench is. A row that survives its test passes only when its
 equivalence proof in ``dv/mutants/proofs/`` holds or when it is one of the
-two waivers of ``dv/mutants/waivers.tsv``, each with its reason. A survivor
+two waivers of ``dv/mutants/waivers.tsv``, each with its reason. A proof is
+an EQY run of the original file against the mutated one, or a SymbiYosys
+miter of the two copies of the module, whose module names the run gives
+``_gold`` and ``_gate`` suffixes. A survivor
 that is settled neither way is listed with its reason in
 ``dv/mutants/known.tsv`` and stays a known issue.
 
@@ -807,13 +818,13 @@ of m28 is unique again, so m28 counts again.
    * - outcome
      - rows
    * - killed
-     - 62
-   * - proved equivalent by eqy
-     - 2 (m03, m61)
+     - 63
+   * - proved equivalent
+     - 4 (m03 and m61 by EQY, m50 and m65 by SymbiYosys)
    * - waived
      - 2 (m12, m23)
    * - known survivors
-     - 3 (m47, m50, m65)
+     - none
    * - no longer counted
      - 8
 
@@ -826,11 +837,29 @@ that only synthesis builds. The table names these tests now. The figures
 above come from the second run of the whole table, which took 19 minutes 4
 seconds with three jobs and passed. Within ``make ci`` on the released
 tree, with one mutant per core on eight cores, the table ran in 13.5
-minutes with the same result. The three known survivors remain. In
-m47 the completion arbiter's round-robin pointer also moves on early picks,
-which no test measures against the bound for unmarked tenants. m50 and m65
-look equivalent from reset, but the argument is sequential and has no
-proof yet.
+minutes with the same result, with m47, m50 and m65 still listed as known
+survivors.
+
+Those three are settled now. In m47 the completion arbiter's round-robin
+pointer also moves on early picks, so the unmarked tenant it points at
+loses its turn. ``completion_bound`` was written for it and kills it in the
+small build: tenant 1 waits for 12 results of others against the bound of
+7, and gets 74 of 400 results where tenant 0 gets 154. Without the mutant
+both wait for at most 3 and get 114 each. In the large build both wait for
+31 results of others at most, exactly the bound. m50 and m65 are equivalent from
+reset, and each is proved by a SymbiYosys miter of the original and the
+mutated module, reset together in the first cycle, with basecase and
+k-induction at a stated depth. The miter of m65 (``swl_regs_isolation``,
+small build) asserts equal outputs and equal flops but for the subject's
+window register and the window ends registered from it, at depth 12. The
+miter of m50 (``swl_prio_select_rounds`` with four contexts, an arrival
+queue of four and full-width rounds) asserts equal outputs, the same rounds
+waiting in the same order across buffer, RAM read and RAM, and the pointer
+invariants of each copy, at depth 2. Neither proof passes on a mutant that
+does change the result (m66 in the scan, a bypass that ignores a non-empty
+RAM in the rounds). ``dv/mutants/known.tsv`` holds no row, and ``make
+mutants MUTANTS="m47 m50 m65"`` passed on the tree with the registered
+overlap compare. The rest of the table was not run again on that tree.
 
 What continuous integration runs
 --------------------------------

@@ -219,26 +219,51 @@ def run_mutant(row, baseline, args):
                 detail=result["detail"] + f"log {tree.relative_to(ROOT)}/mutant.log")
 
 
+def proof_template(identifier):
+    """The row's proof, an EQY or a SymbiYosys file, or None."""
+    for suffix in ("eqy", "sby"):
+        path = PROOFS / f"{identifier}.{suffix}"
+        if path.exists():
+            return path
+    return None
+
+
 def prove(row, result, args):
-    """Runs the row's equivalence proof of the original against the mutated file."""
+    """Runs the row's proof of the original against the mutated file. EQY
+    takes both as gold.sv and gate.sv. A SymbiYosys miter instantiates both,
+    so their module is renamed with _gold and _gate, and the miter's own
+    sources (proofs/ID_*.sv) are copied beside them."""
     work = OUT / row["id"] / "proof"
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
-    shutil.copy2(OUT / "base" / row["file"], work / "gold.sv")
-    shutil.copy2(OUT / row["id"] / row["file"], work / "gate.sv")
-    template = (PROOFS / f"{row['id']}.eqy").read_text()
-    (work / "proof.eqy").write_text(template.replace("@ROOT@", str(OUT / "base")))
+    template = proof_template(row["id"])
+    gold = (OUT / "base" / row["file"]).read_text()
+    gate = (OUT / row["id"] / row["file"]).read_text()
+    if template.suffix == ".sby":
+        module = Path(row["file"]).stem
+        pattern = re.compile(rf"^module {module}\b", re.MULTILINE)
+        gold = pattern.sub(f"module {module}_gold", gold)
+        gate = pattern.sub(f"module {module}_gate", gate)
+        for source in PROOFS.glob(f"{row['id']}_*.sv"):
+            shutil.copy2(source, work / source.name)
+    (work / "gold.sv").write_text(gold)
+    (work / "gate.sv").write_text(gate)
+    proof = work / f"proof{template.suffix}"
+    proof.write_text(template.read_text().replace("@ROOT@", str(OUT / "base")))
+    tool = "eqy" if template.suffix == ".eqy" else "sby"
     started = time.monotonic()
     try:
-        done = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=work, capture_output=True,
+        done = subprocess.run([tool, "-f", proof.name], cwd=work, capture_output=True,
                               text=True, timeout=args.proof_timeout)
         passed = done.returncode == 0
+        (work / f"{tool}.log").write_text(done.stdout + done.stderr)
     except subprocess.TimeoutExpired:
         passed = False
     seconds = time.monotonic() - started
     verdict = "proved equivalent" if passed else "survived"
-    detail = f"eqy {'passed' if passed else 'did not pass'} in {seconds:.0f} s; " + result["detail"]
+    detail = (f"{tool} {'passed' if passed else 'did not pass'} in {seconds:.0f} s; "
+              + result["detail"])
     return dict(result, result=verdict, detail=detail)
 
 
@@ -319,7 +344,7 @@ def main():
 
     def one(row):
         result = run_mutant(row, baseline, args)
-        if result["result"] == "survived" and (PROOFS / f"{row['id']}.eqy").exists():
+        if result["result"] == "survived" and proof_template(row["id"]):
             result = prove(row, result, args)
         if result["result"] == "survived" and row["id"] in waivers:
             result["result"] = "waived"

@@ -1058,6 +1058,92 @@ void test_credit_backpressure(Bench& b) {
 
 // A tenant without credits fills its quota; context accounting and guarantee
 // raises; credit counter saturation
+// The completion arbiter's bound for tenants that are not marked (Result
+// credits). Tenants 0 and 1 keep a dozen lookups in the block, so their next
+// result is always decided and they stay ready. Every other tenant sends its
+// next lookup only once its last result has left, so each of its lookups
+// arrives with nothing of its tenant waiting and is marked. Results are taken
+// in about one cycle of fifty, which keeps the output queue full and brings
+// the marked tenants back within a few choices. Between two results of
+// tenant 0, and of tenant 1, at most 2T - 1 results of other tenants leave.
+void test_completion_bound(Bench& b) {
+  std::mt19937_64 rng(b.env.rng()());
+  const unsigned tenants = b.tenants();
+  const unsigned bound = 2 * tenants - 1;
+  const size_t backlog = 12;
+  const uint64_t warm_up = 40;
+  const uint64_t window = 400;
+  start(b, swl::random_config(b.build, rng(), default_options()));
+  add_routes(b, 8, rng);
+  b.program();
+  plenty_of_credits(b);
+  zero_latency_memory(b);
+  b.results.ready_rate = 0.02;
+
+  auto lookup = [&](unsigned tenant) {
+    unsigned family = static_cast<unsigned>(rng() % 2);
+    return b.request(tenant, family, swl::random_key(family, rng));
+  };
+
+  // Results of other tenants since the last result of tenants 0 and 1
+  uint64_t results = 0;
+  bool measuring = false;
+  std::vector<unsigned> others(2, 0);
+  std::vector<unsigned> worst(2, 0);
+  std::vector<uint64_t> own(2, 0);
+  auto check = b.results.on_result;
+  b.results.on_result = [&](uint64_t word, uint64_t cycle) {
+    check(word, cycle);
+    unsigned tenant = swl::Result::unpack(word).tenant;
+    results++;
+    if (results == warm_up) measuring = true;
+    for (unsigned u = 0; u < 2; u++) {
+      if (tenant != u) {
+        others[u]++;
+        continue;
+      }
+      if (measuring) {
+        worst[u] = std::max(worst[u], others[u]);
+        own[u]++;
+      }
+      others[u] = 0;
+    }
+  };
+
+  b.env.tick = [&] {
+    if (!b.lookups.idle()) return;
+    for (unsigned t = 2; t < tenants; t++) {
+      if (b.scoreboard->pending(t) == 0) {
+        b.send(lookup(t));
+        return;
+      }
+    }
+    for (unsigned u = 0; u < 2; u++) {
+      if (b.scoreboard->pending(u) < backlog) {
+        b.send(lookup(u));
+        return;
+      }
+    }
+  };
+
+  b.env.wait_until([&] { return results >= warm_up + window; }, 200 * window, "results at a low rate");
+
+  // A tenant left waiting at the end counts too
+  measuring = false;
+  for (unsigned u = 0; u < 2; u++) {
+    worst[u] = std::max(worst[u], others[u]);
+    b.checks.check(worst[u] <= bound, "tenant %u, not marked, waited for %u results of others, bound %u", u,
+                   worst[u], bound);
+  }
+  b.checks.note("results of others between two of tenant 0: %u at most, of tenant 1: %u, bound %u "
+                "(%llu and %llu results of their own in %llu)",
+                worst[0], worst[1], bound, static_cast<unsigned long long>(own[0]),
+                static_cast<unsigned long long>(own[1]), static_cast<unsigned long long>(window));
+  b.results.on_result = check;
+  b.results.ready_rate = 1.0;
+  finish_traffic(b);
+}
+
 void test_credit_quota(Bench& b) {
   std::mt19937_64 rng(b.env.rng()());
   swl::Config config = swl::random_config(b.build, rng(), default_options());
@@ -3185,6 +3271,7 @@ const std::vector<TestCase> kTests = {
     {"slot_exhaustion", test_slot_exhaustion},
     {"credit_backpressure", test_credit_backpressure},
     {"credit_quota", test_credit_quota},
+    {"completion_bound", test_completion_bound},
     {"reset_first_cycle", test_reset_first_cycle},
     {"reset_mid_traffic", test_reset_mid_traffic},
     {"random_init", test_random_init, true},
