@@ -2,6 +2,7 @@
 # Runs every harness test of the given builds and sums up the results.
 # Usage: run_tests.sh OUT_DIR JOBS BUILD [BUILD...], with harness binaries in OUT_DIR/BUILD/.
 # TB_TESTS_<build>, where set, names the only tests that run on that build.
+# TB_TIMEOUT is each run's wall-clock limit in seconds, 900 unless set.
 set -u
 
 out=$1
@@ -40,11 +41,12 @@ done > "$list"
 run_one() {
   local build=$1 test=$2
   local log=$OUT/$build/logs/$test.log
-  timeout 900 "$OUT/$build/harness" "$test" "+cov=$OUT/$build/cov/$test.dat" > "$log" 2>&1
+  timeout "$LIMIT" "$OUT/$build/harness" "$test" "+cov=$OUT/$build/cov/$test.dat" > "$log" 2>&1
   echo $? > "$OUT/$build/logs/$test.rc"
 }
 export -f run_one
 export OUT=$out
+export LIMIT=${TB_TIMEOUT:-900}
 xargs -P "$jobs" -L 1 bash -c 'run_one "$@"' _ < "$list"
 
 # A known failure is listed as "test reason" for both builds or "test:build reason"
@@ -60,6 +62,9 @@ while read -r build test; do
   log=$out/$build/logs/$test.log
   rc=$(cat "$out/$build/logs/$test.rc" 2>/dev/null || echo 255)
   closing=$(grep -E "^$test: [0-9]+ passed, [0-9]+ failed" "$log" | tail -n 1)
+  if [ -z "$closing" ] && [ "$rc" = 124 ]; then
+    closing="$test: no closing line, stopped at the wall-clock limit of $LIMIT s"
+  fi
   [ -n "$closing" ] || closing="$test: no closing line, exit code $rc"
   if [ "$rc" = 0 ] && grep -q "passed, 0 failed" <<< "$closing"; then
     passed=$((passed + 1))
