@@ -1351,7 +1351,10 @@ Synthesis builds adders and comparators as carry chains, and a chain as
 wide as a table base (35 bits) takes about two thirds of the clock period,
 so an end and a compare in one cycle do not fit. ``swl_regs_overlap``
 registers both spans' bases and ends (plain additions) and compares them in
-the next cycle, which costs every user of an overlap one cycle. Each bank
+the next cycle, which costs every user of an overlap one cycle. The span
+ends are then the longest paths of the register file, with 670 ps of
+unbuffered slack in the large build and 554 ps in the small one, at the
+price of about 6,400 flops in the large build, most of them in the banks. Each bank
 also registers the overlap of its two families (``FAMILY_OVERLAP``) after
 that, two cycles after its fields, so no overlap sits behind the tenant mux
 of a check. The flag is settled before any check reads it, because the next
