@@ -3,9 +3,14 @@
 POPPY ?= poppy
 TB_SIM_OUT := $(TB_OUT)/poppy
 
+# Poppy's model of the large build runs about six times slower than
+# Verilator's, and perf_fairness alone took 1,574 s of it, so each run may take
+# an hour rather than the 900 s of make test.
+TB_SIM_TIMEOUT ?= 3600
+
 .PHONY: test-sim
 test-sim: $(foreach b,$(TB_BUILDS),$(TB_SIM_OUT)/$(b)/harness)
-	@$(TB_DIR)/run_tests.sh $(TB_SIM_OUT) $(TB_JOBS) $(TB_BUILDS)
+	@TB_TIMEOUT=$(TB_SIM_TIMEOUT) $(TB_DIR)/run_tests.sh $(TB_SIM_OUT) $(TB_JOBS) $(TB_BUILDS)
 
 $(TB_SIM_OUT)/%/harness: $(TB_DEPS)
 	@mkdir -p $(TB_SIM_OUT)/$*
