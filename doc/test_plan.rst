@@ -355,12 +355,46 @@ retirement queue was full in up to 20% of the cycles.
 The statistics checks of ``random``, ``false_positive``, ``registers`` and
 ``statistics`` pass in both builds with the register file's counters, and
 ``perf_fairness`` and ``quota_changes`` pass in the small build since grants
-are paced to the R channel. On the design before the update engine and
-grant pacing, the second simulator ran ``quota_changes``,
-``reset_first_cycle`` and ``reset_mid_traffic`` in both builds and
-``perf_latency`` in the large build, with the same results as the first.
-The present results, and every other test, come from the first simulator
-only.
+are paced to the R channel.
+
+Second simulator
+^^^^^^^^^^^^^^^^
+
+``make test-sim`` builds the same harness in the second simulator and runs
+the whole list. We ran it on the released tree (a21d8c0) in the large and
+small builds with two jobs (``TB_BUILDS="large small" TB_JOBS=2``). 101 of
+the 106 runs passed. ``perf_latency`` in both builds and ``perf_update`` in
+the small build failed with the figures listed above for the first
+simulator. Wherever we compared the two, in the register, isolation and
+epoch tests and in the performance tests, the check counts and figures
+were the same.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - build
+     - result in the second simulator
+     - cause
+   * - ``perf_fairness``
+     - large
+     - stopped at the runner's limit of 900 s without a closing line
+     - The second simulator's model of the large build runs about six times
+       slower than the first one's, and the test takes 331,109 cycles. Run
+       alone, it passed with 1,029,190 checks in 1,574 s. The first
+       simulator takes about 250 s.
+   * - ``perf_update``
+     - large
+     - stopped at the runner's limit of 900 s without a closing line
+     - The same slowness, with both jobs and the rest of the machine busy.
+       Run alone, it passed with 1,186,869 checks in 685 s. The first
+       simulator takes about 90 s.
+
+Neither is a fault of the RTL or of a test. The runner's limit is set by
+``TB_TIMEOUT`` now, and ``make test-sim`` gives each run an hour. On the
+tree with the split register file and the registered overlap compare, the
+register, isolation and epoch tests and ``completion_bound`` pass in both
+builds in the second simulator too, with the check counts of the first.
 
 No mutant survives as a known issue. m47 is killed by ``completion_bound``,
 and m50 and m65 are proved equivalent, as described under Coverage and
