@@ -57,6 +57,13 @@ Top-level tests
        before the handshake that saturates the counter (then exactly 65,534
        results leave), and saturation with ``CREDIT_OVERFLOW``, whose
        ``ERR_TENANT`` is read once ``irq_o`` is seen
+   * - ``completion_bound``
+     - the result choice for tenants that are not marked: tenants 0 and 1
+       keep a dozen lookups in the block, the others send their next lookup
+       only once their last result has left, so every one of theirs is
+       marked, and results are taken in about one cycle of fifty. At most
+       ``2T - 1`` results of other tenants may leave between two results of
+       tenant 0, or of tenant 1.
    * - ``quota_changes``
      - ``SHARED_MAX`` and ``GUARANTEE`` raised and lowered under traffic
        against the contexts a tenant without credits holds, then ``WEIGHT``
@@ -348,15 +355,50 @@ retirement queue was full in up to 20% of the cycles.
 The statistics checks of ``random``, ``false_positive``, ``registers`` and
 ``statistics`` pass in both builds with the register file's counters, and
 ``perf_fairness`` and ``quota_changes`` pass in the small build since grants
-are paced to the R channel. On the design before the update engine and
-grant pacing, the second simulator ran ``quota_changes``,
-``reset_first_cycle`` and ``reset_mid_traffic`` in both builds and
-``perf_latency`` in the large build, with the same results as the first.
-The present results, and every other test, come from the first simulator
-only.
+are paced to the R channel.
 
-Three mutants survive as known issues (m47, m50 and m65), described under
-Coverage and mutants.
+Second simulator
+^^^^^^^^^^^^^^^^
+
+``make test-sim`` builds the same harness in the second simulator and runs
+the whole list. We ran it on the released tree (a21d8c0) in the large and
+small builds with two jobs (``TB_BUILDS="large small" TB_JOBS=2``). 101 of
+the 106 runs passed. ``perf_latency`` in both builds and ``perf_update`` in
+the small build failed with the figures listed above for the first
+simulator. Wherever we compared the two, in the register, isolation and
+epoch tests and in the performance tests, the check counts and figures
+were the same.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - build
+     - result in the second simulator
+     - cause
+   * - ``perf_fairness``
+     - large
+     - stopped at the runner's limit of 900 s without a closing line
+     - The second simulator's model of the large build runs about six times
+       slower than the first one's, and the test takes 331,109 cycles. Run
+       alone, it passed with 1,029,190 checks in 1,574 s. The first
+       simulator takes about 250 s.
+   * - ``perf_update``
+     - large
+     - stopped at the runner's limit of 900 s without a closing line
+     - The same slowness, with both jobs and the rest of the machine busy.
+       Run alone, it passed with 1,186,869 checks in 685 s. The first
+       simulator takes about 90 s.
+
+Neither is a fault of the RTL or of a test. The runner's limit is set by
+``TB_TIMEOUT`` now, and ``make test-sim`` gives each run an hour. On the
+tree with the split register file and the registered overlap compare, the
+register, isolation and epoch tests and ``completion_bound`` pass in both
+builds in the second simulator too, with the check counts of the first.
+
+No mutant survives as a known issue. m47 is killed by ``completion_bound``,
+and m50 and m65 are proved equivalent, as described under Coverage and
+mutants.
 
 Updates
 -------
@@ -494,7 +536,7 @@ its status, and keeps ``CHECK_STATUS`` as the last refusal leaves it. The
 update model runs the checks of an ``EPOCH_SWITCH`` against the other
 tenants' enables and any drains that the test names for the command, and
 records the refusal in the same way. The testbench lets an enabling write
-take PREADY in any access cycle from 2 to ``T + 3``, or to ``2T + 6`` when its
+take PREADY in any access cycle from 2 to ``T + 4``, or to ``2T + 8`` when its
 first access cycle falls between an epoch switch's command handshake and its
 response, and prints the longest wait.
 
@@ -582,12 +624,14 @@ there as well, since it sends only commands that software may send.
 The bound of ``4T + 40`` cycles in ``isolation_enable_retry`` covers the
 switch's own checks, the check of one enabling write ahead of it and the
 command and response path, with room to spare. A switch alone is answered in
-15 cycles in the small build and 27 in the large one. With the register file
+16 cycles in the small build and 28 in the large one, one cycle more than
+before the scan registered its span ends. With the register file
 in which enabling writes and switches take the checks in turn, the test
 passes in both builds on its default seed and on seeds 1 to 6. On the
 default seed, switches beside the writes were answered in at most 21 (small)
 and 45 (large) cycles, and enabling writes in access cycle 12 and 35 at the
-latest. On that design every other top-level test passes in both builds as
+latest. With the registered span ends the default seed gives 23 and 47
+cycles, and access cycles 14 and 38 (``2T + 6``). On that design every other top-level test passes in both builds as
 well, apart from ``perf_latency`` and the small build's ``perf_update``,
 which are listed as known failures, and the reduced build passes its three
 tests. On the register file before, where an enabling write restarted a
@@ -783,7 +827,10 @@ rows are deliberate test bugs, and the design never contains them. A build
 error or a wall-clock time-out is no kill, but the cycle watchdog of a
 testbench is. A row that survives its test passes only when its
 equivalence proof in ``dv/mutants/proofs/`` holds or when it is one of the
-two waivers of ``dv/mutants/waivers.tsv``, each with its reason. A survivor
+two waivers of ``dv/mutants/waivers.tsv``, each with its reason. A proof is
+an EQY run of the original file against the mutated one, or a SymbiYosys
+miter of the two copies of the module, whose module names the run gives
+``_gold`` and ``_gate`` suffixes. A survivor
 that is settled neither way is listed with its reason in
 ``dv/mutants/known.tsv`` and stays a known issue.
 
@@ -805,13 +852,13 @@ of m28 is unique again, so m28 counts again.
    * - outcome
      - rows
    * - killed
-     - 62
-   * - proved equivalent by eqy
-     - 2 (m03, m61)
+     - 63
+   * - proved equivalent
+     - 4 (m03 and m61 by EQY, m50 and m65 by SymbiYosys)
    * - waived
      - 2 (m12, m23)
    * - known survivors
-     - 3 (m47, m50, m65)
+     - none
    * - no longer counted
      - 8
 
@@ -824,11 +871,29 @@ that only synthesis builds. The table names these tests now. The figures
 above come from the second run of the whole table, which took 19 minutes 4
 seconds with three jobs and passed. Within ``make ci`` on the released
 tree, with one mutant per core on eight cores, the table ran in 13.5
-minutes with the same result. The three known survivors remain. In
-m47 the completion arbiter's round-robin pointer also moves on early picks,
-which no test measures against the bound for unmarked tenants. m50 and m65
-look equivalent from reset, but the argument is sequential and has no
-proof yet.
+minutes with the same result, with m47, m50 and m65 still listed as known
+survivors.
+
+Those three are settled now. In m47 the completion arbiter's round-robin
+pointer also moves on early picks, so the unmarked tenant it points at
+loses its turn. ``completion_bound`` was written for it and kills it in the
+small build: tenant 1 waits for 12 results of others against the bound of
+7, and gets 74 of 400 results where tenant 0 gets 154. Without the mutant
+both wait for at most 3 and get 114 each. In the large build both wait for
+31 results of others at most, exactly the bound. m50 and m65 are equivalent from
+reset, and each is proved by a SymbiYosys miter of the original and the
+mutated module, reset together in the first cycle, with basecase and
+k-induction at a stated depth. The miter of m65 (``swl_regs_isolation``,
+small build) asserts equal outputs and equal flops but for the subject's
+window register and the window ends registered from it, at depth 12. The
+miter of m50 (``swl_prio_select_rounds`` with four contexts, an arrival
+queue of four and full-width rounds) asserts equal outputs, the same rounds
+waiting in the same order across buffer, RAM read and RAM, and the pointer
+invariants of each copy, at depth 2. Neither proof passes on a mutant that
+does change the result (m66 in the scan, a bypass that ignores a non-empty
+RAM in the rounds). ``dv/mutants/known.tsv`` holds no row, and ``make
+mutants MUTANTS="m47 m50 m65"`` passed on the tree with the registered
+overlap compare. The rest of the table was not run again on that tree.
 
 What continuous integration runs
 --------------------------------
