@@ -2,8 +2,9 @@
 // cycle we pick one tenant among those with a queued lookup and a context they
 // may take, then allocate the context and broadcast the lookup. The pick is
 // round robin, except that a tenant whose lookup found its queue empty goes
-// first once. The charge (guarantee or shared pool) and the bank are kept per
-// context, so that a release returns them to the right counters.
+// first once. Such a lookup is admitted straight from the port when it would
+// be the early pick anyway. The charge (guarantee or shared pool) and the bank
+// are kept per context, so that a release returns them to the right counters.
 module swl_admission
   import swl_lpm_pkg::*;
 #(
@@ -131,8 +132,10 @@ module swl_admission
 
   // Ingress queues
 
+  logic bypass;
+
   for (genvar t = 0; t < T; t++) begin : gen_queue
-    assign queue_push[t] = in_fire && !in_bad && (in_index == tenant_idx_t'(t));
+    assign queue_push[t] = in_fire && !in_bad && !bypass && (in_index == tenant_idx_t'(t));
 
     swl_fifo #(
         .Depth(QueueDepth),
@@ -206,13 +209,15 @@ module swl_admission
   // Eligible tenants
 
   logic [T-1:0] take_guarantee;
+  logic [T-1:0] chargeable;
   logic [T-1:0] eligible;
 
   always_comb begin
     for (int unsigned t = 0; t < T; t++) begin
       take_guarantee[t] = (charged_q[t] < tenant_cfg_i[t].guarantee);
-      eligible[t] = queue_valid[t] && (take_guarantee[t] ||
-          ((shared_q[t] < tenant_cfg_i[t].shared_max) && pool_open));
+      chargeable[t] = take_guarantee[t] ||
+          ((shared_q[t] < tenant_cfg_i[t].shared_max) && pool_open);
+      eligible[t] = queue_valid[t] && chargeable[t];
     end
   end
 
@@ -237,6 +242,11 @@ module swl_admission
   logic grant_valid;
   logic [T-1:0] grant;
   tenant_idx_t grant_index;
+  logic admit_queued;
+  tenant_idx_t admit_index;
+  logic [T-1:0] bypass_ready;
+  logic bypass_open;
+  logic [T-1:0] take;
   logic [T-1:0] rr_grant;
   tenant_idx_t rr_index;
   logic [T-1:0] early_grant;
@@ -254,7 +264,7 @@ module swl_admission
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .req_i(eligible),
-      .advance_i(admit && !use_early),
+      .advance_i(admit_queued && !use_early),
       .gnt_valid_o(grant_valid),
       .gnt_o(rr_grant),
       .gnt_idx_o(rr_index)
@@ -266,7 +276,7 @@ module swl_admission
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .req_i(early_eligible),
-      .advance_i(admit && use_early),
+      .advance_i(admit_queued && use_early),
       .gnt_valid_o(early_valid),
       .gnt_o(early_grant),
       .gnt_idx_o(early_index)
@@ -274,8 +284,24 @@ module swl_admission
 
   assign grant = use_early ? early_grant : rr_grant;
   assign grant_index = use_early ? early_index : rr_index;
-  assign admit = grant_valid && ctx_valid && (owed_q == '0);
-  assign queue_pop = admit ? grant : '0;
+
+  // Bypass of an empty queue. The request is taken as the early pick of this
+  // cycle, so it needs the same room: no other marked tenant eligible and no
+  // early pick just before while an unmarked tenant waits. Everything but the
+  // tenant select comes from flops, which keeps the port's path short.
+  assign bypass_ready = ~queue_valid & chargeable;
+  assign bypass_open = ready_q && ctx_valid && (owed_q == '0) && (early_eligible == '0) &&
+      !(early_last_q && ((eligible & ~early_q) != '0));
+  assign bypass = s_lookup_tvalid_i && !in_bad && bypass_open && bypass_ready[in_index];
+
+  assign admit_queued = grant_valid && ctx_valid && (owed_q == '0) && !bypass;
+  assign admit = admit_queued || bypass;
+  assign admit_index = bypass ? in_index : grant_index;
+  assign queue_pop = admit_queued ? grant : '0;
+
+  for (genvar t = 0; t < T; t++) begin : gen_take
+    assign take[t] = queue_pop[t] || (bypass && (in_index == tenant_idx_t'(t)));
+  end
 
   always_comb begin
     early_d = early_q;
@@ -296,7 +322,7 @@ module swl_admission
     end else begin
       early_q <= early_d;
       if (admit) begin
-        early_last_q <= use_early;
+        early_last_q <= use_early || bypass;
       end
     end
   end
@@ -323,10 +349,10 @@ module swl_admission
   logic adm_valid_q;
   lookup_t adm_q;
 
-  assign grant_entry = queue_head[grant_index];
-  assign grant_bank = tenant_cfg_i[grant_index].active_bank;
-  assign grant_enable = tenant_cfg_i[grant_index].enable;
-  assign grant_guarantee = take_guarantee[grant_index];
+  assign grant_entry = bypass ? in_entry : queue_head[grant_index];
+  assign grant_bank = tenant_cfg_i[admit_index].active_bank;
+  assign grant_enable = tenant_cfg_i[admit_index].enable;
+  assign grant_guarantee = take_guarantee[admit_index];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -339,7 +365,7 @@ module swl_admission
   always_ff @(posedge clk_i) begin
     if (admit) begin
       adm_q.ctx <= ctx_t'(ctx_id);
-      adm_q.tenant <= tenant_t'(grant_index);
+      adm_q.tenant <= tenant_t'(admit_index);
       adm_q.family <= grant_entry.family;
       adm_q.bank <= grant_bank;
       adm_q.enabled <= engine_enable_i && grant_enable;
@@ -361,7 +387,7 @@ module swl_admission
   record_t [Rows-1:0] record_data_q;
 
   assign admit_record = '{
-          tenant: tenant_t'(grant_index),
+          tenant: tenant_t'(admit_index),
           charge: grant_guarantee ? ChargeGuarantee : ChargeShared,
           bank: grant_bank
       };
@@ -467,13 +493,12 @@ module swl_admission
 
     for (int unsigned t = 0; t < T; t++) begin
       charged_base = quota_less(charged_q[t], return_guarantee[t]);
-      shared_base = quota_less(shared_q[t], return_shared[t]);
-      charged_d[t] = (queue_pop[t] && take_guarantee[t]) ? charged_base + quota_t'(1) :
-          charged_base;
-      shared_d[t] = (queue_pop[t] && !take_guarantee[t]) ? shared_base + quota_t'(1) : shared_base;
+      shared_base  = quota_less(shared_q[t], return_shared[t]);
+      charged_d[t] = (take[t] && take_guarantee[t]) ? charged_base + quota_t'(1) : charged_base;
+      shared_d[t]  = (take[t] && !take_guarantee[t]) ? shared_base + quota_t'(1) : shared_base;
       for (int unsigned b = 0; b < 2; b++) begin
         bank_base = count_less(bank_count_q[t][b], return_bank[t][b]);
-        bank_count_d[t][b] = (queue_pop[t] && (tenant_cfg_i[t].active_bank == b[0])) ?
+        bank_count_d[t][b] = (take[t] && (tenant_cfg_i[t].active_bank == b[0])) ?
             bank_base + count_t'(1) : bank_base;
       end
     end
@@ -560,12 +585,15 @@ module swl_admission
   `SWL_ASSERT_KNOWN(AdmKnown, adm_valid_o ? adm_o : '0)
   `SWL_ASSERT_KNOWN(ReleaseValidKnown, release_valid_i)
   `SWL_ASSERT_ONEHOT0(PopOneHot, queue_pop)
+  `SWL_ASSERT_ONEHOT0(TakeOneHot, take)
+  `SWL_ASSERT(BypassFired, bypass |-> in_fire)
   `SWL_ASSERT(PushOnlyWithRoom, (queue_push & ~queue_in_ready) == '0)
   `SWL_ASSERT(OwedNeverSaturates, owed_q <= {OwedW{1'b1}} - OwedW'(2))
   `SWL_ASSERT(NoAdmitWhileOwed, adm_valid_o |-> $past(owed_q) == '0)
   `SWL_ASSERT(ReleasesDiffer, &release_valid_i |-> release_ctx_i[0] != release_ctx_i[1])
   `SWL_ASSERT(EarlyOnlyWhenQueued, (early_q & ~queue_valid) == '0)
-  `SWL_ASSERT(EarlyNotTwice, admit && use_early && early_last_q |-> (eligible & ~early_q) == '0)
+  `SWL_ASSERT(EarlyNotTwice,
+              admit && (use_early || bypass) && early_last_q |-> (eligible & ~early_q) == '0)
   `SWL_ASSERT(SharedInUseInRange, shared_in_use_q <= count_t'(C))
   if (C < MaxCtx) begin : gen_release_check
     for (genvar p = 0; p < 2; p++) begin : gen_port
