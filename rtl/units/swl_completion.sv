@@ -3,7 +3,9 @@
 // the lookup's bank for a miss) and kept until the context reaches the head of
 // the list. Each cycle we pick one tenant in round-robin order among those
 // whose head is decided and which hold a credit, and send its head result on
-// the result stream in admission order.
+// the result stream in admission order. A head picked in the cycle after its
+// decision goes straight to the output register, ahead of results of other
+// tenants that wait there.
 module swl_completion
   import swl_lpm_pkg::*;
 #(
@@ -517,6 +519,9 @@ module swl_completion
   logic read_bypass_q;
   result_t bypass_result_q;
   out_entry_t read_entry;
+  logic pick_decided;
+  logic direct;
+  logic [T-1:0] direct_free;
 
   swl_ram_1r1w #(
       .Depth(C),
@@ -531,18 +536,20 @@ module swl_completion
       .rdata_o(result_rdata)
   );
 
+  assign pick_decided = decision_valid_q && (decision_id_q == pick_head);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_valid_q <= 1'b0;
     end else begin
-      read_valid_q <= pick;
+      read_valid_q <= pick && !direct;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (pick) begin
       read_id_q <= pick_head;
-      read_bypass_q <= decision_valid_q && (decision_id_q == pick_head);
+      read_bypass_q <= pick_decided;
       bypass_result_q <= result_wdata;
     end
   end
@@ -567,8 +574,14 @@ module swl_completion
 
   assign handshake = out_valid_q && m_result_tready_i;
   assign out_free = !out_valid_q || handshake;
-  assign spare_pop = out_free && spare_valid;
-  assign read_to_out = out_free && !spare_valid && read_valid_q;
+
+  // Straight to the output register, skipping the read stage, when the pick
+  // is the result formed in this cycle. Only results of one tenant must keep
+  // their order, so it may pass those of others, which then wait in the
+  // spare FIFO. The pick's room check leaves space for them.
+  assign direct = pick && pick_decided && out_free && direct_free[grant_index];
+  assign spare_pop = out_free && spare_valid && !direct;
+  assign read_to_out = out_free && !spare_valid && read_valid_q && !direct;
   assign spare_push = read_valid_q && !read_to_out;
   assign occupancy = (SpareCountW + 1)'(out_valid_q) + (SpareCountW + 1)'(spare_count) +
       (SpareCountW + 1)'(read_valid_q);
@@ -593,7 +606,7 @@ module swl_completion
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
     end else if (out_free) begin
-      out_valid_q <= spare_valid || read_valid_q;
+      out_valid_q <= spare_valid || read_valid_q || direct;
     end
   end
 
@@ -602,6 +615,9 @@ module swl_completion
       out_q <= spare_head;
     end else if (read_to_out) begin
       out_q <= read_entry;
+    end else if (direct) begin
+      out_q.ctx <= decision_id_q;
+      out_q.result <= result_wdata;
     end
   end
 
@@ -660,6 +676,16 @@ module swl_completion
   assign credit_take = credit_valid_q && credit_known;
   assign credit_index = credit_tenant_q[TenantIdxW-1:0];
   assign out_index = out_q.result.tenant[TenantIdxW-1:0];
+
+  // No earlier result of the tenant is left behind a direct one: nothing in
+  // the read stage or the spare FIFO, at most the output register, which
+  // leaves in that cycle
+  always_comb begin
+    for (int unsigned t = 0; t < T; t++) begin
+      direct_free[t] = (reserved_q[t] == '0) ||
+          ((reserved_q[t] == reserved_t'(1)) && out_valid_q && (out_index == tenant_idx_t'(t)));
+    end
+  end
 
   // Every counter is formed with and without a result sent from its tenant,
   // and the handshake only selects, which keeps TREADY and the output tenant
@@ -747,6 +773,8 @@ module swl_completion
   `SWL_ASSERT(LinkKnown, refill_valid_q |-> !$isunknown(link_rdata))
   `SWL_ASSERT(LinkNotWrittenWhenRead, link_read && link_write |-> pick_next != tail_q[adm_index])
   `SWL_ASSERT(SpareHasRoom, spare_push |-> spare_in_ready)
+  `SWL_ASSERT(DirectAlone, direct |-> !spare_pop && !read_to_out)
+  `SWL_ASSERT(DirectLeavesRoom, direct && read_valid_q |-> spare_in_ready)
   `SWL_ASSERT(OccupancyInRange, occupancy <= (SpareCountW + 1)'(OutSlots))
   `SWL_ASSERT(SentWithCredit, handshake |-> credit_q[out_index] != '0)
   `SWL_ASSERT(SentWasReserved, handshake |-> reserved_q[out_index] != '0)
