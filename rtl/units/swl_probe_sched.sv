@@ -2,9 +2,10 @@
 // primaries and a list of overflow hops, and the update engine has a small
 // queue. Deficit round robin grants reads among them at the R channel's beat
 // rate, a tenant's hops before its primaries and a context's longest slot
-// first. After the grant, two stages read the key and configuration, mask the
-// key and hash it into the bucket address, and a four-entry queue holds the
-// reads for AR.
+// first. A round that finds its tenant idle can have its first read granted
+// in the cycle it arrives, and only the rest of it is queued. After the
+// grant, two stages read the key and configuration, mask the key and hash it
+// into the bucket address, and a four-entry queue holds the reads for AR.
 module swl_probe_sched
   import swl_lpm_pkg::*;
 #(
@@ -69,7 +70,10 @@ module swl_probe_sched
   localparam int unsigned ArriveW = $clog2(MaxBanks + 2);
   localparam int unsigned Beats = Cfg.beats_per_bucket;
   localparam int unsigned PacePeriod = 32;
-  localparam int unsigned PaceReserve = 8;
+  // Eight reads back to back in the small build need nine beats held at the
+  // start, since the normal budget banks one beat and a run of eight cycles
+  // brings seven. A window still grants at most 256 + Beats beats.
+  localparam int unsigned PaceReserve = 7 + Beats;
   localparam int unsigned ArDepth = 4;
   localparam int unsigned ArCountW = $clog2(ArDepth + 1);
   localparam int unsigned UpdDepth = 2;
@@ -155,6 +159,10 @@ module swl_probe_sched
   logic [ListW-1:0] round_tenant;
   logic [ListW-1:0] ovf_tenant;
   primary_t round_primary;
+  primary_t round_rest;
+  logic round_single;
+  logic round_append;
+  primary_t append_primary;
 
   // Arbitration
   logic live_q;
@@ -165,6 +173,8 @@ module swl_probe_sched
   logic [N-1:0] backlogged;
   logic [N-1:0] hop_ready;
   logic [N-1:0] eligible;
+  logic [N-1:0] fresh;
+  logic fresh_go;
   weight_t [N-1:0] weight;
   logic [N-1:0][ArriveW-1:0] arrive;
   logic [ArriveW-1:0] round_reads;
@@ -235,10 +245,10 @@ module swl_probe_sched
   ) u_primary_list (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .append_valid_i(round_take),
+      .append_valid_i(round_append),
       .append_list_i(round_tenant),
       .append_id_i(round_i.ctx[CtxIdW-1:0]),
-      .append_payload_i(round_primary),
+      .append_payload_i(append_primary),
       .pop_i(primary_pop),
       .edit_i(primary_edit),
       .edit_payload_i(primary_rest),
@@ -307,6 +317,16 @@ module swl_probe_sched
     assign primary_rest[t]   = rest;
   end
 
+  // A round whose first read was granted on arrival queues only the rest
+  always_comb begin
+    round_rest = round_primary;
+    round_rest.slots = above_lowest(round_primary.slots);
+  end
+
+  assign round_single   = (round_rest.slots == '0);
+  assign round_append   = round_take && !(fresh_go && round_single);
+  assign append_primary = fresh_go ? round_rest : round_primary;
+
   // Grant budget
   swl_probe_sched_pace #(
       .Cost(Beats),
@@ -346,12 +366,14 @@ module swl_probe_sched
     assign backlogged[t] = ovf_valid[t] || primary_valid[t];
     assign hop_ready[t] = ovf_valid[t];
     assign eligible[t] = ar_room && (ovf_valid[t] || (primary_valid[t] && slot_avail_i));
+    assign fresh[t] = round_here && !backlogged[t] && ar_room && slot_avail_i;
     assign weight[t] = tenant_cfg_i[t].weight;
     assign arrive[t] = (round_here ? round_reads : '0) + ArriveW'(ovf_here);
   end
 
   assign backlogged[UpdIdx] = upd_valid;
   assign hop_ready[UpdIdx] = 1'b0;
+  assign fresh[UpdIdx] = 1'b0;
   assign eligible[UpdIdx] = ar_room && upd_valid && slot_avail_i;
   assign weight[UpdIdx] = update_weight_i;
   assign arrive[UpdIdx] = ArriveW'(upd_rd_valid_i && upd_rd_ready_o);
@@ -372,15 +394,17 @@ module swl_probe_sched
       .eligible_i(eligible),
       .weight_i(weight),
       .arrive_i(arrive),
+      .fresh_i(fresh),
       .grant_valid_o(grant_valid),
-      .grant_o(grant)
+      .grant_o(grant),
+      .fresh_go_o(fresh_go)
   );
 
   // Grant decode: a tenant's hops go ahead of its primaries
   for (genvar t = 0; t < T; t++) begin : gen_grant
     assign ovf_pop[t] = grant[t] && ovf_valid[t];
-    assign primary_pop[t] = grant[t] && !ovf_valid[t] && primary_single[t];
-    assign primary_edit[t] = grant[t] && !ovf_valid[t] && !primary_single[t];
+    assign primary_pop[t] = grant[t] && !ovf_valid[t] && primary_valid[t] && primary_single[t];
+    assign primary_edit[t] = grant[t] && !ovf_valid[t] && primary_valid[t] && !primary_single[t];
   end
 
   assign upd_pop = grant[UpdIdx];
@@ -398,12 +422,18 @@ module swl_probe_sched
         granted.rslot  = granted.rslot | rslot_t'(ovf_rslot[t]);
         granted.bucket = granted.bucket | ovf_bucket[t];
       end
-      if (grant[t] && !ovf_valid[t]) begin
+      if (grant[t] && primary_valid[t] && !ovf_valid[t]) begin
         granted.ctx = granted.ctx | ctx_t'(primary_ctx[t]);
         granted.family = family_e'(granted.family | primary_head[t].family);
         granted.bank = granted.bank | primary_head[t].bank;
         granted.slots = granted.slots | primary_head[t].slots;
       end
+    end
+    if (fresh_go) begin
+      granted.ctx = round_i.ctx;
+      granted.family = round_primary.family;
+      granted.bank = round_primary.bank;
+      granted.slots = round_primary.slots;
     end
     if (grant[UpdIdx]) begin
       granted.tenant = upd_head.tenant;
@@ -583,6 +613,7 @@ module swl_probe_sched
 
   // Grant and pipeline
   `SWL_ASSERT_ONEHOT0(GrantOneHot, grant)
+  `SWL_ASSERT(FreshGoGranted, fresh_go |-> (grant & fresh) != '0)
   `SWL_ASSERT(TakeHasSlot, slot_take_o |-> slot_avail_i)
   `SWL_ASSERT(GrantPaced, grant_valid |-> pace_early_ok)
   `SWL_ASSERT(ArPushHasRoom, ar_push |-> ar_push_ready)
@@ -615,7 +646,7 @@ module swl_probe_sched
           hop_queued_q[ovf_rslot[t]] <= 1'b0;
         end
       end
-      if (round_take) begin
+      if (round_append) begin
         ctx_queued_q[round_i.ctx[CtxIdW-1:0]] <= 1'b1;
       end
       if (ovf_valid_i) begin

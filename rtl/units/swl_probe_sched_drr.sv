@@ -5,7 +5,9 @@
 // to every participant it passes. Participants back from idle are granted
 // ahead of the pointer one read each in turn while they may borrow, and a
 // participant under the pointer that waits for a tracker slot keeps the
-// pointer while others send their overflow hops. Every grant is charged.
+// pointer while others send their overflow hops. An idle participant whose
+// reads arrive in a cycle where they could go is granted in that same cycle,
+// ahead of the others served early. Every grant is charged.
 module swl_probe_sched_drr
   import swl_lpm_pkg::*;
 #(
@@ -33,8 +35,12 @@ module swl_probe_sched_drr
     // Reads queued this cycle, counted for a participant that was idle
     input logic [N-1:0][ArriveW-1:0] arrive_i,
 
+    // Idle participant whose arriving read can go this cycle, at most one
+    input logic [N-1:0] fresh_i,
+
     output logic grant_valid_o,
-    output logic [N-1:0] grant_o
+    output logic [N-1:0] grant_o,
+    output logic fresh_go_o
 );
 
   `include "swl_assert.svh"
@@ -71,6 +77,8 @@ module swl_probe_sched_drr
   logic [N-1:0] visit_ok;
   logic [N-1:0] borrow_ok;
   logic [N-1:0] early_req;
+  logic [N-1:0] fresh_req;
+  logic fresh;
   logic [N-1:0] visit_req;
   logic [N-1:0] spare_req;
   logic [N-1:0] above_ptr;
@@ -148,9 +156,17 @@ module swl_probe_sched_drr
     assign early_req[p] = early_enable_i && eligible_i[p] && (early_q[p] != '0) && borrow_ok[p];
   end
 
+  // A fresh arrival goes first, so the caller knows from few inputs whether
+  // it still has to queue the read
+  for (genvar p = 0; p < N; p++) begin : gen_fresh
+    assign fresh_req[p] = early_enable_i && fresh_i[p] && borrow_ok[p];
+  end
+
+  assign fresh = |fresh_req;
+  assign fresh_go_o = fresh;
   assign above_early = at_or_above(early_last_q) << 1;
-  assign early = |early_req;
-  assign early_pick = rotate_first(early_req, above_early);
+  assign early = fresh || (|early_req);
+  assign early_pick = fresh ? fresh_req : rotate_first(early_req, above_early);
   assign early_last_d = early ? early_pick : early_last_q;
 
   // Pointer move over the backlogged participants, registered state only
@@ -204,6 +220,9 @@ module swl_probe_sched_drr
       deficit_wide_t repaid;
 
       sum = deficit_wide_t'(deficit_q[p]);
+      if (fresh_req[p] && (deficit_q[p] > 0)) begin
+        sum = '0;
+      end
       if (gain[p]) begin
         sum = sum + deficit_wide_t'(quantum_q[p]);
       end
@@ -218,7 +237,7 @@ module swl_probe_sched_drr
 
       // Idle participants drop credit and repay debt as the pointer wraps
       repaid = deficit_wide_t'(deficit_q[p]) + deficit_wide_t'(quantum_q[p]);
-      if (!backlogged_i[p]) begin
+      if (!backlogged_i[p] && !fresh_req[p]) begin
         if (deficit_q[p] > 0 || !(|backlogged_i)) begin
           deficit_d[p] = '0;
         end else if (wrap) begin
@@ -229,7 +248,7 @@ module swl_probe_sched_drr
       // Reads to serve early, counted when the participant leaves idle
       early_d[p] = early_q[p];
       if (!backlogged_i[p]) begin
-        early_d[p] = arrive_i[p];
+        early_d[p] = arrive_i[p] - ArriveW'(fresh_req[p]);
       end else if (grant_o[p] && early_q[p] != '0) begin
         early_d[p] = early_q[p] - ArriveW'(1);
       end
@@ -251,7 +270,9 @@ module swl_probe_sched_drr
   end
 
   `SWL_ASSERT_ONEHOT0(GrantOneHot, grant_o)
-  `SWL_ASSERT(GrantEligible, (grant_o & ~eligible_i) == '0)
+  `SWL_ASSERT(GrantEligible, (grant_o & ~(eligible_i | fresh_req)) == '0)
+  `SWL_ASSERT_ONEHOT0(FreshOneHot, fresh_i)
+  `SWL_ASSERT(FreshIdle, (fresh_i & backlogged_i) == '0)
   `SWL_ASSERT(EligibleBacklogged, (eligible_i & ~backlogged_i) == '0)
   `SWL_ASSERT(EarlyEnabled, enable_i |-> early_enable_i)
   `SWL_ASSERT(GrantEnabled, grant_valid_o |-> (early ? early_enable_i : enable_i))
@@ -264,6 +285,7 @@ module swl_probe_sched_drr
     // A participant under the floor sends no primary until its debt is repaid
     `SWL_ASSERT(PrimaryAboveFloor,
                 grant_o[p] && !hop_ready_i[p] |-> deficit_d[p] >= deficit_t'(DeficitFloor))
+    `SWL_ASSERT(FreshArrives, fresh_i[p] |-> arrive_i[p] != '0)
     `SWL_ASSERT(IdleNoCredit, !backlogged_i[p] && $past(!backlogged_i[p]) |-> deficit_q[p] <= 0)
   end
 

@@ -2,7 +2,8 @@
 // 30 give their beat to the normal budget, one to a small reserve that only
 // early grants may spend, and one is dropped. Normal grants therefore run at
 // 15/16 of the beat rate, and a participant back from idle can send several
-// reads back to back while the memory's R queue stays short.
+// reads back to back while the memory's R queue stays short. The normal
+// budget banks one beat, and a beat it has no room for goes to the reserve.
 module swl_probe_sched_pace #(
     parameter int unsigned Cost = 1,
     parameter int unsigned ReserveBeats = 8,
@@ -19,6 +20,7 @@ module swl_probe_sched_pace #(
   `include "swl_assert.svh"
 
   localparam int unsigned PhaseW = $clog2(Period);
+  localparam int unsigned NormalCap = 1;
   localparam int unsigned NormalW = $clog2(Cost + 2);
   localparam int unsigned ReserveW = $clog2(ReserveBeats + 1);
   localparam int unsigned SumW = ((NormalW > ReserveW) ? NormalW : ReserveW) + 1;
@@ -51,6 +53,8 @@ module swl_probe_sched_pace #(
   logic from_normal;
   normal_t normal_idle;
   normal_t normal_spent;
+  logic spill;
+  reserve_t reserve_idle;
   reserve_t reserve_spent;
   logic [1:0] permit_idle;
   logic [1:0] permit_spent;
@@ -66,7 +70,7 @@ module swl_probe_sched_pace #(
   // Spend. An early grant that finds too little in the normal budget takes
   // the rest from the reserve.
   assign normal_d = grant_i ? normal_spent : normal_idle;
-  assign reserve_d = grant_i ? reserve_spent : reserve_avail;
+  assign reserve_d = grant_i ? reserve_spent : reserve_idle;
 
   // Next cycle's permissions, formed for both outcomes of the grant so that
   // the grant only selects
@@ -79,19 +83,24 @@ module swl_probe_sched_pace #(
     return {normal_next >= sum_t'(Cost), normal_next + reserve_next >= sum_t'(Cost)};
   endfunction
 
-  assign normal_idle = (normal_avail > normal_t'(Cost)) ? normal_t'(Cost) : normal_avail;
+  // A beat that the normal budget cannot bank is kept in the reserve. Both
+  // budgets together never hold more than NormalCap + ReserveBeats, which is
+  // what bounds a window.
+  assign spill = (normal_avail > normal_t'(NormalCap)) && (reserve_avail != reserve_t'(ReserveBeats));
+  assign normal_idle = (normal_avail > normal_t'(NormalCap)) ? normal_t'(NormalCap) : normal_avail;
+  assign reserve_idle = reserve_avail + reserve_t'(spill);
   assign normal_spent = from_normal ? normal_avail - normal_t'(Cost) : '0;
   assign reserve_spent = from_normal ? reserve_avail :
       reserve_avail - reserve_t'(sum_t'(Cost) - sum_t'(normal_avail));
-  assign permit_idle = permits(normal_idle, reserve_avail, phase_d);
+  assign permit_idle = permits(normal_idle, reserve_idle, phase_d);
   assign permit_spent = permits(normal_spent, reserve_spent, phase_d);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       phase_q <= '0;
-      normal_q <= normal_t'(Cost);
+      normal_q <= normal_t'(NormalCap);
       reserve_q <= reserve_t'(ReserveBeats);
-      normal_ok_q <= 1'b1;
+      normal_ok_q <= (NormalCap >= Cost);
       early_ok_q <= 1'b1;
     end else begin
       phase_q <= phase_d;
@@ -105,7 +114,7 @@ module swl_probe_sched_pace #(
   assign early_ok_o  = early_ok_q;
 
   `SWL_ASSERT(GrantFunded, grant_i |-> early_ok_q)
-  `SWL_ASSERT(NormalInRange, normal_q <= normal_t'(Cost))
+  `SWL_ASSERT(NormalInRange, normal_q <= normal_t'(NormalCap))
   `SWL_ASSERT(ReserveInRange, reserve_q <= reserve_t'(ReserveBeats))
   `SWL_ASSERT(NormalOkExact, normal_ok_q == (normal_avail >= normal_t'(Cost)))
   `SWL_ASSERT(EarlyOkExact,
@@ -113,10 +122,11 @@ module swl_probe_sched_pace #(
   `SWL_ASSERT(NormalImpliesEarly, normal_ok_q |-> early_ok_q)
 
 `ifndef SYNTHESIS
-  // A window of 256 cycles drops one beat in every period and banks at most
-  // a read and the reserve, which bounds the beats it can grant
+  // A window of 256 cycles drops one beat in every period and starts with at
+  // most the banked beat and the reserve, which bounds the beats it can grant
   localparam int unsigned WindowCycles = 256;
-  localparam int unsigned WindowLimit = WindowCycles - WindowCycles / Period + ReserveBeats + Cost;
+  localparam int unsigned WindowLimit =
+      WindowCycles - WindowCycles / Period + ReserveBeats + NormalCap;
   logic [WindowCycles-1:0] window_q;
   int unsigned window_beats_q;
 

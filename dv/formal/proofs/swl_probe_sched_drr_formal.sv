@@ -17,13 +17,15 @@ module swl_probe_sched_drr_formal
     input logic [N-1:0] hop_ready_i,
     input logic [N-1:0] eligible_i,
     input weight_t [N-1:0] weight_i,
-    input logic [N-1:0][ArriveW-1:0] arrive_i
+    input logic [N-1:0][ArriveW-1:0] arrive_i,
+    input logic [N-1:0] fresh_i
 );
 
   logic started_q = 1'b0;
   weight_t [N-1:0] weight_q;
   logic grant_valid;
   logic [N-1:0] grant;
+  logic fresh_go;
 
   // Reset in the first cycle, anywhere after that
   always_ff @(posedge clk_i) begin
@@ -34,6 +36,15 @@ module swl_probe_sched_drr_formal
   always_comb begin
     if (!started_q) begin
       assume (!rst_ni);
+    end
+  end
+
+  // A fresh read arrives with its round
+  always_comb begin
+    for (int p = 0; p < N; p++) begin
+      if (fresh_i[p]) begin
+        assume (arrive_i[p] != '0);
+      end
     end
   end
 
@@ -63,8 +74,10 @@ module swl_probe_sched_drr_formal
       .eligible_i(eligible_i),
       .weight_i(weight_i),
       .arrive_i(arrive_i),
+      .fresh_i(fresh_i),
       .grant_valid_o(grant_valid),
-      .grant_o(grant)
+      .grant_o(grant),
+      .fresh_go_o(fresh_go)
   );
 
 endmodule

@@ -9,6 +9,7 @@ module swl_probe_sched_drr_props #(
     input logic [N-1:0] backlogged_i,
     input logic [N-1:0] hop_ready_i,
     input logic [N-1:0] eligible_i,
+    input logic [N-1:0] fresh_i,
     input logic grant_valid_o,
     input logic [N-1:0] grant_o
 );
@@ -33,16 +34,20 @@ module swl_probe_sched_drr_props #(
   `SWL_ASSUME(HopsBacklogged, (hop_ready_i & ~backlogged_i) == '0)
   `SWL_ASSUME(EarlyEnabled, !enable_i || early_enable_i)
   `SWL_ASSUME(HopsEligible, !enable_i || ((hop_ready_i & ~eligible_i) == '0))
+  `SWL_ASSUME(FreshOneHot, (fresh_i & (fresh_i - N'(1))) == '0)
+  `SWL_ASSUME(FreshIdle, (fresh_i & backlogged_i) == '0)
 
   // Grant rules
-  `SWL_PROVE(GrantOnlyEligible, (grant_o & ~eligible_i) == '0)
+  `SWL_PROVE(GrantOnlyEligible, (grant_o & ~(eligible_i | fresh_i)) == '0)
   `SWL_PROVE(GrantOneHot, (grant_o & (grant_o - N'(1))) == '0)
   `SWL_PROVE(GrantValidNamed, grant_valid_o == (grant_o != '0))
   `SWL_PROVE(GrantEnabled, !grant_valid_o || enable_i || early_enable_i)
 
-  // Hops need no tracker slot, so with every slot taken a hop still goes
+  // Hops need no tracker slot, so with every slot taken a hop still goes. A
+  // fresh read has a slot, so it never comes with the slots out.
   `SWL_PROVE(HopsAlwaysGo, !(enable_i && hop_eligible) || grant_valid_o)
-  `SWL_PROVE(HopWithoutSlot,
-             !(enable_i && hop_eligible && slots_out) || ((grant_o & hop_ready_i) != '0))
+  `SWL_PROVE(
+      HopWithoutSlot,
+      !(enable_i && hop_eligible && slots_out && (fresh_i == '0)) || ((grant_o & hop_ready_i) != '0))
 
 endmodule

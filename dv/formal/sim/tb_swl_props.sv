@@ -136,8 +136,10 @@ module tb_swl_props;
   logic [3:0] drr_eligible;
   swl_lpm_pkg::weight_t [3:0] drr_weight;
   logic [3:0][2:0] drr_arrive;
+  logic [3:0] drr_fresh;
   logic drr_grant_valid;
   logic [3:0] drr_grant;
+  logic drr_fresh_go;
   int unsigned hop_grants;
 
   swl_probe_sched_drr #(
@@ -156,8 +158,10 @@ module tb_swl_props;
       .eligible_i(drr_eligible),
       .weight_i(drr_weight),
       .arrive_i(drr_arrive),
+      .fresh_i(drr_fresh),
       .grant_valid_o(drr_grant_valid),
-      .grant_o(drr_grant)
+      .grant_o(drr_grant),
+      .fresh_go_o(drr_fresh_go)
   );
 
   // Stimulus
@@ -211,6 +215,13 @@ module tb_swl_props;
       drr_hop_ready[p] = drr_backlogged[p] && chance(30);
       drr_eligible[p] = drr_early_enable && (drr_hop_ready[p] || (drr_backlogged[p] && chance(50)));
       drr_arrive[p] = 3'(urange(0, 7));
+    end
+
+    // Now and then a round arrives at one idle participant with a slot free
+    drr_fresh = '0;
+    pick = unsigned'(urange(0, 3));
+    if (!drr_backlogged[pick] && drr_arrive[pick] != '0 && chance(20)) begin
+      drr_fresh[pick] = 1'b1;
     end
 
     // Reset under traffic now and then
