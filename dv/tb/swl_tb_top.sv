@@ -72,7 +72,10 @@ module swl_tb_top #(
   output logic pready_o,
   output logic pslverr_o,
 
-  output logic irq_o
+  output logic irq_o,
+
+  // Internal valids of the lookup path, for the latency test
+  output logic [7:0] stage_valid_o
 );
   /* verilator coverage_off */
 
@@ -175,6 +178,21 @@ module swl_tb_top #(
     .pslverr_o(pslverr_o),
     .irq_o(irq_o)
   );
+
+  // Lookup path stages: admission, hash, filter, round, outcome, decision
+`ifdef SWL_NETLIST
+  assign stage_valid_o = '0;
+`else
+  assign stage_valid_o = {
+    2'b00,
+    dut.decision_valid,
+    dut.outcome_valid,
+    dut.round_valid,
+    dut.cand_valid,
+    dut.hashed_valid,
+    dut.adm_valid
+  };
+`endif
 
   // Filter backdoor
   // A call from C++ posts one word, and the bank selected by the generate

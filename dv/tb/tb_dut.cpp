@@ -125,6 +125,7 @@ void Dut::settle(Pins& p) {
   p.pready = t.pready_o;
   p.pslverr = t.pslverr_o;
   p.irq = t.irq_o;
+  p.stage_valid = t.stage_valid_o;
 }
 
 void Dut::edge() {

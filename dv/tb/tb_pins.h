@@ -70,4 +70,6 @@ struct Pins {
   bool pready = false;
   bool pslverr = false;
   bool irq = false;
+  // Internal valids of the lookup path, bit 0 admission to bit 5 decision
+  unsigned stage_valid = 0;
 };

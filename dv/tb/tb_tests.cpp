@@ -761,7 +761,32 @@ void test_budget_rounds(Bench& b) {
   finish_traffic(b);
 }
 
-// Fixed latencies with an empty pipeline
+// First cycle of each internal stage valid since the last clear
+class StageMonitor : public Agent {
+ public:
+  static constexpr unsigned kStages = 6;
+  explicit StageMonitor(Env& env) : env_(env) {}
+  void drive(Pins&) override {}
+  void sample(const Pins& pins) override {
+    for (unsigned s = 0; s < kStages; s++) {
+      if (((pins.stage_valid >> s) & 1) && !seen[s]) {
+        seen[s] = true;
+        first[s] = env_.cycle();
+      }
+    }
+  }
+  void clear() {
+    seen.fill(false);
+    first.fill(0);
+  }
+  std::array<bool, kStages> seen{};
+  std::array<uint64_t, kStages> first{};
+
+ private:
+  Env& env_;
+};
+
+// Fixed latencies with an empty pipeline, stage by stage
 void test_latency(Bench& b) {
   std::mt19937_64 rng(b.env.rng()());
   swl::RandomConfigOptions options = default_options();
@@ -777,6 +802,28 @@ void test_latency(Bench& b) {
   b.memory.on_beat = [&last_beat](unsigned, uint64_t, bool last, uint64_t cycle) {
     if (last) last_beat = cycle;
   };
+  StageMonitor stages(b.env);
+  b.env.add(&stages);
+
+  // Stages in path order: name and limit in cycles. The request side ends at
+  // ARVALID and the return side starts at the last R beat.
+  struct Stage {
+    const char* name;
+    unsigned limit;
+    unsigned worst;
+  };
+  std::array<Stage, 8> path = {{
+      {"request handshake to adm_valid", 1, 0},
+      {"adm_valid to hashed_valid", 3, 0},
+      {"hashed_valid to cand_valid", 2, 0},
+      {"cand_valid to round_valid", 1, 0},
+      {"round_valid to ARVALID", 3, 0},
+      {"last R beat to outcome_valid", 3, 0},
+      {"outcome_valid to decision_valid", 2, 0},
+      {"decision_valid to result TVALID", 2, 0},
+  }};
+  const unsigned request_limit = 10;
+  const unsigned return_limit = 7;
 
   unsigned measured = 0;
   unsigned worst_request = 0;
@@ -788,21 +835,94 @@ void test_latency(Bench& b) {
     swl::Prediction prediction = swl::predict(b.config, b.tables->filters(), b.tables->memory(), request);
     if (prediction.reads.size() != 1) continue;
     uint64_t ar_before = b.memory.ar_count;
+    stages.clear();
     auto record = b.serial(request);
     if (!record) break;
     if (b.memory.ar_count != ar_before + 1) continue;
+    if (!b.checks.check(std::all_of(stages.seen.begin(), stages.seen.end(), [](bool s) { return s; }),
+                        "lookup accepted at cycle %llu: a stage valid never rose",
+                        static_cast<unsigned long long>(record->accept_cycle))) {
+      continue;
+    }
+    std::array<uint64_t, 10> at = {record->accept_cycle, stages.first[0], stages.first[1], stages.first[2],
+                                   stages.first[3], b.memory.first_arvalid_cycle, last_beat, stages.first[4],
+                                   stages.first[5], b.results.first_valid_cycle};
+    for (unsigned s = 0; s < path.size(); s++) {
+      unsigned from = s < 5 ? s : s + 1;
+      int64_t cycles = static_cast<int64_t>(at[from + 1]) - static_cast<int64_t>(at[from]);
+      b.checks.check(cycles >= 0 && static_cast<unsigned>(cycles) <= path[s].limit,
+                     "%s: %lld cycles, limit %u", path[s].name, static_cast<long long>(cycles), path[s].limit);
+      path[s].worst = std::max(path[s].worst, static_cast<unsigned>(std::max<int64_t>(cycles, 0)));
+    }
     unsigned to_request = static_cast<unsigned>(b.memory.first_arvalid_cycle - record->accept_cycle);
     unsigned to_result = static_cast<unsigned>(b.results.first_valid_cycle - last_beat);
     worst_request = std::max(worst_request, to_request);
     worst_return = std::max(worst_return, to_result);
-    b.checks.check(to_request <= 12, "request handshake to ARVALID: %u cycles, limit 12", to_request);
-    b.checks.check(to_result <= 8, "last R beat to result TVALID: %u cycles, limit 8", to_result);
+    b.checks.check(to_request <= request_limit, "request handshake to ARVALID: %u cycles, limit %u", to_request,
+                   request_limit);
+    b.checks.check(to_result <= return_limit, "last R beat to result TVALID: %u cycles, limit %u", to_result,
+                   return_limit);
     measured++;
   }
+  b.env.remove(&stages);
   b.checks.check(measured >= 8, "only %u single-read lookups measured", measured);
-  b.checks.note("request to ARVALID %u cycles (limit 12), last R beat to TVALID %u cycles (limit 8), "
+  for (const Stage& stage : path) {
+    b.checks.note("%s %u cycles (limit %u)", stage.name, stage.worst, stage.limit);
+  }
+  b.checks.note("request to ARVALID %u cycles (limit %u), last R beat to TVALID %u cycles (limit %u), "
                 "worst of %u lookups",
-                worst_request, worst_return, measured);
+                worst_request, request_limit, worst_return, return_limit, measured);
+
+  // Keys that are candidates at every length of a family with a slot in
+  // every bank, so each lookup makes one read per bank. Every read has the
+  // same latency, so the last one issued returns last. The block's own time
+  // is bounded by the fixed path plus one cycle per read after the first,
+  // and in the small build one more for every read beyond the eight that
+  // the grant budget's reserve carries back to back.
+  options.v4_slots = 8;
+  options.v6_slots = b.params.banks;
+  start(b, swl::random_config(b.build, rng(), options));
+  std::vector<LookupRequest> wide;
+  for (unsigned i = 0; i < 4; i++) {
+    Key key = swl::random_key(1, rng);
+    b.tables->inject_all_false_positives(0, 1, key);
+    wide.push_back(b.request(0, 1, key));
+  }
+  b.program();
+  plenty_of_credits(b);
+  measure_memory(b);
+  b.memory.options.latency_min = 200;
+  b.memory.options.latency_max = 200;
+  std::map<unsigned, uint64_t> last_beat_of;
+  b.memory.on_beat = [&last_beat_of](unsigned id, uint64_t, bool last, uint64_t cycle) {
+    if (last) last_beat_of[id] = cycle;
+  };
+  unsigned wide_measured = 0;
+  int64_t wide_worst = 0;
+  size_t wide_reads = 0;
+  for (const LookupRequest& request : wide) {
+    last_beat_of.clear();
+    auto record = b.serial(request);
+    if (!b.checks.check(record && !b.captured.empty(), "lookup of every length: no reads seen")) continue;
+    const ArRecord* last = nullptr;
+    for (const ArRecord& read : b.captured) {
+      if (!last || last_beat_of[read.id] > last_beat_of[last->id]) last = &read;
+    }
+    size_t n = b.captured.size();
+    int64_t own = static_cast<int64_t>(b.results.first_valid_cycle - record->accept_cycle) -
+                  static_cast<int64_t>(last_beat_of[last->id] - last->cycle);
+    int64_t bound = static_cast<int64_t>(request_limit + return_limit - 1 + n);
+    if (b.params.beats_per_bucket > 1 && n > 8) bound += static_cast<int64_t>(n - 8);
+    b.checks.check(own <= bound, "lookup of %zu reads: %lld cycles of the block's own, bound %lld", n,
+                   static_cast<long long>(own), static_cast<long long>(bound));
+    wide_worst = std::max(wide_worst, own);
+    wide_reads = n;
+    wide_measured++;
+  }
+  b.checks.check(wide_measured == wide.size(), "only %u of %zu lookups of every length measured", wide_measured,
+                 wide.size());
+  b.checks.note("lookups of %zu reads: %lld cycles of the block's own at worst", wide_reads,
+                static_cast<long long>(wide_worst));
 }
 
 // Admission and result rates with zero-latency memory
