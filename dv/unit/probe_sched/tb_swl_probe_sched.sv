@@ -16,10 +16,13 @@ module tb_swl_probe_sched #(
   localparam int BMax = Cfg.budget_max;
   localparam int IdW = $clog2(R);
   localparam int AdmToRound = 6;
+  // A round that finds its tenant idle has its first read granted on arrival
+  // unless something else holds the grant, and one cycle later otherwise
+  localparam int ArrivalLatency = 3;
   localparam int IdleLatency = 4;
   localparam int ArSlack = 4;
-  localparam int PaceReserve = 8;
-  localparam int PaceCap = (ArSlack + 1) * Beats + PaceReserve;
+  localparam int PaceReserve = 7 + Beats;
+  localparam int PaceCap = ArSlack * Beats + 1 + PaceReserve;
   localparam int DebtBound = (BMax + R) * Beats;
   localparam int OverflowGrace = 2;
   localparam int CycleLimit = 400000;
@@ -596,8 +599,8 @@ module tb_swl_probe_sched #(
     end
 
     // R channel budget: one beat a cycle, plus the reads that the AR queue
-    // and both stages may release at once after a stall, and the reserve of
-    // early grants
+    // and both stages may release at once after a stall, the beat banked in
+    // the normal budget and the reserve of early grants
     pace_tokens = (pace_tokens + 1 > PaceCap) ? PaceCap : pace_tokens + 1;
     if (handshake) pace_tokens -= Beats;
     check(pace_tokens >= 0, "reads paced to the R channel",
@@ -935,7 +938,7 @@ module tb_swl_probe_sched #(
       ph = p;
       feeding = 1'b1;
       check_idle_latency = 1'b1;
-      latency_bound = IdleLatency;
+      latency_bound = ArrivalLatency;
       repeat (200) begin
         void'(new_context(urange(0, T - 1)));
         repeat (30) step();
