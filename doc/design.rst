@@ -215,7 +215,7 @@ The fixed path with no queueing, counted in clock cycles:
      - cycles
    * - lookup handshake
      - ``adm_valid``
-     - 2
+     - 1
    * - ``adm_valid``
      - ``hashed_valid``
      - 3
@@ -227,7 +227,7 @@ The fixed path with no queueing, counted in clock cycles:
      - 1
    * - ``round_valid`` accepted
      - ARVALID
-     - 4
+     - 3
    * - last R beat
      - ``outcome_valid``
      - 3
@@ -236,14 +236,45 @@ The fixed path with no queueing, counted in clock cycles:
      - 2
    * - ``decision_valid``
      - result TVALID
-     - 3
+     - 2
 
-This gives 12 cycles from request to AR and 8 from the last needed R beat to
-the result, which leaves 4 of the 24 allowed by the latency target for
-arbitration. The round leaves one cycle after ``cand_valid`` when the budget
-of the lookup's tenant and bank is at least ``NB``, which the target
+This gives 10 cycles from request to AR and 7 from the last needed R beat to
+the result, 17 in all. A lookup that needs ``n`` reads is issued at one read
+a cycle at best, since the AR channel takes one address a cycle, so its last
+read leaves ``n - 1`` cycles after its first. Its own time is therefore at
+least ``16 + n`` cycles when the last read issued is also the last to
+return, and the target of 24 holds with no wait for every lookup of up to
+eight needed reads. The round leaves one cycle after ``cand_valid`` when the
+budget of the lookup's tenant and bank is at least ``NB``, which the target
 assumes. With a smaller budget, and behind such a lookup without a gap, it
 takes two (see Priority select).
+
+The first budget, of 12 and 8 cycles, left 4 cycles of the 24 for
+arbitration and did not count the spread of a lookup's own reads on the AR
+channel. A lookup of eight reads then took up to 26 cycles (large) and 28
+(small). Three stages of that budget waited on nothing when the lookup's
+tenant was idle, and we now skip them in that case:
+
+- Admission takes a request straight from the port into the broadcast
+  register when its tenant's queue is empty and it would be the early pick
+  of that cycle (see Admission). Otherwise it enters the queue, is marked
+  and is picked from there one cycle later.
+- The scheduler grants the first read of a round that finds its tenant
+  idle, with no primary or hop queued, in the cycle the round arrives, and
+  queues only the rest of the round. The grant needs a free AR queue entry,
+  a tracker slot, the early grant budget and a deficit above the borrowing
+  floor, and it goes ahead of every other participant served early.
+- Completion moves a head that is picked in the cycle after its decision
+  from the result being formed straight into the output register, without
+  the read stage. It may pass results of other tenants that wait in the
+  read stage or the spare FIFO, since only one tenant's results are
+  ordered, but never one of its own tenant.
+
+In the small build a bucket takes two beats, so eight reads back to back
+need 16 beats of grant budget in eight cycles, of which the budget earns at
+least seven. The reserve therefore holds ``7 + beats_per_bucket`` beats (8
+large, 9 small), and the normal budget banks one beat (see Deficit round
+robin).
 
 A tenant under its share has nothing queued when its lookup arrives, so
 each arbiter on the path treats it as back from idle and serves it ahead of
@@ -260,45 +291,44 @@ tenant back from idle, are:
      - bound
    * - admission
      - one admission of another tenant, when the previous admission was an
-       early one (see Admission)
-     - 1 cycle
+       early one (see Admission), and the queue's cycle that the bypass
+       would have saved
+     - 2 cycles
    * - owed bubbles
      - one cycle for each filter write and further round owed when the lookup
        reaches the head of its queue
      - none without updates and with a budget of at least ``NB``
    * - deficit round robin
      - ``beats_per_bucket`` cycles for each other participant served early
-       at the same time (see Deficit round robin)
+       at the same time (see Deficit round robin), and one cycle when the
+       first read is not granted on arrival
      - none, or one read of the update engine when it is back from idle
    * - grant budget
-     - none while the reserve holds a read
-     - none
+     - none while the reserve holds the reads
+     - none for up to eight reads with a full reserve
    * - AR queue
      - one cycle for each cycle with ARREADY low, at most three reads ahead
      - none while ARREADY is high
    * - result output
      - one result of another tenant, when the previous pick was an early one
-       (see Completion)
-     - 1 cycle
+       (see Completion), and the read stage that a later pick passes
+     - 2 cycles
 
-A lookup with one needed read therefore finishes 20 cycles after the memory
-has answered, and 22 at worst while no other participant is served early. A
-lookup that needs ``n`` reads is issued at one read a cycle at best, since
-the AR channel takes one address a cycle, so its last read leaves ``n - 1``
-cycles after its first. In the small build
-the reserve keeps that pace for at least seven reads. The target therefore
-holds for every lookup with up to three needed reads, and for lookups with
-up to five when nothing else waits. A key that is a candidate at every
-length of its family, for example, needs a read per valid slot. It misses
-the target by ``n - 5`` cycles or more when its last read is also the last
-to return.
+A lookup with one needed read therefore finishes 17 cycles after the memory
+has answered, and 21 at worst while no other participant is served early,
+and a lookup of eight reads issued back to back finishes within 24 when it
+waits nowhere. Beyond eight reads the spread alone takes the lookup over the
+target, by ``n - 8`` cycles or more when its last read is also the last to
+return. A key that is a candidate at every length of its family, for
+example, needs a read per valid slot, up to 32 in the large build.
 
-In ``perf_latency``, with every other tenant backlogged, every lookup with
-one needed read took 20 cycles of the block's own time in both builds. The
-only lookups over 24 cycles needed 8 reads, four in each build, at 25 and 26
-cycles. Meeting the target for them would take three cycles off the fixed
-path, for example in admission, in the scheduler's stages from the round to
-ARVALID and in completion's stages from the decision to TVALID.
+In ``perf_latency``, with every other tenant backlogged, a lookup of one
+needed read took 17 cycles of the block's own time in both builds, and 18
+at worst. Lookups of eight reads took up to 24 cycles, 7 more than the
+fixed path, so none of them waited. With an empty pipeline and every read
+of the same latency, the ``latency`` test's lookups of one read per bank
+took 48 cycles with 32 reads (large) and 36 with 16 (small), where the
+small build's reads beyond the eighth were paced by the grant budget.
 
 Deficit round robin
 -------------------
@@ -324,11 +354,13 @@ quantum) are registered from the weights, so the visit test is one compare
 of the deficit and a new weight applies one cycle after it is written.
 
 Grants are paced a little below the R channel. Of every 32 cycles, 30 add
-one beat to the normal budget, one adds a beat to a reserve of 8 beats, and
-one adds nothing. A read spends ``beats_per_bucket`` beats, and at most one
-read's worth is banked in the normal budget. Normal grants therefore run at
-15/16 of the beat rate once every participant is backlogged, and the reserve
-is spent only by early grants (see Early service).
+one beat to the normal budget, one adds a beat to a reserve of
+``7 + beats_per_bucket`` beats (8 large, 9 small), and one adds nothing. A
+read spends ``beats_per_bucket`` beats. The normal budget banks one beat,
+and a beat that it has no room for goes to the reserve. Normal grants
+therefore run at 15/16 of the beat rate once every participant is
+backlogged, and the reserve is spent only by early grants (see Early
+service).
 
 We keep the rate under the R channel for two reasons. A grant rate at or
 above it would not move more data, because the R channel carries one beat per
@@ -345,8 +377,8 @@ from 174 to 74 cycles. The cost is the same 1/16 of the memory bound, and
 only four beats for the same window bound.
 
 No window of 256 cycles can grant more than ``256 + beats_per_bucket``
-beats, because such a window drops 8 beats and starts with at most one read
-in the normal budget and 8 beats in the reserve. An assertion in
+beats, because such a window drops 8 beats and starts with at most one beat
+in the normal budget and ``7 + beats_per_bucket`` beats in the reserve. An assertion in
 ``swl_probe_sched_pace`` checks that bound on every window.
 
 Early service
@@ -358,10 +390,10 @@ may fall to ``-B_MAX`` reads' worth of beats, the borrowing floor.
 Participants served early take turns, one read each, starting after the one
 served early last. An early grant takes what the normal budget holds and
 the rest from the reserve, so a participant back from idle does not wait
-for the budget while the reserve lasts. In the small build the reserve lets
-at least seven early reads go back to back, one per cycle, before early reads
-fall back to one every second cycle. The reserve refills one beat in 32
-cycles.
+for the budget while the reserve lasts. A full reserve lets eight early
+reads go back to back, one per cycle, in both builds. In the small build
+early reads then fall back to one every second cycle. The reserve refills
+one beat in 32 cycles, and faster while normal beats go unused.
 
 A participant that empties loses a positive deficit and keeps a negative one.
 Each time the pointer wraps past participant 0, every idle participant with
@@ -395,8 +427,9 @@ Waits of a tenant under its share
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A tenant under its share finds its participant idle when its round arrives,
-so the round's reads are served early. Beyond the fixed path of four cycles
-from the round to ARVALID, its first read can wait only in the places below.
+so the round's reads are served early, the first one in the arrival cycle.
+Beyond the fixed path of three cycles from the round to ARVALID, its first
+read can wait only in the places below.
 
 .. list-table::
    :header-rows: 1
@@ -410,8 +443,9 @@ from the round to ARVALID, its first read can wait only in the places below.
      - none
    * - early service
      - one read of every other participant served early at the same time,
-       ``beats_per_bucket`` cycles each
-     - 16 cycles (large), 8 cycles (small)
+       ``beats_per_bucket`` cycles each, and one cycle when the first read
+       is not granted on arrival (the round is queued instead)
+     - 17 cycles (large), 9 cycles (small)
    * - AR queue
      - none while ARREADY is high, otherwise one cycle with ARREADY high for
        each read ahead
@@ -424,7 +458,9 @@ within a few cycles of each other. With the other tenants
 backlogged, none of them is served early unless its list has just run empty.
 The scheduler testbench checks the first read of every round that arrives at
 an idle tenant against four cycles plus ``beats_per_bucket`` cycles for each
-participant served early between its arrival and its grant. For a sparse
+participant served early between its arrival and its grant, which holds
+whether or not the read is granted on arrival, and a lone round against
+three cycles. For a sparse
 tenant's rounds of two to eight reads, it checks every later read that the
 reserve covers against one cycle per read ahead of it in the round, plus
 ``beats_per_bucket`` cycles per read and participant served early.
@@ -461,7 +497,8 @@ shared contexts than ``SHARED_MAX`` and ``SHARED_IN_USE`` is below the pool.
 ``swl_rr_arb`` picks one eligible tenant. We then pop its queue head, take
 the context that ``swl_free_list`` holds ready, update the counters and
 register the broadcast. A request accepted in cycle 0 is broadcast in
-cycle 2, and one tenant can be admitted on consecutive cycles.
+cycle 2, or in cycle 1 when it bypasses its empty queue (see below), and one
+tenant can be admitted on consecutive cycles.
 
 Round robin alone makes a tenant that has been idle wait behind every
 eligible tenant between the pointer and itself, up to ``T - 1`` admissions.
@@ -485,6 +522,14 @@ admission and nobody starves. This gives two bounds:
 For example, with 15 tenants backlogged a lookup of the sixteenth tenant
 waits for at most one other admission, where round robin alone allowed 15.
 Both bounds count admissions while the tenant stays eligible.
+
+Such a lookup need not wait in the queue at all. When its tenant's queue is
+empty, a context can be charged to the tenant, and no other marked tenant is
+eligible, the request is admitted in its handshake cycle, straight from the
+port into the broadcast register, and counts as an early pick. Apart from
+the tenant select, the test uses registered state only, so the port's path
+stays short. A request that cannot bypass enters the queue and is marked as
+before.
 
 The pool is ``C`` minus the sum over the tenants of the larger of guarantee
 and charged count. The sum is a wide adder, so we build it over two register
@@ -567,9 +612,13 @@ the bank's next hop when the bank's default route is valid, and MISS
 otherwise. The route is looked up at append and kept in the info RAM, which
 keeps the wide select off the RAM output. A bank in use cannot be written,
 so it is the route in force at the decision. The tenant can be picked in
-that same cycle. The read stage then takes the result from the write port,
-because a 1R1W read of the address being written returns unknown data. The
-result enters the output register in cycle 2, and TVALID rises in cycle 3.
+that same cycle, and the result then goes from the write data straight into
+the output register, so TVALID rises in cycle 2. It may pass results of
+other tenants that wait in the read stage or the spare FIFO, which then
+stay in the FIFO, but not one of its own tenant. In that case, or when the
+output register is held by TREADY low, the read stage takes the result from
+the write port, because a 1R1W read of the address being written returns
+unknown data, and TVALID rises in cycle 3 at the earliest.
 
 Admissions are registered as they enter, so that the admitted context
 number drives only that copy, and a lookup is appended to its list and its
@@ -846,11 +895,12 @@ The AR queue has four entries, and a grant needs a free entry counted over
 the queue and both stages, so the grant never depends on ARREADY of the same
 cycle and at most three reads are ahead of a granted read. Four entries is
 the least that sustains a grant per cycle. A round accepted in cycle 0 by an
-idle tenant has ARVALID in cycle 4. Issues are reported from the queue head
+idle tenant has its first read granted in cycle 0 and ARVALID in cycle 3, or
+ARVALID in cycle 4 when the read had to be queued. Issues are reported from the queue head
 in the AR handshake cycle.
 
 The grant budget (``swl_probe_sched_pace``) keeps a 5-bit phase, the normal
-budget of up to one read and the reserve of 8 beats. It registers whether
+budget of one beat and the reserve of ``7 + beats_per_bucket`` beats. It registers whether
 the next cycle allows a normal and an early grant, forming both flags for a
 grant and for none, so the grant only selects them. The deficit is a 12-bit
 signed count that saturates at +2047.
