@@ -1398,6 +1398,39 @@ for at most 256 beats (``ARLEN`` + 1 each) plus one burst in any 256
 cycles, and the latency target holds while the other tenants reach 90% of
 their memory bound.
 
+The block's fixed path is 10 cycles from the request handshake to ARVALID of
+the lookup's first read and 7 cycles from the last R beat of a needed read
+to result TVALID. The AR channel takes one address a cycle, so a lookup that
+needs ``n`` reads sends its last one ``n - 1`` cycles after its first at
+best. Its own time is at most ``16 + n`` cycles plus the waits below, each
+counted while the lookup's tenant is the only one back from idle. The
+target therefore holds for lookups of up to eight needed reads that meet
+none of these waits, and a lookup of more than eight needed reads is bound
+by ``16 + n`` cycles and its waits instead.
+
+.. list-table::
+   :header-rows: 1
+
+   * - wait
+     - cycles, at most
+   * - an admission of another tenant right after an early one
+     - 2
+   * - another participant of the read arbitration served early at the same
+       time
+     - ``beats_per_bucket`` for each, and 1 more
+   * - in the small build, reads beyond the eighth, or beyond what a partly
+       spent reserve of the read arbitration covers, since a read takes two
+       beats of a budget that earns one a cycle
+     - 1 for each
+   * - ARREADY low while a read of the lookup waits
+     - 1 for each such cycle
+   * - a result of another tenant picked right after an early one
+     - 2
+
+For example, a key that is a candidate at every one of 16 lengths and
+misses at each takes at most 32 cycles in the large build when nothing else
+waits.
+
 With one update command for every 64 lookups accepted, the lookup rate
 divided by the memory bound of the same lookups falls by at most the update
 engine's share of the read arbitration against the same ratio without
