@@ -13,7 +13,9 @@ level.
 
 Cases 32 to 37 come from a review of the closure work: the measures of
 the latency and update targets, isolation between tenants, the order of the
-isolation checks, the timing figures and the mutation table.
+isolation checks, the timing figures and the mutation table. Case 38 is a
+gap in the architecture's latency budget, listed as a known failure in
+release 1.0.
 
 Each row gives the failing case, its severity, the fix now in the design, and
 the test or run that covers it. A fix that is not in the design yet is marked
@@ -408,11 +410,9 @@ calls it a listed known failure.
        whose eight reads leave one per cycle on the AR channel still takes
        up to 26 cycles (large) and 28 (small) in the block, because the fixed path of 12 and 8
        cycles plus the seven cycles between its first and last AR exceed 24
-       whenever its last read returns last. Shortening the fixed path by
-       three cycles was not attempted.
-     - Top-level test ``perf_latency``, a listed known failure in both
-       builds for the eight-read lookups only. Scheduler unit testbench
-       (grant rate, back-to-back reads from the reserve).
+       whenever its last read returns last. Row 38 shortens the fixed path.
+     - Top-level test ``perf_latency``. Scheduler unit testbench (grant
+       rate, back-to-back reads from the reserve).
    * - 33
      - ``perf_update`` showed the lookup rate falling by 8.7% at one update
        per 64 lookups against an update share of 5.9%. Its commands added
@@ -499,3 +499,30 @@ calls it a listed known failure.
        three remain listed (m47, m50, m65).
      - ``make mutants``: 69 rows count, 62 killed, 2 proved equivalent, 2
        waived, 3 listed survivors.
+   * - 38
+     - The architecture's latency budget of 12 cycles from request to AR and
+       8 from the last R beat to the result left 4 of the 24 for
+       arbitration, but it did not count the spread of a lookup's own reads.
+       The AR channel takes one address a cycle, so the last of ``n`` reads
+       leaves ``n - 1`` cycles after the first. In ``perf_latency`` a lookup
+       of eight reads whose later reads returned last took 26 cycles of the
+       block's own time (large) and 28 (small), against 24. In the small
+       build the reserve of the grant budget also ran out before the eighth
+       read, which then waited for the budget.
+     - high
+     - The fixed path is 10 and 7 cycles, 17 in all, so eight reads fit with
+       a spread of seven. Admission takes a request of a tenant with an
+       empty queue straight from the port when it would be the early pick,
+       the scheduler grants the first read of a round that finds its tenant
+       idle in the cycle the round arrives, and completion moves a head
+       picked in the cycle after its decision straight into the output
+       register, passing results of other tenants. The reserve holds
+       ``7 + beats_per_bucket`` beats and the normal budget banks one beat,
+       which keeps the bound on the beats of a 256-cycle window. Lookups of
+       more than eight reads are bounded by ``16 + n`` cycles plus the
+       listed waits, which the interface specification states.
+     - Top-level test ``latency`` (every stage of the fixed path, both
+       builds), ``perf_latency`` (lookups of up to eight reads within 24
+       cycles, both builds), scheduler unit testbench (first read of a lone
+       round at ARVALID in three cycles, eight early reads back to back in
+       the small build).
