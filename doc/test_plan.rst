@@ -37,7 +37,10 @@ Top-level tests
    * - ``budget_rounds``
      - budgets smaller than the candidate count
    * - ``latency``
-     - 12 cycles from request to AR and 8 from the last R beat to the result
+     - every stage of the fixed path with an empty pipeline: 10 cycles from
+       request to AR and 7 from the last R beat to the result, and lookups
+       that read every bank of a family within ``16 + n`` cycles of the
+       block's own (one more per read beyond eight in the small build)
    * - ``throughput``
      - one lookup and one result per cycle without reads, and with one read
        per lookup at least 90% of one result every ``beats_per_bucket``
@@ -172,8 +175,8 @@ every candidate up to the one that decides the lookup, and the last of
 them is the one whose last beat is taken last. The rest of the time from
 the request handshake to result TVALID is the block's own. For example, a
 lookup accepted in cycle 1,000 whose last needed read has its AR in cycle
-1,012 and its last beat in cycle 1,330, and whose result is valid in cycle
-1,338, spends 318 cycles in the memory and 20 in the block.
+1,010 and its last beat in cycle 1,328, and whose result is valid in cycle
+1,335, spends 318 cycles in the memory and 17 in the block.
 
 We measure against the memory's response time, not against the latency it
 drew for the read, because at the throughput target the memory's return
@@ -204,9 +207,10 @@ the target, the memory's response time (mean, 99th percentile and worst)
 and the time over the drawn latency plus one cycle a beat, which was the
 earlier measure. Note that the AR channel takes one address a cycle, so the
 last of eight reads goes out at least seven cycles after the first. With
-the fixed path of 12 cycles from request to AR and 8 from the last beat to
+the fixed path of 10 cycles from request to AR and 7 from the last beat to
 the result, a lookup with eight reads whose last issued read returns last
-spends at least 27 cycles in the block.
+spends at least 24 cycles in the block. On the first design, with 12 and 8
+cycles, it spent 27.
 
 Every performance test also prints the reads outstanding between AR and
 last R beat, which is the occupancy of the read slot pool seen at the
@@ -260,8 +264,10 @@ Figures
 
 The figures below come from the first simulator on the design with grants
 at 15/16 of the R channel's beats, for the fixed seed of each test and for
-seeds 1 to 4. The fall is that of the lookup rate over its memory bound,
-and the pace is the commands answered over those offered in the window.
+seeds 1 to 4. The ``perf_latency`` rows were measured on the fixed path of
+10 and 7 cycles, the others on the design before it. The fall is that of
+the lookup rate over its memory bound, and the pace is the commands
+answered over those offered in the window.
 
 .. list-table::
    :header-rows: 1
@@ -272,12 +278,12 @@ and the pace is the commands answered over those offered in the window.
      - seeds 1 to 4
    * - ``perf_latency`` block's own time at worst (target 24)
      - large
-     - 26
-     - 27, 25, 27, 27
+     - 24
+     - 24, 22, 23, 24
    * - ``perf_latency`` block's own time at worst (target 24)
      - small
-     - 26
-     - 27, 27, 27, 27
+     - 24
+     - 24, 24, 24, 22
    * - ``perf_update`` fall (target 5.88%)
      - large
      - 1.51%
@@ -295,16 +301,18 @@ and the pace is the commands answered over those offered in the window.
      - 831 of 924
      - 953 of 1,205, 692 of 871, 706 of 765, 924 of 1,037
 
-Only lookups with eight reads exceed the latency target. Lookups with one
-to five reads spend at most 22 cycles in the block. In the same runs the
-backlogged tenants reached 93% of their memory bound and the ARs asked for
-at most 254 beats in 256 cycles (244 in the large build). In the large build the falls of the five
+No lookup exceeds the latency target. Lookups of eight reads, the most
+these tests make, spend up to 24 cycles in the block, and lookups of one to
+five reads at most 20. In the ``perf_latency`` runs the backlogged tenants
+reached 93% of their memory bound and the ARs asked for at most 258 beats in 256 cycles
+(248 in the large build), within the limit of 256 plus one burst. In the large build the falls of the five
 seeds lie within 0.5 percentage points of each other. In the small build
 they spread over 1.7 points, because the offered command rate follows each
 seed's lookup rate and the engine falls behind it. On the design before the
 change of grant rate, the large build's fall was 1.39% to 1.60% and seed 4
 answered 2,132 of 2,231 commands. The small build's worst latency was 32
-to 34 cycles and the large build's 26 to 28.
+to 34 cycles and the large build's 26 to 28, and with the fixed path of 12
+and 8 cycles 25 to 27 (large) and 26 to 28 (small).
 
 On the same design ``perf_throughput`` reached 0.427 lookups per cycle
 against a target of 0.409 in the large build, and ``perf_fairness`` passed
@@ -318,7 +326,7 @@ Known failures
 A failing top-level test stays in the suite and is named, with its reason,
 in ``dv/tb/known_failures.txt``, and a failing unit testbench run in
 ``dv/unit/known_failures.txt``. At the time of writing no unit testbench
-run is listed, and these top-level tests are:
+run is listed, and this top-level test is:
 
 .. list-table::
    :header-rows: 1
@@ -326,12 +334,6 @@ run is listed, and these top-level tests are:
    * - test
      - builds
      - reason
-   * - ``perf_latency``
-     - both
-     - A lookup with eight reads spends up to 26 cycles (large) and 28
-       cycles (small) in the block, because its last AR goes out up to 18
-       and 20 cycles after the request and its result follows the last beat
-       by 8. Lookups with up to five reads stay within 21
    * - ``perf_update``
      - small
      - The engine answers 874 of 924 commands. Its DELETEs wait about 2,600
@@ -589,7 +591,7 @@ default seed, switches beside the writes were answered in at most 21 (small)
 and 45 (large) cycles, and enabling writes in access cycle 12 and 35 at the
 latest. On that design every other top-level test passes in both builds as
 well, apart from ``perf_latency`` and the small build's ``perf_update``,
-which are listed as known failures, and the reduced build passes its three
+which were listed as known failures, and the reduced build passes its three
 tests. On the register file before, where an enabling write restarted a
 switch's checks, the first switch of each round got no response while the
 writes went on and was answered only once they stopped, so the test failed
@@ -622,7 +624,7 @@ run in this order:
      - checks
    * - ``latency``
      - lone rounds of idle tenants
-     - round to ARVALID within four cycles
+     - round to ARVALID within three cycles
    * - ``random``
      - random weights, backpressure, AR stalls of up to 600 cycles, hops,
        update reads, pool limits from 2 slots
@@ -634,8 +636,10 @@ run in this order:
      - every tenant backlogged, weights 1, 4 and 16
      - beat shares within 5% of the weights, reads at the full beat rate
    * - ``sparse``
-     - a one-read round every 2,000 cycles against backlogged tenants
-     - its first read within four cycles
+     - a one-read round every 2,000 cycles against backlogged tenants, then
+       rounds of two to eight reads
+     - its first read within four cycles, later reads one a cycle while the
+       reserve lasts (eight reads in both builds)
    * - ``bursty``
      - a weight-1 tenant in short bursts against backlogged tenants
      - its share at most 2.5 times its weight share plus ``B_MAX`` reads
