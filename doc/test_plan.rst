@@ -326,7 +326,7 @@ Known failures
 A failing top-level test stays in the suite and is named, with its reason,
 in ``dv/tb/known_failures.txt``, and a failing unit testbench run in
 ``dv/unit/known_failures.txt``. At the time of writing no unit testbench
-run is listed, and this top-level test is:
+run is listed, and these top-level tests are:
 
 .. list-table::
    :header-rows: 1
@@ -334,6 +334,14 @@ run is listed, and this top-level test is:
    * - test
      - builds
      - reason
+   * - ``perf_update``
+     - large
+     - The engine answers 2,074 of 2,109 commands on the default seed, 35
+       behind against ``U`` = 32, with the fixed path of 10 and 7 cycles.
+       Its pace follows the trajectory of the traffic. On the same seed,
+       variants of the lookup path trailed by 14 to 35 commands and their
+       mean command times differed by up to 17%, and seed 2 trails by 27. The
+       lookup rate falls by 1.54% against the update share of 5.88%
    * - ``perf_update``
      - small
      - The engine answers 874 of 924 commands. Its DELETEs wait about 2,600
