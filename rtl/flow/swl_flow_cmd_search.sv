@@ -432,13 +432,25 @@ module swl_flow_cmd_search
     write_o.slot.src_index = source.index;
   end
 
-  // Outcome, in the cycle the search ends
-  assign done_o   = current && (found || outstanding_d == '0);
-  assign found_o  = found;
-  assign moves_o  = meta.level;
-  assign placed_o = chain_slot(moves_t'(1), meta.level, meta.ancestor, meta.own);
+  // Outcome, registered a cycle after the search ends to keep the result
+  // compare out of the commit path
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_o <= 1'b0;
+    end else begin
+      done_o <= current && (found || outstanding_d == '0);
+    end
+  end
 
-  assign busy_o   = (state_q != SearchIdle);
+  always_ff @(posedge clk_i) begin
+    if (current) begin
+      found_o  <= found;
+      moves_o  <= meta.level;
+      placed_o <= chain_slot(moves_t'(1), meta.level, meta.ancestor, meta.own);
+    end
+  end
+
+  assign busy_o = (state_q != SearchIdle) || done_o;
 
   // Fields the search does not use
   logic unused_fields;
