@@ -52,6 +52,20 @@ module swl_flow_cmd
 
   localparam int unsigned Q = CmdQueueDepth;
 
+  // A response waits until the writes numbered up to need have been taken by
+  // admission, so that a lookup accepted after it sees the command
+  typedef struct packed {
+    write_seq_t need;
+    flow_rsp_t  rsp;
+  } pending_rsp_t;
+
+  // Writes up to number need taken by admission
+  function automatic logic taken(write_seq_t handed, write_seq_t need);
+    write_seq_t ahead;
+    ahead = need - handed;
+    return ahead == '0 || ahead[WriteSeqW-1];
+  endfunction
+
   function automatic logic tenant_enabled(flow_tenant_cfg_t [T-1:0] cfg, tenant_t tenant);
     logic enabled;
     enabled = 1'b0;
@@ -148,6 +162,16 @@ module swl_flow_cmd
   logic search_start;
   logic rsp_push;
   logic rsp_ready;
+  logic rsp_valid;
+  logic rsp_released;
+  write_seq_t rsp_writes;
+  pending_rsp_t rsp_in;
+  pending_rsp_t rsp_out;
+  write_seq_t handed_q;
+  logic event_pending_q;
+  flow_event_t event_q;
+  write_seq_t event_need_q;
+  logic event_released;
   flow_rsp_t rsp;
   logic insert_done;
   logic insert_failed;
@@ -362,6 +386,7 @@ module swl_flow_cmd
     insert_failed = 1'b0;
     delete_done = 1'b0;
     depth = '0;
+    rsp_writes = '0;
 
     rsp = '0;
     rsp.tag = head.tag;
@@ -455,6 +480,9 @@ module swl_flow_cmd
       insert_done = search_found;
       insert_failed = !search_found;
       depth = search_found ? DepthBinW'(search_moves) : DepthBinW'(MaxMoves + 1);
+      rsp_writes = search_found ? write_seq_t'(search_moves) + write_seq_t'(1) : '0;
+    end else begin
+      rsp_writes = write_seq_t'(write_valid);
     end
 
     // Removal and command writes never meet: they commit in different cycles
@@ -479,6 +507,7 @@ module swl_flow_cmd
   end
 
   assign rsp_push = (command_go && !search_start) || search_done;
+  assign rsp_in = '{need: write_count_q + rsp_writes, rsp: rsp};
 
   // Search
   assign new_occupant = '{tenant: head.tenant, key: head.key, action: head.action};
@@ -519,7 +548,7 @@ module swl_flow_cmd
       && (removal_drop_q || (removal_state_q == PassHave
       && (!removal_entry_q.valid || removal_entry_q.tenant != removal_q.tenant)));
   assign removal_commit = removal_waits && (removal_state_q == PassHave) && !removal_gone
-      && engine_free && event_space_i && !(head_valid && !turn_removal_q);
+      && engine_free && event_space_i && !event_pending_q && !(head_valid && !turn_removal_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -557,17 +586,37 @@ module swl_flow_cmd
     end
   end
 
-  assign event_valid_o = removal_commit;
-
-  always_comb begin
-    event_o = '0;
-    event_o.key = removal_entry_q.key;
-    event_o.action = removal_entry_q.action;
-    event_o.tenant = removal_q.tenant;
-    event_o.way = removal_q.way;
-    event_o.index = removal_q.index;
-    event_o.seq = seq_q;
+  // The event leaves once the removal's write has been taken by admission.
+  // Space for it was seen at the commit and only this unit fills the event
+  // FIFO, so the space is still there.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_pending_q <= 1'b0;
+    end else if (removal_commit) begin
+      event_pending_q <= 1'b1;
+    end else if (event_valid_o) begin
+      event_pending_q <= 1'b0;
+    end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (removal_commit) begin
+      event_q <= '{
+          reserved: '0,
+          seq: seq_q,
+          index: removal_q.index,
+          way: removal_q.way,
+          tenant: removal_q.tenant,
+          action: removal_entry_q.action,
+          key: removal_entry_q.key
+      };
+      event_need_q <= write_count_q + write_seq_t'(1);
+    end
+  end
+
+  assign event_released = taken(handed_q, event_need_q);
+  assign event_valid_o = event_pending_q && event_released && event_space_i;
+  assign event_o = event_q;
 
   // Queue state
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -673,25 +722,39 @@ module swl_flow_cmd
   // Responses in command order
   swl_fifo #(
       .Depth(2),
-      .Width($bits(flow_rsp_t))
+      .Width($bits(pending_rsp_t))
   ) u_rsp (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .in_valid_i(rsp_push),
       .in_ready_o(rsp_ready),
-      .in_data_i(rsp),
-      .out_valid_o(m_rsp_tvalid_o),
-      .out_ready_i(m_rsp_tready_i),
-      .out_data_o(m_rsp_tdata_o),
+      .in_data_i(rsp_in),
+      .out_valid_o(rsp_valid),
+      .out_ready_i(m_rsp_tready_i && rsp_released),
+      .out_data_o(rsp_out),
       /* verilator lint_off PINCONNECTEMPTY */
       .count_o()
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
+  assign rsp_released   = taken(handed_q, rsp_out.need);
+  assign m_rsp_tvalid_o = rsp_valid && rsp_released;
+  assign m_rsp_tdata_o  = rsp_out.rsp;
+
+  // Write slots taken by admission
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      handed_q <= '0;
+    end else if (slot_valid_o && slot_ready_i && skid_out.slot.kind == SlotWrite) begin
+      handed_q <= handed_q + write_seq_t'(1);
+    end
+  end
+
   // Counters and statistics
   assign entries_o = entries_q;
   assign table_empty_o = (entries_q == '0);
-  assign idle_o = (count_q == '0) && !removal_valid_q && (outbox_count == '0) && !search_busy;
+  assign idle_o = (count_q == '0) && !removal_valid_q && !event_pending_q && (outbox_count == '0)
+      && !search_busy;
   assign insert_o = insert_done;
   assign insert_fail_o = insert_failed;
   assign delete_o = delete_done;
