@@ -120,7 +120,6 @@ module tb_swl_flow_cmd #(
   age_view_t age_view[Ways][D];
   int applied;
   int handed;
-  int last_write[Ways][D];
 
   // Reference table, changed in commit order
   flow_entry_t ref_table[Ways][D];
@@ -158,6 +157,10 @@ module tb_swl_flow_cmd #(
   flow_event_t event_by_seq[int];
   int responses;
   int events;
+  int handed_at_seq[int];
+  int ref_writes;
+  int writes_before;
+  int event_fifo;
 
   // Removals
   typedef struct {
@@ -166,11 +169,13 @@ module tb_swl_flow_cmd #(
     bit window;
     bit window_sure;
     bit open;
+    int limit;
   } removal_rec_t;
 
   bit removal_held;
   removal_rec_t held;
   removal_rec_t open_removal;
+  removal_rec_t open_q[$];
   int removals_dropped;
   bit sweep_on;
 
@@ -183,6 +188,7 @@ module tb_swl_flow_cmd #(
 
   drop_t dropped_q[$];
   int written_slot[$];
+  bit written_valid[$];
 
   // Counts of the statistics pulses and of the reference
   int seen_insert, seen_fail, seen_delete, seen_aged, seen_moves, seen_passes;
@@ -233,7 +239,6 @@ module tb_swl_flow_cmd #(
         table_q[w][i] = '0;
         ref_table[w][i] = '0;
         age_view[w][i] = '0;
-        last_write[w][i] = 0;
       end
     end
     for (int t = 0; t < T; t++) ref_entries[t] = 0;
@@ -320,6 +325,7 @@ module tb_swl_flow_cmd #(
     e.tag = c.tag;
     e.tenant = c.tenant;
     e.seq = seq_t'(seq);
+    ref_writes = 0;
     if (c.opcode == OpBad) begin
       e.status = CmdBadOpcode;
       return e;
@@ -349,6 +355,7 @@ module tb_swl_flow_cmd #(
         end else begin
           reference_insert(c, e);
           if (e.status == CmdOk) begin
+            ref_writes = 1 + int'(e.moves);
             ref_entries[c.tenant]++;
             exp_insert++;
             exp_moves += int'(e.moves);
@@ -362,6 +369,7 @@ module tb_swl_flow_cmd #(
       OpUpdate: begin
         if (hit_way >= 0) begin
           e.status = CmdOk;
+          ref_writes = 1;
           ref_table[hit_way][hit_index].action = c.action;
         end else begin
           e.status = CmdNotFound;
@@ -370,6 +378,7 @@ module tb_swl_flow_cmd #(
       default: begin
         if (hit_way >= 0) begin
           e.status = CmdOk;
+          ref_writes = 1;
           ref_table[hit_way][hit_index] = '0;
           ref_entries[c.tenant]--;
           exp_delete++;
@@ -398,6 +407,10 @@ module tb_swl_flow_cmd #(
                           got.status.name(), want.status.name()));
           check(got == want, "response fields as the reference",
                 $sformatf("seq %0d: got %p expected %p", next_seq, got, want));
+          writes_before += ref_writes;
+          check(handed_at_seq[next_seq] >= writes_before, "response after its writes",
+                $sformatf("seq %0d: %0d writes taken, %0d expected", next_seq,
+                          handed_at_seq[next_seq], writes_before));
         end
       end else if (event_by_seq.exists(next_seq)) begin
         flow_event_t ev = event_by_seq[next_seq];
@@ -408,6 +421,10 @@ module tb_swl_flow_cmd #(
               $sformatf("seq %0d slot %0d/%0d", next_seq, ev.way, ev.index));
         ref_table[ev.way][ev.index] = '0;
         if (ev.tenant < T) ref_entries[ev.tenant]--;
+        writes_before++;
+        check(handed_at_seq[next_seq] >= writes_before, "event after its write",
+              $sformatf("seq %0d: %0d writes taken, %0d expected", next_seq,
+                        handed_at_seq[next_seq], writes_before));
         exp_aged++;
       end else begin
         return;
@@ -417,16 +434,26 @@ module tb_swl_flow_cmd #(
   endfunction
 
   // A removal that ended without an event must have had its slot written
-  // after its write_seq. The engine may have seen writes still in its skid,
-  // so the check waits until two more writes have been handed over.
-  function automatic void close_removal();
-    if (!open_removal.open) return;
-    if (!open_removal.window) begin
-      dropped_q.push_back('{way: int'(open_removal.r.way), index: int'(open_removal.r.index),
-                            after: int'(open_removal.r.write_seq), limit: handed + 2});
+  // after its write_seq. It ended before the next removal was taken, and the
+  // engine may have seen up to two writes still in its skid then.
+  function automatic void close_removal(removal_rec_t r);
+    if (!r.window) begin
+      dropped_q.push_back('{way: int'(r.r.way), index: int'(r.r.index),
+                            after: int'(r.r.write_seq), limit: (r.limit < 0) ? handed : r.limit});
     end
     removals_dropped++;
-    open_removal.open = 1'b0;
+  endfunction
+
+  function automatic void close_all_removals();
+    while (open_q.size() > 0) close_removal(open_q.pop_front());
+  endfunction
+
+  // The first write to a slot after write number after, or 0
+  function automatic int first_write(int way, int index, int after);
+    for (int n = after + 1; n <= handed; n++) begin
+      if (written_slot[n-1] == way * D + index) return n;
+    end
+    return 0;
   endfunction
 
   function automatic void check_drops(bit all);
@@ -453,7 +480,9 @@ module tb_swl_flow_cmd #(
     rsp_ready = chance(rsp_pct);
     slot_ready = chance(ready_pct);
     matrix_write = chance(matrix_pct);
-    event_space = chance(space_pct);
+    // Event FIFO of two, drained at random
+    if (event_fifo > 0 && chance(space_pct)) event_fifo--;
+    event_space = event_fifo < 2;
 
     // Pass results after the fixed latency
     pass_valid = 1'b0;
@@ -554,8 +583,8 @@ module tb_swl_flow_cmd #(
         if (trace) $display("[%0d] write %0d/%0d valid %0d age %s", cycle, slot.way, slot.index,
                             slot.write_valid, slot.age_op.name());
         handed++;
-        last_write[slot.way][slot.index] = handed;
         written_slot.push_back(int'(slot.way) * D + int'(slot.index));
+        written_valid.push_back(slot.write_valid);
       end else begin
         passes_handed++;
       end
@@ -587,6 +616,7 @@ module tb_swl_flow_cmd #(
             && int'(rsp_data.seq) >= next_seq, "sequence number used once",
             $sformatf("seq %0d", rsp_data.seq));
       rsp_by_seq[int'(rsp_data.seq)] = rsp_data;
+      handed_at_seq[int'(rsp_data.seq)] = handed;
       responses++;
       fill_last = cycle;
       if (rsp_data.status == CmdOk && sent_by_tag.exists(int'(rsp_data.tag))
@@ -600,20 +630,31 @@ module tb_swl_flow_cmd #(
       if (trace) $display("[%0d] event %0d/%0d seq %0d", cycle, event_data.way, event_data.index,
                           event_data.seq);
       check(event_space, "event only with space", "event_valid without event_space");
-      check(open_removal.open && event_data.way == open_removal.r.way
-            && event_data.index == open_removal.r.index, "event for the removal held",
-            $sformatf("event for slot %0d/%0d", event_data.way, event_data.index));
-      check(event_data.tenant == open_removal.ghost.tenant
-            && event_data.key == open_removal.ghost.key, "event names the entry the sweeper saw",
-            $sformatf("slot %0d/%0d", event_data.way, event_data.index));
-      check(last_write[event_data.way][event_data.index] <= int'(open_removal.r.write_seq)
-            && !open_removal.window_sure,
-            "removal only of a slot not written since the read",
-            $sformatf("slot %0d/%0d", event_data.way, event_data.index));
-      open_removal.open = 1'b0;
+      // The event belongs to the oldest removal of its slot that saw its
+      // entry and whose slot was first written by this removal after the
+      // sweeper's read. The removals taken before that one were dropped.
+      begin
+        int pick = -1;
+        foreach (open_q[j]) begin
+          int n = first_write(int'(open_q[j].r.way), int'(open_q[j].r.index),
+                              int'(open_q[j].r.write_seq));
+          if (pick < 0 && open_q[j].r.way == event_data.way && open_q[j].r.index == event_data.index
+              && open_q[j].ghost.tenant == event_data.tenant
+              && open_q[j].ghost.key == event_data.key && n > 0 && !written_valid[n-1]
+              && !open_q[j].window_sure) begin
+            pick = j;
+          end
+        end
+        check(pick >= 0, "event for a removal of the entry the sweeper saw",
+              $sformatf("event for slot %0d/%0d", event_data.way, event_data.index));
+        for (int j = 0; j < pick; j++) close_removal(open_q.pop_front());
+        if (pick >= 0) void'(open_q.pop_front());
+      end
       check(!rsp_by_seq.exists(int'(event_data.seq)) && int'(event_data.seq) >= next_seq,
             "sequence number used once", $sformatf("seq %0d", event_data.seq));
       event_by_seq[int'(event_data.seq)] = event_data;
+      handed_at_seq[int'(event_data.seq)] = handed;
+      event_fifo++;
       events++;
     end
 
@@ -621,10 +662,12 @@ module tb_swl_flow_cmd #(
     if (removal_valid && removal_ready) begin
       if (trace) $display("[%0d] removal %0d/%0d write_seq %0d handed %0d", cycle, held.r.way,
                           held.r.index, held.r.write_seq, handed);
-      close_removal();
+      if (open_q.size() > 0 && open_q[$].limit < 0) open_q[$].limit = handed + 2;
       open_removal = held;
       open_removal.window = (handed + 2 - int'(held.r.write_seq)) > LogWindow;
       open_removal.window_sure = (handed - int'(held.r.write_seq)) > LogWindow;
+      open_removal.limit = -1;
+      open_q.push_back(open_removal);
       removal_held = 1'b0;
     end
 
@@ -679,7 +722,7 @@ module tb_swl_flow_cmd #(
   task automatic compare(string label);
     int wrong = 0;
     if (trace) $display("[%0d] compare %s", cycle, label);
-    close_removal();
+    close_all_removals();
     check_drops(1'b1);
     for (int w = 0; w < Ways; w++) begin
       for (int i = 0; i < D; i++) begin
@@ -766,6 +809,9 @@ module tb_swl_flow_cmd #(
     open_removal.open = 1'b0;
     pass_valid = 1'b0;
     next_seq = 0;
+    writes_before = 0;
+    event_fifo = 0;
+    handed_at_seq.delete();
     applied = 0;
     handed = 0;
     clear_tables();
@@ -783,6 +829,8 @@ module tb_swl_flow_cmd #(
     exp_depth = '{default: 0};
     dropped_q.delete();
     written_slot.delete();
+    written_valid.delete();
+    open_q.delete();
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
     ready = 1'b1;
@@ -877,6 +925,8 @@ module tb_swl_flow_cmd #(
     removal_held = 1'b0;
     open_removal.open = 1'b0;
     sweep_on = 1'b1;
+    writes_before = 0;
+    event_fifo = 0;
     fill_first = -1;
     seen_depth = '{default: 0};
     exp_depth = '{default: 0};
