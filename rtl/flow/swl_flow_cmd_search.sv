@@ -461,7 +461,8 @@ module swl_flow_cmd_search
   `SWL_ASSERT(StartWhenIdle, start_i |-> state_q == SearchIdle)
   `SWL_ASSERT(MetaWithResult, result_valid_i |-> meta_valid)
   `SWL_ASSERT(GroupRoom, group_write |-> group_count_q < (GroupAddrW + 1)'(GroupEntries))
-  `SWL_ASSERT(ParentRoom, parent_write |-> parent_count_q < ParentIdW'(ParentEntries - 1))
+  `SWL_ASSERT(GroupAddress, group_write |-> group_write_ptr_q < GroupAddrW'(GroupEntries))
+  `SWL_ASSERT(ParentRoom, parent_write |-> parent_count_q < ParentIdW'(ParentEntries))
   `SWL_ASSERT(ChainWriteTaken, write_valid_o |-> write_ready_i)
   `SWL_ASSERT(OwnSlotHoldsNode, current |-> result_i.entry[meta.own.way].valid)
 
