@@ -88,20 +88,20 @@ module swl_flow_cmd
 
   // Queue
   logic [Q-1:0] valid_q;
-  flow_cmd_t cmd_q[Q];
+  flow_cmd_t [Q-1:0] cmd_q;
   pass_state_e [Q-1:0] pass_state_q;
-  write_seq_t snapshot_q[Q];
-  logic [Ways-1:0] match_q[Q];
-  logic [Ways-1:0] occupied_q[Q];
-  index_t [Ways-1:0] index_q[Q];
-  node_key_t [Ways-1:0] occupant_q[Q];
+  write_seq_t [Q-1:0] snapshot_q;
+  logic [Q-1:0][Ways-1:0] match_q;
+  logic [Q-1:0][Ways-1:0] occupied_q;
+  index_t [Q-1:0][Ways-1:0] index_q;
+  node_key_t [Q-1:0][Ways-1:0] occupant_q;
   logic [QueueIdxW-1:0] head_q;
   logic [QueueIdxW-1:0] tail_q;
   logic [QueueCountW-1:0] count_q;
   logic accept;
 
   // Write log
-  slot_loc_t log_q[LogDepth];
+  slot_loc_t [LogDepth-1:0] log_q;
   write_seq_t write_count_q;
   logic write_push;
   slot_loc_t write_loc;

@@ -11,9 +11,10 @@ package swl_flow_cmd_pkg;
   // Search: up to three children per node, one group of them per RAM word.
   // Levels 1 to 4 can have children, so 4 + 12 + 36 + 108 = 160 groups at
   // most, and every node with children keeps its occupant for the moves. A
-  // search starts both RAMs at address 0, so they never wrap.
+  // search starts both RAMs at address 0, so they never wrap. The RAMs have
+  // 256 words because 160 take two rows of 128-word macros anyway.
   localparam int unsigned Children = Ways - 1;
-  localparam int unsigned GroupEntries = 160;
+  localparam int unsigned GroupEntries = 256;
   localparam int unsigned GroupAddrW = $clog2(GroupEntries);
   localparam int unsigned ParentEntries = GroupEntries;
   localparam int unsigned ParentIdW = $clog2(ParentEntries);

@@ -104,7 +104,14 @@ module swl_flow_cmd_search
 
   function automatic slot_loc_t chain_slot(moves_t level, moves_t depth,
                                            slot_loc_t [Ancestors-1:0] ancestor, slot_loc_t own);
-    return (level == depth) ? own : ancestor[level-moves_t'(1)];
+    slot_loc_t slot;
+    slot = own;
+    for (int a = 0; a < Ancestors; a++) begin
+      if (level != depth && level == moves_t'(a + 1)) begin
+        slot = ancestor[a];
+      end
+    end
+    return slot;
   endfunction
 
   // Level 1 issue order
@@ -137,9 +144,15 @@ module swl_flow_cmd_search
       issue_meta.level = moves_t'(1);
       issue_meta.own = start_slot_q[level_one_way];
     end else begin
-      issue_node = group_q.node[child];
+      issue_node = group_q.node[0];
+      issue_meta.own = group_q.slot[0];
+      for (int c = 1; c < Children; c++) begin
+        if (child == c[$clog2(Children)-1:0]) begin
+          issue_node = group_q.node[c];
+          issue_meta.own = group_q.slot[c];
+        end
+      end
       issue_meta.level = group_q.level;
-      issue_meta.own = group_q.slot[child];
       issue_meta.ancestor = group_q.ancestor;
       issue_meta.ancestor_id = group_q.ancestor_id;
     end
@@ -221,9 +234,11 @@ module swl_flow_cmd_search
     group_wdata.level = meta.level + moves_t'(1);
     group_wdata.ancestor = meta.ancestor;
     group_wdata.ancestor_id = meta.ancestor_id;
-    if (meta.level < moves_t'(MaxMoves) && meta.level != '0) begin
-      group_wdata.ancestor[meta.level-moves_t'(1)] = meta.own;
-      group_wdata.ancestor_id[meta.level-moves_t'(1)] = parent_count_q;
+    for (int a = 0; a < Ancestors; a++) begin
+      if (meta.level == moves_t'(a + 1)) begin
+        group_wdata.ancestor[a] = meta.own;
+        group_wdata.ancestor_id[a] = parent_count_q;
+      end
     end
     n = 0;
     for (int w = 0; w < Ways; w++) begin
@@ -341,7 +356,7 @@ module swl_flow_cmd_search
           group_valid_q <= 1'b1;
           group_left_q  <= group_rdata.valid;
         end else if (issue && issue_group) begin
-          group_left_q[child] <= 1'b0;
+          group_left_q <= group_left_q & ~(Children'(1) << child);
           if ((group_left_q & ~(Children'(1) << child)) == '0) begin
             group_valid_q <= 1'b0;
           end
@@ -390,12 +405,20 @@ module swl_flow_cmd_search
     parent_read  = 1'b0;
     parent_raddr = '0;
     if (found && meta.level > moves_t'(1)) begin
-      parent_read  = 1'b1;
-      parent_raddr = meta.ancestor_id[meta.level-moves_t'(2)];
+      parent_read = 1'b1;
+      for (int a = 0; a < Ancestors; a++) begin
+        if (meta.level == moves_t'(a + 2)) begin
+          parent_raddr = meta.ancestor_id[a];
+        end
+      end
     end else if (state_q == SearchChain && write_valid_o && write_ready_i
                  && step_q > moves_t'(1)) begin
-      parent_read  = 1'b1;
-      parent_raddr = chain_id_q[step_q-moves_t'(2)];
+      parent_read = 1'b1;
+      for (int a = 0; a < Ancestors; a++) begin
+        if (step_q == moves_t'(a + 2)) begin
+          parent_raddr = chain_id_q[a];
+        end
+      end
     end
   end
 
@@ -461,8 +484,7 @@ module swl_flow_cmd_search
   `SWL_ASSERT(StartWhenIdle, start_i |-> state_q == SearchIdle)
   `SWL_ASSERT(MetaWithResult, result_valid_i |-> meta_valid)
   `SWL_ASSERT(GroupRoom, group_write |-> group_count_q < (GroupAddrW + 1)'(GroupEntries))
-  `SWL_ASSERT(GroupAddress, group_write |-> group_write_ptr_q < GroupAddrW'(GroupEntries))
-  `SWL_ASSERT(ParentRoom, parent_write |-> parent_count_q < ParentIdW'(ParentEntries))
+  `SWL_ASSERT(ParentRoom, parent_write |-> parent_count_q != '1)
   `SWL_ASSERT(ChainWriteTaken, write_valid_o |-> write_ready_i)
   `SWL_ASSERT(OwnSlotHoldsNode, current |-> result_i.entry[meta.own.way].valid)
 
