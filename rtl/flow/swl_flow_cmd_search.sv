@@ -58,6 +58,9 @@ module swl_flow_cmd_search
   logic group_read_pending_q;
   logic group_valid_q;
   node_group_t group_q;
+  logic next_valid_q;
+  node_group_t next_q;
+  logic group_last;
   node_group_t group_rdata;
   logic [Children-1:0] group_left_q;
   logic group_read;
@@ -268,8 +271,12 @@ module swl_flow_cmd_search
       .rdata_o(group_rdata)
   );
 
-  assign group_read = (state_q == SearchRun) && !group_valid_q && !group_read_pending_q
+  // The next group is read while the current one is passed, so that groups
+  // follow each other without a gap. A read lands in the current group when
+  // that is free or finishing, otherwise in the next one.
+  assign group_read = (state_q == SearchRun) && !next_valid_q && !group_read_pending_q
       && (group_count_q != '0);
+  assign group_last = issue && issue_group && ((group_left_q & ~(Children'(1) << child)) == '0);
 
   // Occupants of nodes with children, for the moves
   swl_ram_1r1w #(
@@ -325,6 +332,7 @@ module swl_flow_cmd_search
       group_read_pending_q <= 1'b0;
       group_valid_q <= 1'b0;
       group_left_q <= '0;
+      next_valid_q <= 1'b0;
     end else begin
       state_q <= state_d;
       level_one_q <= level_one_d;
@@ -341,6 +349,7 @@ module swl_flow_cmd_search
         group_read_pending_q <= 1'b0;
         group_valid_q <= 1'b0;
         group_left_q <= '0;
+        next_valid_q <= 1'b0;
       end else begin
         if (group_write) begin
           parent_count_q <= parent_count_q + ParentIdW'(1);
@@ -352,14 +361,20 @@ module swl_flow_cmd_search
         group_count_q <= group_count_q + (GroupAddrW + 1)'(group_write)
             - (GroupAddrW + 1)'(group_read);
         group_read_pending_q <= group_read;
-        if (group_read_pending_q) begin
+        if (group_read_pending_q && (!group_valid_q || group_last)) begin
           group_valid_q <= 1'b1;
           group_left_q  <= group_rdata.valid;
+        end else if (group_read_pending_q) begin
+          next_valid_q <= 1'b1;
+          if (issue && issue_group) begin
+            group_left_q <= group_left_q & ~(Children'(1) << child);
+          end
+        end else if (group_last) begin
+          group_valid_q <= next_valid_q;
+          group_left_q  <= next_valid_q ? next_q.valid : '0;
+          next_valid_q  <= 1'b0;
         end else if (issue && issue_group) begin
           group_left_q <= group_left_q & ~(Children'(1) << child);
-          if ((group_left_q & ~(Children'(1) << child)) == '0) begin
-            group_valid_q <= 1'b0;
-          end
         end
       end
     end
@@ -371,8 +386,12 @@ module swl_flow_cmd_search
       start_slot_q <= start_slot_i;
       start_node_q <= start_node_i;
     end
-    if (group_read_pending_q) begin
+    if (group_read_pending_q && (!group_valid_q || group_last)) begin
       group_q <= group_rdata;
+    end else if (group_read_pending_q) begin
+      next_q <= group_rdata;
+    end else if (group_last) begin
+      group_q <= next_q;
     end
   end
 
@@ -483,6 +502,7 @@ module swl_flow_cmd_search
 
   `SWL_ASSERT(StartWhenIdle, start_i |-> state_q == SearchIdle)
   `SWL_ASSERT(MetaWithResult, result_valid_i |-> meta_valid)
+  `SWL_ASSERT(NextBehindCurrent, next_valid_q |-> group_valid_q)
   `SWL_ASSERT(GroupRoom, group_write |-> group_count_q < (GroupAddrW + 1)'(GroupEntries))
   `SWL_ASSERT(ParentRoom, parent_write |-> parent_count_q != '1)
   `SWL_ASSERT(ChainWriteTaken, write_valid_o |-> write_ready_i)
