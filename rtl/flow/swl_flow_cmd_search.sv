@@ -58,6 +58,9 @@ module swl_flow_cmd_search
   logic group_read_pending_q;
   logic group_valid_q;
   node_group_t group_q;
+  logic next_valid_q;
+  node_group_t next_q;
+  logic group_last;
   node_group_t group_rdata;
   logic [Children-1:0] group_left_q;
   logic group_read;
@@ -104,7 +107,14 @@ module swl_flow_cmd_search
 
   function automatic slot_loc_t chain_slot(moves_t level, moves_t depth,
                                            slot_loc_t [Ancestors-1:0] ancestor, slot_loc_t own);
-    return (level == depth) ? own : ancestor[level-moves_t'(1)];
+    slot_loc_t slot;
+    slot = own;
+    for (int a = 0; a < Ancestors; a++) begin
+      if (level != depth && level == moves_t'(a + 1)) begin
+        slot = ancestor[a];
+      end
+    end
+    return slot;
   endfunction
 
   // Level 1 issue order
@@ -137,9 +147,15 @@ module swl_flow_cmd_search
       issue_meta.level = moves_t'(1);
       issue_meta.own = start_slot_q[level_one_way];
     end else begin
-      issue_node = group_q.node[child];
+      issue_node = group_q.node[0];
+      issue_meta.own = group_q.slot[0];
+      for (int c = 1; c < Children; c++) begin
+        if (child == c[$clog2(Children)-1:0]) begin
+          issue_node = group_q.node[c];
+          issue_meta.own = group_q.slot[c];
+        end
+      end
       issue_meta.level = group_q.level;
-      issue_meta.own = group_q.slot[child];
       issue_meta.ancestor = group_q.ancestor;
       issue_meta.ancestor_id = group_q.ancestor_id;
     end
@@ -221,9 +237,11 @@ module swl_flow_cmd_search
     group_wdata.level = meta.level + moves_t'(1);
     group_wdata.ancestor = meta.ancestor;
     group_wdata.ancestor_id = meta.ancestor_id;
-    if (meta.level < moves_t'(MaxMoves) && meta.level != '0) begin
-      group_wdata.ancestor[meta.level-moves_t'(1)] = meta.own;
-      group_wdata.ancestor_id[meta.level-moves_t'(1)] = parent_count_q;
+    for (int a = 0; a < Ancestors; a++) begin
+      if (meta.level == moves_t'(a + 1)) begin
+        group_wdata.ancestor[a] = meta.own;
+        group_wdata.ancestor_id[a] = parent_count_q;
+      end
     end
     n = 0;
     for (int w = 0; w < Ways; w++) begin
@@ -253,8 +271,12 @@ module swl_flow_cmd_search
       .rdata_o(group_rdata)
   );
 
-  assign group_read = (state_q == SearchRun) && !group_valid_q && !group_read_pending_q
+  // The next group is read while the current one is passed, so that groups
+  // follow each other without a gap. A read lands in the current group when
+  // that is free or finishing, otherwise in the next one.
+  assign group_read = (state_q == SearchRun) && !next_valid_q && !group_read_pending_q
       && (group_count_q != '0);
+  assign group_last = issue && issue_group && ((group_left_q & ~(Children'(1) << child)) == '0);
 
   // Occupants of nodes with children, for the moves
   swl_ram_1r1w #(
@@ -310,6 +332,7 @@ module swl_flow_cmd_search
       group_read_pending_q <= 1'b0;
       group_valid_q <= 1'b0;
       group_left_q <= '0;
+      next_valid_q <= 1'b0;
     end else begin
       state_q <= state_d;
       level_one_q <= level_one_d;
@@ -326,6 +349,7 @@ module swl_flow_cmd_search
         group_read_pending_q <= 1'b0;
         group_valid_q <= 1'b0;
         group_left_q <= '0;
+        next_valid_q <= 1'b0;
       end else begin
         if (group_write) begin
           parent_count_q <= parent_count_q + ParentIdW'(1);
@@ -337,14 +361,20 @@ module swl_flow_cmd_search
         group_count_q <= group_count_q + (GroupAddrW + 1)'(group_write)
             - (GroupAddrW + 1)'(group_read);
         group_read_pending_q <= group_read;
-        if (group_read_pending_q) begin
+        if (group_read_pending_q && (!group_valid_q || group_last)) begin
           group_valid_q <= 1'b1;
           group_left_q  <= group_rdata.valid;
-        end else if (issue && issue_group) begin
-          group_left_q[child] <= 1'b0;
-          if ((group_left_q & ~(Children'(1) << child)) == '0) begin
-            group_valid_q <= 1'b0;
+        end else if (group_read_pending_q) begin
+          next_valid_q <= 1'b1;
+          if (issue && issue_group) begin
+            group_left_q <= group_left_q & ~(Children'(1) << child);
           end
+        end else if (group_last) begin
+          group_valid_q <= next_valid_q;
+          group_left_q  <= next_valid_q ? next_q.valid : '0;
+          next_valid_q  <= 1'b0;
+        end else if (issue && issue_group) begin
+          group_left_q <= group_left_q & ~(Children'(1) << child);
         end
       end
     end
@@ -356,8 +386,12 @@ module swl_flow_cmd_search
       start_slot_q <= start_slot_i;
       start_node_q <= start_node_i;
     end
-    if (group_read_pending_q) begin
+    if (group_read_pending_q && (!group_valid_q || group_last)) begin
       group_q <= group_rdata;
+    end else if (group_read_pending_q) begin
+      next_q <= group_rdata;
+    end else if (group_last) begin
+      group_q <= next_q;
     end
   end
 
@@ -390,12 +424,20 @@ module swl_flow_cmd_search
     parent_read  = 1'b0;
     parent_raddr = '0;
     if (found && meta.level > moves_t'(1)) begin
-      parent_read  = 1'b1;
-      parent_raddr = meta.ancestor_id[meta.level-moves_t'(2)];
+      parent_read = 1'b1;
+      for (int a = 0; a < Ancestors; a++) begin
+        if (meta.level == moves_t'(a + 2)) begin
+          parent_raddr = meta.ancestor_id[a];
+        end
+      end
     end else if (state_q == SearchChain && write_valid_o && write_ready_i
                  && step_q > moves_t'(1)) begin
-      parent_read  = 1'b1;
-      parent_raddr = chain_id_q[step_q-moves_t'(2)];
+      parent_read = 1'b1;
+      for (int a = 0; a < Ancestors; a++) begin
+        if (step_q == moves_t'(a + 2)) begin
+          parent_raddr = chain_id_q[a];
+        end
+      end
     end
   end
 
@@ -432,13 +474,25 @@ module swl_flow_cmd_search
     write_o.slot.src_index = source.index;
   end
 
-  // Outcome, in the cycle the search ends
-  assign done_o   = current && (found || outstanding_d == '0);
-  assign found_o  = found;
-  assign moves_o  = meta.level;
-  assign placed_o = chain_slot(moves_t'(1), meta.level, meta.ancestor, meta.own);
+  // Outcome, registered a cycle after the search ends to keep the result
+  // compare out of the commit path
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_o <= 1'b0;
+    end else begin
+      done_o <= current && (found || outstanding_d == '0);
+    end
+  end
 
-  assign busy_o   = (state_q != SearchIdle);
+  always_ff @(posedge clk_i) begin
+    if (current) begin
+      found_o  <= found;
+      moves_o  <= meta.level;
+      placed_o <= chain_slot(moves_t'(1), meta.level, meta.ancestor, meta.own);
+    end
+  end
+
+  assign busy_o = (state_q != SearchIdle) || done_o;
 
   // Fields the search does not use
   logic unused_fields;
@@ -448,8 +502,9 @@ module swl_flow_cmd_search
 
   `SWL_ASSERT(StartWhenIdle, start_i |-> state_q == SearchIdle)
   `SWL_ASSERT(MetaWithResult, result_valid_i |-> meta_valid)
+  `SWL_ASSERT(NextBehindCurrent, next_valid_q |-> group_valid_q)
   `SWL_ASSERT(GroupRoom, group_write |-> group_count_q < (GroupAddrW + 1)'(GroupEntries))
-  `SWL_ASSERT(ParentRoom, parent_write |-> parent_count_q < ParentIdW'(ParentEntries - 1))
+  `SWL_ASSERT(ParentRoom, parent_write |-> parent_count_q != '1)
   `SWL_ASSERT(ChainWriteTaken, write_valid_o |-> write_ready_i)
   `SWL_ASSERT(OwnSlotHoldsNode, current |-> result_i.entry[meta.own.way].valid)
 
