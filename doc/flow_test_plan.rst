@@ -130,9 +130,11 @@ Top-level tests
        TREADY backpressure on every output and credits given one to three
        at a time
    * - ``f5_random_aging_placement``
-     - finding F5: 88% full, every tenant with ``AGE_LIMIT`` 1 or 2, random
-       commands and lookups, placement, moves and FULL checked exactly
-       against the model in commit sequence order while removals interleave
+     - finding F5: 95.5% full, ``WEIGHTS`` 3 and 3, INSERTs only until the
+       first FULL and then random commands and lookups, every tenant with
+       ``AGE_LIMIT`` 2 or 3, four sweeps; placement, moves and FULL checked
+       exactly against the model in commit sequence order while removals
+       interleave
    * - ``commit_removal_race``
      - a removal commits while an INSERT of the same key, its pass made,
        waits behind a stalled response stream; the removal must come first

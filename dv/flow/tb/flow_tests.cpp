@@ -281,6 +281,7 @@ struct RandomTraffic {
   std::vector<std::vector<Key>> pool;
   double command_share = 0.3;
   double disabled_share = 0.03;
+  bool insert_only = false;
 
   explicit RandomTraffic(FlowEnv& e) : env(e), pool(e.params.tenants) {}
 
@@ -297,7 +298,7 @@ struct RandomTraffic {
       env.command(OpInsert, static_cast<unsigned>(env.rng()() % 16), random_key(env.rng()), new_action(env));
     } else if (roll < 0.05) {
       env.command(OpBad, tenant, pick(tenant));
-    } else if (roll < 0.5 || pool[tenant].empty()) {
+    } else if (roll < 0.5 || pool[tenant].empty() || insert_only) {
       Key key = random_key(env.rng());
       pool[tenant].push_back(key);
       env.command(OpInsert, tenant, key, new_action(env));
@@ -350,30 +351,35 @@ void random_traffic(FlowEnv& env) {
 void f5_random_aging_placement(FlowEnv& env) {
   start(env, all_tenants(env));
   unsigned slots = kWays * env.params.depth;
-  fill(env, slots * 88 / 100, [&] { return static_cast<unsigned>(env.rng()() % env.params.tenants); });
-  for (unsigned t = 0; t < env.params.tenants; t++) env.write(reg::tenant(t, reg::kAgeLimit), 1 + t % 2);
+  fill(env, slots * 955 / 1000, [&] { return static_cast<unsigned>(env.rng()() % env.params.tenants); });
+  for (unsigned t = 0; t < env.params.tenants; t++) env.write(reg::tenant(t, reg::kAgeLimit), 2 + t % 2);
   aging_on(env, 4);
   env.aging_slack = env.model.sweep_cycles();
   env.response_ready_rate = 0.7;
   env.event_ready_rate = 0.7;
   RandomTraffic traffic(env);
   traffic.pool = held_keys(env);
-  traffic.command_share = 0.08;
+  traffic.command_share = 0.25;
   traffic.disabled_share = 0;
+  env.write(reg::kWeights, 0x0303);
   traffic.install();
   uint64_t removals = 0;
   uint64_t moved_inserts = 0;
   env.on_event = [&](const Event&) { removals++; };
+  // INSERTs only until the first FULL, then the whole mix
+  traffic.insert_only = true;
   env.on_commit = [&](const CommandRecord&, const Response& response, const Placement&) {
     if (response.moves) moved_inserts++;
+    if (response.status == CmdFull) traffic.insert_only = false;
   };
-  env.run(2 * env.model.sweep_cycles());
+  env.run(4 * env.model.sweep_cycles());
   env.tick = nullptr;
   env.drain();
   env.checks.note("%llu removals, %llu INSERTs with moves, %u entries at the end",
                   static_cast<unsigned long long>(removals), static_cast<unsigned long long>(moved_inserts),
                   env.model.total_entries());
-  env.checks.check(removals > 0 && moved_inserts > 0, "no removal or no move to interleave");
+  env.checks.check(removals > 0 && moved_inserts > 0 && env.status_seen[CmdFull] > 0,
+                   "no removal, no move or no FULL among the commits");
 }
 
 // Tenants
@@ -860,7 +866,7 @@ void commit_after_removal(FlowEnv& env) {
   env.enable_tenant(0);
   env.enable_tenant(1);
   std::vector<TenantKey> busy;
-  for (unsigned k = 0; k < 64; k++) busy.push_back({1, single_bit_key(100 + k)});
+  for (unsigned k = 0; k < 64; k++) busy.push_back({1, random_key(env.rng())});
   for (const TenantKey& key : busy) env.command(OpInsert, 1, key.second, 1);
   env.drain();
   size_t next = 0;
@@ -1274,7 +1280,7 @@ const std::vector<TestCase>& test_cases() {
       {"move_chains", move_chains},
       {"move_chains_random", move_chains_random},
       {"random_traffic", random_traffic},
-      {"f5_random_aging_placement", f5_random_aging_placement, 2000000},
+      {"f5_random_aging_placement", f5_random_aging_placement, 3000000},
       {"commit_removal_race", commit_removal_race, 4000000},
       {"commit_slot_reuse", commit_slot_reuse},
       {"commit_after_removal", commit_after_removal},
