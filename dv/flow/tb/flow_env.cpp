@@ -557,6 +557,8 @@ void FlowEnv::apply(const CommitRecord& record) {
       touch(tenant, command.key, record.command.accepted - std::min(record.command.accepted, sweep), record.cycle);
     } else if (command.opcode == OpUpdate) {
       record_value(tenant, command.key, expected.seq, command.action);
+      auto it = age.find({tenant, command.key});
+      if (it != age.end()) it->second.moves++;
     } else {
       record_value(tenant, command.key, expected.seq, std::nullopt);
       age.erase({tenant, command.key});
