@@ -1,10 +1,9 @@
-// Flow table result completion. Each tenant keeps its oldest results in a
-// front of three flop entries, and the rest in a linked list in one result RAM
-// (a free list of entries, head and tail per tenant, next pointers in flops).
-// A result for a tenant with an empty list goes straight into its front, and
-// a refill arbiter moves list heads into fronts with room. Each cycle we send
-// the front head of one tenant, round robin among those whose counter exceeds
-// the results they already have on the way out.
+// Each tenant keeps its oldest results in a front of three flop entries and
+// the rest in a linked list in one result RAM, with a free list of entries and
+// next pointers in flops. A result goes straight into its tenant's front when
+// the list is empty, and a refill arbiter moves list heads into fronts with
+// room. Each cycle we send the front head of one tenant, round robin among
+// those whose credits exceed the results they already have on the way out.
 module swl_flow_completion
   import swl_flow_pkg::*;
 #(
@@ -51,8 +50,8 @@ module swl_flow_completion
   localparam int unsigned CreditMax = (1 << CreditCountW) - 1;
   localparam int unsigned CreditSumW = CreditCountW + 1;
 
-  // Three front entries cover the refill loop: a pop is seen by the refill
-  // arbiter a cycle later, and the RAM returns the entry a cycle after that,
+  // Three front entries cover the refill loop. A pop is seen by the refill
+  // arbiter a cycle later and the RAM returns the entry a cycle after that,
   // so a tenant with a long list still sends one result every cycle.
   localparam int unsigned FrontDepth = 3;
   localparam int unsigned FrontPtrW = 2;
@@ -207,7 +206,8 @@ module swl_flow_completion
     end
   end
 
-  // Links, not reset: a pointer is read only behind an entry that wrote it
+  // Links are not reset, since a pointer is read only behind the entry that
+  // wrote it
   always_ff @(posedge clk_i) begin
     if (append_any && (list_count_q[arrive_index] != '0)) begin
       next_q[tail_q[arrive_index]] <= alloc_id;
@@ -245,9 +245,14 @@ module swl_flow_completion
   logic [T-1:0] head_valid;
   logic [T-1:0] pop;
 
+  // Selects below loop over the entries, so the unused pointer value 3 reads
+  // nothing instead of passing the end of an array
   always_comb begin
     for (int unsigned t = 0; t < T; t++) begin
-      head_valid[t] = front_full_q[t][front_rd_q[t]];
+      head_valid[t] = 1'b0;
+      for (int unsigned s = 0; s < FrontDepth; s++) begin
+        head_valid[t] |= front_full_q[t][s] && (front_rd_q[t] == front_ptr_t'(s));
+      end
     end
   end
 
@@ -314,9 +319,15 @@ module swl_flow_completion
   flow_result_t pick_result;
   stored_t pick_entry;
 
+  logic [T-1:0] credit_free;
+
   always_comb begin
     for (int unsigned t = 0; t < T; t++) begin
-      out_ready[t] = head_valid[t] && credit_above_q[t][reserved_q[t]];
+      credit_free[t] = 1'b0;
+      for (int unsigned k = 0; k <= OutSlots; k++) begin
+        credit_free[t] |= credit_above_q[t][k] && (reserved_q[t] == reserved_t'(k));
+      end
+      out_ready[t] = head_valid[t] && credit_free[t];
     end
   end
 
@@ -333,8 +344,18 @@ module swl_flow_completion
   );
 
   assign pick = out_valid && skid_ready;
-  assign pop = pick ? out_grant : '0;
-  assign pick_entry = front_data_q[out_index][front_rd_q[out_index]];
+  assign pop  = pick ? out_grant : '0;
+
+  always_comb begin
+    pick_entry = '0;
+    for (int unsigned t = 0; t < T; t++) begin
+      for (int unsigned s = 0; s < FrontDepth; s++) begin
+        if (out_grant[t] && (front_rd_q[t] == front_ptr_t'(s))) begin
+          pick_entry |= front_data_q[t][s];
+        end
+      end
+    end
+  end
 
   always_comb begin
     pick_result = '0;
@@ -372,39 +393,22 @@ module swl_flow_completion
     end
   end
 
-  // Credit transfers are registered on entry and counted a cycle later
-
-  logic credit_valid_q;
-  tenant_t credit_tenant_q;
-  logic [CreditW-1:0] credit_count_q;
+  // Credit transfers. A transfer is counted in its own cycle, so that it nets
+  // against a handshake of that cycle as the interface specifies.
   logic credit_known;
   logic credit_take;
   tenant_idx_t credit_index;
 
   assign credit_ready_o = ready_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      credit_valid_q  <= 1'b0;
-      credit_tenant_q <= '0;
-      credit_count_q  <= '0;
-    end else begin
-      credit_valid_q <= credit_valid_i && ready_i;
-      if (credit_valid_i && ready_i) begin
-        credit_tenant_q <= credit_tenant_i;
-        credit_count_q  <= credit_count_i;
-      end
-    end
-  end
-
   if (T < MaxTenants) begin : gen_credit_check
-    assign credit_known = (credit_tenant_q < tenant_t'(T));
+    assign credit_known = (credit_tenant_i < tenant_t'(T));
   end else begin : gen_no_credit_check
     assign credit_known = 1'b1;
   end
 
-  assign credit_take  = credit_valid_q && credit_known;
-  assign credit_index = credit_tenant_q[TenantIdxW-1:0];
+  assign credit_take  = credit_valid_i && ready_i && credit_known;
+  assign credit_index = credit_tenant_i[TenantIdxW-1:0];
 
   // Counters. A transfer and a handshake of one tenant in the same cycle are
   // netted before saturation. Both outcomes of the handshake are formed first
@@ -422,7 +426,7 @@ module swl_flow_completion
   reserved_t [T-1:0] reserved_d;
   logic overflow;
 
-  assign credit_sum = CreditSumW'(credit_q[credit_index]) + CreditSumW'(credit_count_q);
+  assign credit_sum = CreditSumW'(credit_q[credit_index]) + CreditSumW'(credit_count_i);
   assign credit_sum_less = credit_sum - CreditSumW'(1);
   assign credit_over = (credit_sum > CreditSumW'(CreditMax));
   assign credit_over_less = (credit_sum_less > CreditSumW'(CreditMax));
@@ -461,18 +465,17 @@ module swl_flow_completion
       reserved_q <= reserved_d;
       credit_overflow_o <= overflow;
       if (overflow) begin
-        credit_overflow_tenant_o <= credit_tenant_q;
+        credit_overflow_tenant_o <= credit_tenant_i;
       end
     end
   end
 
   assign credits_o = credit_q;
 
-  // Statistics: a result waits and every credit is spoken for
+  // Stall while a result waits and every credit is spoken for
   always_comb begin
     for (int unsigned t = 0; t < T; t++) begin
-      credit_stall_o[t] = ((front_count_q[t] != '0) || (list_count_q[t] != '0)) &&
-          !credit_above_q[t][reserved_q[t]];
+      credit_stall_o[t] = ((front_count_q[t] != '0) || (list_count_q[t] != '0)) && !credit_free[t];
     end
   end
 
@@ -511,8 +514,7 @@ module swl_flow_completion
     `SWL_ASSERT(LandIntoEmpty,
                 land_valid_q && land_index_q == tenant_idx_t'(t) |-> !front_full_q[t][land_slot_q])
     `SWL_ASSERT(ReservedCovered, credit_q[t] >= credit_count_t'(reserved_q[t]))
-    `SWL_ASSERT(CreditFlagMatches,
-                credit_above_q[t][reserved_q[t]] == (credit_q[t] > credit_count_t'(reserved_q[t])))
+    `SWL_ASSERT(CreditFlagMatches, credit_free[t] == (credit_q[t] > credit_count_t'(reserved_q[t])))
   end
 
 endmodule
