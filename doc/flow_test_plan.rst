@@ -87,11 +87,11 @@ configuration, and the model keeps the one that matches.
 
 For aging, the testbench keeps for every entry the earliest and latest
 time of its last hit, the longest span it may have gone without a hit and
-the number of times it was moved since. A removal is wrong when the entry
-never went ``AGE_LIMIT - 1`` sweeps without a hit. An entry still held
-``AGE_LIMIT + 1`` sweeps after its last hit, plus one sweep per move or
-UPDATE and
-one sweep and the stall time when the event stream was held, fails. An
+the number of times it was moved or updated since. A removal is wrong when
+the entry never went ``AGE_LIMIT - 1`` sweeps without a hit. An entry still
+held ``AGE_LIMIT + 1`` sweeps after its last hit, plus one sweep per move
+or UPDATE and one sweep and the stall time when the event stream was held,
+fails. An
 INSERT counts as a hit one sweep early for the lower bound, because a new
 entry starts one age step ahead of a hit one. The upper bound also allows
 1,024 cycles of pipeline time and 64 cycles for every removal since the
