@@ -236,8 +236,114 @@ fails its test when missed.
        commands are kept backlogged, against the same run without commands
      - at most ``CMD_WEIGHT / (LOOKUP_WEIGHT + CMD_WEIGHT)``, 1/16 at reset
 
+Cover points
+------------
+
+Every run prints a line ``cover:`` with the responses by status, the
+INSERTs answered OK by number of moves, the lookup results by status, the
+events, the cycles each output stream was held, the lookups of tenants of
+``T`` and above, the resets and the commits that straddled a tenant
+configuration write. The points below must be reached, and the figures are
+those of the small build on the fixed seeds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - reached by
+   * - each of the seven command statuses
+     - ``cmd_status`` (all seven), ``random_traffic`` (all but QUOTA),
+       ``tenant_entry_limit`` (QUOTA)
+   * - INSERTs with 0, 1, 2, 3, 4 and 5 moves, and FULL
+     - ``move_chains`` and ``commit_search_tail`` (each depth), ``f2_fill_*``
+       (14 to 17 INSERTs with five moves before the first FULL)
+   * - FULL, moves and removals in one run
+     - ``f5_random_aging_placement`` (4 FULL, 45 five-move INSERTs and 219
+       removals)
+   * - a removal and a command on one slot, in both orders
+     - ``commit_slot_reuse`` (18 removals first, the rest DELETE first),
+       ``commit_after_removal`` (13 EXISTS, 39 removals),
+       ``commit_removal_race`` (removal ahead of a queued INSERT)
+   * - event stream held full
+     - ``aging_event_stall`` (24,798 stall cycles, 300 events)
+   * - result and response TREADY low, credits given one to three at a time
+     - ``random_traffic`` (23,808 and 9,691 stall cycles)
+   * - lookups of tenants of ``T`` and above
+     - ``random_traffic`` and ``f5_random_aging_placement`` (small build)
+   * - reset under traffic and transfers offered in the first cycle after
+       reset
+     - ``reset_mid_traffic`` (three resets), ``first_cycle_access`` (two)
+   * - a command committing across a tenant configuration write
+     - ``f3_matrix_write_refused`` (10)
+   * - credit counter saturation
+     - ``reg_access``
+
+Results
+-------
+
+The tests were run on the merged tree with every unit in place (main at
+"Flow table interface: an UPDATE delays an idle entry's removal like a
+move"), with ``make flow-tb-test FLOW_JOBS=2``: 52 runs pass and 12 are
+known failures, six tests in each build. Every one of the 12 fails for the
+same reason: a command's response is handed over before its writes have
+entered the pipeline, so a lookup accepted after the response can still
+see the table from before the command (for example, in ``move_chains``
+lookups of a new key accepted up to 24 cycles after its INSERT's response
+miss). Placement, moves, FULL, statuses, events and registers match the
+model in every run. The list was run again on seeds 1 and 2 in both
+builds with no other kind of failure. ``make flow-model-test`` passes all
+132 checks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - large
+     - small
+     - target
+   * - lookups per cycle, sweeping off (``perf_lookup_rate``)
+     - 1.00000
+     - 1.00000
+     - 1
+   * - lookups per cycle, ``SWEEP_INTERVAL`` 64 (``perf_lookup_rate``)
+     - 1.00000
+     - 1.00000
+     - 0.98438
+   * - lookups per cycle, one key hit every cycle, ``SWEEP_INTERVAL`` 4
+       (``f1_hot_key_aging``)
+     - 0.9988
+     - 0.9952
+     - 0.75
+   * - request handshake to result TVALID (``perf_latency``)
+     - 10 cycles
+     - 10 cycles
+     - 12 cycles
+   * - fill before the first FULL, one tenant (``f2_fill_one_tenant``)
+     - 96.59%
+     - 97.24%
+     - 95%
+   * - fill before the first FULL, all tenants (``f2_fill_all_tenants``)
+     - 95.97%
+     - 98.02%
+     - 95%
+   * - cycles per INSERT, 0% to 80% full (``perf_insert_rate``)
+     - 2.72
+     - 2.80
+     - 16
+   * - fall of the lookup rate with commands backlogged
+       (``perf_lookup_share``)
+     - 0.0625
+     - 0.0625
+     - 0.0625
+
+The lookup rate with commands backlogged falls by exactly the update share,
+so that target is met with no margin.
+
 Known failures
 --------------
 
 A failing test stays in the suite and is named, with its reason, in
-``dv/flow/tb/known_failures.txt``.
+``dv/flow/tb/known_failures.txt``. The tests listed there now are
+``move_chains``, ``cmd_key_sequence``, ``move_chains_random``,
+``random_traffic``, ``reg_counters`` and ``reset_mid_traffic``, in both
+builds, all for the ordering of responses and writes described above.
