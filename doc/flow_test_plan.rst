@@ -193,8 +193,8 @@ Top-level tests
        ``FULL`` and (small build) ``BAD_TENANT`` with ``ERR_TENANT``,
        ``IRQ_MASK``, ``irq_o`` and write-1-to-clear
    * - ``reg_counters``
-     - every 48-bit counter against the model after traffic with moves of
-       every depth and FULL (``PASSES`` as a lower bound, since replays
+     - every 48-bit counter against the model after moves of every depth,
+       FULL, and phases of random commands and of random lookups (``PASSES`` as a lower bound, since replays
        count), the LO/HI holding register, ``STAT_CLEAR`` and
        ``GLOBAL_STAT_CLEAR``
    * - ``reset_mid_traffic``
@@ -345,5 +345,5 @@ Known failures
 A failing test stays in the suite and is named, with its reason, in
 ``dv/flow/tb/known_failures.txt``. The tests listed there now are
 ``move_chains``, ``cmd_key_sequence``, ``move_chains_random``,
-``random_traffic``, ``reg_counters`` and ``reset_mid_traffic``, in both
-builds, all for the ordering of responses and writes described above.
+``random_traffic`` and ``reset_mid_traffic``, in both builds, all for the
+ordering of responses and writes described above.

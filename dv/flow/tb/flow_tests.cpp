@@ -1051,11 +1051,20 @@ void reg_counters(FlowEnv& env) {
   chain_teardown(env);
   env.random_matrices();
   start(env, all_tenants(env), false);
+
+  // Commands and lookups take turns, so every counter moves while no lookup
+  // overlaps a command
   RandomTraffic traffic(env);
-  traffic.install();
-  env.run(20000);
-  env.tick = nullptr;
-  env.drain();
+  for (unsigned phase = 0; phase < 8; phase++) {
+    traffic.command_share = phase % 2 ? 0.0 : 0.5;
+    env.tick = [&] {
+      if (phase % 2 == 0 && env.commands_waiting() < 4 && env.uniform() < traffic.command_share) traffic.one_command();
+      if (phase % 2 == 1 && env.lookups_waiting() < 4) traffic.one_lookup();
+    };
+    env.run(2500);
+    env.tick = nullptr;
+    env.drain();
+  }
 
   for (unsigned t = 0; t < env.params.tenants; t++) {
     for (unsigned counter = 0; counter < TenantStats; counter++) env.read_counter(reg::stat(t, counter));
