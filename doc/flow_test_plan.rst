@@ -192,6 +192,11 @@ Top-level tests
        and matrix writes with a tenant enabled, ``CREDIT_OVERFLOW``,
        ``FULL`` and (small build) ``BAD_TENANT`` with ``ERR_TENANT``,
        ``IRQ_MASK``, ``irq_o`` and write-1-to-clear
+   * - ``reg_error_timing``
+     - no ``CREDIT_OVERFLOW`` at exactly 65,535, a ``CREDIT_OVERFLOW`` that
+       arrives in the first access cycle of its clear stays set, and (small
+       build) ``BAD_TENANT`` and ``CREDIT_OVERFLOW`` in one cycle record the
+       tenant of the lower bit in ``ERR_TENANT``
    * - ``reg_counters``
      - every 48-bit counter against the model after moves of every depth,
        FULL, and phases of random commands and of random lookups (``PASSES`` as a lower bound, since replays

@@ -205,7 +205,9 @@ void FlowEnv::drive() {
   FlowPins& p = pins_;
 
   // Lookups
-  if (!lookup_offered_ && !lookup_queue_.empty() && uniform() < lookup_rate) lookup_offered_ = true;
+  if (!lookup_offered_ && !lookup_queue_.empty() && cycle_ >= lookup_start && uniform() < lookup_rate) {
+    lookup_offered_ = true;
+  }
   p.lookup_valid = lookup_offered_;
   if (lookup_offered_) {
     const LookupRecord& record = lookup_queue_.front();
@@ -217,7 +219,7 @@ void FlowEnv::drive() {
   p.result_ready = uniform() < result_ready_rate;
 
   // Credits
-  if (!credit_offered_) {
+  if (!credit_offered_ && cycle_ >= credit_start) {
     if (!credit_queue_.empty()) {
       credit_tenant_ = credit_queue_.front().first;
       credit_count_ = credit_queue_.front().second;

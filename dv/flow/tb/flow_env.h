@@ -138,7 +138,10 @@ class FlowEnv {
 
   // Port behaviour
   double lookup_rate = 1.0;
+  // Streams offer nothing before these cycles
   uint64_t command_start = 0;
+  uint64_t lookup_start = 0;
+  uint64_t credit_start = 0;
   double command_rate = 1.0;
   double result_ready_rate = 1.0;
   double response_ready_rate = 1.0;

@@ -1036,6 +1036,57 @@ void reg_access(FlowEnv& env) {
   env.checks.check(!env.pins().irq, "irq high with ERR_STATUS clear");
 }
 
+// Error causes against their clear, and two causes in one cycle
+void reg_error_timing(FlowEnv& env) {
+  env.credit_auto.assign(env.params.tenants, false);
+  env.wait_ready();
+  env.run(10);
+  uint64_t missing = 0xffff - env.credits[0];
+  for (; missing > 255; missing -= 255) env.give_credit(0, 255);
+  env.give_credit(0, static_cast<unsigned>(missing));
+  env.wait_until([&] { return env.credits[0] == 0xffff; }, 2000, "the credit counter to reach 65,535");
+  env.run(4);
+  env.checks.check(env.read(reg::kErrStatus) == 0, "CREDIT_OVERFLOW set at exactly 65,535");
+
+  // A cause in the first access cycle of its clear stays set
+  env.give_credit(0, 1);
+  env.run(20);
+  env.read(reg::kErrStatus);
+  env.give_credit(0, 1);
+  env.credit_start = env.cycle() + 1;
+  env.write(reg::kErrStatus, reg::kErrCreditOverflow);
+  env.credit_start = 0;
+  env.model.count_credit_overflow(0);
+  env.run(4);
+  uint32_t status = env.read(reg::kErrStatus, false);
+  env.checks.check(status & reg::kErrCreditOverflow, "CREDIT_OVERFLOW arriving in the cycle of its clear was lost");
+  env.write(reg::kErrStatus, reg::kErrCreditOverflow);
+  env.read(reg::kErrStatus);
+
+  // Two causes in one cycle record the tenant of the lower bit
+  if (env.params.small) {
+    for (unsigned k = 0; k < 258; k++) env.give_credit(2, 255);
+    env.wait_until([&] { return env.credits[2] == 0xffff; }, 2000, "the credit counter to fill");
+    env.run(30);
+    env.write(reg::kErrStatus, 7);
+    uint64_t when = env.cycle() + 10;
+    env.lookup_start = when;
+    env.credit_start = when;
+    env.lookup(9, random_key(env.rng()));
+    env.give_credit(2, 255);
+    env.run(30);
+    env.lookup_start = 0;
+    env.credit_start = 0;
+    env.drain();
+    env.read(reg::kErrStatus);
+    uint32_t tenant = env.read(reg::kErrTenant, false);
+    env.checks.check(tenant == 2, "ERR_TENANT %u after BAD_TENANT of tenant 9 and CREDIT_OVERFLOW of tenant 2 in one "
+                     "cycle, expected 2", tenant);
+  }
+  env.credit_auto.assign(env.params.tenants, true);
+  env.drain();
+}
+
 void reg_counters(FlowEnv& env) {
   env.wait_ready();
   for (unsigned length = 1; length <= kMaxMoves; length++) {
@@ -1305,6 +1356,7 @@ const std::vector<TestCase>& test_cases() {
       {"aging_bounds", aging_bounds},
       {"reg_reset_values", reg_reset_values},
       {"reg_access", reg_access},
+      {"reg_error_timing", reg_error_timing},
       {"reg_counters", reg_counters},
       {"reset_mid_traffic", reset_mid_traffic},
       {"first_cycle_access", first_cycle_access},
