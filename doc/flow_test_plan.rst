@@ -288,9 +288,9 @@ Results
 
 The tests were run on the merged tree with every unit in place (main at
 "Flow table interface: an UPDATE delays an idle entry's removal like a
-move"), with ``make flow-tb-test FLOW_JOBS=2``: 52 runs pass and 12 are
-known failures, six tests in each build. Every one of the 12 fails for the
-same reason: a command's response is handed over before its writes have
+move"), with ``make flow-tb-test FLOW_JOBS=2``: of 66 runs (33 tests in two
+builds) 56 pass and 10 are known failures, five tests in each build. Every
+one of the 10 fails for the same reason: a command's response is handed over before its writes have
 entered the pipeline, so a lookup accepted after the response can still
 see the table from before the command (for example, in ``move_chains``
 lookups of a new key accepted up to 24 cycles after its INSERT's response
