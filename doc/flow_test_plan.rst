@@ -87,10 +87,11 @@ configuration, and the model keeps the one that matches.
 
 For aging, the testbench keeps for every entry the earliest and latest
 time of its last hit, the longest span it may have gone without a hit and
-the number of times it was moved since. A removal is wrong when the entry
-never went ``AGE_LIMIT - 1`` sweeps without a hit. An entry still held
-``AGE_LIMIT + 1`` sweeps after its last hit, plus one sweep per move and
-one sweep and the stall time when the event stream was held, fails. An
+the number of times it was moved or updated since. A removal is wrong when
+the entry never went ``AGE_LIMIT - 1`` sweeps without a hit. An entry still
+held ``AGE_LIMIT + 1`` sweeps after its last hit, plus one sweep per move
+or UPDATE and one sweep and the stall time when the event stream was held,
+fails. An
 INSERT counts as a hit one sweep early for the lower bound, because a new
 entry starts one age step ahead of a hit one. The upper bound also allows
 1,024 cycles of pipeline time and 64 cycles for every removal since the
@@ -130,9 +131,11 @@ Top-level tests
        TREADY backpressure on every output and credits given one to three
        at a time
    * - ``f5_random_aging_placement``
-     - finding F5: 88% full, every tenant with ``AGE_LIMIT`` 1 or 2, random
-       commands and lookups, placement, moves and FULL checked exactly
-       against the model in commit sequence order while removals interleave
+     - finding F5: 95.5% full, ``WEIGHTS`` 3 and 3, INSERTs only until the
+       first FULL and then random commands and lookups, every tenant with
+       ``AGE_LIMIT`` 2 or 3, four sweeps; placement, moves and FULL checked
+       exactly against the model in commit sequence order while removals
+       interleave
    * - ``commit_removal_race``
      - a removal commits while an INSERT of the same key, its pass made,
        waits behind a stalled response stream; the removal must come first
@@ -189,9 +192,14 @@ Top-level tests
        and matrix writes with a tenant enabled, ``CREDIT_OVERFLOW``,
        ``FULL`` and (small build) ``BAD_TENANT`` with ``ERR_TENANT``,
        ``IRQ_MASK``, ``irq_o`` and write-1-to-clear
+   * - ``reg_error_timing``
+     - no ``CREDIT_OVERFLOW`` at exactly 65,535, a ``CREDIT_OVERFLOW`` that
+       arrives in the first access cycle of its clear stays set, and (small
+       build) ``BAD_TENANT`` and ``CREDIT_OVERFLOW`` in one cycle record the
+       tenant of the lower bit in ``ERR_TENANT``
    * - ``reg_counters``
-     - every 48-bit counter against the model after traffic with moves of
-       every depth and FULL (``PASSES`` as a lower bound, since replays
+     - every 48-bit counter against the model after moves of every depth,
+       FULL, and phases of random commands and of random lookups (``PASSES`` as a lower bound, since replays
        count), the LO/HI holding register, ``STAT_CLEAR`` and
        ``GLOBAL_STAT_CLEAR``
    * - ``reset_mid_traffic``
@@ -233,8 +241,114 @@ fails its test when missed.
        commands are kept backlogged, against the same run without commands
      - at most ``CMD_WEIGHT / (LOOKUP_WEIGHT + CMD_WEIGHT)``, 1/16 at reset
 
+Cover points
+------------
+
+Every run prints a line ``cover:`` with the responses by status, the
+INSERTs answered OK by number of moves, the lookup results by status, the
+events, the cycles each output stream was held, the lookups of tenants of
+``T`` and above, the resets and the commits that straddled a tenant
+configuration write. The points below must be reached, and the figures are
+those of the small build on the fixed seeds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - reached by
+   * - each of the seven command statuses
+     - ``cmd_status`` (all seven), ``random_traffic`` (all but QUOTA),
+       ``tenant_entry_limit`` (QUOTA)
+   * - INSERTs with 0, 1, 2, 3, 4 and 5 moves, and FULL
+     - ``move_chains`` and ``commit_search_tail`` (each depth), ``f2_fill_*``
+       (14 to 17 INSERTs with five moves before the first FULL)
+   * - FULL, moves and removals in one run
+     - ``f5_random_aging_placement`` (4 FULL, 45 five-move INSERTs and 219
+       removals)
+   * - a removal and a command on one slot, in both orders
+     - ``commit_slot_reuse`` (18 removals first, the rest DELETE first),
+       ``commit_after_removal`` (13 EXISTS, 39 removals),
+       ``commit_removal_race`` (removal ahead of a queued INSERT)
+   * - event stream held full
+     - ``aging_event_stall`` (24,798 stall cycles, 300 events)
+   * - result and response TREADY low, credits given one to three at a time
+     - ``random_traffic`` (23,808 and 9,691 stall cycles)
+   * - lookups of tenants of ``T`` and above
+     - ``random_traffic`` and ``f5_random_aging_placement`` (small build)
+   * - reset under traffic and transfers offered in the first cycle after
+       reset
+     - ``reset_mid_traffic`` (three resets), ``first_cycle_access`` (two)
+   * - a command committing across a tenant configuration write
+     - ``f3_matrix_write_refused`` (10)
+   * - credit counter saturation
+     - ``reg_access``
+
+Results
+-------
+
+The tests were run on the merged tree with every unit in place (main at
+"Flow table interface: an UPDATE delays an idle entry's removal like a
+move"), with ``make flow-tb-test FLOW_JOBS=2``: of 66 runs (33 tests in two
+builds) 56 pass and 10 are known failures, five tests in each build. Every
+one of the 10 fails for the same reason: a command's response is handed over before its writes have
+entered the pipeline, so a lookup accepted after the response can still
+see the table from before the command (for example, in ``move_chains``
+lookups of a new key accepted up to 24 cycles after its INSERT's response
+miss). Placement, moves, FULL, statuses, events and registers match the
+model in every run. The list was run again on seeds 1 and 2 in both
+builds with no other kind of failure. ``make flow-model-test`` passes all
+132 checks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - large
+     - small
+     - target
+   * - lookups per cycle, sweeping off (``perf_lookup_rate``)
+     - 1.00000
+     - 1.00000
+     - 1
+   * - lookups per cycle, ``SWEEP_INTERVAL`` 64 (``perf_lookup_rate``)
+     - 1.00000
+     - 1.00000
+     - 0.98438
+   * - lookups per cycle, one key hit every cycle, ``SWEEP_INTERVAL`` 4
+       (``f1_hot_key_aging``)
+     - 0.9988
+     - 0.9952
+     - 0.75
+   * - request handshake to result TVALID (``perf_latency``)
+     - 10 cycles
+     - 10 cycles
+     - 12 cycles
+   * - fill before the first FULL, one tenant (``f2_fill_one_tenant``)
+     - 96.59%
+     - 97.24%
+     - 95%
+   * - fill before the first FULL, all tenants (``f2_fill_all_tenants``)
+     - 95.97%
+     - 98.02%
+     - 95%
+   * - cycles per INSERT, 0% to 80% full (``perf_insert_rate``)
+     - 2.72
+     - 2.80
+     - 16
+   * - fall of the lookup rate with commands backlogged
+       (``perf_lookup_share``)
+     - 0.0625
+     - 0.0625
+     - 0.0625
+
+The lookup rate with commands backlogged falls by exactly the update share,
+so that target is met with no margin.
+
 Known failures
 --------------
 
 A failing test stays in the suite and is named, with its reason, in
-``dv/flow/tb/known_failures.txt``.
+``dv/flow/tb/known_failures.txt``. The tests listed there now are
+``move_chains``, ``cmd_key_sequence``, ``move_chains_random``,
+``random_traffic`` and ``reset_mid_traffic``, in both builds, all for the
+ordering of responses and writes described above.

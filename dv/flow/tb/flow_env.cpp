@@ -205,7 +205,9 @@ void FlowEnv::drive() {
   FlowPins& p = pins_;
 
   // Lookups
-  if (!lookup_offered_ && !lookup_queue_.empty() && uniform() < lookup_rate) lookup_offered_ = true;
+  if (!lookup_offered_ && !lookup_queue_.empty() && cycle_ >= lookup_start && uniform() < lookup_rate) {
+    lookup_offered_ = true;
+  }
   p.lookup_valid = lookup_offered_;
   if (lookup_offered_) {
     const LookupRecord& record = lookup_queue_.front();
@@ -217,7 +219,7 @@ void FlowEnv::drive() {
   p.result_ready = uniform() < result_ready_rate;
 
   // Credits
-  if (!credit_offered_) {
+  if (!credit_offered_ && cycle_ >= credit_start) {
     if (!credit_queue_.empty()) {
       credit_tenant_ = credit_queue_.front().first;
       credit_count_ = credit_queue_.front().second;
@@ -557,6 +559,8 @@ void FlowEnv::apply(const CommitRecord& record) {
       touch(tenant, command.key, record.command.accepted - std::min(record.command.accepted, sweep), record.cycle);
     } else if (command.opcode == OpUpdate) {
       record_value(tenant, command.key, expected.seq, command.action);
+      auto it = age.find({tenant, command.key});
+      if (it != age.end()) it->second.moves++;
     } else {
       record_value(tenant, command.key, expected.seq, std::nullopt);
       age.erase({tenant, command.key});

@@ -281,6 +281,7 @@ struct RandomTraffic {
   std::vector<std::vector<Key>> pool;
   double command_share = 0.3;
   double disabled_share = 0.03;
+  bool insert_only = false;
 
   explicit RandomTraffic(FlowEnv& e) : env(e), pool(e.params.tenants) {}
 
@@ -297,7 +298,7 @@ struct RandomTraffic {
       env.command(OpInsert, static_cast<unsigned>(env.rng()() % 16), random_key(env.rng()), new_action(env));
     } else if (roll < 0.05) {
       env.command(OpBad, tenant, pick(tenant));
-    } else if (roll < 0.5 || pool[tenant].empty()) {
+    } else if (roll < 0.5 || pool[tenant].empty() || insert_only) {
       Key key = random_key(env.rng());
       pool[tenant].push_back(key);
       env.command(OpInsert, tenant, key, new_action(env));
@@ -350,30 +351,35 @@ void random_traffic(FlowEnv& env) {
 void f5_random_aging_placement(FlowEnv& env) {
   start(env, all_tenants(env));
   unsigned slots = kWays * env.params.depth;
-  fill(env, slots * 88 / 100, [&] { return static_cast<unsigned>(env.rng()() % env.params.tenants); });
-  for (unsigned t = 0; t < env.params.tenants; t++) env.write(reg::tenant(t, reg::kAgeLimit), 1 + t % 2);
+  fill(env, slots * 955 / 1000, [&] { return static_cast<unsigned>(env.rng()() % env.params.tenants); });
+  for (unsigned t = 0; t < env.params.tenants; t++) env.write(reg::tenant(t, reg::kAgeLimit), 2 + t % 2);
   aging_on(env, 4);
   env.aging_slack = env.model.sweep_cycles();
   env.response_ready_rate = 0.7;
   env.event_ready_rate = 0.7;
   RandomTraffic traffic(env);
   traffic.pool = held_keys(env);
-  traffic.command_share = 0.08;
+  traffic.command_share = 0.25;
   traffic.disabled_share = 0;
+  env.write(reg::kWeights, 0x0303);
   traffic.install();
   uint64_t removals = 0;
   uint64_t moved_inserts = 0;
   env.on_event = [&](const Event&) { removals++; };
+  // INSERTs only until the first FULL, then the whole mix
+  traffic.insert_only = true;
   env.on_commit = [&](const CommandRecord&, const Response& response, const Placement&) {
     if (response.moves) moved_inserts++;
+    if (response.status == CmdFull) traffic.insert_only = false;
   };
-  env.run(2 * env.model.sweep_cycles());
+  env.run(4 * env.model.sweep_cycles());
   env.tick = nullptr;
   env.drain();
   env.checks.note("%llu removals, %llu INSERTs with moves, %u entries at the end",
                   static_cast<unsigned long long>(removals), static_cast<unsigned long long>(moved_inserts),
                   env.model.total_entries());
-  env.checks.check(removals > 0 && moved_inserts > 0, "no removal or no move to interleave");
+  env.checks.check(removals > 0 && moved_inserts > 0 && env.status_seen[CmdFull] > 0,
+                   "no removal, no move or no FULL among the commits");
 }
 
 // Tenants
@@ -860,7 +866,7 @@ void commit_after_removal(FlowEnv& env) {
   env.enable_tenant(0);
   env.enable_tenant(1);
   std::vector<TenantKey> busy;
-  for (unsigned k = 0; k < 64; k++) busy.push_back({1, single_bit_key(100 + k)});
+  for (unsigned k = 0; k < 64; k++) busy.push_back({1, random_key(env.rng())});
   for (const TenantKey& key : busy) env.command(OpInsert, 1, key.second, 1);
   env.drain();
   size_t next = 0;
@@ -1030,6 +1036,57 @@ void reg_access(FlowEnv& env) {
   env.checks.check(!env.pins().irq, "irq high with ERR_STATUS clear");
 }
 
+// Error causes against their clear, and two causes in one cycle
+void reg_error_timing(FlowEnv& env) {
+  env.credit_auto.assign(env.params.tenants, false);
+  env.wait_ready();
+  env.run(10);
+  uint64_t missing = 0xffff - env.credits[0];
+  for (; missing > 255; missing -= 255) env.give_credit(0, 255);
+  env.give_credit(0, static_cast<unsigned>(missing));
+  env.wait_until([&] { return env.credits[0] == 0xffff; }, 2000, "the credit counter to reach 65,535");
+  env.run(4);
+  env.checks.check(env.read(reg::kErrStatus) == 0, "CREDIT_OVERFLOW set at exactly 65,535");
+
+  // A cause in the first access cycle of its clear stays set
+  env.give_credit(0, 1);
+  env.run(20);
+  env.read(reg::kErrStatus);
+  env.give_credit(0, 1);
+  env.credit_start = env.cycle() + 1;
+  env.write(reg::kErrStatus, reg::kErrCreditOverflow);
+  env.credit_start = 0;
+  env.model.count_credit_overflow(0);
+  env.run(4);
+  uint32_t status = env.read(reg::kErrStatus, false);
+  env.checks.check(status & reg::kErrCreditOverflow, "CREDIT_OVERFLOW arriving in the cycle of its clear was lost");
+  env.write(reg::kErrStatus, reg::kErrCreditOverflow);
+  env.read(reg::kErrStatus);
+
+  // Two causes in one cycle record the tenant of the lower bit
+  if (env.params.small) {
+    for (unsigned k = 0; k < 258; k++) env.give_credit(2, 255);
+    env.wait_until([&] { return env.credits[2] == 0xffff; }, 2000, "the credit counter to fill");
+    env.run(30);
+    env.write(reg::kErrStatus, 7);
+    uint64_t when = env.cycle() + 10;
+    env.lookup_start = when;
+    env.credit_start = when;
+    env.lookup(9, random_key(env.rng()));
+    env.give_credit(2, 255);
+    env.run(30);
+    env.lookup_start = 0;
+    env.credit_start = 0;
+    env.drain();
+    env.read(reg::kErrStatus);
+    uint32_t tenant = env.read(reg::kErrTenant, false);
+    env.checks.check(tenant == 2, "ERR_TENANT %u after BAD_TENANT of tenant 9 and CREDIT_OVERFLOW of tenant 2 in one "
+                     "cycle, expected 2", tenant);
+  }
+  env.credit_auto.assign(env.params.tenants, true);
+  env.drain();
+}
+
 void reg_counters(FlowEnv& env) {
   env.wait_ready();
   for (unsigned length = 1; length <= kMaxMoves; length++) {
@@ -1045,11 +1102,20 @@ void reg_counters(FlowEnv& env) {
   chain_teardown(env);
   env.random_matrices();
   start(env, all_tenants(env), false);
+
+  // Commands and lookups take turns, so every counter moves while no lookup
+  // overlaps a command
   RandomTraffic traffic(env);
-  traffic.install();
-  env.run(20000);
-  env.tick = nullptr;
-  env.drain();
+  for (unsigned phase = 0; phase < 8; phase++) {
+    traffic.command_share = phase % 2 ? 0.0 : 0.5;
+    env.tick = [&] {
+      if (phase % 2 == 0 && env.commands_waiting() < 4 && env.uniform() < traffic.command_share) traffic.one_command();
+      if (phase % 2 == 1 && env.lookups_waiting() < 4) traffic.one_lookup();
+    };
+    env.run(2500);
+    env.tick = nullptr;
+    env.drain();
+  }
 
   for (unsigned t = 0; t < env.params.tenants; t++) {
     for (unsigned counter = 0; counter < TenantStats; counter++) env.read_counter(reg::stat(t, counter));
@@ -1274,7 +1340,7 @@ const std::vector<TestCase>& test_cases() {
       {"move_chains", move_chains},
       {"move_chains_random", move_chains_random},
       {"random_traffic", random_traffic},
-      {"f5_random_aging_placement", f5_random_aging_placement, 2000000},
+      {"f5_random_aging_placement", f5_random_aging_placement, 3000000},
       {"commit_removal_race", commit_removal_race, 4000000},
       {"commit_slot_reuse", commit_slot_reuse},
       {"commit_after_removal", commit_after_removal},
@@ -1290,6 +1356,7 @@ const std::vector<TestCase>& test_cases() {
       {"aging_bounds", aging_bounds},
       {"reg_reset_values", reg_reset_values},
       {"reg_access", reg_access},
+      {"reg_error_timing", reg_error_timing},
       {"reg_counters", reg_counters},
       {"reset_mid_traffic", reset_mid_traffic},
       {"first_cycle_access", first_cycle_access},
