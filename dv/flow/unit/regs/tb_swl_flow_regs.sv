@@ -508,6 +508,19 @@ module tb_swl_flow_regs #(
     repeat (3) step();
     read_counter(stat_reg(t1, 'h00), 1, "LOOKUPS counted from the clear cycle on");
 
+    // Upper bits, set through the hierarchy since nothing counts that far: the
+    // HI read returns bits 47:32 as they were at the LO read
+    begin
+      int index = t0 * 8 + 5;
+      dut.u_stats.high_q[index] = 24'hABCD_EF;
+      dut.u_stats.low_q[index] = 24'h12_3456;
+      read_check(stat_reg(t0, 'h28), 32'hEF12_3456, "LO with upper bits");
+      dut.u_stats.high_q[index] = 24'h0000_01;
+      read_check(stat_reg(t0, 'h2C), 32'h0000_ABCD, "HI from the holding register");
+      read_check(stat_reg(t0, 'h28), 32'h0112_3456, "LO after a change");
+      read_check(stat_reg(t0, 'h2C), 32'h0000_0000, "HI after a change");
+    end
+
     credit_stall = '0;
     credit_stall[t0] = 1'b1;
     step();
