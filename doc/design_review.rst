@@ -526,3 +526,130 @@ calls it a listed known failure.
        cycles, both builds), scheduler unit testbench (first read of a lone
        round at ARVALID in three cycles, eight early reads back to back in
        the small build).
+
+Flow table
+----------
+
+The flow table's architecture was reviewed in the same way before its design
+began, looking at ordinary operation, limits, errors, mode changes and the
+budgets (rows F1 to F5). Row F6 comes from the reference model's fill
+measurement, which was made before the search was written. Rows F7 and F8 are
+counterexamples that the Murphi model of the commit protocol and the
+top-level tests found, and rows F9 and F10 come from the age unit's
+testbench and from synthesis.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - row
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - F1
+     - The sweeper starves at the age RAM's write port. One flow in way 0
+       is looked up every cycle, so a hit mark is written to way 0 every
+       cycle. With hit marks ahead of the sweeper, its visit write never
+       goes, no entry ages out and the table fills.
+     - high
+     - Write age operations go first, the sweeper second and hit marks
+       last. A losing mark waits in a merging buffer of 16, and admission
+       leaves a lookup slot empty while the buffer asks for it, at most one
+       per sweeper visit.
+     - Top-level test ``f1_hot_key_aging`` (one key hit every cycle while
+       other entries must age out on time), ``perf_lookup_rate`` with
+       sweeping on, and the age unit testbench's hot-key run.
+   * - F2
+     - A fill of 95% is out of reach with a three-move search. At 95% about
+       2.2% of the slots are candidates of no key, and a three-move search
+       examines 156 slots, so the first FULL comes near 91% (large) and 93%
+       (small).
+     - high
+     - The search goes deeper, with the keys of pending nodes in a search
+       RAM and loops checked against a node's own ancestors only. Row F6
+       took it from four moves to five.
+     - Top-level tests ``f2_fill_one_tenant`` and ``f2_fill_all_tenants``
+       in both builds, and the fill check of the model self-test.
+   * - F3
+     - A matrix write strands queued commands. An INSERT's pass is made with
+       the old matrix while the response stream is stalled, software
+       disables every tenant, sees the table empty and writes the matrix,
+       and the INSERT then commits at its old-matrix slot. Later lookups
+       miss it and a second INSERT duplicates the key.
+     - high
+     - A matrix write returns PSLVERR unless every tenant is disabled, the
+       table is empty and the command engine holds no command, and the
+       command intake takes nothing in the cycle of an accepted write.
+     - Top-level test ``f3_matrix_write_refused`` (the refused write with a
+       command queued behind a stalled response stream, then the accepted
+       one and a fill with the new matrix).
+   * - F4
+     - A move resets aging. A moved entry was written with a hit mark, so an
+       idle entry that other tenants' INSERTs keep moving is never removed,
+       and a disabled tenant cannot be emptied while others insert.
+     - high
+     - A move copies the source's age entry, read ahead of the sweeper, and
+       a visit adds to the age at most once per sweep, by the sweep parity.
+       The bound allows one sweep of delay per move.
+     - Top-level test ``f4_moved_idle_aging`` (idle entries moved by another
+       tenant's INSERTs at high fill, checked against the bounds) and the age
+       unit testbench's ``moves`` run.
+   * - F5
+     - The model cannot predict placement while aging runs. A removal of a
+       slot that an INSERT would take and the INSERT itself may commit in
+       either order, and responses and events have no common order.
+     - medium
+     - Every commit carries a commit sequence number in its response or
+       event, and the model applies them in that order.
+     - Top-level test ``f5_random_aging_placement`` (aging and INSERTs on a
+       nearly full table, placement and moves checked exactly).
+   * - F6
+     - Four moves still miss the fill target. The reference model, with
+       random matrices and keys over 20 seeds, filled 95.2% of the large
+       build's slots on average before the first FULL, and 94.2% at worst.
+       About one table in four stopped short of 95%.
+     - high
+     - The search goes five moves deep (at most 485 passes). The model then
+       fills at least 96.1% in every case.
+     - Top-level fill tests and the model self-test, both builds.
+   * - F7
+     - Passes of a finished search reach the next one. A search that ends at
+       a free candidate still has passes of later nodes in the pipeline, and
+       their results arrive while the next INSERT searches.
+     - high
+     - Every search pass carries an epoch bit that flips at the end of the
+       search, and results of an earlier epoch are dropped.
+     - Murphi model of the commit protocol, top-level test
+       ``commit_search_tail``.
+   * - F8
+     - A response leaves before its command's writes reach the table. With
+       lookups backlogged, a command's writes get one slot in 16, and the
+       response was handed over when the commit decided. Lookups accepted
+       after the response still missed the new key (40 results in
+       ``move_chains``).
+     - high
+     - A response or event leaves only once admission has taken every write
+       of its commit.
+     - Top-level tests ``move_chains``, ``move_chains_random``,
+       ``cmd_key_sequence`` and ``random_traffic``, and the command engine
+       testbench's order check.
+   * - F9
+     - A move behind the sweeper costs an idle entry two sweeps. An entry not
+       yet visited in this sweep moves into a slot already visited. A plain
+       copy keeps the old parity, so the entry misses this sweep's increment
+       and, because the one-bit parity matches again after the flip, the next
+       one too.
+     - medium
+     - A copy into a slot already visited in this sweep writes the current
+       parity, otherwise the source's.
+     - Age unit testbench ``moves`` run, top-level test
+       ``f4_moved_idle_aging``.
+   * - F10
+     - The command engine's queue kept the occupants of every entry's
+       candidates in an unpacked array of 10,368 bits, which synthesis reads
+       as a memory above its limit and refuses.
+     - medium
+     - The array is packed, the search RAMs have 256 words and their selects
+       are guarded.
+     - ``make flow-synth``.
