@@ -1,7 +1,8 @@
 // Two-port RAM wrapper, one read and one write per cycle, read data one cycle
 // later. A read of the address written in the same cycle returns unknown
 // data, so callers bypass. Arrays over 4,096 bits map to 128 x 64 register
-// file macros in synthesis.
+// file macros in synthesis, and an array of fewer than 128 words uses the
+// low words of one macro row.
 module swl_ram_1r1w #(
     parameter  int unsigned Depth = 128,
     parameter  int unsigned Width = 64,
@@ -27,7 +28,9 @@ module swl_ram_1r1w #(
   localparam int unsigned MacroWidth = 64;
   localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
   localparam int unsigned Cols = (Width + MacroWidth - 1) / MacroWidth;
-  localparam bit UseMacro = (Depth * Width > 4096) && (Depth % MacroDepth == 0);
+  localparam int unsigned MacroAddrW = 7;
+  localparam bit UseMacro = (Depth * Width > 4096) &&
+      ((Depth % MacroDepth == 0) || (Depth < MacroDepth));
 
   if (MapMacros && UseMacro) begin : gen_macro
     localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
@@ -35,8 +38,18 @@ module swl_ram_1r1w #(
 
     logic [PadW-1:0] wdata_pad;
     logic [Rows-1:0][PadW-1:0] row_rdata;
+    logic [MacroAddrW-1:0] macro_waddr;
+    logic [MacroAddrW-1:0] macro_raddr;
 
     assign wdata_pad = PadW'(wdata_i);
+
+    if (AddrW < MacroAddrW) begin : gen_short_addr
+      assign macro_waddr = MacroAddrW'(waddr_i);
+      assign macro_raddr = MacroAddrW'(raddr_i);
+    end else begin : gen_full_addr
+      assign macro_waddr = waddr_i[MacroAddrW-1:0];
+      assign macro_raddr = raddr_i[MacroAddrW-1:0];
+    end
 
     for (genvar r = 0; r < Rows; r++) begin : gen_row
       logic wsel;
@@ -47,12 +60,12 @@ module swl_ram_1r1w #(
         fakeregfile_128x64 u_macro (
             .wclk(clk_i),
             .wen_in(we_i && wsel),
-            .waddr_in(waddr_i[6:0]),
+            .waddr_in(macro_waddr),
             .wdata_in(wdata_pad[c*MacroWidth+:MacroWidth]),
             .wmask_in({MacroWidth{1'b1}}),
             .rclk(clk_i),
             .ren_in(re_i && rsel),
-            .raddr_in(raddr_i[6:0]),
+            .raddr_in(macro_raddr),
             .rdata_out(row_rdata[r][c*MacroWidth+:MacroWidth])
         );
       end

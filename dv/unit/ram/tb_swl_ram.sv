@@ -4,10 +4,11 @@ module tb_swl_ram #(
   parameter int Build = 0,
   parameter int Seed = 1
 );
-  // Two rows of macros and a word wider than one macro, so that both the
-  // row select and the column padding are used
-  localparam int Depth = 256;
-  localparam int Width = 100;
+  // Build 0: two rows of macros and a word wider than one macro, so that
+  // both the row select and the column padding are used. Build 1: fewer
+  // words than a macro row, in the low words of one macro.
+  localparam int Depth = (Build == 0) ? 256 : 64;
+  localparam int Width = (Build == 0) ? 100 : 66;
   localparam int AddrW = $clog2(Depth);
   localparam int RandomCycles = 6000;
   localparam int CycleLimit = Depth + RandomCycles + 100;
