@@ -261,18 +261,18 @@ those of the small build on the fixed seeds.
        ``tenant_entry_limit`` (QUOTA)
    * - INSERTs with 0, 1, 2, 3, 4 and 5 moves, and FULL
      - ``move_chains`` and ``commit_search_tail`` (each depth), ``f2_fill_*``
-       (14 to 17 INSERTs with five moves before the first FULL)
+       (12 and 16 INSERTs with five moves before the first FULL)
    * - FULL, moves and removals in one run
-     - ``f5_random_aging_placement`` (4 FULL, 45 five-move INSERTs and 219
+     - ``f5_random_aging_placement`` (6 FULL, 33 five-move INSERTs and 237
        removals)
    * - a removal and a command on one slot, in both orders
      - ``commit_slot_reuse`` (18 removals first, the rest DELETE first),
-       ``commit_after_removal`` (13 EXISTS, 39 removals),
+       ``commit_after_removal`` (19 EXISTS, 39 removals),
        ``commit_removal_race`` (removal ahead of a queued INSERT)
    * - event stream held full
-     - ``aging_event_stall`` (24,798 stall cycles, 300 events)
+     - ``aging_event_stall`` (24,829 stall cycles, 300 events)
    * - result and response TREADY low, credits given one to three at a time
-     - ``random_traffic`` (23,808 and 9,691 stall cycles)
+     - ``random_traffic`` (24,077 and 9,154 stall cycles)
    * - lookups of tenants of ``T`` and above
      - ``random_traffic`` and ``f5_random_aging_placement`` (small build)
    * - reset under traffic and transfers offered in the first cycle after
@@ -287,16 +287,15 @@ Results
 -------
 
 The tests were run on the merged tree with every unit in place (main at
-"Flow table interface: an UPDATE delays an idle entry's removal like a
-move"), with ``make flow-tb-test FLOW_JOBS=2``: of 66 runs (33 tests in two
-builds) 56 pass and 10 are known failures, five tests in each build. Every
-one of the 10 fails for the same reason: a command's response is handed over before its writes have
-entered the pipeline, so a lookup accepted after the response can still
-see the table from before the command (for example, in ``move_chains``
-lookups of a new key accepted up to 24 cycles after its INSERT's response
-miss). Placement, moves, FULL, statuses, events and registers match the
-model in every run. The list was run again on seeds 1 and 2 in both
-builds with no other kind of failure. ``make flow-model-test`` passes all
+"Flow table microarchitecture document"), with ``make flow-tb-test
+FLOW_JOBS=2``: all 66 runs (33 tests in two builds) pass, on the fixed
+seeds and again on seeds 1 and 2. Placement, moves, FULL, statuses,
+events, lookup results and registers match the model in every run. One
+design fault was found and fixed on the way: a command's response was
+handed over before its writes had entered the pipeline, so a lookup
+accepted after the response could still see the table from before the
+command (in ``move_chains`` lookups of a new key accepted up to 24 cycles
+after its INSERT's response missed). ``make flow-model-test`` passes all
 132 checks.
 
 .. list-table::
@@ -324,16 +323,16 @@ builds with no other kind of failure. ``make flow-model-test`` passes all
      - 10 cycles
      - 12 cycles
    * - fill before the first FULL, one tenant (``f2_fill_one_tenant``)
-     - 96.59%
-     - 97.24%
+     - 96.78%
+     - 96.53%
      - 95%
    * - fill before the first FULL, all tenants (``f2_fill_all_tenants``)
-     - 95.97%
-     - 98.02%
+     - 96.06%
+     - 96.44%
      - 95%
    * - cycles per INSERT, 0% to 80% full (``perf_insert_rate``)
      - 2.72
-     - 2.80
+     - 2.78
      - 16
    * - fall of the lookup rate with commands backlogged
        (``perf_lookup_share``)
@@ -348,7 +347,5 @@ Known failures
 --------------
 
 A failing test stays in the suite and is named, with its reason, in
-``dv/flow/tb/known_failures.txt``. The tests listed there now are
-``move_chains``, ``cmd_key_sequence``, ``move_chains_random``,
-``random_traffic`` and ``reset_mid_traffic``, in both builds, all for the
-ordering of responses and writes described above.
+``dv/flow/tb/known_failures.txt``. The list is empty at the time of
+writing.
