@@ -77,9 +77,10 @@ flow-mutants:
 	  --waivers $(FLOW_MUTANTS_DIR)/waivers.tsv --known $(FLOW_MUTANTS_DIR)/known.tsv \
 	  --out $(SWL_ROOT)/build/flow/mutants $(if $(MUTANTS_JOBS),-j $(MUTANTS_JOBS)) $(MUTANTS)
 
-# Unit testbenches, then the top-level tests
+# Model self-test, unit testbenches, then the top-level tests
 .PHONY: flow-test flow-ci
 flow-test:
+	@$(MAKE) --no-print-directory flow-model-test
 	@$(MAKE) --no-print-directory flow-unit-test
 	@$(MAKE) --no-print-directory flow-tb-test
 
