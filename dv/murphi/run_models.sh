@@ -26,20 +26,25 @@ other() {
 
 # Each run is NAME:MODEL:EXPECT[:SED], EXPECT pass or fail. A variant
 # weakens one rule through its constants and must be caught. The pipelined
-# fence writes filter words ahead of the responses, so DELETEs overlap; it
-# must hold with its fence and fail without it. The two-tenant variants
-# either share a filter word or spare between the tenants, or make a
-# per-tenant wait cover the other tenant instead of its own.
+# fence writes filter words ahead of the responses; it must hold with its
+# fence and fail without it. Overlapping DELETEs of one tenant break the
+# stricter property in which a DELETE brings the earlier DELETEs along, which
+# messages_strict_deletes shows. The two-tenant variants either share a
+# filter word or spare between the tenants, or make a per-tenant wait cover
+# the other tenant instead of its own.
 runs=(
   "messages:update_messages.m:pass"
   "pipeline:update_pipeline.m:pass"
   "tenants_replacement:update_tenants.m:pass:$(only 1)"
   "tenants_spare:update_tenants.m:pass:$(only 2)"
   "tenants_one_word:update_tenants.m:pass:$(only 3)"
+  "tenants_delete_pair:update_tenants.m:pass:$(only 4)"
   "tenants_pipeline_aab:update_tenants_pipeline.m:pass:$(pattern 0)"
   "tenants_pipeline_aba:update_tenants_pipeline.m:pass:$(pattern 1)"
   "tenants_pipeline_abb:update_tenants_pipeline.m:pass:$(pattern 2)"
   "messages_no_fence:update_messages.m:fail:$(only 1);s/DeleteFence: true/DeleteFence: false/"
+  "messages_turn_no_wait:update_messages.m:fail:$(only 1);s/TurnWaitsAdds: true/TurnWaitsAdds: false/"
+  "messages_strict_deletes:update_messages.m:fail:$(only 9);s/StrictDeletes: false/StrictDeletes: true/"
   "messages_no_spare_wait:update_messages.m:fail:$(only 5);s/SpareWait: true/SpareWait: false/"
   "messages_spare_rest_zero:update_messages.m:fail:$(only 5);s/SpareRest: Dead/SpareRest: Zero/;s/FreeNeedsDead: true/FreeNeedsDead: false/"
   "messages_free_any_length:update_messages.m:fail:$(only 7);s/FreeNeedsDead: true/FreeNeedsDead: false/"
@@ -57,6 +62,7 @@ runs=(
   "tenants_filter_other:update_tenants.m:fail:$(only 3);$(other Filter)"
   "tenants_pipeline_turn_any:update_tenants_pipeline.m:fail:$(pattern 0);s/TurnWaitsOwn: true/TurnWaitsOwn: false/"
   "tenants_pipeline_filter_any:update_tenants_pipeline.m:fail:$(pattern 0);s/FilterWaitsOwn: true/FilterWaitsOwn: false/"
+  "tenants_pipeline_flip_in_drain:update_tenants_pipeline.m:fail:$(pattern 0);s/FlipAfterDrain: true/FlipAfterDrain: false/"
   "tenants_pipeline_not_landed:update_tenants_pipeline.m:fail:$(pattern 0);s/TurnNeedsLanded: true/TurnNeedsLanded: false/"
   "tenants_pipeline_other_fence:update_tenants_pipeline.m:fail:$(pattern 1);s/FenceOwnTenant: true/FenceOwnTenant: false/"
   "tenants_pipeline_no_lock_bypass:update_tenants_pipeline.m:fail:$(pattern 0);s/LockBypass: true/LockBypass: false/"

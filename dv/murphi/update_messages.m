@@ -2,9 +2,9 @@
 
 const
   NumCmds: 3;
-  NumScenarios: 8;
+  NumScenarios: 9;
   FirstScenario: 1;
-  LastScenario: 8;
+  LastScenario: 9;
 
   -- Entry contents: a deleted entry (length 255), never written bytes (all
   -- zero, which reads as tenant 0, length 0) and routes
@@ -33,8 +33,15 @@ const
   -- Spare write waits for every earlier command's last write response
   SpareWait: true;
 
-  -- DELETE waits for its retirement turn and the lookups admitted before it
+  -- DELETE waits for its turn and the lookups admitted before it
   DeleteFence: true;
+
+  -- The turn waits for the filter step of every earlier ADD
+  TurnWaitsAdds: true;
+
+  -- The property as before DELETEs overlapped: a DELETE brings every earlier
+  -- command along, not only the earlier ADDs
+  StrictDeletes: false;
 
   -- An ADD takes a free entry only when its length is already 255
   FreeNeedsDead: true;
@@ -220,7 +227,7 @@ end;
 
 -- A result is allowed when some set of commands explains it: every command
 -- that responded before admission is in it, none that had not started at the
--- decision is, and a DELETE in it brings every earlier command along.
+-- decision is, and a DELETE in it brings every earlier ADD along.
 function allowed(result: content_t): boolean;
 var t: table_t;
 var member: boolean;
@@ -236,7 +243,7 @@ begin
       if member & spec[i].op = OpDelete then
         for j: cmd_t do
           if j < i & ((mask >> (j - 1)) & 1) = 0
-             & (!PipelinedFence | spec[j].op = OpAdd) then
+             & (spec[j].op = OpAdd | (StrictDeletes & !PipelinedFence)) then
             closed := false;
           end;
         end;
@@ -267,6 +274,18 @@ function earlier_filters_done(i: cmd_t): boolean;
 begin
   for j: cmd_t do
     if j < i & spec[j].op != OpNone & !ctx[j].filter_done then return false; end;
+  end;
+  return true;
+end;
+
+-- Turn: every earlier command that is not a DELETE has passed its filter
+-- step, which these models take at retirement
+function earlier_turn_done(i: cmd_t): boolean;
+begin
+  for j: cmd_t do
+    if j < i & !cmd_idle(j) & TurnWaitsAdds & spec[j].op != OpDelete then
+      return false;
+    end;
   end;
   return true;
 end;
@@ -568,6 +587,15 @@ startstate "scenario"
     cmd(spec[1], OpDelete, RouteO3, SpareBucket, false, false, 0, false, StatusOk);
     cmd(spec[2], OpAdd, RouteX, LongBucket, false, true, 0, true, StatusOk);
     cmd(spec[3], OpDelete, RouteY, ShortBucket, false, true, 1, false, StatusOk);
+  case 9:
+    -- DELETE of the short route, then of the longer one above it
+    initial[LongBucket].header.valid[0] := true;
+    initial[LongBucket].entry[0] := RouteX;
+    initial[ShortBucket].header.valid[1] := true;
+    initial[ShortBucket].entry[1] := RouteY;
+    initial_filter[0] := true;
+    cmd(spec[1], OpDelete, RouteY, ShortBucket, false, true, 1, false, StatusOk);
+    cmd(spec[2], OpDelete, RouteX, LongBucket, false, true, 0, false, StatusOk);
   end;
 
   mem := initial;
@@ -632,10 +660,10 @@ ruleset i: cmd_t do
     decide(i);
   end;
 
-  -- The DELETE turn: every earlier command retired, filter words written
+  -- The DELETE turn: the filter words of every earlier ADD written
   rule "delete turn"
     ctx[i].phase = PhaseWrite & ctx[i].step = StepClear & !ctx[i].fence_armed
-    & (PipelinedFence ? ctx[i].filter_done : earlier_retired(i))
+    & (PipelinedFence ? ctx[i].filter_done : earlier_turn_done(i))
   ==>
   begin
     ctx[i].fence_armed := true;

@@ -15,7 +15,7 @@ const
   LockRegistered: true;
   LockBypass: true;
 
-  -- A decision in the cycle of the DELETE's snapshot clears its fence bit
+  -- A decision in the cycle of the flip's snapshot clears its fence bit
   FenceMergesDecision: true;
 
 type
@@ -27,6 +27,9 @@ type
   kind_t: enum { KindAdd, KindDelete, KindSpare, KindNoWrite };
   phase_t: enum { PhaseRead, PhaseWriteReq, PhaseWriteWait, PhaseQueueWait };
 
+  -- DELETE turn: not flipped, flipped and waiting for the drain, fenced
+  turn_t: enum { TurnNone, TurnFlipped, TurnFenced };
+
   script_t: record
     kind: kind_t;
     bucket: bucket_t;
@@ -37,6 +40,7 @@ type
     seq: cmd_t;
     phase: phase_t;
     writes_left: 0..2;
+    turn: turn_t;
   end;
 
   mem_event_t: enum { MemNone, MemData, MemB };
@@ -59,15 +63,16 @@ var
   done: array [cmd_t] of boolean;
   queued: array [cmd_t] of boolean;
 
-  -- DELETE fence
+  -- DELETE fence: undecided lookups, the snapshot of the last flip and
+  -- whether its drain is still running
   pending_q: array [lk_t] of boolean;
   fence_q: array [lk_t] of boolean;
-  snap_taken: boolean;
+  fence_busy: boolean;
 
-  -- Environment: lookups in flight and the ghost set of those admitted
-  -- before the current DELETE turn
+  -- Environment: lookups in flight and, per context, the ghost set of those
+  -- admitted before its DELETE's flip
   lk_busy: array [lk_t] of boolean;
-  before_turn: array [lk_t] of boolean;
+  before_turn: array [uctx_t] of array [lk_t] of boolean;
 
   -- Ghost: write responses received per command, for the ordering checks
   last_b: array [cmd_t] of boolean;
@@ -116,7 +121,7 @@ begin
 end;
 
 -- Write gates: the spare waits for every earlier last write response, the
--- DELETE for its turn and an empty fence
+-- DELETE for the drain of its flip
 function write_allowed(c: uctx_t): boolean;
 var s: cmd_t;
 begin
@@ -126,14 +131,27 @@ begin
   case KindSpare:
     return !older_busy(s);
   case KindDelete:
-    if head() != s | !snap_taken then return false; end;
-    for l: lk_t do
-      if fence_q[l] then return false; end;
-    end;
-    return true;
+    return ctx[c].turn = TurnFenced;
   else
     return true;
   end;
+end;
+
+-- A DELETE has its turn once every earlier command that is not a DELETE has
+-- retired, which is its filter step in this model
+function has_turn(c: uctx_t): boolean;
+var s: cmd_t;
+begin
+  if !ctx[c].busy then return false; end;
+  s := ctx[c].seq;
+  if script[s].kind != KindDelete | ctx[c].phase != PhaseWriteReq
+     | ctx[c].writes_left < 2 | ctx[c].turn != TurnNone then
+    return false;
+  end;
+  for r: cmd_t do
+    if r < s & r > retired & script[r].kind != KindDelete then return false; end;
+  end;
+  return true;
 end;
 
 -- The first command's bucket is 0 without loss of generality
@@ -158,6 +176,8 @@ startstate "script"
     undefine ctx[c].seq;
     undefine ctx[c].phase;
     undefine ctx[c].writes_left;
+    undefine ctx[c].turn;
+    for l: lk_t do before_turn[c][l] := false; end;
   end;
   started := 0;
   retired := 0;
@@ -170,9 +190,8 @@ startstate "script"
     pending_q[l] := false;
     fence_q[l] := false;
     lk_busy[l] := false;
-    before_turn[l] := false;
   end;
-  snap_taken := false;
+  fence_busy := false;
 endstartstate;
 end;
 
@@ -198,7 +217,9 @@ var alloc_seq: cmd_t;
 var next_intake: boolean;
 var next_seq: cmd_t;
 var match: boolean;
-var snap: boolean;
+var flip: boolean;
+var flipping: array [uctx_t] of boolean;
+var fence_clear: boolean;
 var aw_ctx: uctx_t;
 var aw: boolean;
 var h: seq_t;
@@ -224,9 +245,21 @@ begin
     end;
   end;
 
-  -- Snapshot of the fence in the first cycle a DELETE is at the head
+  -- Every DELETE that has its turn flips at once, when the previous drain
+  -- has ended, and the fence snapshots the undecided lookups
   h := head();
-  snap := h != 0 & script[h].kind = KindDelete & !snap_taken;
+  for c: uctx_t do flipping[c] := has_turn(c) & !fence_busy; end;
+  flip := exists c: uctx_t do flipping[c] end;
+  fence_clear := fence_busy & forall l: lk_t do !fence_q[l] end;
+  for c: uctx_t do
+    if ctx[c].busy then
+      if fence_clear & ctx[c].turn = TurnFlipped then ctx[c].turn := TurnFenced; end;
+      if flipping[c] then
+        ctx[c].turn := TurnFlipped;
+        for l: lk_t do before_turn[c][l] := lk_busy[l]; end;
+      end;
+    end;
+  end;
 
   -- Memory event
   if mem_ev = MemData then
@@ -277,7 +310,8 @@ begin
     end;
     if script[ctx[aw_ctx].seq].kind = KindDelete & ctx[aw_ctx].writes_left = 2 then
       for l: lk_t do
-        assert !before_turn[l] "DELETE written while a lookup admitted before its turn is undecided";
+        assert !before_turn[aw_ctx][l]
+          "DELETE written while a lookup admitted before its turn is undecided";
       end;
     end;
     ctx[aw_ctx].phase := PhaseWriteWait;
@@ -293,6 +327,8 @@ begin
         undefine ctx[c].seq;
         undefine ctx[c].phase;
         undefine ctx[c].writes_left;
+        undefine ctx[c].turn;
+        for l: lk_t do before_turn[c][l] := false; end;
       end;
     end;
   end;
@@ -305,8 +341,6 @@ begin
     end;
     retired := retired + 1;
     queued[h] := false;
-    snap_taken := false;
-    for l: lk_t do before_turn[l] := false; end;
   end;
 
   -- Allocation
@@ -326,6 +360,7 @@ begin
       ctx[alloc_ctx].seq := alloc_seq;
       ctx[alloc_ctx].phase := PhaseRead;
       undefine ctx[alloc_ctx].writes_left;
+      ctx[alloc_ctx].turn := TurnNone;
       if QueueAtStart then queued[alloc_seq] := true; end;
     end;
     started := started + 1;
@@ -366,17 +401,15 @@ begin
   for l: lk_t do
     pending_d[l] := (pending_q[l] | (lk_ev = LkAdmit & lk = l))
                     & !(lk_ev = LkDecide & lk = l);
-    if snap then
+    if flip then
       fence_d[l] := pending_q[l];
       if FenceMergesDecision & lk_ev = LkDecide & lk = l then fence_d[l] := false; end;
     else
       fence_d[l] := fence_q[l] & !(lk_ev = LkDecide & lk = l);
     end;
   end;
-  if snap then
-    snap_taken := true;
-    for l: lk_t do before_turn[l] := lk_busy[l]; end;
-  end;
+  if fence_clear then fence_busy := false; end;
+  if flip then fence_busy := true; end;
   pending_q := pending_d;
   fence_q := fence_d;
 
@@ -384,7 +417,7 @@ begin
   if lk_ev = LkAdmit then lk_busy[lk] := true; end;
   if lk_ev = LkDecide then
     lk_busy[lk] := false;
-    before_turn[lk] := false;
+    for c: uctx_t do before_turn[c][lk] := false; end;
   end;
 end;
 end;
@@ -405,5 +438,7 @@ invariant "one context per bucket"
     -> script[ctx[c].seq].bucket != script[ctx[d].seq].bucket
   end end;
 
-invariant "the fence waits only for lookups admitted before the turn"
-  forall l: lk_t do fence_q[l] -> before_turn[l] end;
+invariant "the fence waits only for lookups admitted before a flip"
+  forall l: lk_t do
+    fence_q[l] -> exists c: uctx_t do ctx[c].busy & before_turn[c][l] end
+  end;

@@ -2,9 +2,9 @@
 
 const
   NumCmds: 4;
-  NumScenarios: 3;
+  NumScenarios: 4;
   FirstScenario: 1;
-  LastScenario: 3;
+  LastScenario: 4;
 
   -- Entry contents: a deleted entry (length 255) and the routes of each
   -- tenant, route r of tenant t at FirstRoute + RoutesPerTenant t + r
@@ -253,8 +253,8 @@ end;
 
 -- A result of tenant t is allowed when some set of t's commands explains
 -- it: every one that responded before admission is in it, none that had not
--- started at the decision is, and a DELETE in it brings every earlier
--- command of t along. Commands of the other tenant do not change t's table,
+-- started at the decision is, and a DELETE in it brings every earlier ADD
+-- of t along. Commands of the other tenant do not change t's table,
 -- so their bits stay clear.
 function allowed(t: tenant_t; result: content_t): boolean;
 var tab: table_t;
@@ -271,7 +271,7 @@ begin
         if ctx[i].phase = PhaseWait & mask_has(mask, i) then closed := false; end;
         if mask_has(mask, i) & spec[i].op = OpDelete then
           for j: cmd_t do
-            if j < i & spec[j].op != OpNone & spec[j].tenant = t & !mask_has(mask, j) then
+            if j < i & spec[j].op = OpAdd & spec[j].tenant = t & !mask_has(mask, j) then
               closed := false;
             end;
           end;
@@ -310,6 +310,18 @@ function earlier_filters_done(i: cmd_t; own: boolean; other: boolean): boolean;
 begin
   for j: cmd_t do
     if j < i & covers(i, j, own, other) & !ctx[j].filter_done then return false; end;
+  end;
+  return true;
+end;
+
+-- Turn: the filter steps of the earlier commands that are not DELETEs
+function earlier_turn_done(i: cmd_t): boolean;
+begin
+  for j: cmd_t do
+    if j < i & spec[j].op != OpDelete & covers(i, j, TurnWaitsOwn, TurnWaitsOther)
+       & !ctx[j].filter_done then
+      return false;
+    end;
   end;
   return true;
 end;
@@ -629,6 +641,18 @@ startstate "scenario"
     cmd(spec[2], OpAdd, 1, RouteX, LongBucket, true, 0, true);
     cmd(spec[3], OpDelete, 0, RouteX, LongBucket, true, 0, false);
     cmd(spec[4], OpAdd, 0, RouteX2, LongBucket, true, 0, true);
+  case 4:
+    -- Tenant 0 deletes its short route and then the longer one above it,
+    -- around a replacement of tenant 1
+    place(0, LongBucket, 0, RouteX);
+    place(0, ShortBucket, 1, RouteY);
+    filter[0][0] := true;
+    filter[0][1] := true;
+    replacement_table(1);
+    cmd(spec[1], OpDelete, 0, RouteY, ShortBucket, true, 1, false);
+    cmd(spec[2], OpAdd, 1, RouteX, LongBucket, true, 0, true);
+    cmd(spec[3], OpDelete, 0, RouteX, LongBucket, true, 0, false);
+    cmd(spec[4], OpDelete, 1, RouteY, ShortBucket, true, 1, false);
   end;
   software_words();
 
@@ -695,7 +719,7 @@ ruleset i: cmd_t do
   -- the empty admission cycle after the last filter write is implied.
   rule "delete turn"
     ctx[i].phase = PhaseWrite & ctx[i].step = StepClear & !ctx[i].fence_armed
-    & earlier_filters_done(i, TurnWaitsOwn, TurnWaitsOther)
+    & earlier_turn_done(i)
   ==>
   begin
     ctx[i].fence_armed := true;

@@ -13,7 +13,7 @@ const
   LastPattern: 2;
 
   -- A turn and a filter word wait for the earlier commands of their own
-  -- tenant
+  -- tenant, a DELETE's turn only for those that are not DELETEs
   TurnWaitsOwn: true;
   FilterWaitsOwn: true;
 
@@ -24,6 +24,9 @@ const
   -- A DELETE's fence ends when the old generation of its own tenant's
   -- lookups has drained
   FenceOwnTenant: true;
+
+  -- A flip waits until the drain of the tenant's previous flip has ended
+  FlipAfterDrain: true;
 
   -- The registered lock compare of the next command also compares with the
   -- command started in the cycle of the compare
@@ -49,6 +52,7 @@ type
     tenant: tenant_t;
     bucket: bucket_t;
     rank: seq_t;
+    barrier_rank: seq_t;
   end;
 
   lock_t: array [0..NumCtx-1] of boolean;
@@ -82,17 +86,17 @@ var
   filtered: array [cmd_t] of boolean;
   ready_q: array [cmd_t] of boolean;
   filtered_count: array [tenant_t] of seq_t;
+  barrier_count: array [tenant_t] of seq_t;
 
   -- Filter register and the landed flag
   fw_valid: boolean;
   fw_seq: cmd_t;
   fw_landed: boolean;
 
-  -- Turns: registered order compare, flips, one fence per tenant
+  -- Turns: registered order compare, flipped contexts, one fence per tenant
   in_order_q: array [uctx_t] of boolean;
   fenced_q: array [uctx_t] of boolean;
   fence_busy: array [tenant_t] of boolean;
-  fence_ctx: array [tenant_t] of uctx_t;
 
   -- Lookup counts per tenant and generation, decisions counted a cycle late
   generation: array [tenant_t] of gen_t;
@@ -190,9 +194,13 @@ startstate "script"
   end;
   for s: cmd_t do
     script[s].rank := 0;
+    script[s].barrier_rank := 0;
     for r: cmd_t do
       if r < s & script[r].tenant = script[s].tenant then
         script[s].rank := script[s].rank + 1;
+        if script[r].kind != KindDelete then
+          script[s].barrier_rank := script[s].barrier_rank + 1;
+        end;
       end;
     end;
   end;
@@ -223,8 +231,8 @@ startstate "script"
   fw_landed := true;
   for t: tenant_t do
     filtered_count[t] := 0;
+    barrier_count[t] := 0;
     fence_busy[t] := false;
-    undefine fence_ctx[t];
     generation[t] := 0;
     count[t][0] := 0;
     count[t][1] := 0;
@@ -266,9 +274,8 @@ var h: seq_t;
 var retire: boolean;
 var pick: boolean;
 var pick_seq: cmd_t;
-var flip: boolean;
-var flip_ctx: uctx_t;
-var flip_tenant: tenant_t;
+var flip: array [tenant_t] of boolean;
+var flip_ctx: array [uctx_t] of boolean;
 var go: array [uctx_t] of boolean;
 var fence_clear: array [tenant_t] of boolean;
 var aw: boolean;
@@ -279,10 +286,12 @@ var in_order_d: array [uctx_t] of boolean;
 var ready_d: array [cmd_t] of boolean;
 var ctx_q: array [uctx_t] of ctx_t;
 var filtered_count_q: array [tenant_t] of seq_t;
+var barrier_count_q: array [tenant_t] of seq_t;
 var count_up: array [tenant_t] of boolean;
 begin
   ctx_q := ctx;
   filtered_count_q := filtered_count;
+  barrier_count_q := barrier_count;
 
   -- Ready flags on this cycle's queue, registered for the next pick
   for r: cmd_t do
@@ -329,36 +338,41 @@ begin
     end;
   end;
 
-  -- Turns: spares go when in order, a DELETE flips its tenant's generation
-  -- and goes once the old generation has drained
-  flip := false;
+  -- Turns: spares go when in order. Every DELETE of a tenant that has its
+  -- turn flips the tenant's generation in one cycle once the previous drain
+  -- has ended, and the DELETEs of that flip go once the old generation has
+  -- drained.
   for c: uctx_t do
     go[c] := in_order_q[c] & waiting(c) & script[ctx[c].seq].kind = KindSpare;
-  end;
-  for c: uctx_t do
-    if !flip & in_order_q[c] & waiting(c) & script[ctx[c].seq].kind = KindDelete
-       & !fenced_q[c] & (!TurnNeedsLanded | (!fw_valid & fw_landed)) then
-      flip := true;
-      flip_ctx := c;
-      flip_tenant := script[ctx[c].seq].tenant;
-    end;
+    flip_ctx[c] := in_order_q[c] & waiting(c) & script[ctx[c].seq].kind = KindDelete
+                   & !fenced_q[c] & (!TurnNeedsLanded | (!fw_valid & fw_landed));
   end;
   for u: tenant_t do
+    flip[u] := (!FlipAfterDrain | !fence_busy[u])
+               & exists c: uctx_t do flip_ctx[c] & script[ctx[c].seq].tenant = u end;
     if FenceOwnTenant then
       fence_clear[u] := fence_busy[u] & drained(u);
     else
       fence_clear[u] := fence_busy[u] & drained(1 - u);
     end;
-    if fence_clear[u] then go[fence_ctx[u]] := true; end;
+  end;
+  for c: uctx_t do
+    if flip_ctx[c] then
+      flip_ctx[c] := flip[script[ctx[c].seq].tenant];
+    end;
+    if fenced_q[c] then
+      if fence_clear[script[ctx[c].seq].tenant] then go[c] := true; end;
+    end;
   end;
 
-  if flip then
-    assert !fence_busy[flip_tenant] "flip while the tenant's fence is busy";
-    s := ctx[flip_ctx].seq;
-    for r: cmd_t do
-      assert !(r < s & script[r].tenant = script[s].tenant
-               & (!filtered[r] | (word[r] != WordNone & word[r] != WordLanded)))
-        "DELETE turn before an earlier word of its tenant has landed";
+  for c: uctx_t do
+    if flip_ctx[c] then
+      s := ctx[c].seq;
+      for r: cmd_t do
+        assert !(r < s & script[r].tenant = script[s].tenant & script[r].kind != KindDelete
+                 & (!filtered[r] | (word[r] != WordNone & word[r] != WordLanded)))
+          "DELETE turn before an earlier word of its tenant has landed";
+      end;
     end;
   end;
 
@@ -425,8 +439,8 @@ begin
       ctx[c].phase := PhaseWriteReq;
       fenced_q[c] := false;
     end;
+    if flip_ctx[c] then fenced_q[c] := true; end;
   end;
-  if flip then fenced_q[flip_ctx] := true; end;
 
   -- Retirement
   if retire then
@@ -447,6 +461,9 @@ begin
     end;
     filtered[s] := true;
     filtered_count[t] := filtered_count[t] + 1;
+    if script[s].kind != KindDelete then
+      barrier_count[t] := barrier_count[t] + 1;
+    end;
     ready_d[s] := false;
   end;
   for r: cmd_t do
@@ -543,8 +560,13 @@ begin
     if ctx_q[c].busy then
       if ctx_q[c].phase = PhaseTurn then
         s := ctx_q[c].seq;
-        in_order_d[c] := !TurnWaitsOwn
-                         | script[s].rank = filtered_count_q[script[s].tenant];
+        if script[s].kind = KindDelete then
+          in_order_d[c] := !TurnWaitsOwn
+                           | script[s].barrier_rank = barrier_count_q[script[s].tenant];
+        else
+          in_order_d[c] := !TurnWaitsOwn
+                           | script[s].rank = filtered_count_q[script[s].tenant];
+        end;
       end;
     end;
   end;
@@ -570,15 +592,11 @@ begin
     undefine dec_gen;
   end;
   for u: tenant_t do
-    if fence_clear[u] then
-      fence_busy[u] := false;
-      undefine fence_ctx[u];
+    if fence_clear[u] then fence_busy[u] := false; end;
+    if flip[u] then
+      fence_busy[u] := true;
+      before_turn[u] := lk_busy[u];
     end;
-  end;
-  if flip then
-    fence_busy[flip_tenant] := true;
-    fence_ctx[flip_tenant] := flip_ctx;
-    before_turn[flip_tenant] := lk_busy[flip_tenant];
   end;
 
   -- Lookups, admitted with the generation before any flip of this cycle
@@ -591,7 +609,9 @@ begin
     undefine lk_gen[lk];
     before_turn[lk] := false;
   end;
-  if flip then generation[flip_tenant] := 1 - generation[flip_tenant]; end;
+  for u: tenant_t do
+    if flip[u] then generation[u] := 1 - generation[u]; end;
+  end;
 end;
 end;
 
@@ -611,8 +631,15 @@ invariant "one context per bucket"
     -> script[ctx[c].seq].bucket != script[ctx[d].seq].bucket
   end end;
 
-invariant "a busy fence belongs to a waiting DELETE of its tenant"
+invariant "a busy fence belongs to waiting DELETEs of its tenant"
   forall u: tenant_t do
-    fence_busy[u] -> (waiting(fence_ctx[u]) & script[ctx[fence_ctx[u]].seq].kind = KindDelete
-                      & script[ctx[fence_ctx[u]].seq].tenant = u)
+    fence_busy[u] -> exists c: uctx_t do
+      fenced_q[c] & waiting(c) & script[ctx[c].seq].kind = KindDelete
+      & script[ctx[c].seq].tenant = u
+    end
+  end;
+
+invariant "a flipped DELETE waits on its tenant's busy fence"
+  forall c: uctx_t do
+    fenced_q[c] -> (waiting(c) & fence_busy[script[ctx[c].seq].tenant])
   end;
