@@ -1119,9 +1119,17 @@ match in the table after some set of the commands that overlap the lookup,
 where the set holds every command that responded before the lookup was
 admitted, holds no command that had not started when the lookup was
 decided, and holds every command of the lookup's tenant that is earlier
-than any DELETE it holds. A lookup admitted after a DELETE's response
-therefore never returns the deleted entry, unless a later command adds it
-again.
+than a DELETE it holds and is not itself a DELETE. A lookup admitted after a
+DELETE's response therefore never returns the deleted entry, unless a later
+command adds it again.
+
+DELETEs of one tenant that are in flight together can be seen in either
+order. Take Y = 10.0.0.0/16 and X = 10.1.0.0/24 in the table, then DELETE Y
+and DELETE X. A lookup of 10.1.2.3 reads both buckets in one round, so it
+can find X already gone and Y still there, and return Y. Only a drain of
+the tenant's lookups between the two DELETEs would rule that out, and that
+drain is what the DELETEs share. Software that needs the order sends the
+second DELETE after the first one's response.
 
 Filter words and turns are ordered per tenant, while responses stay in
 global command order. This rests on tenant isolation. A lookup of tenant
@@ -1154,14 +1162,50 @@ The engine keeps these rules:
   bucket that already holds the entry.
 * A command responds after its filter word, and responses leave in command
   order over all tenants.
-* A DELETE makes its first write only after its turn and after every
-  lookup of its tenant admitted before the turn has been decided. The turn
-  is the first cycle in which every earlier command of its tenant has
-  passed its filter step and admission has left an empty cycle after the
-  last filter write, so every lookup of the tenant
-  admitted after the turn tests the new filter words. Two DELETEs of one
-  tenant stay in order, because the later one's turn waits for the earlier
-  one's filter step, which follows its last write.
+* A DELETE that found its entry makes its first write only after its turn,
+  a flip of its tenant at or after the turn, and the decision of every
+  lookup of its tenant admitted before that flip. The turn is the first
+  cycle in which every earlier command of its tenant that is not a DELETE
+  has passed its filter step and admission has left an empty cycle after
+  the last filter write. The flip comes in the first cycle at or after the
+  turn in which the drain of the tenant's previous flip has ended, and
+  every DELETE of the tenant that has its turn by then shares it and its
+  drain.
+
+Each wait of a DELETE has its own reason:
+
+.. list-table::
+   :header-rows: 1
+
+   * - wait
+     - reason
+   * - the filter steps of the earlier ADDs of its tenant
+     - an earlier ADD may be a longer route that replaces the deleted one,
+       and its entry must be findable through the filter before the shorter
+       route goes (see the example below)
+   * - the filter steps of the earlier FILTER_WRITEs and EPOCH_SWITCHes of
+       its tenant
+     - software may set the bits of an earlier route with a FILTER_WRITE,
+       and an EPOCH_SWITCH changes the bank that later lookups test, so
+       neither may be overtaken
+   * - the empty admission cycle after the last filter write
+     - the Bloom unit writes a word only in a cycle without a lookup at its
+       RAM stage, so a lookup admitted before that cycle may still test the
+       old word
+   * - the decision of the lookups admitted before its flip
+     - they may have tested the filters before the words above were
+       written
+   * - the end of the previous drain before a flip
+     - the fence counts the undecided lookups of a tenant in two
+       generations, and a flip must take over an empty one
+   * - an earlier command on the same primary bucket
+     - the bucket lock, as for every command, because the DELETE writes
+       header bytes from its own read of the bucket
+
+A DELETE does not wait for the earlier DELETEs of its tenant on other
+buckets, for a DELETE that found nothing, or for commands of other tenants.
+Its filter word still follows those of the earlier commands of its tenant,
+and its response every earlier response, as for any command.
 
 The fence keeps a replacement by a longer route from dropping traffic.
 Take Y = 10.0.0.0/16 in the table, then ADD X = 10.1.0.0/24 with its
@@ -1201,8 +1245,13 @@ they carry length 255.
      - the lookup sees each 32-byte half before or after each write
    * - a lookup tests a filter word that a command writes
      - as for any filter write, the lookup sees the old or the new word
-   * - a DELETE and a lookup of its tenant admitted before the DELETE's turn
+   * - a DELETE and a lookup of its tenant admitted before the flip that
+       the DELETE shares
      - the lookup is decided before the DELETE writes
+   * - two DELETEs of one tenant on different buckets
+     - both have their turn once the earlier ADDs of the tenant have passed
+       their filter step, share a flip and write after one drain. A lookup
+       can see them in either order
    * - an ADD's spare is the overflow bucket that an earlier DELETE empties
      - the spare write follows the DELETE's unlink write response
    * - commands of two tenants
@@ -1221,26 +1270,30 @@ tenant:
 
 * ``dv/murphi/update_messages.m`` holds the engine, one lookup with two
   candidate lengths and a memory that writes and serves each 32-byte half
-  at its own time, with reads and writes unordered. Eight command scripts
+  at its own time, with reads and writes unordered. Nine command scripts
   cover the longer route replacing a shorter one (also behind a DELETE in
   another bucket), DELETE then ADD on one entry, ADD, DELETE and ADD on one
   entry, an overflow bucket linked by a spare, emptied and linked again, a
   spare that an earlier DELETE empties under another primary, an ADD into
-  an entry never written, and a DELETE whose length write fails. It checks
-  every result against the property above, the final buckets, and that
-  every command retires and the lookup is decided from every state (25,523
-  states, 1 second).
+  an entry never written, a DELETE whose length write fails, and a DELETE
+  of a short route followed by a DELETE of the longer route above it. It
+  checks every result against the property above, the final buckets, and
+  that every command retires and the lookup is decided from every state
+  (32,027 states, 1 second).
 * ``dv/murphi/update_pipeline.m`` steps the engine cycle by cycle with two
-  contexts, a retirement queue of three entries and the DELETE fence,
-  under every script of four commands on two buckets, any read and write
-  latency, retirement stalls and lookups admitted and decided in any cycle.
-  It checks one context per bucket, the spare wait, filter words after
-  every earlier write response, the fence and progress (441,198 states,
-  43 seconds).
+  contexts, a retirement queue of three entries and the DELETE fence, in
+  which every DELETE that has its turn flips at once when the previous
+  drain has ended, under every script of four commands on two buckets, any
+  read and write latency, retirement stalls and lookups admitted and
+  decided in any cycle. It checks one context per bucket, the spare wait,
+  filter words after every earlier write response, that each DELETE
+  writes only after the decision of every lookup admitted before its flip,
+  and progress (478,392 states, 75 seconds).
 
 These two write a command's filter word when it responds, as the engine
-did before filter words were ordered per tenant. With one tenant the only
-difference is how long a response can lag its word.
+did before filter words were ordered per tenant, so a DELETE's turn there
+waits for the earlier ADDs to respond. With one tenant the only difference
+is how long a response can lag its word.
 
 The other two have two tenants. Each tenant owns its buckets, filter words,
 DELETE turns, fence and one lookup, and the three per-tenant waits are
@@ -1249,12 +1302,13 @@ modelled as stated above:
 * ``dv/murphi/update_tenants.m`` is the message model with six buckets
   (a long primary, a short primary and a spare per tenant) and four
   commands, in which the filter step comes apart from the response. In
-  three scripts the tenants interleave. Tenant B adds a long route, tenant A
+  four scripts the tenants interleave. Tenant B adds a long route, tenant A
   adds a long route and deletes its short one, then B deletes its short
   one. Each tenant deletes the last route of its overflow bucket, then
   each reuses that bucket as the spare of its short primary. Tenant A adds,
   deletes and adds again one key on one filter word while an ADD of B is in
-  flight. The model checks every result of either lookup against the
+  flight. Tenant A deletes its short route and then the longer one above
+  it, around a replacement of B, so A's two DELETEs overlap. The model checks every result of either lookup against the
   property above, that no command writes and no lookup reads a bucket of
   the other tenant, each command's status, the final buckets, that every
   route left in a tenant's table has its filter bit (no false negative),
@@ -1262,13 +1316,15 @@ modelled as stated above:
   Every rule except the one of the finished state moves the state forward,
   so the check that no state is stuck also shows that every command
   retires and both lookups are decided. Rumur's liveness check did not
-  finish within the run limit at this size. The three scripts are run one
-  at a time (3,527,105, 1,440,410 and 1,416,666 states, 55, 21 and 22 seconds).
+  finish within the run limit at this size. The four scripts are run one
+  at a time (3,527,105, 1,440,410, 1,416,666 and 7,131,537 states, 116, 48, 45 and
+  216 seconds).
 * ``dv/murphi/update_tenants_pipeline.m`` steps the engine cycle by cycle
   like the one-tenant pipeline model, with the per-tenant filter pick
-  ahead of the responses, the registered order compares, the filter
-  register and its landed flag, and per tenant a fence over two
-  generations of lookup counts. A command whose bucket is locked starts
+  ahead of the responses, the registered order compares, the barrier
+  counts of the DELETE turns, the filter register and its landed flag, and
+  per tenant a fence over two generations of lookup counts, flipped once
+  for every DELETE of the tenant that has its turn. A command whose bucket is locked starts
   and waits in its context for the contexts that the registered lock
   compare named, less those freed since. It runs every script of three commands of
   any kind in which both tenants have a command, each tenant owning two
@@ -1278,29 +1334,38 @@ modelled as stated above:
   each command's last write response, that a response follows its filter
   step, that a spare's first write follows the last write response of
   every earlier command of its tenant, that a DELETE's turn follows the
-  landed words of the earlier commands of its tenant, that its first write
-  follows the decision of every lookup of its tenant admitted before the
-  turn, and progress. The scripts are run in three parts by the order of
-  the tenants, AAB, ABA and ABB (217,098, 269,004 and 223,832 states, 67,
-  89 and 75 seconds).
+  landed words of the earlier commands of its tenant that are not DELETEs,
+  that its first write follows the decision of every lookup of its tenant
+  admitted before its flip, that a busy fence belongs to flipped DELETEs
+  of its tenant, and progress. The scripts are run in three parts by the
+  order of the tenants, AAB, ABA and ABB (225,382, 273,036 and 230,778 states, 112, 132
+  and 108 seconds).
 
 Each rule is also removed on its own, and ``make model`` requires the
-models to find a fault then. Two rules as first written were wrong, and
+models to find a fault then. Three rules as first written were wrong, and
 the models gave a counterexample for each. A spare written with its unused
 entries zero lets a torn read return an entry of tenant 0, length 0 and
 next hop 0. Taking any entry with a clear valid bit lets a torn read return
 a deleted route after a failed length write, or the zero entry of a new
-table. Three choices were left open, and the models showed which one
-holds:
+table. Overlapping DELETEs were first kept in order by their valid-bit
+writes, each after the earlier one's write response, under the property
+in which a DELETE brings every earlier command along. In the nested pair
+of the ninth script the lookup's read of the short bucket was served
+before DELETE Y's write and its read of the long bucket after DELETE X's,
+and it returned Y. Write order cannot prevent that, because a lookup reads
+its candidates in one round, so the property was relaxed as stated above
+and ``make model`` requires the stricter property to fail on that script.
+
+Three choices were left open, and the models showed which one holds:
 
 * A command takes its retirement queue entry when it starts. Taken when
   the context is freed, the queue can fill with younger commands while the
   oldest still holds its context, and nothing retires.
 * A bucket compare that is registered for timing also compares with the
   command started in the cycle of the compare.
-* The fence snapshot holds the lookups admitted in earlier cycles and not
-  decided, a decision in the snapshot cycle clears its lookup, and after
-  the snapshot lookups only leave it.
+* The fence snapshot at a flip holds the lookups admitted in earlier
+  cycles and not decided, a decision in the snapshot cycle clears its
+  lookup, and after the snapshot lookups only leave it.
 
 The two-tenant message model must also fail when a filter word or a spare
 is shared between the tenants, and when the turn, the fence, the spare wait
@@ -1310,25 +1375,33 @@ DELETE Y with the long bits of both tenants in one word and the short bits
 in another. B's DELETE writes A's short bit as clear, because software had
 seen A's DELETE by then. That word can land before A's ADD has written its
 long bit, and a lookup of A then tests neither length and returns DEFAULT.
-The two-tenant pipeline model must fail when the turn or the filter pick
-ignores the tenant's order, when a DELETE takes its turn without the empty
-admission cycle after the last filter write, and when a fence waits for the
-other tenant's lookups, and when the lock compare misses the command
-started in its cycle. The models found no counterexample to the rules as
-stated.
+The one-tenant message model must fail when the turn does not wait for the
+earlier ADDs. The two-tenant pipeline model must fail when the turn or the
+filter pick ignores the tenant's order, when a DELETE takes its turn
+without the empty admission cycle after the last filter write, when a
+fence waits for the other tenant's lookups, when a flip does not wait for
+the end of the tenant's previous drain, and when the lock compare misses
+the command started in its cycle. The models found no counterexample to
+the rules as stated.
 
 ``make model`` also checks a variant that the engine does not use, in
 which filter words leave in command order ahead of the responses and a
-DELETE writes its own word before its bucket writes, so that DELETEs
-overlap. It keeps the property when a DELETE brings only the earlier ADDs
-along (16,820 states) and fails without the fence.
+DELETE writes its own word before its bucket writes. It keeps the
+property (17,849 states) and fails without the fence. It would also take a
+DELETE's bucket writes out of the wait of a later DELETE behind an ADD, at
+the cost of a word that is written for a DELETE that may still fail.
+
+The times above were taken on a machine shared with other jobs.
 
 The message models take admission and the filter test as one step, which
 the turn's empty admission cycle makes exact. The models leave out the
 epoch switch, read errors, overflow pointers outside the window, more than
 two tenants, IPv4 buckets (entries 2 and 3 behave like IPv6 entry 1),
 overflow reads in the pipeline models, and engine reads torn in halves (no
-other command writes a bucket the engine reads). The two-tenant message
+other command writes a bucket the engine reads). A DELETE's wait for an
+earlier FILTER_WRITE or EPOCH_SWITCH is checked only through the commands
+without writes of the pipeline models, which count in the barrier like
+them. The two-tenant message
 model also leaves out write errors, the unwritten entries of a new table
 and spares, and more than one lookup of a tenant at a time. The two-tenant
 pipeline model has three commands where the one-tenant model has four,
