@@ -930,14 +930,15 @@ there are ``U`` (32 large, 16 small). A context reads its primary bucket,
 and the linked overflow bucket when it needs one, decides its writes from
 the returned data and issues them one at a time, each after the previous
 write's response. Every command also takes an entry in a retirement queue
-of ``2U`` entries when it starts, so the queue bounds the commands in
+of ``4U`` entries when it starts, so the queue bounds the commands in
 flight. Once a command is done, its filter word goes to the Bloom unit as
 soon as every earlier command of the same tenant has passed its own filter
 step, and commands of other tenants do not hold it. Responses leave the
 queue in global command order, each after its filter word. A DELETE writes
-once the earlier commands of its own tenant have passed their filter step
-and its fence has cleared. FILTER_WRITE, EPOCH_SWITCH and a command that
-fails a check take no context.
+once the earlier commands of its own tenant that are not DELETEs have passed
+their filter step and the drain of the flip that it shares with the other
+DELETEs of its tenant has ended. FILTER_WRITE, EPOCH_SWITCH and a command
+that fails a check take no context.
 
 .. list-table::
    :header-rows: 1
@@ -961,7 +962,7 @@ fails a check take no context.
      - retirement queue, per-tenant counts, filter pick and filter write,
        epoch switch request, response queue
    * - ``swl_update_turn.sv``
-     - DELETE and spare turns, one fence per tenant
+     - DELETE and spare turns, shared flips, one fence per tenant
    * - ``swl_update_fence.sv``
      - undecided lookups per tenant and generation
 
@@ -1024,7 +1025,7 @@ enters the start stage, for the hit bits as for the status.
 The engine also counts, per tenant, the commands between their handshake
 on ``s_update`` and their response handshake, and sends the register file
 one registered "command in flight" bit per tenant. A tenant's count can
-reach ``2U + 3`` (the retirement queue, the start stage and both skid
+reach ``4U + 3`` (the retirement queue, the start stage and both skid
 entries). The bit rises in the cycle after the command handshake and falls
 in the cycle after the response handshake. A command naming a tenant of
 ``T`` or above is not counted.
@@ -1162,11 +1163,11 @@ Filter words, retirement and turns
 A lookup of tenant ``t`` tests only ``t``'s filter regions and reads only
 buckets in ``t``'s window, so a filter word only has to wait for the
 earlier commands of its own tenant. Each entry of the retirement queue
-carries its tenant's push count (7 bits in the large build, 6 in the
+carries its tenant's push count (8 bits in the large build, 7 in the
 small one), and the queue keeps, per tenant, the count of commands that
 have passed their filter step. An entry is ready for that step when it is
 done and its count equals its tenant's filtered count, which makes it the
-oldest unfiltered command of that tenant. All ``2U`` compares run in
+oldest unfiltered command of that tenant. All ``4U`` compares run in
 parallel and are registered, so each tenant has at most one ready entry
 and a tenant's next entry is ready two cycles after the previous one was
 picked.
@@ -1195,39 +1196,76 @@ An ADD that needs its spare and a DELETE that found its entry wait in
 their contexts for a turn. Each context offers its tenant and push count,
 and the turn is compared against the filtered counts in the same way. The
 compare is registered for timing, so a turn comes one cycle after the last
-earlier command of the tenant passed its filter step. A
-spare ADD writes as soon as every earlier command of its tenant has passed
-its filter step, because each of those has had its last write response
-by then. An earlier DELETE may still be emptying the same bucket under
-another primary, and it is always of the same tenant, since the spare and
-every overflow bucket a command may touch lie in its tenant's window.
+earlier command of the tenant passed its filter step. A spare ADD writes as
+soon as every earlier command of its tenant has passed its filter step,
+because each of those has had its last write response by then. An earlier
+DELETE may still be emptying the same bucket under another primary, and it
+is always of the same tenant, since the spare and every overflow bucket a
+command may touch lie in its tenant's window.
 
-A DELETE gets its turn in the first cycle in which the earlier commands of
-its tenant have passed their filter step, the filter register is empty
-and admission has had an empty cycle since the last filter write. The
-Bloom unit writes a filter word only in a cycle without a lookup at its RAM
+A DELETE only needs the earlier commands of its tenant that are not
+DELETEs past their filter step, because only those can bring a route, a
+filter bit or a bank that its fence must wait for. The queue therefore
+keeps a second count per tenant, the barrier count, of the commands that
+are not DELETEs and have passed their filter step. A command takes its
+tenant's count of such commands pushed before it when it starts, and a
+DELETE's context offers that number. The DELETE has its turn when the
+number equals the barrier count, the filter register is empty and
+admission has had an empty cycle since the last filter write. The Bloom
+unit writes a filter word only in a cycle without a lookup at its RAM
 stage, which admission's bubble provides, so a lookup admitted between the
 filter handshake and the empty admission cycle can still test the old word
-and must be counted. At the turn, ``swl_update_turn`` flips the tenant's
-generation in the fence, and once no lookup of the old generation is
-undecided the DELETE makes its writes. One DELETE flips per cycle, and
-each tenant has its own fence, so DELETEs of different tenants fence and
-write at the same time. Two DELETEs of one tenant stay in order, because
-the second one's turn needs the first one past its filter step, which
-follows its last write response. Only one DELETE of a tenant can therefore
-wait for its turn, and its tenant's fence is free by then, so each context
-only remembers whether it has flipped and the turn never reads the fence. A DELETE that finds nothing passes its
+and must be counted.
+
+``swl_update_turn`` ORs the DELETEs that have their turn and have not yet
+flipped into one request per tenant. When the tenant's fence is free, the
+tenant's generation flips and every DELETE of the request is marked as
+flipped in that cycle. Tenants flip independently, several in one cycle if
+need be. Once no lookup of the old generation is undecided, the fence
+clears and every flipped DELETE of the tenant makes its writes. A DELETE
+that gets its turn while a drain runs waits for the next flip, in the cycle
+after that drain has ended. A group of DELETEs therefore costs one drain,
+and a DELETE waits for at most two. A DELETE that finds nothing passes its
 filter step without a flip. The empty filter register and the empty
 admission cycle are global, which can delay a turn by a few cycles but
 never blocks it for long.
+
+For example, take DELETE P, DELETE R, ADD Q and DELETE S of one tenant, all
+on different buckets. P and R have their turn at once and share a flip and
+its drain. Q's filter word follows theirs, which follow their writes, and S
+flips once Q's word has landed and the drain of P and R has ended. A
+DELETE right behind an ADD of the same key waits on the bucket lock, and
+its turn follows the ADD's filter step in any case.
+
+Because the DELETEs of a group write after one drain, a lookup can see them
+in either order, which "Update ordering rules" of the interface
+specification allows. Keeping them in order would take a drain between
+them, since a lookup reads its candidate buckets in one round.
 
 The fence keeps a record of tenant and generation for every lookup context
 (a ``swl_ram_1r1w``, written at admission and read at the decision) and two
 counters of undecided lookups per tenant. A lookup admitted in the cycle of
 the flip is counted in the old generation, and a decision is taken off one
 cycle late, so the wait errs on the safe side. The generation taken over by
-a flip is always empty, because the previous DELETE of that tenant waited
-for it to drain before it could make its writes.
+a flip is always empty, because a flip waits until the previous one's drain
+has ended.
+
+The retirement queue must cover the life of its oldest command, from start
+to response, at the rate at which commands are offered. In the small
+build's ``perf_update`` commands were offered every 162 cycles, so 32
+entries cover about 5,200 cycles, and in the large build every 72 cycles,
+so 64 entries cover about 4,600 cycles. The small build's queue still
+filled, and the large build's was full in up to 20% of the cycles, because
+a DELETE at the head lived for its read, the wait for its first write
+(about 2,600 cycles in the small build) and its writes. With shared flips a DELETE waits for at most two drains, but a
+drain under load lasts about as long as a lookup context's life, and a
+DELETE behind an ADD of its tenant also waits for the writes of the
+DELETEs ahead of that ADD. The life of a DELETE therefore stays close to
+the queue's cover, so we double the queue to ``4U`` entries (128 large, 64
+small), which costs about 8,100 flops in the large build and 4,000 in the
+small one. The per-tenant push, filtered and barrier counts grow by one
+bit, and the per-tenant count of commands in flight can reach ``4U + 3``.
+Responses stay in global command order, which the interface fixes.
 
 EPOCH_SWITCH at the head raises ``epoch_req_valid_o`` with its tenant one
 cycle later and holds it until ``epoch_rsp_valid_i``. The response status
@@ -1276,30 +1314,32 @@ one more.
    * - storage
      - large
      - small
-   * - context records (command, progress, lock wait), flops
-     - 32 x 347
-     - 16 x 329
+   * - context records (command, progress, lock wait, barrier number),
+       flops
+     - 32 x 355
+     - 16 x 336
    * - retirement queue, flops
+     - 128 x 126
      - 64 x 125
-     - 32 x 124
    * - fence records, ``swl_ram_1r1w``
      - 512 x 5
      - 256 x 3
    * - fence counters and generations, per-tenant counts and fences, flops
-     - 656
-     - 144
+     - 816
+     - 180
    * - skid buffer, start stage, filter register, write and response
        queues, flops
      - about 2,700
      - about 2,700
 
-That is about 24,000 bits in the large build and 12,000 in the small build.
+That is about 33,000 bits in the large build and 16,000 in the small build.
 The 128-bit prefix of each context is the largest single item. The fence
 records are below the size at which the RAM wrapper maps to macros, so they
 become flops too.
 
-The engine has been synthesized on its own at the ASAP7 slow corner with the
-block's constraints, which give every input 900 ps of delay. The large
+The figures below are of the engine with a queue of ``2U`` entries and one
+flip per cycle. It has been synthesized on its own at the ASAP7 slow corner
+with the block's constraints, which give every input 900 ps of delay. The large
 build has 105,877 cells with 24,706 registers in 14,514 um2 and meets
 3,125 ps with 176 ps to spare, its worst path running from the decision
 input through the fence records. The small build has 47,095 cells with
