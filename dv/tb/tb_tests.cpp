@@ -3203,6 +3203,7 @@ const std::vector<TestCase> kTests = {
     {"update_longer_add", test_update_longer_add},
     {"update_spare_reuse", test_update_spare_reuse},
     {"update_delete_fence", test_update_delete_fence},
+    {"update_delete_group", test_update_delete_group},
     {"update_spare_unused", test_update_spare_unused},
     {"update_unwritten_entry", test_update_unwritten_entry},
     {"update_length_write_error", test_update_length_write_error},

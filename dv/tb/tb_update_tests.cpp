@@ -1785,6 +1785,71 @@ void test_update_delete_fence(Bench& b) {
   u.finish();
 }
 
+// DELETEs that share a flip behind a replacement: IPv4 lengths /24, /16 and
+// /8, budget 3, W (/8) and Y (/16) of key K in the table. ADD X (/24 of K),
+// DELETE Y and DELETE W go in back to back with write responses held for 300
+// cycles, while lookups under X run every cycle. Both DELETEs have their turn
+// once X's filter word has landed, so every lookup admitted after their flip
+// finds X and the others were decided before Y went. No result may be W, the
+// default or a miss.
+void test_update_delete_group(Bench& b) {
+  Updates u(b);
+  swl::Config config = lengths_config(b, u.rng, {24, 16, 8}, {64, 48, 32}, 3, 4);
+  config.tenant[0].bank[0].family[0].default_valid = true;
+  config.tenant[0].bank[0].family[0].default_nexthop = 0xDEF;
+  config.tenant[0].bank[1] = config.tenant[0].bank[0];
+  u.start(config);
+  add_initial_routes(b, 4, u.rng);
+  u.take_tables();
+  measure_memory(b);
+
+  unsigned wrong = 0;
+  uint32_t w_nexthop = 0;
+  u.on_result = [&](uint64_t word, uint64_t) {
+    swl::Result result = swl::Result::unpack(word);
+    if (result.tenant != 0 || result.family != 0) return;
+    if (result.status != swl::Status::Hit || result.nexthop == w_nexthop) wrong++;
+  };
+  for (unsigned round = 0; round < 4; round++) {
+    Key key = swl::random_key(0, u.rng);
+    Route w{0, 0, key.masked(8), 8, static_cast<uint32_t>(0x300000 + round)};
+    Route y{0, 0, key.masked(16), 16, static_cast<uint32_t>(0x100000 + round)};
+    Route x{0, 0, key.masked(24), 24, static_cast<uint32_t>(0x200000 + round)};
+    w_nexthop = w.nexthop;
+    for (const Route& route : {w, y}) {
+      auto response = u.run(u.add(route));
+      if (response) u.expect(*response, UpdateStatus::Ok, UpdateStep::None, "initial route");
+    }
+
+    b.lookups.gap = 0.0;
+    u.on_tick = [&] {
+      if (b.lookups.queued() < 2) b.send(u.request(0, 0, swl::random_key_under(x, u.rng)));
+    };
+    u.writes.options.latency_min = 300;
+    u.writes.options.latency_max = 300;
+    u.send(u.add(x));
+    u.send(u.remove(y));
+    u.send(u.remove(w));
+    u.wait_responses();
+    b.env.run(600);
+    u.on_tick = nullptr;
+    u.writes.options.latency_min = 20;
+    u.writes.options.latency_max = 120;
+    u.drain();
+    size_t count = u.received.size();
+    if (count >= 3) {
+      u.expect(u.received[count - 3], UpdateStatus::Ok, UpdateStep::None, "ADD X");
+      u.expect(u.received[count - 2], UpdateStatus::Ok, UpdateStep::None, "DELETE Y");
+      u.expect(u.received[count - 1], UpdateStatus::Ok, UpdateStep::None, "DELETE W");
+    }
+    w_nexthop = 0;
+    auto response = u.run(u.remove(x));
+    if (response) u.expect(*response, UpdateStatus::Ok, UpdateStep::None, "DELETE X");
+  }
+  b.checks.check(wrong == 0, "%u lookups under X got W, the default or no route", wrong);
+  u.finish();
+}
+
 // Spare with unused entries: tenant 0, IPv6 lengths with /0, the /0 bucket
 // full and unlinked. ADD W with a spare S must leave entry 1 of S with the
 // unused length; then the /0 route goes into entry 1 of S while torn

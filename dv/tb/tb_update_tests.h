@@ -17,6 +17,7 @@ void test_update_write_errors(Bench& b);
 void test_update_rsp_backpressure(Bench& b);
 void test_perf_update(Bench& b);
 void test_update_delete_fence(Bench& b);
+void test_update_delete_group(Bench& b);
 void test_update_spare_unused(Bench& b);
 void test_update_unwritten_entry(Bench& b);
 void test_update_length_write_error(Bench& b);
