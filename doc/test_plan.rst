@@ -427,6 +427,11 @@ Every counterexample of the update ordering models has a test of its own:
        for two tenants at once in the first and with the ADD's write
        responses held for 300 cycles in the second; no lookup under the key
        falls to the default route
+   * - ``update_delete_group``
+     - ADD of a /24 and DELETEs of the /16 and /8 routes above it back to
+       back, with write responses held for 300 cycles, so that the two
+       DELETEs can share a flip; no lookup under the /24 gets the /8 route,
+       the default route or a miss
    * - ``update_spare_reuse``
      - a DELETE that empties and unlinks an overflow bucket, then an ADD
        that takes it as its spare under another primary; the spare is
