@@ -27,9 +27,9 @@ other() {
 # Each run is NAME:MODEL:EXPECT[:SED], EXPECT pass or fail. A variant
 # weakens one rule through its constants and must be caught. The pipelined
 # fence writes filter words ahead of the responses; it must hold with its
-# fence and fail without it. Overlapping DELETEs of one tenant break the
-# stricter property in which a DELETE brings the earlier DELETEs along, which
-# messages_strict_deletes shows. The two-tenant variants either share a
+# fence and fail without it. Without the wait for an earlier DELETE of a
+# covering route, the nested pair of DELETEs breaks the property in both
+# message models. The two-tenant variants either share a
 # filter word or spare between the tenants, or make a per-tenant wait cover
 # the other tenant instead of its own.
 runs=(
@@ -44,7 +44,7 @@ runs=(
   "tenants_pipeline_abb:update_tenants_pipeline.m:pass:$(pattern 2)"
   "messages_no_fence:update_messages.m:fail:$(only 1);s/DeleteFence: true/DeleteFence: false/"
   "messages_turn_no_wait:update_messages.m:fail:$(only 1);s/TurnWaitsAdds: true/TurnWaitsAdds: false/"
-  "messages_strict_deletes:update_messages.m:fail:$(only 9);s/StrictDeletes: false/StrictDeletes: true/"
+  "messages_no_cover_wait:update_messages.m:fail:$(only 9);s/CoverWait: true/CoverWait: false/"
   "messages_no_spare_wait:update_messages.m:fail:$(only 5);s/SpareWait: true/SpareWait: false/"
   "messages_spare_rest_zero:update_messages.m:fail:$(only 5);s/SpareRest: Dead/SpareRest: Zero/;s/FreeNeedsDead: true/FreeNeedsDead: false/"
   "messages_free_any_length:update_messages.m:fail:$(only 7);s/FreeNeedsDead: true/FreeNeedsDead: false/"
@@ -60,6 +60,7 @@ runs=(
   "tenants_fence_other:update_tenants.m:fail:$(only 1);s/FenceOwn: true/FenceOwn: false/;s/FenceOther: false/FenceOther: true/"
   "tenants_spare_other:update_tenants.m:fail:$(only 2);$(other Spare)"
   "tenants_filter_other:update_tenants.m:fail:$(only 3);$(other Filter)"
+  "tenants_no_cover_wait:update_tenants.m:fail:$(only 4);s/CoverWait: true/CoverWait: false/"
   "tenants_pipeline_turn_any:update_tenants_pipeline.m:fail:$(pattern 0);s/TurnWaitsOwn: true/TurnWaitsOwn: false/"
   "tenants_pipeline_filter_any:update_tenants_pipeline.m:fail:$(pattern 0);s/FilterWaitsOwn: true/FilterWaitsOwn: false/"
   "tenants_pipeline_flip_in_drain:update_tenants_pipeline.m:fail:$(pattern 0);s/FlipAfterDrain: true/FlipAfterDrain: false/"

@@ -39,9 +39,12 @@ const
   -- The turn waits for the filter step of every earlier ADD
   TurnWaitsAdds: true;
 
-  -- The property as before DELETEs overlapped: a DELETE brings every earlier
-  -- command along, not only the earlier ADDs
-  StrictDeletes: false;
+  -- A DELETE brings every earlier command along, not only the earlier ADDs
+  StrictDeletes: true;
+
+  -- A DELETE starts only after the last write response of an earlier DELETE
+  -- whose shorter route covers its own
+  CoverWait: true;
 
   -- An ADD takes a free entry only when its length is already 255
   FreeNeedsDead: true;
@@ -49,7 +52,7 @@ const
   -- Filter words leave in command order apart from the responses: an ADD's
   -- after its last write response, a DELETE's once it has found its entry,
   -- before its bucket writes. The DELETE fence then starts at its own filter
-  -- turn, and a DELETE brings only the earlier ADDs along.
+  -- turn.
   PipelinedFence: false;
 
 type
@@ -227,7 +230,8 @@ end;
 
 -- A result is allowed when some set of commands explains it: every command
 -- that responded before admission is in it, none that had not started at the
--- decision is, and a DELETE in it brings every earlier ADD along.
+-- decision is, and a DELETE in it brings every earlier command along (only
+-- the earlier ADDs without StrictDeletes).
 function allowed(result: content_t): boolean;
 var t: table_t;
 var member: boolean;
@@ -243,7 +247,7 @@ begin
       if member & spec[i].op = OpDelete then
         for j: cmd_t do
           if j < i & ((mask >> (j - 1)) & 1) = 0
-             & (spec[j].op = OpAdd | (StrictDeletes & !PipelinedFence)) then
+             & (spec[j].op = OpAdd | StrictDeletes) then
             closed := false;
           end;
         end;
@@ -305,6 +309,13 @@ function holds_lock(j: cmd_t): boolean;
 begin
   return ctx[j].phase = PhaseReadPrimary | ctx[j].phase = PhaseReadOverflow
          | ctx[j].phase = PhaseWrite | ctx[j].phase = PhaseWaitB;
+end;
+
+-- The short route of the lookup's key covers the long one
+function route_covers(j: cmd_t; i: cmd_t): boolean;
+begin
+  return spec[j].op = OpDelete & spec[i].op = OpDelete
+         & class_of(spec[j].route) = ClassShort & class_of(spec[i].route) = ClassLong;
 end;
 
 procedure clear_write(i: cmd_t);
@@ -635,6 +646,7 @@ ruleset i: cmd_t do
     locked := false;
     for j: cmd_t do
       if j < i & holds_lock(j) & spec[j].bucket = spec[i].bucket then locked := true; end;
+      if j < i & holds_lock(j) & CoverWait & route_covers(j, i) then locked := true; end;
     end;
     if !locked then ctx[i].phase := PhaseReadPrimary; end;
   end;

@@ -39,6 +39,12 @@ const
   FenceOwn: true;
   FenceOther: false;
 
+  -- A DELETE brings every earlier command of its tenant along, and starts
+  -- only after the last write response of an earlier DELETE whose shorter
+  -- route covers its own
+  StrictDeletes: true;
+  CoverWait: true;
+
   -- Isolation removed: a filter word holds the bit of the same length of
   -- both tenants, or each tenant's spare is the other tenant's overflow
   -- bucket
@@ -253,8 +259,8 @@ end;
 
 -- A result of tenant t is allowed when some set of t's commands explains
 -- it: every one that responded before admission is in it, none that had not
--- started at the decision is, and a DELETE in it brings every earlier ADD
--- of t along. Commands of the other tenant do not change t's table,
+-- started at the decision is, and a DELETE in it brings every earlier
+-- command of t along. Commands of the other tenant do not change t's table,
 -- so their bits stay clear.
 function allowed(t: tenant_t; result: content_t): boolean;
 var tab: table_t;
@@ -271,7 +277,8 @@ begin
         if ctx[i].phase = PhaseWait & mask_has(mask, i) then closed := false; end;
         if mask_has(mask, i) & spec[i].op = OpDelete then
           for j: cmd_t do
-            if j < i & spec[j].op = OpAdd & spec[j].tenant = t & !mask_has(mask, j) then
+            if j < i & (spec[j].op = OpAdd | StrictDeletes) & spec[j].op != OpNone
+               & spec[j].tenant = t & !mask_has(mask, j) then
               closed := false;
             end;
           end;
@@ -341,6 +348,13 @@ function holds_lock(j: cmd_t): boolean;
 begin
   return ctx[j].phase = PhaseReadPrimary | ctx[j].phase = PhaseReadOverflow
          | ctx[j].phase = PhaseWrite | ctx[j].phase = PhaseWaitB;
+end;
+
+-- A short route of a tenant covers the long routes of the same tenant
+function route_covers(j: cmd_t; i: cmd_t): boolean;
+begin
+  return spec[j].op = OpDelete & spec[i].op = OpDelete & spec[j].tenant = spec[i].tenant
+         & class_of(spec[j].route) = ClassShort & class_of(spec[i].route) = ClassLong;
 end;
 
 function fenced(i: cmd_t; t: tenant_t): boolean;
@@ -689,6 +703,7 @@ ruleset i: cmd_t do
     spec[i].op != OpNone & ctx[i].phase = PhaseWait
     & (i = 1 | ctx[i-1].phase != PhaseWait)
     & !exists j: cmd_t do j < i & holds_lock(j) & spec[j].bucket = spec[i].bucket end
+    & !exists j: cmd_t do j < i & holds_lock(j) & CoverWait & route_covers(j, i) end
   ==>
   begin
     ctx[i].phase := PhaseReadPrimary;
