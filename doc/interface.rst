@@ -1022,6 +1022,11 @@ of the first failing row. Errors never stall later commands.
        family counts in a bank when it has a valid slot there), whether the
        spare would be used or not
      - ``UpdStepCheck``
+   * - ``UpdErrSpare``
+     - ADD that needs its spare while an earlier command of its tenant that
+       had not responded when the ADD was accepted has failed a write (see
+       "Update ordering rules")
+     - ``UpdStepSpareWrite``
    * - ``UpdErrFilterRegion``
      - FILTER_WRITE, or ADD or DELETE with ``filter_valid``, whose
        ``filter_bank`` is ``NB`` or above, whose ``filter_word`` lies in
@@ -1119,20 +1124,27 @@ match in the table after some set of the commands that overlap the lookup,
 where the set holds every command that responded before the lookup was
 admitted, holds no command that had not started when the lookup was
 decided, and holds every command of the lookup's tenant that is earlier
-than a DELETE it holds and is not itself a DELETE. A lookup admitted after a
-DELETE's response therefore never returns the deleted entry, unless a later
-command adds it again.
+than any DELETE it holds. A lookup admitted after a DELETE's response
+therefore never returns the deleted entry, unless a later command adds it
+again.
 
-DELETEs of one tenant that are in flight together can be seen in either
-order. Take Y = 10.0.0.0/16 and X = 10.1.0.0/24 in the table, then DELETE Y
-and DELETE X. A lookup of 10.1.2.3 reads both buckets in one round, so it
-can find X already gone and Y still there, and return Y. Only a drain of
-the tenant's lookups between the two DELETEs would rule that out, and that
-drain is what the DELETEs share. Software that needs the order sends the
-second DELETE after the first one's response.
+DELETEs of one tenant that are in flight together share a drain of the
+tenant's lookups, and most of them may write in any order. Two DELETEs can
+only both matter to one lookup when their routes nest, and then the order
+has to be kept. Take Y = 10.0.0.0/16 and X = 10.1.0.0/24 in the table, then
+DELETE Y and DELETE X. A lookup of 10.1.2.3 reads both buckets in one round,
+so if X went first, the lookup could find X gone and Y still there and
+return Y, which is the table after neither order. The later DELETE X
+therefore reads its bucket only after DELETE Y's last write response. In
+the reverse order (DELETE X, then DELETE Y) the result Y is the table
+between the two, so nothing waits.
 
 Filter words and turns are ordered per tenant, while responses stay in
-global command order. This rests on tenant isolation. A lookup of tenant
+global command order. A command whose tenant is ``T`` or above fails its
+check, joins no tenant's order and is counted in no turn, so it passes its
+filter step at once and only takes its place among the responses.
+
+This rests on tenant isolation. A lookup of tenant
 ``t`` tests only ``t``'s filter regions and reads only buckets in ``t``'s
 window, and a command of another tenant writes only words and buckets that
 ``t`` cannot read, which the isolation checks enforce. Such a command
@@ -1143,6 +1155,10 @@ The engine keeps these rules:
 
 * A command reads and writes its primary bucket and the linked overflow
   bucket only while no earlier command in flight holds that primary.
+* A DELETE also starts its reads only after the last write response of
+  every earlier DELETE in flight of its tenant and family whose route is
+  shorter and covers its own, that is, whose prefix agrees with the
+  DELETE's prefix on the shorter length.
 * A new entry is written with its valid bit clear, and its valid bit is set
   only after that write's response. Only an entry that is free (valid bit
   clear, length 255) is taken.
@@ -1201,9 +1217,14 @@ Each wait of a DELETE has its own reason:
    * - an earlier command on the same primary bucket
      - the bucket lock, as for every command, because the DELETE writes
        header bytes from its own read of the bucket
+   * - the last write response of an earlier DELETE of a shorter route that
+       covers its own
+     - a lookup reads the buckets of both routes in one round and could
+       otherwise find the longer route gone and the shorter one still
+       there (see the example above)
 
-A DELETE does not wait for the earlier DELETEs of its tenant on other
-buckets, for a DELETE that found nothing, or for commands of other tenants.
+A DELETE does not wait for the other earlier DELETEs of its tenant, for a
+DELETE that found nothing, or for commands of other tenants.
 Its filter word still follows those of the earlier commands of its tenant,
 and its response every earlier response, as for any command.
 
@@ -1250,10 +1271,17 @@ they carry length 255.
      - the lookup is decided before the DELETE writes
    * - two DELETEs of one tenant on different buckets
      - both have their turn once the earlier ADDs of the tenant have passed
-       their filter step, share a flip and write after one drain. A lookup
-       can see them in either order
+       their filter step, share a flip and write after one drain
+   * - two DELETEs of one tenant whose routes nest, the shorter one first
+     - the longer one reads its bucket after the shorter one's last write
+       response, and then has a flip of its own
    * - an ADD's spare is the overflow bucket that an earlier DELETE empties
-     - the spare write follows the DELETE's unlink write response
+     - the spare write follows the DELETE's unlink write response. When an
+       earlier command of the tenant failed a write and had not responded
+       by the time the ADD was accepted, the ADD is refused with
+       ``UpdErrSpare`` at step ``UpdStepSpareWrite`` and writes nothing,
+       because a failed DELETE can leave the bucket linked under its old
+       primary
    * - commands of two tenants
      - each tenant's filter words and DELETE turns keep their own order;
        neither waits for the other except for the order of responses
@@ -1279,7 +1307,7 @@ tenant:
   of a short route followed by a DELETE of the longer route above it. It
   checks every result against the property above, the final buckets, and
   that every command retires and the lookup is decided from every state
-  (32,027 states, 1 second).
+  (27,035 states, 3 seconds).
 * ``dv/murphi/update_pipeline.m`` steps the engine cycle by cycle with two
   contexts, a retirement queue of three entries and the DELETE fence, in
   which every DELETE that has its turn flips at once when the previous
@@ -1308,7 +1336,8 @@ modelled as stated above:
   each reuses that bucket as the spare of its short primary. Tenant A adds,
   deletes and adds again one key on one filter word while an ADD of B is in
   flight. Tenant A deletes its short route and then the longer one above
-  it, around a replacement of B, so A's two DELETEs overlap. The model checks every result of either lookup against the
+  it, around a replacement of B, so A's second DELETE waits for the first.
+  The model checks every result of either lookup against the
   property above, that no command writes and no lookup reads a bucket of
   the other tenant, each command's status, the final buckets, that every
   route left in a tenant's table has its filter bit (no false negative),
@@ -1317,8 +1346,8 @@ modelled as stated above:
   so the check that no state is stuck also shows that every command
   retires and both lookups are decided. Rumur's liveness check did not
   finish within the run limit at this size. The four scripts are run one
-  at a time (3,527,105, 1,440,410, 1,416,666 and 7,131,537 states, 116, 48, 45 and
-  216 seconds).
+  at a time (3,527,105, 1,440,410, 1,416,666 and 2,759,589 states, 120, 42,
+  66 and 101 seconds).
 * ``dv/murphi/update_tenants_pipeline.m`` steps the engine cycle by cycle
   like the one-tenant pipeline model, with the per-tenant filter pick
   ahead of the responses, the registered order compares, the barrier
@@ -1347,14 +1376,14 @@ the models gave a counterexample for each. A spare written with its unused
 entries zero lets a torn read return an entry of tenant 0, length 0 and
 next hop 0. Taking any entry with a clear valid bit lets a torn read return
 a deleted route after a failed length write, or the zero entry of a new
-table. Overlapping DELETEs were first kept in order by their valid-bit
-writes, each after the earlier one's write response, under the property
-in which a DELETE brings every earlier command along. In the nested pair
-of the ninth script the lookup's read of the short bucket was served
-before DELETE Y's write and its read of the long bucket after DELETE X's,
-and it returned Y. Write order cannot prevent that, because a lookup reads
-its candidates in one round, so the property was relaxed as stated above
-and ``make model`` requires the stricter property to fail on that script.
+table. Overlapping DELETEs of one tenant were first left in any order. In
+the nested pair of the ninth script the lookup's read of the short bucket
+was served before DELETE Y's write and its read of the long bucket after
+DELETE X's, and it returned Y. Write order alone cannot prevent that,
+because a lookup reads its candidates in one round, so the later DELETE of
+a nested pair now waits for the earlier one's last write response before
+it reads, and both message models must fail on their nested pair without
+that wait.
 
 Three choices were left open, and the models showed which one holds:
 
@@ -1387,7 +1416,7 @@ the rules as stated.
 ``make model`` also checks a variant that the engine does not use, in
 which filter words leave in command order ahead of the responses and a
 DELETE writes its own word before its bucket writes. It keeps the
-property (17,849 states) and fails without the fence. It would also take a
+property (17,169 states) and fails without the fence. It would also take a
 DELETE's bucket writes out of the wait of a later DELETE behind an ADD, at
 the cost of a word that is written for a DELETE that may still fail.
 
@@ -1401,7 +1430,9 @@ overflow reads in the pipeline models, and engine reads torn in halves (no
 other command writes a bucket the engine reads). A DELETE's wait for an
 earlier FILTER_WRITE or EPOCH_SWITCH is checked only through the commands
 without writes of the pipeline models, which count in the barrier like
-them. The two-tenant message
+them. The pipeline models leave out the wait of a DELETE for an earlier
+DELETE of a covering route, which the engine adds to the bucket lock
+vector, so it behaves there like a lock on one more bucket. The two-tenant message
 model also leaves out write errors, the unwritten entries of a new table
 and spares, and more than one lookup of a tenant at a time. The two-tenant
 pipeline model has three commands where the one-tenant model has four,
