@@ -2,9 +2,9 @@
 // cycle, each ADD or DELETE on its own update context, where it waits until
 // no earlier context holds its primary bucket. Every command takes an entry
 // of the retirement queue at start. Filter words leave in command order per
-// tenant and responses in global command order. A DELETE writes once every
-// earlier command of its tenant is past its filter word and its tenant's
-// lookups from before that point are decided.
+// tenant and responses in global command order. A DELETE writes once the
+// earlier commands of its tenant that are not DELETEs are past their filter
+// word and the lookups of its tenant from before its shared flip are decided.
 module swl_update
   import swl_lpm_pkg::*;
 #(
@@ -78,7 +78,7 @@ module swl_update
   `include "swl_assert.svh"
 
   localparam int unsigned U = Cfg.num_uctx;
-  localparam int unsigned RingDepth = 2 * U;
+  localparam int unsigned RingDepth = 4 * U;
   localparam int unsigned RingW = $clog2(RingDepth);
   localparam int unsigned SeqW = RingW + 1;
   localparam int unsigned CmdW = $bits(update_cmd_t);
@@ -126,11 +126,12 @@ module swl_update
   logic [1:0][RingW-1:0] done_ring;
   update_status_e [1:0] done_status;
   update_step_e [1:0] done_step;
-  logic flip_valid;
-  tenant_t flip_tenant;
+  logic [T-1:0] flip;
   logic [T-1:0] drained;
   logic [SeqW-1:0] push_seq;
+  logic [SeqW-1:0] push_barrier;
   logic [T-1:0][SeqW-1:0] filtered_seq;
+  logic [T-1:0][SeqW-1:0] barrier_seq;
   logic fw_idle;
   logic fw_landed;
   logic [U-1:0] turn_waiting;
@@ -246,6 +247,7 @@ module swl_update
       .start_cmd_i(s_cmd_q),
       .start_ring_i(ring_idx),
       .start_seq_i(push_seq),
+      .start_barrier_i(push_barrier),
       .start_lock_i(s_lock_q),
       .lock_bucket_i(c_cmd.bucket),
       .lock_o(c_lock),
@@ -315,11 +317,13 @@ module swl_update
       .push_step_i((s_status == UpdOk) ? UpdStepNone : UpdStepCheck),
       .push_done_i(!s_in_flight),
       .push_seq_o(push_seq),
+      .push_barrier_o(push_barrier),
       .done_valid_i(done_valid),
       .done_idx_i(done_ring),
       .done_status_i(done_status),
       .done_step_i(done_step),
       .filtered_seq_o(filtered_seq),
+      .barrier_seq_o(barrier_seq),
       .fw_idle_o(fw_idle),
       .fw_landed_o(fw_landed),
       .epoch_req_valid_o(epoch_req_valid_o),
@@ -347,10 +351,10 @@ module swl_update
       .tenant_i(turn_tenant),
       .seq_i(turn_seq),
       .filtered_seq_i(filtered_seq),
+      .barrier_seq_i(barrier_seq),
       .fw_idle_i(fw_idle),
       .fw_landed_i(fw_landed),
-      .flip_valid_o(flip_valid),
-      .flip_tenant_o(flip_tenant),
+      .flip_o(flip),
       .drained_i(drained),
       .go_o(turn_go)
   );
@@ -364,8 +368,7 @@ module swl_update
       .adm_i(adm_i),
       .decision_valid_i(decision_valid_i),
       .decision_i(decision_i),
-      .flip_valid_i(flip_valid),
-      .flip_tenant_i(flip_tenant),
+      .flip_i(flip),
       .drained_o(drained)
   );
 

@@ -1,6 +1,7 @@
 // Update contexts. Each ADD or DELETE runs on its own context from start to
 // its last write response. It first waits for the earlier contexts that hold
-// its primary bucket, then reads the primary bucket and any linked
+// its primary bucket, and a DELETE also for the earlier DELETEs whose shorter
+// route covers its own. It then reads the primary bucket and any linked
 // overflow bucket, decides its writes from the returned data, and issues them
 // one at a time, each after the previous write's response. A DELETE and a
 // spare-bucket ADD wait in the context for their turn before the first
@@ -28,6 +29,7 @@ module swl_update_ctx
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [RingW-1:0] start_ring_i,
     input logic [SeqW-1:0] start_seq_i,
+    input logic [SeqW-1:0] start_barrier_i,
     input logic [U-1:0] start_lock_i,
 
     // Contexts that hold a primary bucket, and contexts freed this cycle
@@ -119,6 +121,7 @@ module swl_update_ctx
     logic spare_valid;
     bucket_idx_t spare_bucket;
     ring_idx_t ring;
+    // Push count, or for a DELETE the barrier number its turn compares
     logic [SeqW-1:0] seq;
   } cmd_rec_t;
 
@@ -235,6 +238,7 @@ module swl_update_ctx
   ctx_rec_t [U-1:0] ctx_q;
   logic [U-1:0] live;
   logic [U-1:0] start_hit;
+  logic [U-1:0] start_cover;
   logic [U-1:0] start_wait;
   logic [U-1:0][U-1:0] wait_q;
   logic [U-1:0] unlocked;
@@ -324,10 +328,24 @@ module swl_update_ctx
         (start_hit[u] && (start_cmd_i.bucket == lock_bucket_i));
   end
 
-  // Contexts that hold the bucket of a starting command, less those freed in
-  // this cycle. The vector only loses contexts afterwards, and the command
-  // reads once it is empty.
-  assign start_wait = start_lock_i & ~release_o;
+  // Earlier DELETEs of the tenant and family whose shorter route covers the
+  // route of a starting DELETE. The starting DELETE waits for them as for a
+  // lock, because a lookup reads its candidate buckets in one round and could
+  // otherwise find the longer route gone and the shorter one still there.
+  for (genvar u = 0; u < U; u++) begin : gen_cover
+    key_t mask;
+
+    assign mask = prefix_mask(rec_q[u].length);
+    assign start_cover[u] = live[u] && rec_q[u].is_delete && (start_cmd_i.op == OpDelete) &&
+        (rec_q[u].tenant == start_cmd_i.tenant) && (rec_q[u].family == start_cmd_i.family) &&
+        (rec_q[u].length < start_cmd_i.length) &&
+        (((rec_q[u].prefix ^ start_cmd_i.prefix) & mask) == '0);
+  end
+
+  // Contexts that hold the bucket of a starting command or cover its route,
+  // less those freed in this cycle. The vector only loses contexts
+  // afterwards, and the command reads once it is empty.
+  assign start_wait = (start_lock_i | start_cover) & ~release_o;
 
   for (genvar u = 0; u < U; u++) begin : gen_wait
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -358,7 +376,7 @@ module swl_update_ctx
             spare_valid: start_cmd_i.spare_valid,
             spare_bucket: start_cmd_i.spare_bucket,
             ring: start_ring_i,
-            seq: start_seq_i
+            seq: (start_cmd_i.op == OpDelete) ? start_barrier_i : start_seq_i
         };
       end
     end

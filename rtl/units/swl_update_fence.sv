@@ -17,9 +17,8 @@ module swl_update_fence
     input decision_t decision_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Flip of a tenant's generation at a DELETE's turn
-    input logic flip_valid_i,
-    input tenant_t flip_tenant_i,
+    // Generations flipped by the DELETE turns, per tenant
+    input logic [T-1:0] flip_i,
 
     // No lookup of the old generation is undecided
     output logic [T-1:0] drained_o
@@ -48,12 +47,9 @@ module swl_update_fence
   logic [RecordW-1:0] dec_rdata;
   logic dec_valid_q;
   logic [TenantIdxW-1:0] adm_tenant;
-  logic [TenantIdxW-1:0] flip_tenant;
 
-  assign adm_tenant  = adm_i.tenant[TenantIdxW-1:0];
-  assign flip_tenant = flip_tenant_i[TenantIdxW-1:0];
-
-  assign adm_record  = '{tenant: adm_tenant, generation: generation_q[adm_tenant]};
+  assign adm_tenant = adm_i.tenant[TenantIdxW-1:0];
+  assign adm_record = '{tenant: adm_tenant, generation: generation_q[adm_tenant]};
 
   // Tenant and generation of every lookup in flight
   swl_ram_1r1w #(
@@ -95,9 +91,7 @@ module swl_update_fence
           count_q[t][g] <= count_q[t][g] + count_t'(up) - count_t'(down);
         end
       end
-      if (flip_valid_i) begin
-        generation_q[flip_tenant] <= !generation_q[flip_tenant];
-      end
+      generation_q <= generation_q ^ flip_i;
     end
   end
 
@@ -106,12 +100,12 @@ module swl_update_fence
   end
 
   `SWL_ASSERT(AdmTenantInRange, adm_valid_i |-> 32'(adm_i.tenant) < T)
-  `SWL_ASSERT(FlipTenantInRange, flip_valid_i |-> 32'(flip_tenant_i) < T)
   `SWL_ASSERT(RecordNoClash, adm_valid_i && decision_valid_i |-> adm_i.ctx != decision_i.ctx)
   `SWL_ASSERT_KNOWN(RecordKnown, dec_valid_q ? dec_record : '0)
-  // The generation taken over by a flip was drained at the previous flip
-  `SWL_ASSERT(FlipOntoEmpty, flip_valid_i |-> drained_o[flip_tenant])
   for (genvar t = 0; t < T; t++) begin : gen_count_check
+    // The generation taken over by a flip drained before the previous fence
+    // cleared
+    `SWL_ASSERT(FlipOntoEmpty, flip_i[t] |-> drained_o[t])
     for (genvar g = 0; g < 2; g++) begin : gen_generation
       `SWL_ASSERT(CountNoUnderflow,
                   dec_valid_q && dec_record.tenant == TenantIdxW'(t) &&

@@ -4,6 +4,8 @@
 // tenant are done, whatever other tenants are waiting for. Responses leave
 // from the head in global command order, each after its command's filter
 // word, and the head also holds an EPOCH_SWITCH request until it is answered.
+// A second count per tenant covers only the commands that are not DELETEs,
+// which is all a DELETE's turn waits for.
 module swl_update_retire
   import swl_lpm_pkg::*;
 #(
@@ -29,6 +31,7 @@ module swl_update_retire
     input update_step_e push_step_i,
     input logic push_done_i,
     output logic [SeqW-1:0] push_seq_o,
+    output logic [SeqW-1:0] push_barrier_o,
 
     // Commands finished by their update context
     input logic [1:0] done_valid_i,
@@ -36,9 +39,11 @@ module swl_update_retire
     input update_status_e [1:0] done_status_i,
     input update_step_e [1:0] done_step_i,
 
-    // For the turns: commands per tenant past their filter word, the filter
-    // output empty and an empty admission cycle since the last filter write
+    // For the turns: commands per tenant past their filter word, those of
+    // them that are not DELETEs, the filter output empty and an empty
+    // admission cycle since the last filter write
     output logic [T-1:0][SeqW-1:0] filtered_seq_o,
+    output logic [T-1:0][SeqW-1:0] barrier_seq_o,
     output logic fw_idle_o,
     output logic fw_landed_o,
 
@@ -103,6 +108,8 @@ module swl_update_retire
   logic fw_landed_q;
   seq_t [T-1:0] pushed_seq_q;
   seq_t [T-1:0] filtered_seq_q;
+  seq_t [T-1:0] pushed_barrier_q;
+  seq_t [T-1:0] barrier_seq_q;
 
   logic push;
   logic push_counted;
@@ -123,7 +130,9 @@ module swl_update_retire
 
   logic [Depth-1:0] pick_gnt;
   logic [Depth-1:0][T-1:0] tenant_hot;
+  logic [Depth-1:0] barrier;
   logic [T-1:0] pick_tenant;
+  logic [T-1:0] pick_barrier;
   filter_write_t pick_word;
 
   // The head reads only some fields of the entry
@@ -137,6 +146,7 @@ module swl_update_retire
   assign push_idx_o = tail_q;
   assign push_counted = (32'(push_tenant_i) < T);
   assign push_seq_o = push_counted ? pushed_seq_q[push_tenant_i[TenantIdxW-1:0]] : '0;
+  assign push_barrier_o = push_counted ? pushed_barrier_q[push_tenant_i[TenantIdxW-1:0]] : '0;
 
   // Oldest entry of its tenant not yet past its filter word. A tenant of T or
   // above counts nowhere and never has a word.
@@ -147,6 +157,7 @@ module swl_update_retire
     assign in_order[i] = (32'(entry_q[i].tenant) >= T) || (entry_q[i].seq == filtered_seq_q[tenant]);
     assign needs_fw[i] = entry_q[i].filter && (status_q[i] == UpdOk);
     assign tenant_hot[i] = (32'(entry_q[i].tenant) < T) ? (T'(1) << tenant) : '0;
+    assign barrier[i] = (entry_q[i].op != OpDelete);
   end
 
   // Filter pick, one entry per cycle. The ready vector is registered for
@@ -180,12 +191,14 @@ module swl_update_retire
   // Fields of the picked entry, selected by the one-hot grant, which comes
   // earlier than its index
   always_comb begin
-    pick_tenant = '0;
-    pick_word   = '0;
+    pick_tenant  = '0;
+    pick_barrier = '0;
+    pick_word    = '0;
     for (int i = 0; i < Depth; i++) begin
       if (pick_gnt[i]) begin
-        pick_tenant = pick_tenant | tenant_hot[i];
-        pick_word   = pick_word | entry_q[i].fw;
+        pick_tenant  = pick_tenant | tenant_hot[i];
+        pick_barrier = pick_barrier | (barrier[i] ? tenant_hot[i] : '0);
+        pick_word    = pick_word | entry_q[i].fw;
       end
     end
   end
@@ -345,25 +358,36 @@ module swl_update_retire
 
   assign update_err_o = err_q;
 
-  // Commands pushed and past their filter word, per tenant
+  // Commands pushed and past their filter word per tenant, all of them and
+  // those that are not DELETEs
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pushed_seq_q   <= '0;
-      filtered_seq_q <= '0;
+      pushed_seq_q     <= '0;
+      filtered_seq_q   <= '0;
+      pushed_barrier_q <= '0;
+      barrier_seq_q    <= '0;
     end else begin
       if (push && push_counted) begin
         pushed_seq_q[push_tenant_i[TenantIdxW-1:0]] <=
             pushed_seq_q[push_tenant_i[TenantIdxW-1:0]] + SeqW'(1);
       end
+      if (push && push_counted && (push_op_i != OpDelete)) begin
+        pushed_barrier_q[push_tenant_i[TenantIdxW-1:0]] <=
+            pushed_barrier_q[push_tenant_i[TenantIdxW-1:0]] + SeqW'(1);
+      end
       for (int t = 0; t < T; t++) begin
         if (pick_tenant[t]) begin
           filtered_seq_q[t] <= filtered_seq_q[t] + SeqW'(1);
+        end
+        if (pick_barrier[t]) begin
+          barrier_seq_q[t] <= barrier_seq_q[t] + SeqW'(1);
         end
       end
     end
   end
 
   assign filtered_seq_o = filtered_seq_q;
+  assign barrier_seq_o  = barrier_seq_q;
 
   // Entries written by completions are in flight and not done
   for (genvar p = 0; p < 2; p++) begin : gen_done_check
@@ -375,6 +399,10 @@ module swl_update_retire
   `SWL_ASSERT(PickOnce, pick_valid |-> !filtered_q[pick_idx])
   `SWL_ASSERT(RetireFiltered, retire |-> done_q[head_q] && filtered_q[head_q])
   `SWL_ASSERT(ValidCount, $countones(valid_q) == 32'(count_q))
+  `SWL_ASSERT(BarrierInPicks, (pick_barrier & ~pick_tenant) == '0)
+  for (genvar t = 0; t < T; t++) begin : gen_count_check
+    `SWL_ASSERT(BarrierBehindPushed, (pushed_barrier_q[t] - barrier_seq_q[t]) <= SeqW'(Depth))
+  end
   `SWL_ASSERT(EpochOnlyAtHead, epoch_req_q |-> head_valid && head_is_epoch && !done_q[head_q])
   `SWL_ASSERT(RspOnlyWhenAsked, epoch_rsp_valid_i |-> epoch_req_q)
   `SWL_ASSERT_HANDSHAKE(EpochHeld, epoch_req_valid_o, epoch_rsp_valid_i, epoch_req_tenant_o)
