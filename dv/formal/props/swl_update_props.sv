@@ -17,7 +17,7 @@ module swl_update_props
   `include "swl_formal.svh"
 
   // Retirement ring plus intake, start and output stages
-  localparam int unsigned Depth = 2 * Cfg.num_uctx + 6;
+  localparam int unsigned Depth = 4 * Cfg.num_uctx + 6;
   localparam int unsigned CountW = $clog2(Depth + 1);
 
   typedef struct packed {
