@@ -1140,16 +1140,16 @@ the reverse order (DELETE X, then DELETE Y) the result Y is the table
 between the two, so nothing waits.
 
 Filter words and turns are ordered per tenant, while responses stay in
-global command order. A command whose tenant is ``T`` or above fails its
-check, joins no tenant's order and is counted in no turn, so it passes its
-filter step at once and only takes its place among the responses.
-
-This rests on tenant isolation. A lookup of tenant
+global command order. This rests on tenant isolation. A lookup of tenant
 ``t`` tests only ``t``'s filter regions and reads only buckets in ``t``'s
 window, and a command of another tenant writes only words and buckets that
 ``t`` cannot read, which the isolation checks enforce. Such a command
 cannot change a result of ``t``, so it may be counted in the set above or
 left out.
+
+A command whose tenant is ``T`` or above fails its check, joins no tenant's
+order and is counted in no turn. It passes its filter step at once and only
+takes its place among the responses.
 
 The engine keeps these rules:
 
