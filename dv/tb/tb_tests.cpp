@@ -3204,6 +3204,13 @@ const std::vector<TestCase> kTests = {
     {"update_spare_reuse", test_update_spare_reuse},
     {"update_delete_fence", test_update_delete_fence},
     {"update_delete_group", test_update_delete_group},
+    {"update_delete_burst", test_update_delete_burst},
+    {"update_delete_readd", test_update_delete_readd},
+    {"update_delete_group_epoch", test_update_delete_group_epoch},
+    {"update_delete_group_tenants", test_update_delete_group_tenants},
+    {"update_delete_nested_pair", test_update_delete_nested_pair},
+    {"update_bad_tenant_in_group", test_update_bad_tenant_in_group},
+    {"update_spare_after_failed_delete", test_update_spare_after_failed_delete},
     {"update_spare_unused", test_update_spare_unused},
     {"update_unwritten_entry", test_update_unwritten_entry},
     {"update_length_write_error", test_update_length_write_error},
@@ -3224,6 +3231,9 @@ const std::vector<TestCase> kTests = {
     {"isolation_neighbours", test_isolation_neighbours},
     {"isolation_enable_retry", test_isolation_enable_retry},
     {"perf_update", test_perf_update},
+    {"perf_update_double", test_perf_update_double},
+    {"perf_update_replace_one_tenant", test_perf_update_replace_one_tenant},
+    {"perf_update_replace_spread", test_perf_update_replace_spread},
 };
 
 }  // namespace

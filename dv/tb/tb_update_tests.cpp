@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <deque>
 #include <map>
 #include <memory>
 #include <set>
@@ -1408,14 +1409,24 @@ void test_update_rsp_backpressure(Bench& b) {
   u.finish();
 }
 
-// The update target: 16 tenants backlogged at memory latency 200 to 400
-// cycles, a quarter of the buckets linked to overflow buckets, and the
-// lookup rate measured against the memory bound of the window's own
-// lookups, first without updates and then with one update per 64 lookups.
-// The fall may be at most the update engine's share of the read
+namespace {
+
+// Command streams of the update rate runs
+enum class UpdateMix {
+  Churn,           // next-hop changes, DELETEs and ADDs of churn routes
+  ReplaceOne,      // ADD of a new route, then DELETE of an old one, tenant 0
+  ReplaceSpread,   // the same, tenants in turn
+};
+
+// Every tenant backlogged at memory latency 200 to 400 cycles, a quarter of
+// the buckets linked to overflow buckets, and the lookup rate measured
+// against the memory bound of the window's own lookups, first without
+// updates and then with one update per given number of lookups. With a
+// target, the fall may be at most the update engine's share of the read
 // arbitration, UPDATE_WEIGHT over UPDATE_WEIGHT plus the sum of the tenant
-// weights.
-void test_perf_update(Bench& b) {
+// weights, and every command offered in the window must be answered but
+// those still in flight at its end.
+void run_perf_update(Bench& b, unsigned lookups_per_update, UpdateMix mix, bool target) {
   Updates u(b);
   const unsigned tenants = b.tenants();
   swl::Config config = swl::random_config(b.build, u.rng(), update_options(b, 10));
@@ -1446,20 +1457,61 @@ void test_perf_update(Bench& b) {
   const size_t churn_size = 4 * tenants;
   std::vector<Route> churn;
   for (unsigned attempt = 0; churn.size() < churn_size && attempt < 100 * churn_size; attempt++) {
-    Route route = swl::random_route(b.config, u.rng() % tenants, u.rng() % 2, u.rng);
+    unsigned tenant = mix == UpdateMix::ReplaceOne ? 0 : static_cast<unsigned>(u.rng() % tenants);
+    Route route = swl::random_route(b.config, tenant, u.rng() % 2, u.rng);
     if (b.tables->add(route) == swl::AddStatus::Added) churn.push_back(route);
   }
   b.checks.check(churn.size() == churn_size, "%zu of %zu churn routes placed", churn.size(), churn_size);
+
+  // Replaced routes leave in the order they came in, per tenant
+  std::vector<std::deque<Route>> replaceable(tenants);
+  for (const Route& route : churn) replaceable[route.tenant].push_back(route);
   u.take_tables();
   measure_memory(b);
   u.writes.options.latency_min = 200;
   u.writes.options.latency_max = 400;
   b.lookups.respect_space = true;
 
+  auto fresh_route = [&](unsigned tenant) {
+    Route route;
+    do {
+      route = swl::random_route(b.config, tenant, u.rng() % 2, u.rng);
+    } while (u.model->route(route.tenant, route.family, route.length, route.prefix) ||
+             std::any_of(churn.begin(), churn.end(), [&](const Route& other) {
+               return other.tenant == route.tenant && other.family == route.family &&
+                      other.length == route.length && other.prefix == route.prefix;
+             }));
+    return route;
+  };
+
+  // A replacement adds a new route of its tenant, then deletes that
+  // tenant's oldest one
+  unsigned replace_tenant = 0;
+  bool replace_delete = false;
+  auto next_replacement = [&]() {
+    if (replace_delete) {
+      replace_delete = false;
+      Route route = replaceable[replace_tenant].front();
+      replaceable[replace_tenant].pop_front();
+      churn.erase(std::find_if(churn.begin(), churn.end(), [&](const Route& other) {
+        return other.tenant == route.tenant && other.family == route.family && other.length == route.length &&
+               other.prefix == route.prefix;
+      }));
+      return u.remove(route);
+    }
+    if (mix == UpdateMix::ReplaceSpread) replace_tenant = (replace_tenant + 1) % tenants;
+    Route route = fresh_route(replace_tenant);
+    churn.push_back(route);
+    replaceable[replace_tenant].push_back(route);
+    replace_delete = true;
+    return u.add(route);
+  };
+
   // A fifth of the commands change next hops of the starting routes, which
   // the lookups use; the rest delete and add churn routes in turn. A new
   // route that the tables already hold is drawn again.
   auto next_update = [&]() {
+    if (mix != UpdateMix::Churn) return next_replacement();
     if (u.rng() % 5 == 0) {
       Route route = live[u.rng() % live.size()];
       route.nexthop = u.rng() & 0xFFFFFF;
@@ -1471,14 +1523,7 @@ void test_perf_update(Bench& b) {
       churn.erase(churn.begin() + static_cast<long>(index));
       return u.remove(route);
     }
-    Route route;
-    do {
-      route = swl::random_route(b.config, u.rng() % tenants, u.rng() % 2, u.rng);
-    } while (u.model->route(route.tenant, route.family, route.length, route.prefix) ||
-             std::any_of(churn.begin(), churn.end(), [&](const Route& other) {
-               return other.tenant == route.tenant && other.family == route.family &&
-                      other.length == route.length && other.prefix == route.prefix;
-             }));
+    Route route = fresh_route(static_cast<unsigned>(u.rng() % tenants));
     churn.push_back(route);
     return u.add(route);
   };
@@ -1511,7 +1556,7 @@ void test_perf_update(Bench& b) {
       counts.lookups++;
       counts.predicted_reads += prediction.reads.size();
     }
-    if (updating && ++since_update >= 64) {
+    if (updating && ++since_update >= lookups_per_update) {
       since_update = 0;
       u.send(next_update());
       if (inside(cycle)) counts.offered++;
@@ -1541,7 +1586,7 @@ void test_perf_update(Bench& b) {
       counts.queued_peak = std::max(counts.queued_peak, waiting);
       counts.engine_sum += engine;
       counts.engine_peak = std::max(counts.engine_peak, engine);
-      counts.full_cycles += engine >= 2 * b.params.update_contexts;
+      counts.full_cycles += engine >= 4 * b.params.update_contexts;
     }
   };
   u.on_result = [&](uint64_t, uint64_t cycle) {
@@ -1652,14 +1697,20 @@ void test_perf_update(Bench& b) {
   const double raw_fall = rate(without) > 0 ? 1.0 - rate(with) / rate(without) : 1.0;
   const double cycles = static_cast<double>(window);
 
-  b.checks.check(without.results > 0 && fall <= share,
-                 "lookup rate against its memory bound falls by %.2f%% with updates, more than the update "
-                 "share %.2f%%", 100 * fall, 100 * share);
-  b.checks.check(with.offered > 0 && with.answered + b.params.update_contexts >= with.offered,
-                 "%llu commands offered and %llu answered in the window",
-                 static_cast<unsigned long long>(with.offered), static_cast<unsigned long long>(with.answered));
-  b.checks.note("fall %.2f%% against the memory bound, target at most %.2f%% (UPDATE_WEIGHT %.0f over %.0f)",
-                100 * fall, 100 * share, update_weight, update_weight + weight_sum);
+  b.checks.check(without.results > 0 && with.offered > 0, "no lookups or no commands in the windows");
+  if (target) {
+    b.checks.check(fall <= share,
+                   "lookup rate against its memory bound falls by %.2f%% with updates, more than the update "
+                   "share %.2f%%", 100 * fall, 100 * share);
+    b.checks.check(with.answered + b.params.update_contexts >= with.offered,
+                   "%llu commands offered and %llu answered in the window",
+                   static_cast<unsigned long long>(with.offered), static_cast<unsigned long long>(with.answered));
+  }
+  b.checks.note("one update per %u lookups, %llu commands offered and %llu answered in the window",
+                lookups_per_update, static_cast<unsigned long long>(with.offered),
+                static_cast<unsigned long long>(with.answered));
+  b.checks.note("fall %.2f%% against the memory bound, %s %.2f%% (UPDATE_WEIGHT %.0f over %.0f)", 100 * fall,
+                target ? "target at most" : "update share", 100 * share, update_weight, update_weight + weight_sum);
   b.checks.note("without updates %.4f lookups per cycle, bound %.4f (%.3f reads per lookup), %.2f%% of it",
                 rate(without), bound(without),
                 static_cast<double>(without.predicted_reads) / std::max<double>(1.0, static_cast<double>(without.lookups)),
@@ -1674,7 +1725,7 @@ void test_perf_update(Bench& b) {
                 static_cast<unsigned long long>(with.answered), cycles);
   b.checks.note("commands accepted and not answered %.1f on average, %llu at most, %u or more in %llu cycles; "
                 "waiting at the source %.2f on average, %llu at most",
-                with.engine_sum / cycles, static_cast<unsigned long long>(with.engine_peak), 2 * b.params.update_contexts,
+                with.engine_sum / cycles, static_cast<unsigned long long>(with.engine_peak), 4 * b.params.update_contexts,
                 static_cast<unsigned long long>(with.full_cycles), with.queued_sum / cycles,
                 static_cast<unsigned long long>(with.queued_peak));
   for (const auto& [op, phase] : phases) {
@@ -1687,6 +1738,19 @@ void test_perf_update(Bench& b) {
   }
   u.finish();
 }
+
+}  // namespace
+
+void test_perf_update(Bench& b) { run_perf_update(b, 64, UpdateMix::Churn, true); }
+
+// Twice the target's update rate, measured without a target of its own
+void test_perf_update_double(Bench& b) { run_perf_update(b, 32, UpdateMix::Churn, false); }
+
+// Route replacements at the target's rate, all of one tenant or spread over
+// the tenants. A DELETE behind an ADD of its tenant waits for that ADD's
+// filter step, which follows the writes of the DELETE ahead of it.
+void test_perf_update_replace_one_tenant(Bench& b) { run_perf_update(b, 64, UpdateMix::ReplaceOne, true); }
+void test_perf_update_replace_spread(Bench& b) { run_perf_update(b, 64, UpdateMix::ReplaceSpread, true); }
 
 namespace {
 
@@ -1847,6 +1911,465 @@ void test_update_delete_group(Bench& b) {
     if (response) u.expect(*response, UpdateStatus::Ok, UpdateStep::None, "DELETE X");
   }
   b.checks.check(wrong == 0, "%u lookups under X got W, the default or no route", wrong);
+  u.finish();
+}
+
+// A spare that an earlier DELETE was to empty, after that DELETE failed a
+// write. Primary A is full and links overflow X, which holds only V, and
+// primary B is full. DELETE V fails its header write (first run) or its
+// length write (second run), so X stays linked under A. ADD W on B naming X
+// as its spare, and ADD Z on A, follow back to back. W must be refused with
+// UpdErrSpare at the spare write and write nothing, Z goes into X, and X
+// stays linked under A only.
+void test_update_spare_after_failed_delete(Bench& b) {
+  Updates u(b);
+  u.start(swl::random_config(b.build, u.rng(), update_options(b, 4)));
+  add_initial_routes(b, 2, u.rng, 1);
+  u.take_tables();
+  u.writes.options.latency_min = 100;
+  u.writes.options.latency_max = 200;
+  b.lookups.gap = 0.7;
+
+  const unsigned tenant = 2 % b.tenants();
+  const unsigned family = 1;
+  const swl::FamilyConfig& fc = b.config.tenant[tenant].bank[0].family[family];
+  const unsigned n = swl::entries_per_bucket(family);
+  for (unsigned run = 0; run < 2; run++) {
+    const uint64_t bucket_a = (fc.table_base >> 6) + 3 + 8 * run;
+    const uint64_t bucket_b = (fc.table_base >> 6) + 5 + 8 * run;
+    std::vector<Route> in_a = u.routes_for_bucket(tenant, family, bucket_a, n + 2);
+    std::vector<Route> in_b = u.routes_for_bucket(tenant, family, bucket_b, n + 1);
+    if (!b.checks.check(in_a.size() == n + 2 && in_b.size() == n + 1, "routes for buckets A and B")) break;
+    for (unsigned i = 0; i < n; i++) {
+      u.run(u.add(in_a[i]));
+      u.run(u.add(in_b[i]));
+    }
+    const Route v = in_a[n];
+    UpdateCommand first = u.add(v);
+    auto response = u.run(first);
+    if (!response || !u.expect(*response, UpdateStatus::Ok, UpdateStep::None, "V into spare X under A")) break;
+    const uint64_t spare = first.spare_bucket;
+
+    // The header write of V's DELETE is its first write, the length write its
+    // second
+    uint64_t failing = u.writes.writes + run;
+    u.writes.fail = [&failing](const WriteRecord& record) { return record.number == failing; };
+    UpdateContext context;
+    context.failing_write = static_cast<int>(run);
+    const Route w = in_b[n];
+    const Route z = in_a[n + 1];
+    UpdateCommand take = u.add(w);
+    take.spare_valid = true;
+    take.spare_bucket = spare;
+    size_t before = u.received.size();
+    u.send(u.remove(v), context);
+    u.send(take);
+    u.send(u.add(z));
+    for (unsigned i = 0; i < 40; i++) {
+      const Route& route = i % 3 == 0 ? v : (i % 3 == 1 ? w : z);
+      b.send(u.request(tenant, family, swl::random_key_under(route, u.rng)));
+    }
+    u.drain();
+    u.writes.fail = nullptr;
+    if (u.received.size() >= before + 3) {
+      u.expect(u.received[before], UpdateStatus::WriteResp, std::nullopt, "DELETE V with a failing write");
+      u.expect(u.received[before + 1], UpdateStatus::Spare, UpdateStep::SpareWrite, "ADD W with X as its spare");
+      u.expect(u.received[before + 2], UpdateStatus::Ok, UpdateStep::None, "ADD Z on A");
+    }
+    swl::BucketHeader header_a = swl::get_header(u.memory.read(bucket_a << 6));
+    swl::BucketHeader header_b = swl::get_header(u.memory.read(bucket_b << 6));
+    b.checks.check(header_a.overflow_valid && header_a.overflow_ptr == spare, "X still linked under A");
+    b.checks.check(!(header_b.overflow_valid && header_b.overflow_ptr == spare),
+                   "X linked under B as well as under A after a failed DELETE (run %u)", run);
+  }
+  u.finish();
+}
+
+namespace {
+
+// Routes of one tenant and family nest when one prefix covers the other
+bool nested(const Route& a, const Route& b) {
+  if (a.tenant != b.tenant || a.family != b.family) return false;
+  unsigned length = std::min(a.length, b.length);
+  return a.prefix.masked(length) == b.prefix.masked(length);
+}
+
+// Routes of a tenant placed in the tables on distinct primary buckets, none
+// nested in another
+std::vector<Route> routes_apart(Updates& u, unsigned tenant, unsigned count) {
+  Bench& b = u.b;
+  std::vector<Route> routes;
+  std::set<uint64_t> primaries;
+  for (unsigned attempt = 0; routes.size() < count && attempt < 200 * count; attempt++) {
+    Route route = swl::random_route(b.config, tenant, u.rng() % 2, u.rng);
+    uint64_t primary = b.tables->primary_address(route);
+    if (primaries.count(primary)) continue;
+    if (std::any_of(routes.begin(), routes.end(), [&](const Route& other) { return nested(route, other); })) continue;
+    if (b.tables->add(route) != swl::AddStatus::Added) continue;
+    primaries.insert(primary);
+    routes.push_back(route);
+  }
+  b.checks.check(routes.size() == count, "%zu of %u routes placed apart", routes.size(), count);
+  return routes;
+}
+
+// Lookups under the given routes, one offered whenever fewer than two wait
+void look_under(Updates& u, const std::vector<Route>& routes) {
+  u.b.lookups.gap = 0.0;
+  u.on_tick = [&u, routes] {
+    if (u.b.lookups.queued() < 2) {
+      const Route& route = routes[u.rng() % routes.size()];
+      u.b.send(u.request(route.tenant, route.family, swl::random_key_under(route, u.rng)));
+    }
+  };
+}
+
+// Three configured IPv4 lengths of a tenant, shortest first
+std::vector<unsigned> three_lengths(const swl::Config& config, unsigned tenant) {
+  std::vector<unsigned> lengths;
+  const swl::FamilyConfig& fc = config.tenant[tenant].bank[config.tenant[tenant].active_bank & 1].family[0];
+  for (uint8_t length : fc.lengths) {
+    if (length != swl::kLenUnused && length > 0 && length <= 32) lengths.push_back(length);
+  }
+  std::sort(lengths.begin(), lengths.end());
+  lengths.erase(std::unique(lengths.begin(), lengths.end()), lengths.end());
+  if (lengths.size() > 3) lengths = {lengths[0], lengths[lengths.size() / 2], lengths.back()};
+  return lengths;
+}
+
+}  // namespace
+
+// A burst of eight DELETEs of tenant 0 on different primary buckets under
+// lookups of their routes. Reads take 300 cycles, so the DELETEs have their
+// turns within a few cycles of each other and share at most two flips, one
+// for the first DELETE and one for the rest after its drain. Their first
+// writes must come in at most two clusters.
+void test_update_delete_burst(Bench& b) {
+  Updates u(b);
+  u.start(swl::random_config(b.build, u.rng(), update_options(b, 6)));
+  add_initial_routes(b, 4, u.rng);
+  const unsigned count = 8;
+  std::vector<Route> victims = routes_apart(u, 0, count);
+  u.take_tables();
+  measure_memory(b);
+
+  const auto window_check = u.writes.on_write;
+  for (unsigned round = 0; round < 3; round++) {
+    if (round > 0) {
+      for (const Route& route : victims) u.run(u.add(route));
+    }
+    b.memory.options.latency_min = 300;
+    b.memory.options.latency_max = 300;
+    look_under(u, victims);
+    b.env.run(400);
+
+    std::map<unsigned, uint64_t> first_write;
+    u.writes.on_write = [&](const WriteRecord& record) {
+      window_check(record);
+      first_write.emplace(record.id, b.env.cycle());
+    };
+    size_t before = u.received.size();
+    for (const Route& route : victims) u.send(u.remove(route));
+    u.wait_responses();
+    u.on_tick = nullptr;
+    u.writes.on_write = window_check;
+    measure_memory(b);
+    u.drain();
+
+    for (size_t i = before; i < u.received.size(); i++) {
+      u.expect(u.received[i], UpdateStatus::Ok, UpdateStep::None, "DELETE of the burst");
+    }
+    std::vector<uint64_t> cycles;
+    for (const auto& [context, cycle] : first_write) cycles.push_back(cycle);
+    std::sort(cycles.begin(), cycles.end());
+    unsigned clusters = cycles.empty() ? 0 : 1;
+    for (size_t i = 1; i < cycles.size(); i++) clusters += cycles[i] - cycles[i - 1] > 64;
+    b.checks.check(cycles.size() == count, "%zu DELETEs wrote, expected %u", cycles.size(), count);
+    b.checks.check(clusters <= 2, "first writes of the burst in %u clusters, expected one or two", clusters);
+    b.checks.note("round %u: first writes of %zu DELETEs in %u clusters over %llu cycles", round, cycles.size(),
+                  clusters, static_cast<unsigned long long>(cycles.empty() ? 0 : cycles.back() - cycles.front()));
+    for (const Route& route : victims) u.lookup(route.tenant, route.family, swl::random_key_under(route, u.rng), "after the burst");
+  }
+  u.finish();
+}
+
+// DELETE and re-ADD while a group drains, under lookups of every route
+// involved: DELETE B and DELETE C share a flip, ADD D into C's bucket waits
+// on C's lock, then DELETE A and ADD A again with a new next hop, which waits
+// on A's lock. Every result is checked against the model.
+void test_update_delete_readd(Bench& b) {
+  Updates u(b);
+  u.start(swl::random_config(b.build, u.rng(), update_options(b, 6)));
+  add_initial_routes(b, 4, u.rng);
+  std::vector<Route> routes = routes_apart(u, 0, 3);
+  u.take_tables();
+  measure_memory(b);
+  if (routes.size() < 3) return;
+
+  for (unsigned round = 0; round < 4; round++) {
+    const Route a = routes[0];
+    const Route bb = routes[1];
+    const Route c = routes[2];
+    std::vector<Route> fill = u.routes_for_bucket(0, c.family, u.primary(c), 1);
+    if (fill.empty() || nested(fill[0], a) || nested(fill[0], bb)) continue;
+    const Route d = fill[0];
+    Route again = a;
+    again.nexthop = (a.nexthop + 1 + round) & 0xFFFFFF;
+
+    b.memory.options.latency_min = 300;
+    b.memory.options.latency_max = 300;
+    look_under(u, {a, bb, c, d});
+    b.env.run(400);
+    size_t before = u.received.size();
+    u.send(u.remove(bb));
+    u.send(u.remove(c));
+    u.send(u.add(d));
+    u.send(u.remove(a));
+    u.send(u.add(again));
+    u.wait_responses();
+    b.env.run(600);
+    u.on_tick = nullptr;
+    measure_memory(b);
+    u.drain();
+    const char* names[] = {"DELETE B", "DELETE C", "ADD D", "DELETE A", "ADD A again"};
+    for (size_t i = 0; i < 5 && before + i < u.received.size(); i++) {
+      u.expect(u.received[before + i], UpdateStatus::Ok, UpdateStep::None, names[i]);
+    }
+    u.lookup(0, again.family, swl::random_key_under(again, u.rng), "A after its re-ADD");
+    u.lookup(0, d.family, swl::random_key_under(d, u.rng), "D after its ADD");
+
+    // Put B and C back and take D out for the next round
+    u.run(u.add(bb));
+    u.run(u.add(c));
+    u.run(u.remove(d));
+    routes[0] = again;
+  }
+  u.finish();
+}
+
+// An EPOCH_SWITCH of tenant 0 between DELETEs: DELETE P and DELETE Q share a
+// flip, the switch waits for them to retire, and DELETE R and DELETE S wait
+// for the switch's answer and share a flip of their own. Lookups under all
+// four run throughout, and the switch goes both ways over the rounds.
+void test_update_delete_group_epoch(Bench& b) {
+  Updates u(b);
+  swl::Config config = lengths_config(b, u.rng, {24, 16, 8}, {64, 48, 32}, 3, 6);
+  u.start(config);
+  add_initial_routes(b, 4, u.rng, 1);
+  std::vector<Route> routes = routes_apart(u, 0, 4);
+  u.take_tables();
+  measure_memory(b);
+  if (routes.size() < 4) return;
+
+  for (unsigned round = 0; round < 4; round++) {
+    look_under(u, routes);
+    b.env.run(400);
+    size_t before = u.received.size();
+    u.send(u.remove(routes[0]));
+    u.send(u.remove(routes[1]));
+    u.send(u.software->epoch_switch(0));
+    u.send(u.remove(routes[2]));
+    u.send(u.remove(routes[3]));
+    u.wait_responses();
+    b.env.run(600);
+    u.on_tick = nullptr;
+    u.drain();
+    const char* names[] = {"DELETE P", "DELETE Q", "EPOCH_SWITCH", "DELETE R", "DELETE S"};
+    for (size_t i = 0; i < 5 && before + i < u.received.size(); i++) {
+      u.expect(u.received[before + i], UpdateStatus::Ok, std::nullopt, names[i]);
+    }
+    for (const Route& route : routes) u.run(u.add(route));
+  }
+  u.finish();
+}
+
+// Two tenants replace a route at once: each holds W and Y of one key, with
+// W the shortest and Y the middle one of three IPv4 lengths, and the commands
+// ADD X0, ADD X1, DELETE Y0, DELETE Y1, DELETE W0 and DELETE W1 go in back
+// to back with write responses held for 300 cycles, while lookups under X0
+// and X1 run every cycle. Each tenant's DELETEs share a flip after its own
+// ADD, and no result under X may be W, the default or a miss.
+void test_update_delete_group_tenants(Bench& b) {
+  Updates u(b);
+  swl::Config config = swl::random_config(b.build, u.rng(), update_options(b, 6));
+  for (unsigned t = 0; t < 2; t++) {
+    for (unsigned bank = 0; bank < 2; bank++) {
+      config.tenant[t].bank[bank].family[0].default_valid = true;
+      config.tenant[t].bank[bank].family[0].default_nexthop = 0xDE0 + t;
+    }
+  }
+  u.start(config);
+  add_initial_routes(b, 4, u.rng);
+  u.take_tables();
+  measure_memory(b);
+  std::vector<unsigned> lengths[2] = {three_lengths(b.config, 0), three_lengths(b.config, 1)};
+  if (!b.checks.check(lengths[0].size() == 3 && lengths[1].size() == 3, "three IPv4 lengths in tenants 0 and 1")) {
+    return;
+  }
+
+  unsigned wrong = 0;
+  uint32_t w_nexthop[2] = {0, 0};
+  u.on_result = [&](uint64_t word, uint64_t) {
+    swl::Result result = swl::Result::unpack(word);
+    if (result.tenant > 1 || result.family != 0) return;
+    if (result.status != swl::Status::Hit || (w_nexthop[result.tenant] && result.nexthop == w_nexthop[result.tenant])) {
+      wrong++;
+    }
+  };
+  for (unsigned round = 0; round < 4; round++) {
+    Route w[2], y[2], x[2];
+    for (unsigned t = 0; t < 2; t++) {
+      Key key = swl::random_key(0, u.rng);
+      w[t] = Route{t, 0, key.masked(lengths[t][0]), lengths[t][0], static_cast<uint32_t>(0x300000 + 16 * round + t)};
+      y[t] = Route{t, 0, key.masked(lengths[t][1]), lengths[t][1], static_cast<uint32_t>(0x100000 + 16 * round + t)};
+      x[t] = Route{t, 0, key.masked(lengths[t][2]), lengths[t][2], static_cast<uint32_t>(0x200000 + 16 * round + t)};
+      for (const Route& route : {w[t], y[t]}) {
+        auto response = u.run(u.add(route));
+        if (response) u.expect(*response, UpdateStatus::Ok, UpdateStep::None, "initial route");
+      }
+      w_nexthop[t] = w[t].nexthop;
+    }
+
+    look_under(u, {x[0], x[1]});
+    u.writes.options.latency_min = 300;
+    u.writes.options.latency_max = 300;
+    size_t before = u.received.size();
+    u.send(u.add(x[0]));
+    u.send(u.add(x[1]));
+    u.send(u.remove(y[0]));
+    u.send(u.remove(y[1]));
+    u.send(u.remove(w[0]));
+    u.send(u.remove(w[1]));
+    u.wait_responses();
+    b.env.run(600);
+    u.on_tick = nullptr;
+    u.writes.options.latency_min = 20;
+    u.writes.options.latency_max = 120;
+    u.drain();
+    for (size_t i = before; i < u.received.size(); i++) {
+      u.expect(u.received[i], UpdateStatus::Ok, UpdateStep::None, "replacement in two tenants");
+    }
+    w_nexthop[0] = w_nexthop[1] = 0;
+    for (unsigned t = 0; t < 2; t++) u.run(u.remove(x[t]));
+  }
+  b.checks.check(wrong == 0, "%u lookups under X got W, the default or no route", wrong);
+  u.finish();
+}
+
+// The nested pair: Y = K/16 and X = K/24 on different buckets with their
+// filter bits set, DELETE Y then DELETE X back to back, with every read of
+// Y's bucket taking 2,000 cycles and lookups under X every cycle. X waits for
+// Y's last write response before it reads, so no lookup may return Y. In the
+// reverse order (DELETE X, then DELETE Y) Y is a state in command order and
+// may be returned.
+void test_update_delete_nested_pair(Bench& b) {
+  Updates u(b);
+  swl::Config config = lengths_config(b, u.rng, {24, 16}, {64, 48}, 2, 4);
+  config.tenant[0].bank[0].family[0].default_valid = true;
+  config.tenant[0].bank[0].family[0].default_nexthop = 0xDEF;
+  config.tenant[0].bank[1] = config.tenant[0].bank[0];
+  u.start(config);
+  add_initial_routes(b, 4, u.rng, 1);
+  u.take_tables();
+  measure_memory(b);
+
+  unsigned y_results = 0;
+  unsigned y_results_reverse = 0;
+  bool reverse = false;
+  uint32_t y_nexthop = 0;
+  u.on_result = [&](uint64_t word, uint64_t) {
+    swl::Result result = swl::Result::unpack(word);
+    if (result.tenant != 0 || result.family != 0 || result.status != swl::Status::Hit) return;
+    if (y_nexthop && result.nexthop == y_nexthop) (reverse ? y_results_reverse : y_results)++;
+  };
+  for (unsigned round = 0; round < 6; round++) {
+    reverse = round % 2 == 1;
+    Key key = swl::random_key(0, u.rng);
+    Route y{0, 0, key.masked(16), 16, static_cast<uint32_t>(0x100000 + round)};
+    Route x{0, 0, key.masked(24), 24, static_cast<uint32_t>(0x200000 + round)};
+    if (u.primary(x) == u.primary(y)) continue;
+    for (const Route& route : {y, x}) {
+      auto response = u.run(u.add(route));
+      if (response) u.expect(*response, UpdateStatus::Ok, UpdateStep::None, "initial route");
+    }
+    y_nexthop = y.nexthop;
+
+    b.memory.latency_override[u.primary(y) << 6] = 2000;
+    look_under(u, {x});
+    b.env.run(300);
+    size_t before = u.received.size();
+    if (reverse) {
+      u.send(u.remove(x));
+      u.send(u.remove(y));
+    } else {
+      u.send(u.remove(y));
+      u.send(u.remove(x));
+    }
+    u.wait_responses();
+    b.env.run(600);
+    u.on_tick = nullptr;
+    u.drain();
+    b.memory.latency_override.clear();
+    y_nexthop = 0;
+    for (size_t i = before; i < u.received.size(); i++) {
+      u.expect(u.received[i], UpdateStatus::Ok, UpdateStep::None, "DELETE of the nested pair");
+    }
+  }
+  b.checks.check(y_results == 0, "%u lookups under X returned Y after DELETE Y and DELETE X", y_results);
+  b.checks.note("%u lookups returned Y with DELETE X first, which is allowed", y_results_reverse);
+  u.finish();
+}
+
+// Commands of a tenant of T or above between DELETEs of one tenant, small
+// build: DELETE P (tenant 2), ADD of tenant 6, DELETE R (tenant 2), DELETE of
+// tenant 15 and ADD of tenant 1. The bad tenants fail the check, join no
+// tenant's order and count in no barrier, so P and R share a flip, and every
+// command retires with the status the model gives it. With 16 tenants every
+// tenant number is valid, so the large build sends tenants 6 and 15 as they
+// are.
+void test_update_bad_tenant_in_group(Bench& b) {
+  Updates u(b);
+  u.start(swl::random_config(b.build, u.rng(), update_options(b, 6)));
+  add_initial_routes(b, 4, u.rng);
+  std::vector<Route> group = routes_apart(u, 2 % b.tenants(), 2);
+  std::vector<Route> others = routes_apart(u, 1, 1);
+  u.take_tables();
+  measure_memory(b);
+  if (group.size() < 2 || others.empty()) return;
+
+  std::vector<Route> watched = group;
+  watched.push_back(others[0]);
+  for (unsigned round = 0; round < 3; round++) {
+    look_under(u, watched);
+    b.env.run(400);
+    size_t before = u.received.size();
+    Route stray = others[0];
+    stray.nexthop = (stray.nexthop + 1) & 0xFFFFFF;
+    UpdateCommand add_six = u.add(stray);
+    add_six.tenant = 6;
+    UpdateCommand delete_fifteen = u.remove(others[0]);
+    delete_fifteen.tenant = 15;
+    u.send(u.remove(group[0]));
+    u.send(add_six);
+    u.send(u.remove(group[1]));
+    u.send(delete_fifteen);
+    u.send(u.add(stray));
+    u.wait_responses();
+    b.env.run(600);
+    u.on_tick = nullptr;
+    u.drain();
+    if (u.received.size() >= before + 5) {
+      u.expect(u.received[before], UpdateStatus::Ok, UpdateStep::None, "DELETE P");
+      u.expect(u.received[before + 2], UpdateStatus::Ok, UpdateStep::None, "DELETE R");
+      u.expect(u.received[before + 4], UpdateStatus::Ok, UpdateStep::None, "ADD of tenant 1");
+      if (b.tenants() < 16) {
+        u.expect(u.received[before + 1], UpdateStatus::Opcode, UpdateStep::Check, "ADD of tenant 6");
+        u.expect(u.received[before + 3], UpdateStatus::Opcode, UpdateStep::Check, "DELETE of tenant 15");
+      }
+    }
+    others[0] = stray;
+    for (const Route& route : group) u.run(u.add(route));
+  }
   u.finish();
 }
 
@@ -2046,8 +2569,9 @@ void test_update_same_bucket(Bench& b) {
   u.finish();
 }
 
-// A slow head: the first ADD's bucket read takes 2,000 cycles while 3U fast
-// commands follow. Command TREADY must drop while the engine is full, and
+// A slow head: the first ADD's bucket read takes 2,000 cycles while 5U fast
+// commands follow, more than the retirement queue of 4U entries holds.
+// Command TREADY must drop while the engine is full, and
 // every response comes in order once the read returns.
 void test_update_slow_head(Bench& b) {
   Updates u(b);
@@ -2065,7 +2589,7 @@ void test_update_slow_head(Bench& b) {
     Route slow = swl::random_route(b.config, 1, round, u.rng);
     b.memory.latency_override[u.primary(slow) << 6] = 2000;
     u.send(u.add(slow));
-    const unsigned count = 3 * b.params.update_contexts;
+    const unsigned count = 5 * b.params.update_contexts;
     for (unsigned i = 0; i < count; i++) {
       unsigned kind = i % 8;
       if (kind == 0) {
