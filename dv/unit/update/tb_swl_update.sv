@@ -935,6 +935,13 @@ module tb_swl_update #(
     return e.id < k.id && e.c.tenant == k.c.tenant;
   endfunction
 
+  // An earlier DELETE holds back a later one only when its shorter route
+  // covers the later route, and then only until its last write response
+  function automatic bit route_covers(Cmd e, Cmd k);
+    return e.c.op == OpDelete && k.c.op == OpDelete && e.c.family == k.c.family &&
+        e.c.length < k.c.length && ((e.c.prefix ^ k.c.prefix) & prefix_mask(e.c.length)) == '0;
+  endfunction
+
   // Earliest cycle at which the DELETE's turn may lie. Only commands of its
   // own tenant count, because a lookup reads only its tenant's filters and
   // buckets.
@@ -944,7 +951,9 @@ module tb_swl_update #(
       Cmd e = sent[i];
       if (e.id >= k.id) break;
       if (!same_tenant_before(e, k)) continue;
+      if (e.c.op == OpDelete && !route_covers(e, k)) continue;
       if (e.last_b_cycle + 1 > bound) bound = e.last_b_cycle + 1;
+      if (e.c.op == OpDelete) continue;
       if (e.fw_expected && e.gap_cycle < 0) bound = cycle + 1;
       else if (e.fw_expected && e.gap_cycle + 1 > bound) bound = e.gap_cycle + 1;
     end
@@ -1048,8 +1057,9 @@ module tb_swl_update #(
     foreach (problems[i]) fail(problems[i].name, problems[i].detail);
   endfunction
 
-  // DELETE fence: earlier commands of the tenant done and their filter words
-  // written, earlier lookups of the tenant decided
+  // DELETE fence: earlier commands of the tenant that are not DELETEs done
+  // and their filter words written, an earlier DELETE of a covering route
+  // done, earlier lookups of the tenant decided
   function automatic void fence_problems(Cmd k, ref problem_t problems[$]);
     int bound = turn_bound(k);
     problems.delete();
@@ -1057,11 +1067,12 @@ module tb_swl_update #(
       Cmd e = sent[i];
       if (e.id >= k.id) break;
       if (!same_tenant_before(e, k)) continue;
+      if (e.c.op == OpDelete && !route_covers(e, k)) continue;
       if (!e.mem_done) begin
         problems.push_back('{"DELETE after its turn",
             $sformatf("command %0d clears a valid bit while command %0d of tenant %0d has writes to come",
                       k.id, e.id, k.c.tenant)});
-      end else if (e.fw_expected && !e.fw_done) begin
+      end else if (e.c.op != OpDelete && e.fw_expected && !e.fw_done) begin
         problems.push_back('{"DELETE after its turn",
             $sformatf("command %0d clears a valid bit before the filter word of command %0d of tenant %0d",
                       k.id, e.id, k.c.tenant)});
@@ -2002,6 +2013,24 @@ module tb_swl_update #(
     fence_problems(later, problems);
     check(problems.size() == 0, "checker lets a DELETE pass another tenant",
           $sformatf("faults from another tenant's traffic: %p", problems));
+
+    // An earlier DELETE with open writes holds a DELETE only when its route
+    // covers the later one's
+    earlier.c.op = OpDelete;
+    earlier.mem_done = 1'b0;
+    earlier.c.length = 16;
+    later.c.length = 24;
+    later.c.prefix = earlier.c.prefix | (key_t'(1) << (KeyW - 20));
+    fence_problems(later, problems);
+    check(flagged(problems, turn), "checker flags a DELETE ahead of a covering DELETE",
+          "no fault for a DELETE while an earlier DELETE of a covering route has writes to come");
+    later.c.prefix = earlier.c.prefix | (key_t'(1) << (KeyW - 10));
+    fence_problems(later, problems);
+    check(problems.size() == 0, "checker lets a DELETE pass another DELETE",
+          $sformatf("faults from an earlier DELETE of a route apart: %p", problems));
+    earlier.c.op = OpAdd;
+    earlier.mem_done = 1'b1;
+    later.c.prefix = earlier.c.prefix;
 
     // Filter words: tenant order and bucket writes first
     earlier.fw_done = 1'b0;
