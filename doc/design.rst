@@ -937,8 +937,10 @@ step, and commands of other tenants do not hold it. Responses leave the
 queue in global command order, each after its filter word. A DELETE writes
 once the earlier commands of its own tenant that are not DELETEs have passed
 their filter step and the drain of the flip that it shares with the other
-DELETEs of its tenant has ended. FILTER_WRITE, EPOCH_SWITCH and a command
-that fails a check take no context.
+DELETEs of its tenant has ended. A DELETE whose route lies under the route
+of an earlier DELETE in flight reads only after that DELETE's last write
+response. FILTER_WRITE, EPOCH_SWITCH and a command that fails a check take
+no context.
 
 .. list-table::
    :header-rows: 1
@@ -1207,9 +1209,9 @@ A DELETE only needs the earlier commands of its tenant that are not
 DELETEs past their filter step, because only those can bring a route, a
 filter bit or a bank that its fence must wait for. The queue therefore
 keeps a second count per tenant, the barrier count, of the commands that
-are not DELETEs and have passed their filter step. A command takes its
-tenant's count of such commands pushed before it when it starts, and a
-DELETE's context offers that number. The DELETE has its turn when the
+are not DELETEs and have passed their filter step. A DELETE's context
+keeps its tenant's count of such commands pushed before it in place of the
+push count, and offers that number. The DELETE has its turn when the
 number equals the barrier count, the filter register is empty and
 admission has had an empty cycle since the last filter write. The Bloom
 unit writes a filter word only in a cycle without a lookup at its RAM
@@ -1237,10 +1239,20 @@ flips once Q's word has landed and the drain of P and R has ended. A
 DELETE right behind an ADD of the same key waits on the bucket lock, and
 its turn follows the ADD's filter step in any case.
 
-Because the DELETEs of a group write after one drain, a lookup can see them
-in either order, which "Update ordering rules" of the interface
-specification allows. Keeping them in order would take a drain between
-them, since a lookup reads its candidate buckets in one round.
+The DELETEs of a group write after one drain, so a lookup can see them in
+either order. That is harmless unless their routes nest, because only
+nested routes can both match one lookup, and a lookup reads its candidate
+buckets in one round. With DELETE Y = 10.0.0.0/16 ahead of DELETE X =
+10.1.0.0/24, a lookup of 10.1.2.3 could find X gone and Y still there. We
+keep such a pair in order at the start stage. When a DELETE starts, each
+context also compares its own record against it: a live DELETE of the same
+tenant and family with a shorter length whose prefix matches on that
+length. The hits join the bucket lock vector, so the later DELETE reads
+only after the earlier one's last write response and then flips on its
+own. The compare masks the 128-bit prefixes with the shorter length, once
+per context, between the start stage and the context's lock register.
+Nested DELETEs in flight together are rare in practice, and the cost is a
+read that comes later.
 
 The fence keeps a record of tenant and generation for every lookup context
 (a ``swl_ram_1r1w``, written at admission and read at the decision) and two
@@ -1266,6 +1278,18 @@ small), which costs about 8,100 flops in the large build and 4,000 in the
 small one. The per-tenant push, filtered and barrier counts grow by one
 bit, and the per-tenant count of commands in flight can reach ``4U + 3``.
 Responses stay in global command order, which the interface fixes.
+
+In ``perf_update`` both builds kept pace on the fixed seed and on seeds 1
+to 4. The most commands held between acceptance and response were 42 to 71
+in the large build, about half its queue, and 26 to 67 in the small build,
+where only seed 1 reached the queue's size, in 2,489 of 150,000 cycles. A
+DELETE's wait for its first write on the fixed seed fell from about 2,600
+cycles to about 1,800 in the small build, and is about 1,100 in the large
+one. The engine does not keep
+pace at twice that rate, nor when one tenant replaces routes (ADD of the
+new route, then DELETE of the old one), because a DELETE behind an ADD
+cannot share the flip of the DELETE ahead of that ADD. The design review
+lists that case as open.
 
 EPOCH_SWITCH at the head raises ``epoch_req_valid_o`` with its tenant one
 cycle later and holds it until ``epoch_rsp_valid_i``. The response status
@@ -1314,10 +1338,9 @@ one more.
    * - storage
      - large
      - small
-   * - context records (command, progress, lock wait, barrier number),
-       flops
-     - 32 x 355
-     - 16 x 336
+   * - context records (command, progress, lock wait), flops
+     - 32 x 349
+     - 16 x 331
    * - retirement queue, flops
      - 128 x 126
      - 64 x 125
@@ -1325,14 +1348,14 @@ one more.
      - 512 x 5
      - 256 x 3
    * - fence counters and generations, per-tenant counts and fences, flops
-     - 816
-     - 180
+     - 880
+     - 196
    * - skid buffer, start stage, filter register, write and response
        queues, flops
      - about 2,700
      - about 2,700
 
-That is about 33,000 bits in the large build and 16,000 in the small build.
+That is about 33,000 bits in the large build and 17,000 in the small build.
 The 128-bit prefix of each context is the largest single item. The fence
 records are below the size at which the RAM wrapper maps to macros, so they
 become flops too.

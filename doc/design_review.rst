@@ -15,6 +15,10 @@ Cases 32 to 37 come from a review of the closure work: the measures of
 the latency and update targets, isolation between tenants, the order of the
 isolation checks, the timing figures and the mutation table.
 
+Cases 39 to 43 come from a review of the shared DELETE flips, which worked
+concrete cases through the interface specification, the design description
+and the Murphi models before the engine was changed.
+
 Each row gives the failing case, its severity, the fix now in the design, and
 the test or run that covers it. A fix that is not in the design yet is marked
 "not landed", and one that is in only in part "partly landed". A covering test that still fails is named, with its reason, in
@@ -499,3 +503,79 @@ calls it a listed known failure.
        three remain listed (m47, m50, m65).
      - ``make mutants``: 69 rows count, 62 killed, 2 proved equivalent, 2
        waived, 3 listed survivors.
+   * - 39
+     - Nested pair of one tenant. Y = 10.0.0.0/16 and X = 10.1.0.0/24 are
+       in the table on different buckets with their filter bits set. DELETE
+       Y starts and its bucket read is slow. DELETE X has its turn at once,
+       because no command between them is other than a DELETE, flips alone
+       and clears X's valid bit. A lookup of 10.1.2.3 then reads both
+       buckets in one round, finds X gone and Y still there, and returns Y,
+       which is the table after neither order of the two DELETEs. The rule
+       allowed it, and it lasts until Y's header write lands.
+     - high
+     - A DELETE also waits for every earlier DELETE in flight of its tenant
+       and family whose route is shorter and covers its own. The start
+       stage compares the command with each live context (prefixes masked
+       to the shorter length) and adds the hits to the bucket lock vector,
+       so the later DELETE reads after the earlier one's last write response
+       and flips on its own. The interface specification is back to the
+       property in which a DELETE brings every earlier command of its tenant
+       along, and both message models check it with the wait and fail
+       without it.
+     - Top-level test ``update_delete_nested_pair`` (also fails with the
+       wait removed). ``make model``: ``messages``,
+       ``tenants_delete_pair``, ``messages_no_cover_wait`` and
+       ``tenants_no_cover_wait``.
+   * - 40
+     - Spare after a failed DELETE. Primary A is full and links overflow X,
+       which holds only V, and primary B is full. DELETE V fails its header
+       or length write, so X stays linked under A. ADD W on B names X as its
+       spare and writes it whole once V's last write response is in, and
+       links it under B. X is now in two chains, and ADD Z on A writes X's
+       header from its own read, which can clear W's valid bit. W responds
+       ``UpdOk`` and is not in the table. This predates the shared flips.
+     - medium
+     - Not landed. The interface specification now refuses such an ADD with
+       ``UpdErrSpare`` at step ``UpdStepSpareWrite`` when an earlier command
+       of its tenant failed a write and had not responded when the ADD was
+       accepted. The engine needs, per tenant, the count of failed commands
+       at the filter pick and the count of failed responses sampled at the
+       ADD's command handshake, carried to its context.
+     - Top-level test ``update_spare_after_failed_delete``, a listed known
+       failure in both builds.
+   * - 41
+     - Route replacements at the target rate, one ADD of a new route and
+       then a DELETE of an old one. A DELETE behind an ADD of its tenant
+       waits for that ADD's filter step, which follows the writes of the
+       DELETE ahead of it, so the DELETEs of a tenant that are separated by
+       ADDs are served one at a time, at about one drain and two write
+       round trips each. With every command in one tenant the engine
+       answered 290 of 2,268 commands offered in the window (large) and 220
+       of 891 (small). Spread over the tenants the large build kept pace,
+       and the small build answered 824 of 1,008 with its retirement queue
+       full for most of the window.
+     - medium
+     - Not landed. Writing a DELETE's filter word ahead of its bucket
+       writes (the pipelined variant that ``make model`` checks) takes the
+       DELETE's writes out of the chain, and more fence generations would
+       let a flip start before the previous drain ends.
+     - Top-level tests ``perf_update_replace_one_tenant`` and
+       ``perf_update_replace_spread``, listed known failures (see the
+       figures in the test plan).
+   * - 42
+     - A command whose tenant is ``T`` or above between two DELETEs of one
+       tenant (small build). The specification did not say whose order such
+       a command joins, so it could not say whether the second DELETE waits
+       for it.
+     - low
+     - The interface specification states that such a command fails its
+       check, joins no tenant's order and counts in no turn. The retirement
+       queue already counted it nowhere.
+     - Top-level test ``update_bad_tenant_in_group``.
+   * - 43
+     - The storage table of the update engine added up to about 17,000
+       bits in the small build, while the text gave 16,000.
+     - low
+     - The table and the text were recomputed for the engine as built
+       (about 33,000 and 17,000 bits).
+     - None, a document correction.

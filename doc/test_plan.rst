@@ -255,6 +255,17 @@ between acceptance and response, and for ADD and DELETE the mean time to
 the first write, to the last write response and to the response. Each
 write is matched to its command by AWID and bucket.
 
+Three more runs use the same windows. ``perf_update_double`` offers one
+command per 32 lookups, twice the target's rate, and only reports its
+figures. ``perf_update_replace_one_tenant`` and
+``perf_update_replace_spread`` replace routes at the target's rate: each
+ADD of a new route is followed by a DELETE of the oldest churn route of the
+same tenant, all in tenant 0 in the first run and with the tenants in turn
+in the second. They are held to the same two checks as ``perf_update``. A
+DELETE behind an ADD of its tenant cannot share a flip with the DELETE
+ahead of that ADD, so these runs show the rate at which one tenant's
+DELETEs are served one at a time.
+
 Figures
 ~~~~~~~
 
@@ -280,31 +291,70 @@ and the pace is the commands answered over those offered in the window.
      - 27, 27, 27, 27
    * - ``perf_update`` fall (target 5.88%)
      - large
-     - 1.51%
-     - 1.43%, 1.08%, 1.46%, 1.50%
+     - 1.54%
+     - 1.39%, 1.20%, 1.54%, 1.57%
    * - ``perf_update`` fall (target 20%)
      - small
-     - 1.21%
-     - 2.64%, 1.05%, 0.97%, 1.30%
+     - 1.19%
+     - 1.70%, 0.87%, 0.81%, 1.23%
    * - ``perf_update`` pace
      - large
-     - 2,084 of 2,098
-     - every seed within ``U``
+     - 2,084 of 2,094
+     - 2,310 of 2,308, 2,289 of 2,307, 2,088 of 2,083, 2,183 of 2,178
    * - ``perf_update`` pace
      - small
-     - 831 of 924
-     - 953 of 1,205, 692 of 871, 706 of 765, 924 of 1,037
+     - 923 of 927
+     - 1,206 of 1,203, 872 of 874, 765 of 769, 1,045 of 1,040
+   * - ``perf_update`` most commands held (queue of 128)
+     - large
+     - 59
+     - 42, 54, 52, 71
+   * - ``perf_update`` most commands held (queue of 64)
+     - small
+     - 47
+     - 67, 30, 26, 46
+   * - ``perf_update_double`` pace and fall, no target
+     - large
+     - 3,908 of 4,566, 2.33%
+     -
+   * - ``perf_update_double`` pace and fall, no target
+     - small
+     - 1,229 of 1,758, 1.45%
+     -
+   * - ``perf_update_replace_one_tenant`` pace
+     - large
+     - 290 of 2,268
+     -
+   * - ``perf_update_replace_one_tenant`` pace
+     - small
+     - 220 of 891
+     -
+   * - ``perf_update_replace_spread`` pace
+     - large
+     - 2,310 of 2,308
+     -
+   * - ``perf_update_replace_spread`` pace
+     - small
+     - 824 of 1,008
+     -
 
 Only lookups with eight reads exceed the latency target. Lookups with one
 to five reads spend at most 22 cycles in the block. In the same runs the
 backlogged tenants reached 93% of their memory bound and the ARs asked for
-at most 254 beats in 256 cycles (244 in the large build). In the large build the falls of the five
-seeds lie within 0.5 percentage points of each other. In the small build
-they spread over 1.7 points, because the offered command rate follows each
-seed's lookup rate and the engine falls behind it. On the design before the
-change of grant rate, the large build's fall was 1.39% to 1.60% and seed 4
-answered 2,132 of 2,231 commands. The small build's worst latency was 32
-to 34 cycles and the large build's 26 to 28.
+at most 254 beats in 256 cycles (244 in the large build). With shared
+DELETE flips and a retirement queue of ``4U`` both builds keep pace on
+every seed, and the falls of the five seeds lie within 0.4 percentage
+points of each other in the large build and 0.9 in the small one. The
+commands held are those between acceptance and response, so they include
+the skid buffer, the start stage and the response queue besides the
+retirement queue. Only on the small build's seed 1 did they reach the
+queue's size, in 2,489 of the 150,000 cycles. Before the flips were shared, the small
+build's fall spread over 1.7 points and it answered 831 of 924 commands on
+the fixed seed. At twice the rate neither build keeps pace, and
+replacements in one tenant fall far behind, because that tenant's DELETEs
+are served one at a time. On the design before the change of grant rate,
+the small build's worst latency was 32 to 34 cycles and the large build's
+26 to 28.
 
 On the same design ``perf_throughput`` reached 0.427 lookups per cycle
 against a target of 0.409 in the large build, and ``perf_fairness`` passed
@@ -332,18 +382,26 @@ run is listed, and these top-level tests are:
        cycles (small) in the block, because its last AR goes out up to 18
        and 20 cycles after the request and its result follows the last beat
        by 8. Lookups with up to five reads stay within 21
-   * - ``perf_update``
+   * - ``update_spare_after_failed_delete``
+     - both
+     - An ADD whose spare is a bucket that an earlier DELETE failed to
+       unlink is not refused. The engine writes the spare, links it under a
+       second primary and responds ``UpdOk``, where the interface
+       specification asks for ``UpdErrSpare`` at the spare write
+   * - ``perf_update_replace_one_tenant``
+     - both
+     - A DELETE behind an ADD of its tenant waits for that ADD's filter
+       step, which follows the writes of the DELETE ahead of it, so the
+       tenant's DELETEs are served one at a time, and the engine answers
+       290 of 2,268 commands (large) and 220 of 891 (small)
+   * - ``perf_update_replace_spread``
      - small
-     - The engine answers 874 of 924 commands. Its DELETEs wait about 2,600
-       cycles for their first write, because each waits for the earlier
-       commands of its tenant and then for its fence, and with four tenants
-       these chains are nearly full. Responses leave in command order, so
-       the retirement queue of ``2U`` entries is full in about a third of
-       the cycles, and the start stage then stops taking commands.
+     - For the same reason, with four tenants the engine answers 824 of
+       1,008 commands and the retirement queue is full in most of the
+       window
 
 The lookup rate of ``perf_update`` falls by less than the update share in
-both builds. The large build kept pace on every seed, although the
-retirement queue was full in up to 20% of the cycles.
+both builds, and both builds keep pace on every seed.
 
 The statistics checks of ``random``, ``false_positive``, ``registers`` and
 ``statistics`` pass in both builds with the register file's counters, and
@@ -432,6 +490,31 @@ Every counterexample of the update ordering models has a test of its own:
        back, with write responses held for 300 cycles, so that the two
        DELETEs can share a flip; no lookup under the /24 gets the /8 route,
        the default route or a miss
+   * - ``update_delete_burst``
+     - eight DELETEs of one tenant on different buckets under lookups of
+       their routes, with reads of 300 cycles; the first writes come in at
+       most two clusters, one per shared flip
+   * - ``update_delete_readd``
+     - DELETE B and DELETE C sharing a flip, an ADD into C's bucket behind
+       C's lock, then DELETE A and a new ADD of A behind A's lock, under
+       lookups of all four routes
+   * - ``update_delete_group_epoch``
+     - two DELETEs, an EPOCH_SWITCH of their tenant and two more DELETEs;
+       the switch waits for the first pair, and the second pair for the
+       switch
+   * - ``update_delete_group_tenants``
+     - the replacement of ``update_delete_group`` in two tenants at once,
+       with the commands interleaved; no lookup under either /24 gets the
+       shortest route, the default route or a miss
+   * - ``update_delete_nested_pair``
+     - DELETE of a /16 and then of the /24 under it, with every read of the
+       /16 bucket held for 2,000 cycles and lookups under the /24; no lookup
+       gets the /16 route. In the reverse order the /16 route is allowed and
+       counted
+   * - ``update_bad_tenant_in_group``
+     - commands of tenants 6 and 15 between two DELETEs of tenant 2 (small
+       build, where they are above ``T``); every command retires with the
+       model's status and the DELETEs are not held
    * - ``update_spare_reuse``
      - a DELETE that empties and unlinks an overflow bucket, then an ADD
        that takes it as its spare under another primary; the spare is
@@ -449,7 +532,7 @@ Every counterexample of the update ordering models has a test of its own:
      - two ADDs of one key in consecutive cycles; the second reads the
        bucket only after the first's last write response
    * - ``update_slow_head``
-     - a bucket read held for 2,000 cycles ahead of 3 ``U`` fast commands;
+     - a bucket read held for 2,000 cycles ahead of 5 ``U`` fast commands;
        command TREADY drops, nothing hangs, responses stay in order
    * - ``update_fence_liveness``
      - ADD and DELETE pairs while the tenant's lookups stop at random; every
