@@ -460,7 +460,8 @@ candidate and the widening holds.
 Every counterexample of the update ordering models has a test of its own:
 ``update_delete_fence``, ``update_spare_unused``, ``update_unwritten_entry``,
 ``update_length_write_error``, ``update_spare_reuse``, ``update_torn_slot``,
-``update_same_bucket``, ``update_slow_head`` and ``update_fence_liveness``.
+``update_same_bucket``, ``update_slow_head``, ``update_fence_liveness`` and
+``update_delete_nested_pair``.
 
 .. list-table::
    :header-rows: 1
