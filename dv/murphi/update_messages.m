@@ -2,9 +2,9 @@
 
 const
   NumCmds: 3;
-  NumScenarios: 8;
+  NumScenarios: 9;
   FirstScenario: 1;
-  LastScenario: 8;
+  LastScenario: 9;
 
   -- Entry contents: a deleted entry (length 255), never written bytes (all
   -- zero, which reads as tenant 0, length 0) and routes
@@ -33,8 +33,18 @@ const
   -- Spare write waits for every earlier command's last write response
   SpareWait: true;
 
-  -- DELETE waits for its retirement turn and the lookups admitted before it
+  -- DELETE waits for its turn and the lookups admitted before it
   DeleteFence: true;
+
+  -- The turn waits for the filter step of every earlier ADD
+  TurnWaitsAdds: true;
+
+  -- A DELETE brings every earlier command along, not only the earlier ADDs
+  StrictDeletes: true;
+
+  -- A DELETE starts only after the last write response of an earlier DELETE
+  -- whose shorter route covers its own
+  CoverWait: true;
 
   -- An ADD takes a free entry only when its length is already 255
   FreeNeedsDead: true;
@@ -42,7 +52,7 @@ const
   -- Filter words leave in command order apart from the responses: an ADD's
   -- after its last write response, a DELETE's once it has found its entry,
   -- before its bucket writes. The DELETE fence then starts at its own filter
-  -- turn, and a DELETE brings only the earlier ADDs along.
+  -- turn.
   PipelinedFence: false;
 
 type
@@ -220,7 +230,8 @@ end;
 
 -- A result is allowed when some set of commands explains it: every command
 -- that responded before admission is in it, none that had not started at the
--- decision is, and a DELETE in it brings every earlier command along.
+-- decision is, and a DELETE in it brings every earlier command along (only
+-- the earlier ADDs without StrictDeletes).
 function allowed(result: content_t): boolean;
 var t: table_t;
 var member: boolean;
@@ -236,7 +247,7 @@ begin
       if member & spec[i].op = OpDelete then
         for j: cmd_t do
           if j < i & ((mask >> (j - 1)) & 1) = 0
-             & (!PipelinedFence | spec[j].op = OpAdd) then
+             & (spec[j].op = OpAdd | StrictDeletes) then
             closed := false;
           end;
         end;
@@ -271,6 +282,18 @@ begin
   return true;
 end;
 
+-- Turn: every earlier command that is not a DELETE has passed its filter
+-- step, which these models take at retirement
+function earlier_turn_done(i: cmd_t): boolean;
+begin
+  for j: cmd_t do
+    if j < i & !cmd_idle(j) & TurnWaitsAdds & spec[j].op != OpDelete then
+      return false;
+    end;
+  end;
+  return true;
+end;
+
 function earlier_writes_done(i: cmd_t): boolean;
 begin
   for j: cmd_t do
@@ -286,6 +309,13 @@ function holds_lock(j: cmd_t): boolean;
 begin
   return ctx[j].phase = PhaseReadPrimary | ctx[j].phase = PhaseReadOverflow
          | ctx[j].phase = PhaseWrite | ctx[j].phase = PhaseWaitB;
+end;
+
+-- The short route of the lookup's key covers the long one
+function route_covers(j: cmd_t; i: cmd_t): boolean;
+begin
+  return spec[j].op = OpDelete & spec[i].op = OpDelete
+         & class_of(spec[j].route) = ClassShort & class_of(spec[i].route) = ClassLong;
 end;
 
 procedure clear_write(i: cmd_t);
@@ -568,6 +598,15 @@ startstate "scenario"
     cmd(spec[1], OpDelete, RouteO3, SpareBucket, false, false, 0, false, StatusOk);
     cmd(spec[2], OpAdd, RouteX, LongBucket, false, true, 0, true, StatusOk);
     cmd(spec[3], OpDelete, RouteY, ShortBucket, false, true, 1, false, StatusOk);
+  case 9:
+    -- DELETE of the short route, then of the longer one above it
+    initial[LongBucket].header.valid[0] := true;
+    initial[LongBucket].entry[0] := RouteX;
+    initial[ShortBucket].header.valid[1] := true;
+    initial[ShortBucket].entry[1] := RouteY;
+    initial_filter[0] := true;
+    cmd(spec[1], OpDelete, RouteY, ShortBucket, false, true, 1, false, StatusOk);
+    cmd(spec[2], OpDelete, RouteX, LongBucket, false, true, 0, false, StatusOk);
   end;
 
   mem := initial;
@@ -607,6 +646,7 @@ ruleset i: cmd_t do
     locked := false;
     for j: cmd_t do
       if j < i & holds_lock(j) & spec[j].bucket = spec[i].bucket then locked := true; end;
+      if j < i & holds_lock(j) & CoverWait & route_covers(j, i) then locked := true; end;
     end;
     if !locked then ctx[i].phase := PhaseReadPrimary; end;
   end;
@@ -632,10 +672,10 @@ ruleset i: cmd_t do
     decide(i);
   end;
 
-  -- The DELETE turn: every earlier command retired, filter words written
+  -- The DELETE turn: the filter words of every earlier ADD written
   rule "delete turn"
     ctx[i].phase = PhaseWrite & ctx[i].step = StepClear & !ctx[i].fence_armed
-    & (PipelinedFence ? ctx[i].filter_done : earlier_retired(i))
+    & (PipelinedFence ? ctx[i].filter_done : earlier_turn_done(i))
   ==>
   begin
     ctx[i].fence_armed := true;

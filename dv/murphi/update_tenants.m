@@ -2,9 +2,9 @@
 
 const
   NumCmds: 4;
-  NumScenarios: 3;
+  NumScenarios: 4;
   FirstScenario: 1;
-  LastScenario: 3;
+  LastScenario: 4;
 
   -- Entry contents: a deleted entry (length 255) and the routes of each
   -- tenant, route r of tenant t at FirstRoute + RoutesPerTenant t + r
@@ -38,6 +38,12 @@ const
   SpareWaitsOther: false;
   FenceOwn: true;
   FenceOther: false;
+
+  -- A DELETE brings every earlier command of its tenant along, and starts
+  -- only after the last write response of an earlier DELETE whose shorter
+  -- route covers its own
+  StrictDeletes: true;
+  CoverWait: true;
 
   -- Isolation removed: a filter word holds the bit of the same length of
   -- both tenants, or each tenant's spare is the other tenant's overflow
@@ -271,7 +277,8 @@ begin
         if ctx[i].phase = PhaseWait & mask_has(mask, i) then closed := false; end;
         if mask_has(mask, i) & spec[i].op = OpDelete then
           for j: cmd_t do
-            if j < i & spec[j].op != OpNone & spec[j].tenant = t & !mask_has(mask, j) then
+            if j < i & (spec[j].op = OpAdd | StrictDeletes) & spec[j].op != OpNone
+               & spec[j].tenant = t & !mask_has(mask, j) then
               closed := false;
             end;
           end;
@@ -314,6 +321,18 @@ begin
   return true;
 end;
 
+-- Turn: the filter steps of the earlier commands that are not DELETEs
+function earlier_turn_done(i: cmd_t): boolean;
+begin
+  for j: cmd_t do
+    if j < i & spec[j].op != OpDelete & covers(i, j, TurnWaitsOwn, TurnWaitsOther)
+       & !ctx[j].filter_done then
+      return false;
+    end;
+  end;
+  return true;
+end;
+
 function earlier_writes_done(i: cmd_t): boolean;
 begin
   for j: cmd_t do
@@ -329,6 +348,13 @@ function holds_lock(j: cmd_t): boolean;
 begin
   return ctx[j].phase = PhaseReadPrimary | ctx[j].phase = PhaseReadOverflow
          | ctx[j].phase = PhaseWrite | ctx[j].phase = PhaseWaitB;
+end;
+
+-- A short route of a tenant covers the long routes of the same tenant
+function route_covers(j: cmd_t; i: cmd_t): boolean;
+begin
+  return spec[j].op = OpDelete & spec[i].op = OpDelete & spec[j].tenant = spec[i].tenant
+         & class_of(spec[j].route) = ClassShort & class_of(spec[i].route) = ClassLong;
 end;
 
 function fenced(i: cmd_t; t: tenant_t): boolean;
@@ -629,6 +655,18 @@ startstate "scenario"
     cmd(spec[2], OpAdd, 1, RouteX, LongBucket, true, 0, true);
     cmd(spec[3], OpDelete, 0, RouteX, LongBucket, true, 0, false);
     cmd(spec[4], OpAdd, 0, RouteX2, LongBucket, true, 0, true);
+  case 4:
+    -- Tenant 0 deletes its short route and then the longer one above it,
+    -- around a replacement of tenant 1
+    place(0, LongBucket, 0, RouteX);
+    place(0, ShortBucket, 1, RouteY);
+    filter[0][0] := true;
+    filter[0][1] := true;
+    replacement_table(1);
+    cmd(spec[1], OpDelete, 0, RouteY, ShortBucket, true, 1, false);
+    cmd(spec[2], OpAdd, 1, RouteX, LongBucket, true, 0, true);
+    cmd(spec[3], OpDelete, 0, RouteX, LongBucket, true, 0, false);
+    cmd(spec[4], OpDelete, 1, RouteY, ShortBucket, true, 1, false);
   end;
   software_words();
 
@@ -665,6 +703,7 @@ ruleset i: cmd_t do
     spec[i].op != OpNone & ctx[i].phase = PhaseWait
     & (i = 1 | ctx[i-1].phase != PhaseWait)
     & !exists j: cmd_t do j < i & holds_lock(j) & spec[j].bucket = spec[i].bucket end
+    & !exists j: cmd_t do j < i & holds_lock(j) & CoverWait & route_covers(j, i) end
   ==>
   begin
     ctx[i].phase := PhaseReadPrimary;
@@ -695,7 +734,7 @@ ruleset i: cmd_t do
   -- the empty admission cycle after the last filter write is implied.
   rule "delete turn"
     ctx[i].phase = PhaseWrite & ctx[i].step = StepClear & !ctx[i].fence_armed
-    & earlier_filters_done(i, TurnWaitsOwn, TurnWaitsOther)
+    & earlier_turn_done(i)
   ==>
   begin
     ctx[i].fence_armed := true;
