@@ -387,14 +387,6 @@ run is listed, and these top-level tests are:
    * - test
      - builds
      - reason
-   * - ``perf_update``
-     - large
-     - The engine answers 2,074 of 2,109 commands on the default seed, 35
-       behind against ``U`` = 32, with the fixed path of 10 and 7 cycles.
-       Its pace follows the trajectory of the traffic. On the same seed,
-       variants of the lookup path trailed by 14 to 35 commands and their
-       mean command times differed by up to 17%, and seed 2 trails by 27. The
-       lookup rate falls by 1.54% against the update share of 5.88%
    * - ``update_spare_after_failed_delete``
      - both
      - An ADD whose spare is a bucket that an earlier DELETE failed to
