@@ -17,7 +17,7 @@ OUT = ROOT / "build/mutants"
 COPIED = ["Makefile", "rtl", "dv", "tools", "sw"]
 
 # Mutants build without coverage, because compile time is nearly all of a run
-MAKE_VARIABLES = ["TB_COVERAGE_FLAGS="]
+MAKE_VARIABLES = ["TB_COVERAGE_FLAGS=", "FLOW_TB_COVERAGE_FLAGS="]
 CLOSING = re.compile(r"^\S+: (\d+) passed, (\d+) failed", re.MULTILINE)
 COUNTED_AS_PASSED = {"killed", "waived", "proved equivalent"}
 PROOFS = ROOT / "dv/mutants/proofs"

@@ -1,13 +1,18 @@
 // Only this file sees the generated model of the flow testbench top
 #include "flow_dut.h"
 
+#include <algorithm>
+#include <deque>
+
 #include "Vswl_flow_tb_top.h"
 #include "verilated.h"
+#include "verilated_cov.h"
 
 struct FlowDut::Impl {
   std::unique_ptr<VerilatedContext> context;
   std::unique_ptr<Vswl_flow_tb_top> top;
   bool finished = false;
+  std::deque<uint32_t> plan_counts;
 };
 
 template <typename W, size_t N>
@@ -50,6 +55,27 @@ FlowDut::FlowDut(int argc, char** argv, bool random_init, uint64_t seed) : impl_
 }
 
 FlowDut::~FlowDut() { finish(); }
+
+void FlowDut::cover(const std::string& name, uint64_t count) {
+#if VM_COVERAGE
+  // Inserting a point clears its counter, so the count is stored after it
+  impl_->plan_counts.push_back(0);
+  VL_COVER_INSERT(impl_->context->coveragep(), "TOP.plan", &impl_->plan_counts.back(), "page", "v_user/plan",
+                  "comment", name.c_str());
+  impl_->plan_counts.back() = static_cast<uint32_t>(std::min<uint64_t>(count, 0xffffffffu));
+#else
+  (void)name;
+  (void)count;
+#endif
+}
+
+void FlowDut::write_coverage(const std::string& path) {
+#if VM_COVERAGE
+  impl_->context->coveragep()->write(path.c_str());
+#else
+  (void)path;
+#endif
+}
 
 void FlowDut::settle(FlowPins& p) {
   Vswl_flow_tb_top& t = *impl_->top;

@@ -4,6 +4,7 @@
 #include <array>
 #include <cstdint>
 #include <memory>
+#include <string>
 
 struct FlowPins {
   bool rst_n = false;
@@ -76,6 +77,10 @@ class FlowDut {
   void edge();
   int assertion_errors() const;
   void finish();
+
+  // Test plan cover points go into the coverage data beside the design's own
+  void cover(const std::string& name, uint64_t count);
+  void write_coverage(const std::string& path);
 
  private:
   struct Impl;

@@ -197,6 +197,39 @@ void FlowEnv::report_cover() {
               static_cast<unsigned long long>(response_stall_cycles),
               static_cast<unsigned long long>(event_stall_cycles), static_cast<unsigned long long>(bad_tenant_lookups),
               static_cast<unsigned long long>(resets), static_cast<unsigned long long>(commits_across_config));
+
+  // Test plan cover points
+  static const char* const status_names[7] = {"ok", "exists", "not_found", "full", "quota", "disabled",
+                                               "bad_opcode"};
+  for (unsigned i = 0; i < 7; i++) dut_.cover(std::string("status_") + status_names[i], status_seen[i]);
+  for (unsigned i = 0; i <= kMaxMoves; i++) dut_.cover("insert_moves_" + std::to_string(i), moves_seen[i]);
+  uint64_t moved = 0;
+  for (unsigned i = 1; i <= kMaxMoves; i++) moved += moves_seen[i];
+  dut_.cover("full_moves_removals_one_run", status_seen[CmdFull] && moved && events_seen);
+  dut_.cover("removal_then_command_same_slot", removals_before_command);
+  dut_.cover("command_then_removal_same_slot", commands_before_removal);
+  dut_.cover("event_stream_held", event_stall_cycles);
+  dut_.cover("result_stream_held", result_stall_cycles);
+  dut_.cover("response_stream_held", response_stall_cycles);
+  dut_.cover("lookup_bad_tenant", bad_tenant_lookups);
+  dut_.cover("reset_under_traffic", resets);
+  dut_.cover("commit_across_config_write", commits_across_config);
+  dut_.cover("credit_saturation", credit_saturations);
+}
+
+// A removal and a command commit on one slot within this many cycles of each other
+static constexpr uint64_t kRaceWindow = 64;
+
+void FlowEnv::touch_slot(unsigned way, unsigned index, bool removal) {
+  auto found = slot_touch_.find({way, index});
+  if (found != slot_touch_.end() && cycle_ - found->second.cycle <= kRaceWindow && found->second.removal != removal) {
+    if (removal) {
+      commands_before_removal++;
+    } else {
+      removals_before_command++;
+    }
+  }
+  slot_touch_[{way, index}] = {removal, cycle_};
 }
 
 // Port agents
@@ -357,6 +390,7 @@ void FlowEnv::sample() {
       uint64_t total = credits[credit_tenant_] + credit_count_;
       if (total > 0xffff) {
         total = 0xffff;
+        credit_saturations++;
         model.count_credit_overflow(credit_tenant_);
       }
       credits[credit_tenant_] = total;
@@ -523,6 +557,7 @@ void FlowEnv::apply(const CommitRecord& record) {
       }
     }
     age.erase({seen.tenant, expected.key});
+    touch_slot(seen.way, seen.index, true);
     if (on_event) on_event(seen);
     return;
   }
@@ -532,6 +567,7 @@ void FlowEnv::apply(const CommitRecord& record) {
   Response expected = commit_in_flight(record.command, seen, record.cycle);
   Placement placement = model.last_placement();
   status_seen[std::min(seen.status, 7u)]++;
+  if (seen.status == CmdOk || seen.status == CmdExists) touch_slot(seen.way, seen.index, false);
   if (seen.status == CmdOk && command.opcode == OpInsert) moves_seen[std::min(seen.moves, 7u)]++;
   bool located = expected.status == CmdOk || expected.status == CmdExists;
   bool good = seen.status == expected.status && seen.moves == expected.moves &&

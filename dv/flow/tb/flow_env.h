@@ -172,6 +172,9 @@ class FlowEnv {
   uint64_t bad_tenant_lookups = 0;
   uint64_t resets = 0;
   uint64_t commits_across_config = 0;
+  uint64_t credit_saturations = 0;
+  uint64_t removals_before_command = 0;
+  uint64_t commands_before_removal = 0;
   // One line of what the run reached, for the cover points of the test plan
   void report_cover();
   std::vector<uint64_t> latency;
@@ -211,6 +214,13 @@ class FlowEnv {
   FlowPins pins_;
   std::mt19937_64 rng_;
   uint64_t cycle_ = 0;
+  // Last commit on each slot, for the removal and command races
+  struct SlotTouch {
+    bool removal = false;
+    uint64_t cycle = 0;
+  };
+  std::map<std::pair<unsigned, unsigned>, SlotTouch> slot_touch_;
+  void touch_slot(unsigned way, unsigned index, bool removal);
   bool ready_ = false;
   uint64_t reset_release_ = 0;
   int assertion_errors_ = 0;

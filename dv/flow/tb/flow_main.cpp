@@ -65,6 +65,7 @@ int main(int argc, char** argv) {
     cycles = env.cycle();
   }
   dut.finish();
+  if (const char* path = plusarg(argc, argv, "+cov=")) dut.write_coverage(path);
   checks.note("%s build, %llu cycles, seed %llu", TB_BUILD ? "small" : "large",
               static_cast<unsigned long long>(cycles), static_cast<unsigned long long>(seed));
   std::printf("%s: %llu passed, %llu failed\n", name, static_cast<unsigned long long>(checks.passed()),

@@ -14,12 +14,14 @@ FLOW_TB_FLAGS = --cc --exe --build --assert --x-assign unique --x-initial unique
   -CFLAGS "-std=c++17 -O1 -DTB_BUILD=$(FLOW_NUMBER_$(1)) -I$(FLOW_TB_DIR) -I$(FLOW_MODEL_DIR)" \
   $(FLOW_TB_SRCS) -o harness
 
+FLOW_TB_COVERAGE_FLAGS := --coverage-line --coverage-user
+
 FLOW_TB_BINARIES := $(foreach b,$(FLOW_BUILDS),$(FLOW_TB_OUT)/$(b)/harness)
 
 $(FLOW_TB_OUT)/%/harness: $(FLOW_TB_DEPS)
 	@mkdir -p $(FLOW_TB_OUT)/$*
 	@echo "flow harness: building $*"
-	@verilator $(call FLOW_TB_FLAGS,$*) -j $(FLOW_JOBS) --Mdir $(FLOW_TB_OUT)/$*/obj \
+	@verilator $(call FLOW_TB_FLAGS,$*) $(FLOW_TB_COVERAGE_FLAGS) -j $(FLOW_JOBS) --Mdir $(FLOW_TB_OUT)/$*/obj \
 	  > $(FLOW_TB_OUT)/$*/build.log 2>&1 || { tail -n 40 $(FLOW_TB_OUT)/$*/build.log; exit 1; }
 	@cp $(FLOW_TB_OUT)/$*/obj/harness $@.new && mv -f $@.new $@
 
@@ -34,4 +36,22 @@ flow-tb-test: flow-tb-build
 # BUILD is large or small; ARGS takes plusargs such as +seed=N
 BUILD ?= large
 flow-test-one: $(FLOW_TB_OUT)/$(BUILD)/harness
-	@$(FLOW_TB_OUT)/$(BUILD)/harness $(TEST) $(ARGS)
+	@mkdir -p $(FLOW_TB_OUT)/$(BUILD)/cov
+	@$(FLOW_TB_OUT)/$(BUILD)/harness $(TEST) +cov=$(FLOW_TB_OUT)/$(BUILD)/cov/$(TEST).dat $(ARGS)
+
+# Merges the data of the last flow-tb-test and holds it against the gate. Only
+# the flow table's own sources and the common blocks it instantiates count.
+FLOW_COVERAGE_OUT := $(FLOW_OUT)/coverage
+FLOW_COVERAGE_FILES := rtl/flow/*.sv $(addprefix rtl/common/,swl_reset_sync.sv swl_rr_arb.sv swl_fifo.sv \
+  swl_skid.sv swl_free_list.sv swl_ram_1rw.sv swl_ram_1r1w.sv)
+
+.PHONY: flow-coverage-gate
+flow-coverage-gate:
+	@mkdir -p $(FLOW_COVERAGE_OUT)
+	@ls $(FLOW_TB_OUT)/*/cov/*.dat > /dev/null 2>&1 || \
+	  { echo "flow-coverage-gate: FAIL, no coverage data in $(FLOW_TB_OUT) (run make flow-tb-test first)"; exit 1; }
+	@verilator_coverage --write $(FLOW_COVERAGE_OUT)/coverage.dat $(FLOW_TB_OUT)/*/cov/*.dat
+	@python3 $(SWL_ROOT)/dv/formal/coverage_check.py --data $(FLOW_COVERAGE_OUT)/coverage.dat \
+	  --exclusions $(FLOW_DIR)/coverage_exclusions.txt --rtl $(SWL_ROOT)/rtl \
+	  $(foreach f,$(FLOW_COVERAGE_FILES),--files '$(f)') --plan $(FLOW_TB_DIR)/cover_points.txt \
+	  --out $(FLOW_COVERAGE_OUT)
