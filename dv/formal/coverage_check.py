@@ -9,6 +9,7 @@ import sys
 
 TARGET = 90.0
 TYPES = ("line", "branch")
+PLAN_PAGE = "v_user/plan"
 
 # An exclusion whose text has moved by up to this many lines still applies, at
 # the line that now holds the text
@@ -96,9 +97,25 @@ def main():
     parser.add_argument("--exclusions", type=pathlib.Path, required=True)
     parser.add_argument("--rtl", type=pathlib.Path, required=True)
     parser.add_argument("--out", type=pathlib.Path, required=True)
+    parser.add_argument("--files", action="append", metavar="GLOB",
+                        help="count only these sources, globs relative to the folder above --rtl")
+    parser.add_argument("--plan", type=pathlib.Path,
+                        help="test plan cover points that the harness writes as user points")
     args = parser.parse_args()
     root = args.rtl.resolve().parent
     errors = []
+
+    rtl = args.rtl.resolve()
+    sources = None
+    if args.files:
+        sources = {path.resolve() for pattern in args.files for path in root.glob(pattern)}
+        if not sources:
+            print(f"coverage-check: FAIL, no source matches {' '.join(args.files)}")
+            return 1
+
+    def counted(name):
+        path = pathlib.Path(name).resolve()
+        return path in sources if sources is not None else rtl in path.parents
 
     if not args.data.is_file():
         print(f"coverage-check: FAIL, no coverage data at {args.data} (run make coverage first)")
@@ -107,13 +124,12 @@ def main():
     exclusions = read_exclusions(args.exclusions, root, errors)
 
     # Excluded points are dropped from a copy of the data. Line and branch
-    # points outside rtl/ belong to the testbench and the bound properties, so
-    # they are dropped too.
-    rtl = args.rtl.resolve()
+    # points outside rtl/, or outside the --files sources, belong to the
+    # testbench, the bound properties or another block, so they are dropped too.
     kept = []
     for text, fields, count in points:
         excluded = False
-        if fields.get("t") in TYPES and rtl not in pathlib.Path(fields["f"]).resolve().parents:
+        if fields.get("t") in TYPES and not counted(fields["f"]):
             continue
         if fields.get("t") in TYPES:
             lines = point_lines(fields)
@@ -153,17 +169,20 @@ def main():
 
     # Cover points of the RTL against the user points in the data
     declared = []
-    for source in sorted(args.rtl.rglob("*.sv")):
+    for source in sorted(sources) if sources is not None else sorted(args.rtl.rglob("*.sv")):
         for match in re.finditer(r"`SWL_COVER\(\s*(\w+)", source.read_text()):
             declared.append((source.name, match.group(1)))
     hits = collections.defaultdict(int)
     seen = set()
+    plan_hits = collections.defaultdict(int)
     for _, fields, count in points:
-        if fields.get("t") == "user":
+        if fields.get("page") == PLAN_PAGE:
+            plan_hits[fields.get("o", "")] += count
+        elif fields.get("t") == "user":
             key = (pathlib.Path(fields["f"]).name, fields.get("o", ""))
             seen.add(key)
             hits[key] += count
-    if not seen:
+    if declared and not seen:
         errors.append("the coverage data holds no cover points; the harness must be built with "
                       "Verilator's --coverage-user for SWL_COVER properties to be counted")
     else:
@@ -175,6 +194,22 @@ def main():
                 missed += 1
                 errors.append(f"cover point {key[1]} of {key[0]} was never hit")
         print(f"cover points: {len(declared) - missed} of {len(declared)} hit")
+
+    # Test plan cover points, one "name | description" a line
+    if args.plan:
+        planned = []
+        for text in args.plan.read_text().splitlines():
+            if text.strip() and not text.startswith("#"):
+                planned.append(text.split("|", 1)[0].strip())
+        reached = 0
+        for name in planned:
+            if name not in plan_hits:
+                errors.append(f"test plan cover point {name} is not in the coverage data")
+            elif plan_hits[name] == 0:
+                errors.append(f"test plan cover point {name} was never hit")
+            else:
+                reached += 1
+        print(f"test plan cover points: {reached} of {len(planned)} hit")
 
     for error in errors:
         print(f"coverage-check: {error}")
