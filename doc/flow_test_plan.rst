@@ -183,6 +183,12 @@ Top-level tests
    * - ``aging_bounds``
      - every tenant with its own ``AGE_LIMIT`` from 0 to 3, some keys hit
        every half sweep, the bounds checked for every entry
+   * - ``weights_zero_sweep_floor``
+     - ``WEIGHTS`` 0 and ``SWEEP_INTERVAL`` 1 at 90% fill, every tenant
+       with ``AGE_LIMIT`` 2 or 3, random commands and lookups for three
+       sweeps: a weight of zero must count as one and the sweep must run at
+       the floor of four cycles a slot, with every commit, removal and
+       removal time checked against the model
    * - ``reg_reset_values``
      - every register of every tenant, the counters and matrix rows after
        reset, unlisted and misaligned addresses
@@ -248,7 +254,10 @@ Every run prints a line ``cover:`` with the responses by status, the
 INSERTs answered OK by number of moves, the lookup results by status, the
 events, the cycles each output stream was held, the lookups of tenants of
 ``T`` and above, the resets and the commits that straddled a tenant
-configuration write. The points below must be reached, and the figures are
+configuration write. The same counts are written into each test's
+coverage data as user points, one per name in ``dv/flow/tb/cover_points.txt``,
+and the coverage gate fails when one of them stays at zero over the merged
+runs of both builds. The points below must be reached, and the figures are
 those of the small build on the fixed seeds.
 
 .. list-table::
@@ -283,6 +292,74 @@ those of the small build on the fixed seeds.
    * - credit counter saturation
      - ``reg_access``
 
+Code coverage
+-------------
+
+The harness is built with line and user coverage, and every run of
+``make flow-tb-test`` leaves one data file per test and build in
+``build/flow/harness/BUILD/cov/``. ``make flow-coverage-gate`` merges them
+and counts the lines and branches of ``rtl/flow/*.sv`` and of the common
+blocks the flow table instantiates (``swl_reset_sync``, ``swl_rr_arb``,
+``swl_fifo``, ``swl_skid``, ``swl_free_list``, ``swl_ram_1rw`` and
+``swl_ram_1r1w``). Lines of the testbench top and of the LPM engine are
+not counted. The gate fails below 90% of lines or of branches, when an
+exclusion matches a point that a test reaches, and when a test plan cover
+point is missed. The RTL of the flow table holds no ``SWL_COVER``
+properties of its own.
+
+Every exclusion is listed with its reason in
+``dv/flow/coverage_exclusions.txt``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - line
+     - reason
+   * - ``flow_cfg`` in ``swl_flow_pkg``
+     - constant function, evaluated only at elaboration
+   * - ``default`` of the opcode case in ``swl_flow_cmd``
+     - OpBad is answered ahead of the case, so only the three named
+       opcodes reach it
+   * - ``default`` of the stage case in ``swl_flow_age_sweep``
+     - the two-bit stage register has four states, each with its own item
+   * - ``default`` of the tenant write case in ``swl_flow_regs``
+     - only aligned offsets up to 0x14 decode as tenant registers, and the
+       two above 0x0C are read-only
+
+With the list above, the merged data of both builds and all 34 tests gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - measured
+     - target
+   * - lines
+     - 100.00% (865 of 865)
+     - 90%
+   * - branches
+     - 98.36% (782 of 795)
+     - 90%
+   * - test plan cover points
+     - 23 of 23
+     - all
+
+The branches left are not excluded, because the gate excludes by line and
+each of them shares its line with a branch that is taken. They fall in
+four groups:
+
+* the clamps of a zero weight and of a sweep interval below four in
+  ``swl_flow_admission`` and ``swl_flow_age_sweep``, which never see those
+  values because the register block clamps them first (``weights_zero_sweep_floor``
+  covers the register block's own clamps);
+* the simulation-only X of a read that collides with a write, in the
+  three ``swl_ram_1r1w`` instances, which no flow table user issues;
+* the failing side of ``slots_unique``, which only the ``OneEntryPerSlot``
+  assertion uses;
+* two races in the aging marks, a sweeper visit that finds a slot whose
+  hit mark is still pending and a move that copies such a slot
+  (``AgeCopy`` with a marked source). No test forces either race yet.
+
 Results
 -------
 
@@ -297,6 +374,10 @@ accepted after the response could still see the table from before the
 command (in ``move_chains`` lookups of a new key accepted up to 24 cycles
 after its INSERT's response missed). ``make flow-model-test`` passes all
 132 checks.
+
+With ``weights_zero_sweep_floor`` added, all 68 runs (34 tests in two
+builds) pass on the fixed seeds, and their data gives the coverage figures
+above.
 
 .. list-table::
    :header-rows: 1

@@ -382,6 +382,40 @@ void f5_random_aging_placement(FlowEnv& env) {
                    "no removal, no move or no FULL among the commits");
 }
 
+// Weights of zero count as one and a sweep interval under the floor of four
+// runs at the floor, on a table full enough for moves to meet pending hits
+void weights_zero_sweep_floor(FlowEnv& env) {
+  start(env, all_tenants(env));
+  unsigned slots = kWays * env.params.depth;
+  fill(env, slots * 9 / 10, [&] { return static_cast<unsigned>(env.rng()() % env.params.tenants); });
+  for (unsigned t = 0; t < env.params.tenants; t++) env.write(reg::tenant(t, reg::kAgeLimit), 2 + t % 2);
+  env.write(reg::kWeights, 0);
+  aging_on(env, 1);
+  env.read(reg::kWeights);
+  env.read(reg::kSweepInterval);
+  env.aging_slack = env.model.sweep_cycles();
+
+  RandomTraffic traffic(env);
+  traffic.pool = held_keys(env);
+  traffic.command_share = 0.5;
+  traffic.disabled_share = 0;
+  uint64_t removals = 0;
+  env.on_event = [&](const Event&) { removals++; };
+  uint64_t lookups_before = env.lookups_accepted;
+  uint64_t commands_before = env.responses_seen;
+  traffic.install();
+  env.run(3 * env.model.sweep_cycles());
+  env.tick = nullptr;
+  env.drain();
+  check_counts(env);
+
+  uint64_t lookups = env.lookups_accepted - lookups_before;
+  uint64_t commands = env.responses_seen - commands_before;
+  env.checks.note("%llu lookups, %llu commands, %llu removals", static_cast<unsigned long long>(lookups),
+                  static_cast<unsigned long long>(commands), static_cast<unsigned long long>(removals));
+  env.checks.check(lookups > 0 && commands > 0 && removals > 0, "no lookup, no command or no removal went through");
+}
+
 // Tenants
 
 void tenant_entry_limit(FlowEnv& env) {
@@ -1354,6 +1388,7 @@ const std::vector<TestCase>& test_cases() {
       {"f4_moved_idle_aging", f4_moved_idle_aging, 4000000},
       {"aging_event_stall", aging_event_stall},
       {"aging_bounds", aging_bounds},
+      {"weights_zero_sweep_floor", weights_zero_sweep_floor},
       {"reg_reset_values", reg_reset_values},
       {"reg_access", reg_access},
       {"reg_error_timing", reg_error_timing},
