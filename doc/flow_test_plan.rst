@@ -189,6 +189,11 @@ Top-level tests
        sweeps: a weight of zero must count as one and the sweep must run at
        the floor of four cycles a slot, with every commit, removal and
        removal time checked against the model
+   * - ``aging_marks_race``
+     - 90% full, ``WEIGHTS`` 1 and 1, ``SWEEP_INTERVAL`` 4, half of the
+       entries looked up in turn while DELETE and INSERT pairs on the other
+       half stay backlogged, for three sweeps: hits that lose the age RAM
+       write port wait as marks, and sweeper visits meet them
    * - ``reg_reset_values``
      - every register of every tenant, the counters and matrix rows after
        reset, unlisted and misaligned addresses
@@ -326,7 +331,7 @@ Every exclusion is listed with its reason in
      - only aligned offsets up to 0x14 decode as tenant registers, and the
        two above 0x0C are read-only
 
-With the list above, the merged data of both builds and all 34 tests gives:
+With the list above, the merged data of both builds and all 35 tests gives:
 
 .. list-table::
    :header-rows: 1
@@ -338,7 +343,7 @@ With the list above, the merged data of both builds and all 34 tests gives:
      - 100.00% (865 of 865)
      - 90%
    * - branches
-     - 98.36% (782 of 795)
+     - 98.62% (784 of 795)
      - 90%
    * - test plan cover points
      - 23 of 23
@@ -356,9 +361,9 @@ four groups:
   three ``swl_ram_1r1w`` instances, which no flow table user issues;
 * the failing side of ``slots_unique``, which only the ``OneEntryPerSlot``
   assertion uses;
-* two races in the aging marks, a sweeper visit that finds a slot whose
-  hit mark is still pending and a move that copies such a slot
-  (``AgeCopy`` with a marked source). No test forces either race yet.
+* a move that copies a slot whose hit mark is still pending (``AgeCopy``
+  with a marked source in ``swl_flow_age``). ``aging_marks_race`` makes
+  sweeper visits meet pending marks but no move has met one yet.
 
 Results
 -------
@@ -375,8 +380,8 @@ command (in ``move_chains`` lookups of a new key accepted up to 24 cycles
 after its INSERT's response missed). ``make flow-model-test`` passes all
 132 checks.
 
-With ``weights_zero_sweep_floor`` added, all 68 runs (34 tests in two
-builds) pass on the fixed seeds, and their data gives the coverage figures
+With ``weights_zero_sweep_floor`` and ``aging_marks_race`` added, all 70
+runs (35 tests in two builds) pass on the fixed seeds, and their data gives the coverage figures
 above.
 
 .. list-table::

@@ -416,6 +416,40 @@ void weights_zero_sweep_floor(FlowEnv& env) {
   env.checks.check(lookups > 0 && commands > 0 && removals > 0, "no lookup, no command or no removal went through");
 }
 
+// Hits that lose the age RAM write port to backlogged command churn wait in
+// the mark buffer, where sweeper visits and moves can meet them
+void aging_marks_race(FlowEnv& env) {
+  start(env, all_tenants(env));
+  unsigned slots = kWays * env.params.depth;
+  std::vector<TenantKey> held = fill(env, slots * 9 / 10, [&] {
+    return static_cast<unsigned>(env.rng()() % env.params.tenants);
+  });
+  for (unsigned t = 0; t < env.params.tenants; t++) env.write(reg::tenant(t, reg::kAgeLimit), 3);
+  env.write(reg::kWeights, 0x0101);
+  aging_on(env, 4);
+  env.aging_slack = env.model.sweep_cycles();
+
+  std::vector<TenantKey> hot(held.begin(), held.begin() + held.size() / 2);
+  std::vector<TenantKey> churn(held.begin() + held.size() / 2, held.end());
+  size_t next = 0;
+  keep_looking(env, hot, &next);
+  auto lookups = env.tick;
+  size_t victim = 0;
+  env.tick = [&] {
+    lookups();
+    while (env.commands_waiting() < 16) {
+      TenantKey& old = churn[victim++ % churn.size()];
+      env.command(OpDelete, old.first, old.second);
+      old.second = random_key(env.rng());
+      env.command(OpInsert, old.first, old.second, new_action(env));
+    }
+  };
+  env.run(3 * env.model.sweep_cycles());
+  env.tick = nullptr;
+  env.drain();
+  check_counts(env);
+}
+
 // Tenants
 
 void tenant_entry_limit(FlowEnv& env) {
@@ -1389,6 +1423,7 @@ const std::vector<TestCase>& test_cases() {
       {"aging_event_stall", aging_event_stall},
       {"aging_bounds", aging_bounds},
       {"weights_zero_sweep_floor", weights_zero_sweep_floor},
+      {"aging_marks_race", aging_marks_race},
       {"reg_reset_values", reg_reset_values},
       {"reg_access", reg_access},
       {"reg_error_timing", reg_error_timing},
