@@ -63,6 +63,7 @@ flow-unit-test: flow-unit-build
 	  $(SWL_ROOT)/dv/unit/run_unit.sh $(FLOW_UNIT_OUT) $(FLOW_SEED) $(FLOW_UNIT_RUNS)
 
 -include $(FLOW_DIR)/tb/tb.mk
+-include $(FLOW_DIR)/formal/formal.mk
 
 # Mutants of the flow table's own table, in a work folder of their own
 FLOW_MUTANTS_DIR := $(FLOW_DIR)/mutants

@@ -1,0 +1,38 @@
+# swl_flow_admission with 2 tenants and 8 result entries. The slot split and
+# drain rules unbounded (PDR) with weights up to 3, every property bounded to
+# 20 cycles with any weight.
+[tasks]
+slots
+quota
+
+[options]
+slots: mode prove
+quota: mode bmc
+quota: depth 20
+
+[engines]
+slots: abc pdr
+quota: abc bmc3
+
+[script]
+slots: read_slang -D FORMAL -D SWL_UNIT_FLOW_ADMISSION --top swl_flow_admission_formal -G WeightMax=3 -f props.f swl_flow_admission_formal.sv
+quota: read_slang -D FORMAL -D SWL_UNIT_FLOW_ADMISSION --top swl_flow_admission_formal -f props.f swl_flow_admission_formal.sv
+prep -top swl_flow_admission_formal
+slots: chformal -remove swl_flow_admission_formal/u_props.BufferNeverOver swl_flow_admission_formal/u_props.TenantWithinLimit swl_flow_admission_formal/u_props.Shared*
+
+[files]
+../../../../rtl/common/swl_assert.svh
+../../../../rtl/flow/swl_flow_pkg.sv
+../../../../rtl/common/swl_rr_arb.sv
+../../../../rtl/common/swl_fifo.sv
+../../../../rtl/common/swl_skid.sv
+../../../../rtl/common/swl_free_list.sv
+../../../../rtl/common/swl_ram_1r1w.sv
+../../../../rtl/flow/swl_flow_admission.sv
+../../../../rtl/flow/swl_flow_completion.sv
+../../../formal/swl_formal.svh
+../props/swl_flow_admission_props.sv
+../props/swl_flow_completion_props.sv
+props.f
+swl_flow_admission_formal.sv
+swl_flow_completion_formal.sv

@@ -1,0 +1,4 @@
++incdir+${SWL_ROOT}/dv/formal
+${SWL_ROOT}/dv/flow/formal/props/swl_flow_completion_props.sv
+${SWL_ROOT}/dv/flow/formal/props/swl_flow_admission_props.sv
+${SWL_ROOT}/dv/flow/formal/props/swl_flow_props_bind.sv

@@ -1,0 +1,138 @@
+// Result buffer quotas, slot split and drain cycles of swl_flow_admission
+module swl_flow_admission_props
+  import swl_flow_pkg::*;
+#(
+    parameter flow_cfg_t Cfg = FlowCfgLarge,
+    localparam int unsigned T = Cfg.num_tenants
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic ready_i,
+    input flow_tenant_cfg_t [T-1:0] tenant_cfg_i,
+    input weight_t lookup_weight_i,
+    input logic release_valid_i,
+    input tenant_t release_tenant_i,
+    input logic cmd_slot_valid_i,
+    input logic cmd_slot_ready_o,
+    input pipe_slot_t cmd_slot_i,
+    input logic drain_req_i,
+    input logic pipe_valid_o,
+    input quota_t [T-1:0] in_use_o,
+    input logic [QuotaW:0] shared_in_use_o,
+    input logic lookup_o,
+    input tenant_t lookup_tenant_o
+);
+
+  `include "swl_formal.svh"
+
+`ifdef SWL_UNIT_FLOW_ADMISSION
+  localparam bit AssumeInputs = 1'b1;
+`else
+  localparam bit AssumeInputs = 1'b0;
+`endif
+
+  localparam int unsigned B = Cfg.result_entries;
+  localparam int unsigned SumW = QuotaW + $clog2(T) + 2;
+  localparam int unsigned WaitW = WeightW + 2;
+  localparam int unsigned TenantIdxW = (T > 1) ? $clog2(T) : 1;
+
+  typedef logic [SumW-1:0] sum_t;
+
+  // Buffer use against the quota settings
+  sum_t in_use_sum;
+  sum_t guaranteed_sum;
+  sum_t pool;
+  sum_t shared_sum;
+  logic [T-1:0] within_limit;
+
+  always_comb begin
+    in_use_sum = '0;
+    guaranteed_sum = '0;
+    shared_sum = '0;
+    for (int unsigned t = 0; t < T; t++) begin
+      in_use_sum += sum_t'(in_use_o[t]);
+      guaranteed_sum += sum_t'(tenant_cfg_i[t].quota_guaranteed);
+      if (in_use_o[t] > tenant_cfg_i[t].quota_guaranteed) begin
+        shared_sum += sum_t'(in_use_o[t]) - sum_t'(tenant_cfg_i[t].quota_guaranteed);
+      end
+      within_limit[t] = (sum_t'(in_use_o[t]) <= sum_t'(tenant_cfg_i[t].quota_guaranteed) +
+                                                 sum_t'(tenant_cfg_i[t].quota_shared));
+    end
+    pool = (guaranteed_sum >= sum_t'(B)) ? '0 : sum_t'(B) - guaranteed_sum;
+  end
+
+  // Held entries of each tenant, for releases
+  logic [T-1:0][QuotaW:0] charged_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      charged_q <= '0;
+    end else begin
+      for (int unsigned t = 0; t < T; t++) begin
+        charged_q[t] <= charged_q[t] +
+            (QuotaW + 1)'(lookup_o && (lookup_tenant_o == tenant_t'(t))) -
+            (QuotaW + 1)'(release_valid_i && (release_tenant_i == tenant_t'(t)));
+      end
+    end
+  end
+
+  // Cycles the command side waits with a slot that may go
+  logic [WaitW-1:0] cmd_wait_q;
+  logic [WaitW-1:0] cmd_bound;
+  logic cmd_blocked;
+
+  assign cmd_blocked = !ready_i || !cmd_slot_valid_i || drain_req_i;
+  assign cmd_bound = WaitW'((lookup_weight_i == '0) ? 1 : lookup_weight_i) + WaitW'(1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_wait_q <= '0;
+    end else if (cmd_blocked || cmd_slot_ready_o) begin
+      cmd_wait_q <= '0;
+    end else if (cmd_wait_q <= cmd_bound) begin
+      cmd_wait_q <= cmd_wait_q + WaitW'(1);
+    end
+  end
+
+  // Drain request and settings of the last cycle
+  logic drain_q;
+  logic settled_q;
+  flow_tenant_cfg_t [T-1:0] cfg_q;
+  weight_t lookup_weight_q;
+
+  always_ff @(posedge clk_i) begin
+    cfg_q <= tenant_cfg_i;
+    lookup_weight_q <= lookup_weight_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_q <= 1'b0;
+      settled_q <= 1'b0;
+    end else begin
+      drain_q <= drain_req_i;
+      settled_q <= 1'b1;
+    end
+  end
+
+  // Inputs. Quotas and weights are held, since a live change may leave a
+  // tenant above its new limit until its results drain.
+  `SWL_ASSUME(QuotaHeld, !settled_q || ((tenant_cfg_i == cfg_q) && (lookup_weight_i == lookup_weight_q)))
+  `SWL_ASSUME(GuaranteesFit, guaranteed_sum <= sum_t'(B))
+  `SWL_ASSUME(ReleaseInRange, !release_valid_i || (release_tenant_i < tenant_t'(T)))
+  `SWL_ASSUME(ReleaseOnlyCharged, !release_valid_i ||
+              (charged_q[release_tenant_i[TenantIdxW-1:0]] != '0))
+
+  // Quotas
+  `SWL_PROVE(BufferNeverOver, in_use_sum <= sum_t'(B))
+  `SWL_PROVE(TenantWithinLimit, within_limit == '1)
+  `SWL_PROVE(SharedWithinPool, shared_sum <= pool)
+  `SWL_PROVE(SharedReported, sum_t'(shared_in_use_o) == shared_sum)
+
+  // Slot split and drain cycles
+  `SWL_PROVE(CmdWithinBound, cmd_wait_q <= cmd_bound)
+  `SWL_PROVE(NoWriteInDrain, !(drain_req_i && cmd_slot_ready_o) || (cmd_slot_i.kind != SlotWrite))
+  `SWL_PROVE(NoLookupAfterDrain, !(drain_q && lookup_o))
+  `SWL_PROVE(NoSlotBeforeReady, ready_i || !cmd_slot_ready_o)
+
+endmodule
