@@ -33,3 +33,18 @@ formal-sim-second:
 	  $(SWL_ROOT)/dv/formal/sim/tb_swl_props.sv --top tb_swl_props +seed=$(FORMAL_SIM_SEED) \
 	  > run.log 2>&1 || { tail -n 20 run.log; exit 1; }
 	@grep -E "^formal_props: " $(FORMAL_SIM_SECOND_OUT)/run.log
+
+# The flow table's property bench in Poppy. make flow-formal runs the target
+# that FLOW_FORMAL_SIM_SECOND names.
+FLOW_FORMAL_SIM_SECOND := flow-formal-sim-second
+FLOW_FORMAL_SIM_SECOND_OUT := $(SWL_ROOT)/build/flow/formal/sim-second
+
+.PHONY: flow-formal-sim-second
+flow-formal-sim-second:
+	@mkdir -p $(FLOW_FORMAL_SIM_SECOND_OUT)
+	@echo "flow-formal-sim-second: $(POPPY) sim"
+	@cd $(FLOW_FORMAL_SIM_SECOND_OUT) && $(POPPY) sim -f $(SWL_ROOT)/rtl/swl_flow.f \
+	  -f $(SWL_ROOT)/dv/flow/formal/props/props.f -I$(SWL_ROOT)/dv/unit --timescale 1ns/1ps \
+	  $(SWL_ROOT)/dv/flow/formal/sim/tb_swl_flow_props.sv --top tb_swl_flow_props \
+	  +seed=$(FLOW_FORMAL_SIM_SEED) > run.log 2>&1 || { tail -n 20 run.log; exit 1; }
+	@grep -E "^flow_formal_props: " $(FLOW_FORMAL_SIM_SECOND_OUT)/run.log
