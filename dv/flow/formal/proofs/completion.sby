@@ -1,5 +1,5 @@
 # swl_flow_completion with 2 tenants and 32 result entries (the free list's
-# smallest size). Every property bounded to 10 cycles, and the stream, release
+# smallest size). Every property bounded to 11 cycles, and the stream, release
 # and credit properties unbounded (PDR).
 [tasks]
 bmc
@@ -7,7 +7,7 @@ credits
 
 [options]
 bmc: mode bmc
-bmc: depth 10
+bmc: depth 11
 credits: mode prove
 
 [engines]

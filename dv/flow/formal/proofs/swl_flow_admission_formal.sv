@@ -97,7 +97,6 @@ module swl_flow_admission_formal
       .cmd_slot_ready_o(cmd_slot_ready),
       .cmd_slot_i(cmd_slot_i),
       .drain_req_i(drain_req_i),
-      .pipe_valid_o(pipe_valid),
       .in_use_o(in_use),
       .shared_in_use_o(shared_in_use),
       .lookup_o(lookup),

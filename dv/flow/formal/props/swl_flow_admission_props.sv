@@ -2,8 +2,8 @@
 module swl_flow_admission_props
   import swl_flow_pkg::*;
 #(
-    parameter flow_cfg_t Cfg = FlowCfgLarge,
-    localparam int unsigned T = Cfg.num_tenants
+    parameter  flow_cfg_t   Cfg = FlowCfgLarge,
+    localparam int unsigned T   = Cfg.num_tenants
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -16,7 +16,6 @@ module swl_flow_admission_props
     input logic cmd_slot_ready_o,
     input pipe_slot_t cmd_slot_i,
     input logic drain_req_i,
-    input logic pipe_valid_o,
     input quota_t [T-1:0] in_use_o,
     input logic [QuotaW:0] shared_in_use_o,
     input logic lookup_o,
@@ -82,7 +81,7 @@ module swl_flow_admission_props
   logic cmd_blocked;
 
   assign cmd_blocked = !ready_i || !cmd_slot_valid_i || drain_req_i;
-  assign cmd_bound = WaitW'((lookup_weight_i == '0) ? 1 : lookup_weight_i) + WaitW'(1);
+  assign cmd_bound   = WaitW'((lookup_weight_i == '0) ? 1 : lookup_weight_i) + WaitW'(1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -107,21 +106,22 @@ module swl_flow_admission_props
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      drain_q <= 1'b0;
+      drain_q   <= 1'b0;
       settled_q <= 1'b0;
     end else begin
-      drain_q <= drain_req_i;
+      drain_q   <= drain_req_i;
       settled_q <= 1'b1;
     end
   end
 
   // Inputs. Quotas and weights are held, since a live change may leave a
   // tenant above its new limit until its results drain.
-  `SWL_ASSUME(QuotaHeld, !settled_q || ((tenant_cfg_i == cfg_q) && (lookup_weight_i == lookup_weight_q)))
+  `SWL_ASSUME(QuotaHeld,
+              !settled_q || ((tenant_cfg_i == cfg_q) && (lookup_weight_i == lookup_weight_q)))
   `SWL_ASSUME(GuaranteesFit, guaranteed_sum <= sum_t'(B))
   `SWL_ASSUME(ReleaseInRange, !release_valid_i || (release_tenant_i < tenant_t'(T)))
-  `SWL_ASSUME(ReleaseOnlyCharged, !release_valid_i ||
-              (charged_q[release_tenant_i[TenantIdxW-1:0]] != '0))
+  `SWL_ASSUME(ReleaseOnlyCharged,
+              !release_valid_i || (charged_q[release_tenant_i[TenantIdxW-1:0]] != '0))
 
   // Quotas
   `SWL_PROVE(BufferNeverOver, in_use_sum <= sum_t'(B))

@@ -3,7 +3,8 @@ module swl_flow_completion_props
   import swl_flow_pkg::*;
 #(
     parameter flow_cfg_t Cfg = FlowCfgLarge,
-    parameter int unsigned WaitBound = 4 * Cfg.num_tenants + 8,
+    // A refill round, two cycles to land, an output round and the skid
+    parameter int unsigned WaitBound = 2 * Cfg.num_tenants + 4,
     localparam int unsigned T = Cfg.num_tenants
 ) (
     input logic clk_i,
@@ -56,7 +57,7 @@ module swl_flow_completion_props
   held_t held_total;
   logic sent_known;
 
-  assign handshake = m_result_tvalid_o && m_result_tready_i;
+  assign handshake   = m_result_tvalid_o && m_result_tready_i;
   assign sent_tenant = m_result_tdata_o.tenant;
 
   always_comb begin
@@ -64,7 +65,7 @@ module swl_flow_completion_props
     sent_known = 1'b0;
     for (int unsigned t = 0; t < T; t++) begin
       arrive[t] = result_valid_i && (result_i.tenant == tenant_t'(t));
-      sent[t] = handshake && (sent_tenant == tenant_t'(t));
+      sent[t]   = handshake && (sent_tenant == tenant_t'(t));
       held_d[t] = held_q[t] + held_t'(arrive[t]) - held_t'(sent[t]);
       held_total += held_q[t];
       sent_known |= sent[t] && (held_q[t] != '0);
@@ -194,8 +195,8 @@ module swl_flow_completion_props
 
   // Stream and releases
   `SWL_PROVE(ResultHeld, !stalled_q || (m_result_tvalid_o && (m_result_tdata_o == stalled_data_q)))
-  `SWL_PROVE(ReleaseIsHandshake, (release_valid_o == handshake) &&
-             (!handshake || (release_tenant_o == sent_tenant)))
+  `SWL_PROVE(ReleaseIsHandshake,
+             (release_valid_o == handshake) && (!handshake || (release_tenant_o == sent_tenant)))
 
   // Credits
   `SWL_PROVE(CreditNeverNegative, !handshake || (credits_o[sent_tenant[TenantIdxW-1:0]] != '0))

@@ -166,7 +166,7 @@ module tb_swl_flow_props;
     end
 
     // Releases of charged entries
-    adm_release_valid = 1'b0;
+    adm_release_valid  = 1'b0;
     adm_release_tenant = '0;
     if (chance(phase_load)) begin
       int unsigned pick;
@@ -175,7 +175,7 @@ module tb_swl_flow_props;
         int unsigned t;
         t = (pick + unsigned'(i)) % AdmT;
         if (charged[t] != 0) begin
-          adm_release_valid = 1'b1;
+          adm_release_valid  = 1'b1;
           adm_release_tenant = tenant_t'(t);
           break;
         end
@@ -195,7 +195,7 @@ module tb_swl_flow_props;
     rst_ni = !(cycle % 20011 == 20000);
   endtask
 
-  task automatic sample();
+  task automatic sample ();
     lookup_taken = lookup_tvalid && lookup_tready;
     cmd_taken = cmd_slot_valid && cmd_slot_ready;
     if (!rst_ni) begin
