@@ -344,6 +344,75 @@ builds with no other kind of failure. ``make flow-model-test`` passes all
 The lookup rate with commands backlogged falls by exactly the update share,
 so that target is met with no margin.
 
+Formal proofs
+-------------
+
+``make flow-formal`` proves properties of completion and admission with
+SymbiYosys at small sizes, then runs the same properties as concurrent
+assertions on random traffic in Verilator and in the second simulator
+(``dv/flow/formal/sim``, seed 11, 100,000 cycles). The make fails unless
+every proof ends in PASS and both simulations pass. The proofs run
+completion with two tenants and 32 result entries, the smallest size of
+its free list, and admission with two tenants and 8 entries. The bench runs
+completion at that size and in the small build, and admission in the small
+build.
+
+Completion is checked by tracking one result, chosen freely by the prover,
+together with the number of results of its tenant still ahead of it. The
+result must be the next of its tenant to leave once that number is zero,
+with its tag, status and action, so results of a tenant leave in arrival
+order and each leaves exactly once. The other completion properties are
+that TVALID and TDATA are held until TREADY, no result is sent with zero
+credits, the credit counters follow the rule of the interface
+specification, each release pulse is a handshake, and a tenant with a
+result, a credit and TREADY high sends within ``2T + 4`` cycles (a refill
+round, two cycles for the result RAM, an output round and the skid).
+Admission is checked for the buffer total, each tenant's limit ``G + S``,
+the shared pool, ``shared_in_use``, a command slot within the lookup weight
+plus one cycle of waiting, no write slot in a drain cycle, and no lookup
+slot from a drain cycle. The admission proofs hold the quota settings and
+weights steady, since a live change may leave a tenant above its new
+limit until its results drain.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - properties
+     - kind
+     - time
+   * - ``completion_credits``
+     - stream hold, credits, releases
+     - unbounded (PDR)
+     - 7 s
+   * - ``completion_bmc``
+     - all of completion, order and progress included
+     - bounded, 11 cycles
+     - 107 s
+   * - ``admission_slots``
+     - slot split and drain cycles, weights up to 3
+     - unbounded (PDR)
+     - 7 s
+   * - ``admission_quota``
+     - all of admission, any weight
+     - bounded, 20 cycles
+     - 66 s
+
+The whole target took about 2.5 minutes with two proofs at a time. PDR did
+not finish the order and progress properties of completion, nor the quota
+properties of admission, within 10 minutes, so these are bounded. Eleven
+cycles of completion do not fill its 32 entries, and the order proof covers
+the fronts and the first entries of a list only. Each bound still catches a
+planted fault on a copy of the unit. Completion that sends an arrival
+straight to a front while its list holds results fails ``TrackedInOrder``
+at cycle 10, and admission that lets a tenant past its guarantee without
+checking the pool fails ``SharedWithinPool`` at cycle 5. Lookup order
+through the ingress queues is not proven here. The hit-mark buffer
+(``swl_flow_age_marks``) has no proof yet, because its overflow bound
+depends on when the write stage takes the age RAM port, and that has not
+been written down as an assumption. The command engine's response order
+has no proof either.
+
 Known failures
 --------------
 
