@@ -85,6 +85,6 @@ flow-test:
 	@$(MAKE) --no-print-directory flow-tb-test
 
 flow-ci:
-	@status=0; for step in flow-lint flow-elab flow-test flow-mutants; do \
+	@status=0; for step in flow-lint flow-elab flow-test flow-formal flow-mutants; do \
 	  $(MAKE) --no-print-directory $$step || status=1; \
 	done; exit $$status
