@@ -26,9 +26,10 @@ export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
 export PRE_FLOORPLAN_TCL = $(SWL_ROOT)/syn/floorplan.tcl
 
-# Hold is repaired on global route wires with 20 ps to spare. Without it the
-# routed wires left the macros' write data 6 ps short at the fast corner.
-export HOLD_SLACK_MARGIN = 20
+# Hold is repaired with 12 ps to spare. Without a margin the routed wires
+# left the macros' write data 6 ps short at the fast corner, and with 20 ps
+# the repair reached its buffer limit with endpoints still short.
+export HOLD_SLACK_MARGIN = 12
 
 # Slack at each corner for the report script
 export POST_FINAL_REPORT_TCL = $(SWL_ROOT)/syn/final_report.tcl

@@ -1,5 +1,8 @@
 # Swellendam-LPM
 
+This repository holds two blocks: the Swellendam-LPM engine and its first
+companion block, the Swellendam flow table (see Flow table below).
+
 Swellendam-LPM is a multi-tenant IPv4 and IPv6 longest-prefix-match
 coprocessor in SystemVerilog. Every lookup tests one on-chip Bloom filter per
 active prefix length in the same cycle, reads 64-byte hash buckets over AXI4
@@ -56,16 +59,18 @@ microarchitecture, `doc/design_review.rst` the review cases and
 - The update engine: ADD (with next-hop replacement, overflow search and
   spare overflow buckets), DELETE, FILTER_WRITE and EPOCH_SWITCH, up to 32
   commands in flight, per-bucket serialization, ordered publishing through
-  write strobes, the DELETE fence against lookups in flight, filter words,
-  DELETE turns and spare writes in command order per tenant, responses in
-  command order, every error status. Lookups are never paused.
+  write strobes, the DELETE fence against lookups in flight, with every
+  DELETE of a tenant that has its turn sharing one flip and its drain, a
+  DELETE waiting for an earlier DELETE of a covering route, filter words and
+  spare writes in command order per tenant, responses in command order,
+  every error status. Lookups are never paused.
 - Tenant isolation in hardware: a tenant is enabled, and a bank made active
   by an epoch switch, only if its filter regions and memory window overlap
   nothing another tenant uses, and the update engine refuses filter words
   in another tenant's regions and ADD or DELETE of a disabled tenant.
   `CHECK_STATUS` tells software which check refused.
-- The update ordering, one tenant and two tenants against each other, was
-  checked in Murphi (`make model`).
+- The update ordering, one tenant and two tenants against each other, with
+  shared DELETE flips, was checked in Murphi (`make model`).
 - The APB register file with both configuration banks per tenant, the H3
   matrix, configuration and isolation checks, epoch switches with drain
   tracking, 48-bit per-tenant statistics, error causes and the interrupt.
@@ -84,8 +89,12 @@ microarchitecture, `doc/design_review.rst` the review cases and
 The test command, run by continuous integration:
 
 ```
-make ci          # lint, elab, test, coverage gate, formal and mutants
+make ci          # both blocks side by side: lint, elab, test, coverage gate, formal and mutants
 ```
+
+`make ci` runs `make lpm-ci` (the targets below) and `make flow-ci` (the
+flow table's, under Flow table) at the same time, and prints each block's
+output when it ends.
 
 | target | what it runs |
 |---|---|
@@ -98,11 +107,11 @@ make ci          # lint, elab, test, coverage gate, formal and mutants
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree against its test |
 | `make coverage` | the top-level tests again, with annotated coverage |
 | `make test-sim` | the top-level tests in the second simulator |
-| `make synth` | synthesis and timing of the three builds at the ASAP7 slow corner |
+| `make synth` | synthesis and timing of the three builds at the ASAP7 slow corner, then `make flow-synth` |
 | `make pnr` | layout of the reduced build under OpenROAD-flow-scripts at the slow and fast corners (outside CI) |
 | `make equivalence` | the reduced build's synthesized and routed netlists against the RTL (outside CI) |
 | `make gls` | the reduced build's synthesized netlist in the second simulator: `random`, and a start from unknown state (outside CI) |
-| `make model` | the Murphi models of the update ordering (outside CI) |
+| `make model` | the Murphi models of the update ordering and of the flow table's commit protocol (outside CI) |
 
 Which tool runs each step, and every tool-specific command, is in `tools/`
 (see `tools/README.rst`).
@@ -111,7 +120,7 @@ Which tool runs each step, and every tool-specific command, is in `tools/`
 
 | folder | contents |
 |---|---|
-| `rtl/` | RTL, one module per file, and the file list `swl_lpm.f` |
+| `rtl/` | RTL, one module per file: `common/` shared by both blocks, `units/` and `top/` of the LPM engine, `flow/` of the flow table, and the file lists `swl_lpm.f` and `swl_flow.f` |
 | `dv/model/` | C++ reference model: a trie per tenant and family, a transaction model of filters and buckets, the registers and the update commands |
 | `dv/tb/` | C++ top-level testbench with the AXI memory model |
 | `dv/unit/` | unit testbenches |
@@ -119,9 +128,10 @@ Which tool runs each step, and every tool-specific command, is in `tools/`
 | `dv/formal/` | proofs, their property modules and the coverage gate |
 | `dv/murphi/` | Murphi models of the update ordering |
 | `dv/mutants/` | mutation table and scripts |
-| `doc/` | interface specification, design document, design review, test plan |
+| `dv/flow/` | the flow table's reference model, top-level harness, unit testbenches, proofs, coverage exclusions and mutation table |
+| `doc/` | interface specification, design document, design review and test plan of each block |
 | `syn/` | timing constraints, layout configuration and its report script |
-| `sw/` | C register header |
+| `sw/` | C register headers |
 | `tools/` | tool commands and their versions |
 
 ## Measured results
