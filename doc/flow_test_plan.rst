@@ -367,7 +367,9 @@ credits, the credit counters follow the rule of the interface
 specification, each release pulse is a handshake, and a tenant with a
 result, a credit and TREADY high sends within ``2T + 4`` cycles (a refill
 round, two cycles for the result RAM, an output round and the skid).
-Admission is checked for the buffer total, each tenant's limit ``G + S``,
+Admission tracks one accepted lookup in the same way, so lookups of a
+tenant leave for the pipeline in the order they were accepted, and is
+also checked for the buffer total, each tenant's limit ``G + S``,
 the shared pool, ``shared_in_use``, a command slot within the lookup weight
 plus one cycle of waiting, no write slot in a drain cycle, and no lookup
 slot from a drain cycle. The admission proofs hold the quota settings and
@@ -384,34 +386,41 @@ limit until its results drain.
    * - ``completion_credits``
      - stream hold, credits, releases
      - unbounded (PDR)
-     - 7 s
+     - 8 s
    * - ``completion_bmc``
      - all of completion, order and progress included
      - bounded, 11 cycles
-     - 107 s
+     - 99 s
    * - ``admission_slots``
      - slot split and drain cycles, weights up to 3
      - unbounded (PDR)
-     - 7 s
+     - 15 s
    * - ``admission_quota``
-     - all of admission, any weight
+     - quotas, slot split and drain cycles, any weight
      - bounded, 20 cycles
-     - 66 s
+     - 57 s
+   * - ``admission_order``
+     - all of admission, lookup order included, keys of 4 bits
+     - bounded, 12 cycles
+     - 50 s
 
-The whole target took about 2.5 minutes with two proofs at a time. PDR did
+The whole target took about 3 minutes with two proofs at a time. PDR did
 not finish the order and progress properties of completion, nor the quota
-properties of admission, within 10 minutes, so these are bounded. Eleven
-cycles of completion do not fill its 32 entries, and the order proof covers
-the fronts and the first entries of a list only. Each bound still catches a
-planted fault on a copy of the unit. Completion that sends an arrival
-straight to a front while its list holds results fails ``TrackedInOrder``
-at cycle 10, and admission that lets a tenant past its guarantee without
-checking the pool fails ``SharedWithinPool`` at cycle 5. Lookup order
-through the ingress queues is not proven here. The hit-mark buffer
-(``swl_flow_age_marks``) has no proof yet, because its overflow bound
-depends on when the write stage takes the age RAM port, and that has not
-been written down as an assumption. The command engine's response order
-has no proof either.
+properties of admission, within 10 minutes, so these are bounded, as is
+the lookup order. Eleven cycles of completion do not fill its 32 entries,
+and its order proof covers the fronts and the first entries of a list
+only. Each bound still catches a planted fault on a copy of the unit.
+Completion that sends an arrival straight to a front while its list holds
+results fails ``TrackedInOrder`` at cycle 10, and admission that lets a
+tenant past its guarantee without checking the pool fails
+``SharedWithinPool`` at cycle 5. Admission moves a key without looking at
+it, so the lookup order proof limits keys to 4 bits, which is enough to
+tell the lookups apart.
+
+The hit-mark buffer (``swl_flow_age_marks``) has no proof yet, because its
+overflow bound depends on when the write stage takes the age RAM port, and
+that has not been written down as an assumption. The command engine's
+response order has no proof either.
 
 Known failures
 --------------

@@ -1,24 +1,31 @@
 # swl_flow_admission with 2 tenants and 8 result entries. The slot split and
-# drain rules unbounded (PDR) with weights up to 3, every property bounded to
-# 20 cycles with any weight.
+# drain rules unbounded (PDR) with weights up to 3, the quota rules bounded to
+# 20 cycles with any weight, and lookup order bounded to 12 cycles with 4-bit
+# keys.
 [tasks]
 slots
 quota
+order
 
 [options]
 slots: mode prove
 quota: mode bmc
 quota: depth 20
+order: mode bmc
+order: depth 12
 
 [engines]
 slots: abc pdr
 quota: abc bmc3
+order: abc bmc3
 
 [script]
 slots: read_slang -D FORMAL -D SWL_UNIT_FLOW_ADMISSION --top swl_flow_admission_formal -G WeightMax=3 -f props.f swl_flow_admission_formal.sv
 quota: read_slang -D FORMAL -D SWL_UNIT_FLOW_ADMISSION --top swl_flow_admission_formal -f props.f swl_flow_admission_formal.sv
+order: read_slang -D FORMAL -D SWL_UNIT_FLOW_ADMISSION --top swl_flow_admission_formal -G KeyBits=4 -f props.f swl_flow_admission_formal.sv
 prep -top swl_flow_admission_formal
-slots: chformal -remove swl_flow_admission_formal/u_props.BufferNeverOver swl_flow_admission_formal/u_props.TenantWithinLimit swl_flow_admission_formal/u_props.Shared*
+quota: chformal -remove swl_flow_admission_formal/u_props.Lookup*
+slots: chformal -remove swl_flow_admission_formal/u_props.BufferNeverOver swl_flow_admission_formal/u_props.TenantWithinLimit swl_flow_admission_formal/u_props.Shared* swl_flow_admission_formal/u_props.Lookup*
 
 [files]
 ../../../../rtl/common/swl_assert.svh

@@ -5,6 +5,7 @@ module swl_flow_admission_formal
     parameter int unsigned Tenants = 2,
     parameter int unsigned Entries = 8,
     parameter int unsigned WeightMax = 255,
+    parameter int unsigned KeyBits = KeyW,
     localparam flow_cfg_t Cfg = '{
         num_tenants: Tenants,
         way_depth: 1024,
@@ -24,7 +25,8 @@ module swl_flow_admission_formal
     input tenant_t release_tenant_i,
     input logic cmd_slot_valid_i,
     input pipe_slot_t cmd_slot_i,
-    input logic drain_req_i
+    input logic drain_req_i,
+    input logic track_pick_i
 );
 
   logic started_q = 1'b0;
@@ -50,9 +52,11 @@ module swl_flow_admission_formal
     end
   end
 
-  // Slot weights up to WeightMax
+  // Slot weights up to WeightMax, and keys of KeyBits bits. Admission moves a
+  // key without looking at it, so a few bits still tell the lookups apart.
   always_comb begin
     assume ((lookup_weight_i <= weight_t'(WeightMax)) && (cmd_weight_i <= weight_t'(WeightMax)));
+    assume ((s_lookup_tdata_i.key >> KeyBits) == '0);
   end
 
   swl_flow_admission #(
@@ -89,6 +93,9 @@ module swl_flow_admission_formal
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .ready_i(ready_i),
+      .s_lookup_tvalid_i(s_lookup_tvalid_i),
+      .s_lookup_tready_o(lookup_tready),
+      .s_lookup_tdata_i(s_lookup_tdata_i),
       .tenant_cfg_i(tenant_cfg_i),
       .lookup_weight_i(lookup_weight_i),
       .release_valid_i(release_valid_i),
@@ -99,8 +106,10 @@ module swl_flow_admission_formal
       .drain_req_i(drain_req_i),
       .in_use_o(in_use),
       .shared_in_use_o(shared_in_use),
+      .pipe_o(pipe),
       .lookup_o(lookup),
-      .lookup_tenant_o(lookup_tenant)
+      .lookup_tenant_o(lookup_tenant),
+      .track_pick_i(track_pick_i)
   );
 
 endmodule

@@ -8,6 +8,9 @@ module swl_flow_admission_props
     input logic clk_i,
     input logic rst_ni,
     input logic ready_i,
+    input logic s_lookup_tvalid_i,
+    input logic s_lookup_tready_o,
+    input flow_lookup_req_t s_lookup_tdata_i,
     input flow_tenant_cfg_t [T-1:0] tenant_cfg_i,
     input weight_t lookup_weight_i,
     input logic release_valid_i,
@@ -18,8 +21,10 @@ module swl_flow_admission_props
     input logic drain_req_i,
     input quota_t [T-1:0] in_use_o,
     input logic [QuotaW:0] shared_in_use_o,
+    input pipe_slot_t pipe_o,
     input logic lookup_o,
-    input tenant_t lookup_tenant_o
+    input tenant_t lookup_tenant_o,
+    input logic track_pick_i
 );
 
   `include "swl_formal.svh"
@@ -72,6 +77,65 @@ module swl_flow_admission_props
             (QuotaW + 1)'(lookup_o && (lookup_tenant_o == tenant_t'(t))) -
             (QuotaW + 1)'(release_valid_i && (release_tenant_i == tenant_t'(t)));
       end
+    end
+  end
+
+  // Lookups of each tenant waiting in admission, and one tracked lookup with
+  // the number of its tenant's lookups ahead of it
+  localparam int unsigned QueuedW = $clog2(IngressDepth + 2);
+
+  logic accept;
+  logic [T-1:0] accepted;
+  logic [T-1:0] left;
+  logic [T-1:0][QueuedW-1:0] queued_q;
+  logic track_q;
+  tenant_t track_tenant_q;
+  tag_t track_tag_q;
+  key_t track_key_q;
+  logic [QueuedW-1:0] ahead_q;
+  logic track_left;
+
+  assign accept = s_lookup_tvalid_i && s_lookup_tready_o && (s_lookup_tdata_i.tenant < tenant_t'(T));
+  assign track_left = track_q && lookup_o && (lookup_tenant_o == track_tenant_q);
+
+  always_comb begin
+    for (int unsigned t = 0; t < T; t++) begin
+      accepted[t] = accept && (s_lookup_tdata_i.tenant == tenant_t'(t));
+      left[t] = lookup_o && (lookup_tenant_o == tenant_t'(t));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_q <= '0;
+      track_q <= 1'b0;
+      track_tenant_q <= '0;
+      ahead_q <= '0;
+    end else begin
+      for (int unsigned t = 0; t < T; t++) begin
+        queued_q[t] <= queued_q[t] + QueuedW'(accepted[t]) - QueuedW'(left[t]);
+      end
+      if (!track_q) begin
+        if (accept && track_pick_i) begin
+          track_q <= 1'b1;
+          track_tenant_q <= s_lookup_tdata_i.tenant;
+          ahead_q <= queued_q[s_lookup_tdata_i.tenant[TenantIdxW-1:0]] -
+              QueuedW'(left[s_lookup_tdata_i.tenant[TenantIdxW-1:0]]);
+        end
+      end else if (track_left) begin
+        if (ahead_q == '0) begin
+          track_q <= 1'b0;
+        end else begin
+          ahead_q <= ahead_q - QueuedW'(1);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!track_q && accept && track_pick_i) begin
+      track_tag_q <= s_lookup_tdata_i.tag;
+      track_key_q <= s_lookup_tdata_i.key;
     end
   end
 
@@ -128,6 +192,12 @@ module swl_flow_admission_props
   `SWL_PROVE(TenantWithinLimit, within_limit == '1)
   `SWL_PROVE(SharedWithinPool, shared_sum <= pool)
   `SWL_PROVE(SharedReported, sum_t'(shared_in_use_o) == shared_sum)
+
+  // Lookup order
+  `SWL_PROVE(LookupLeftQueued, !lookup_o || (queued_q[lookup_tenant_o[TenantIdxW-1:0]] != '0))
+  `SWL_PROVE(
+      LookupInOrder,
+      !(track_left && (ahead_q == '0)) || ((pipe_o.kind == SlotLookup) && (pipe_o.tag == track_tag_q) && (pipe_o.key == track_key_q)))
 
   // Slot split and drain cycles
   `SWL_PROVE(CmdWithinBound, cmd_wait_q <= cmd_bound)

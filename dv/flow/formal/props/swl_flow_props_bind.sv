@@ -7,4 +7,9 @@ bind swl_flow_completion swl_flow_completion_props #(
     .track_pick_i(result_i.tag[3:0] == 4'd0),
     .*
 );
-bind swl_flow_admission swl_flow_admission_props #(.Cfg(Cfg)) u_admission_props (.*);
+bind swl_flow_admission swl_flow_admission_props #(
+    .Cfg(Cfg)
+) u_admission_props (
+    .track_pick_i(s_lookup_tdata_i.tag[3:0] == 4'd0),
+    .*
+);
