@@ -648,7 +648,8 @@ and wrap after 2^48 - 1.
 A read of a LO word returns bits 31:0 and copies bits 47:32 of that counter
 into its own holding register, which a read of the HI word returns. Software
 reads LO and then HI and gets one 48-bit value, even when the counter
-carries into bit 32 in between.
+carries into bit 32 in between. The holding registers are zero after reset,
+so a HI read with no LO read of that counter since reset returns zero.
 
 Requests that meet
 ------------------

@@ -1013,8 +1013,11 @@ void reg_reset_values(FlowEnv& env) {
   }
   for (unsigned t = 0; t < 16; t++) {
     for (unsigned offset = 0; offset < reg::kTenantStride; offset += 4) env.read(reg::tenant(t, offset));
+    // HI words before any LO read show the holding registers' reset value
+    for (unsigned counter = 0; counter < TenantStats; counter++) env.read(reg::stat(t, counter) + 4);
     for (unsigned counter = 0; counter < TenantStats; counter++) env.read_counter(reg::stat(t, counter));
   }
+  for (unsigned counter = 0; counter < GlobalStats; counter++) env.read(reg::global_stat(counter) + 4);
   for (unsigned counter = 0; counter < GlobalStats; counter++) env.read_counter(reg::global_stat(counter));
   for (unsigned w = 0; w < kWays; w++) {
     for (unsigned row : {0u, 1u, 319u, 320u, 323u, 324u, 511u}) env.read(reg::matrix(w, row));
