@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Builds and checks the update ordering models, then the weakened variants.
+# Builds and checks the update ordering models and the flow table's commit
+# model, each with its weakened variants.
 # Usage: run_models.sh MODEL_DIR OUT_DIR THREADS
 set -u
 
@@ -69,49 +70,56 @@ runs=(
   "tenants_pipeline_no_lock_bypass:update_tenants_pipeline.m:fail:$(pattern 0);s/LockBypass: true/LockBypass: false/"
 )
 
+# Builds and runs each NAME:MODEL:EXPECT[:SED] item, counting into passed
+# and failed
+run_items() {
+  local item name model expect edit dir result rc start seconds states cause
+  for item in "$@"; do
+    IFS=: read -r name model expect edit <<< "$item"
+    dir=$out/$name
+    mkdir -p "$dir"
+    sed -e "${edit:-s/^//}" "$src/$model" > "$dir/model.m"
+
+    # Generate, compile and run; a step that cannot run fails the model
+    result=error
+    seconds=0
+    if rumur --deadlock-detection stuck --threads "$threads" --output "$dir/model.c" \
+        "$dir/model.m" > "$dir/rumur.log" 2>&1 \
+      && cc -std=gnu11 -O2 -mcx16 -o "$dir/verifier" "$dir/model.c" -lpthread \
+        > "$dir/cc.log" 2>&1; then
+      start=$(date +%s)
+      timeout $limit "$dir/verifier" > "$dir/run.log" 2>&1
+      rc=$?
+      seconds=$(( $(date +%s) - start ))
+      if [ $rc -eq 124 ]; then
+        result=timeout
+      elif grep -q "read of undefined value" "$dir/run.log"; then
+        result=error
+      elif grep -q "No error found" "$dir/run.log" && [ $rc -eq 0 ]; then
+        result=pass
+      elif grep -q "error(s) found" "$dir/run.log"; then
+        result=fail
+      fi
+    fi
+
+    states=$(grep -Eo '[0-9]+ states' "$dir/run.log" 2>/dev/null | tail -n 1)
+    cause=$(grep -m1 -E 'failed|violated|deadlock|undefined' "$dir/run.log" 2>/dev/null \
+      | sed -e 's/^[[:space:]]*//' -e 's#[^ ]*model[.]m:[0-9.-]*: ##')
+    if [ "$result" = "$expect" ]; then
+      passed=$((passed + 1))
+      echo "model $name: $result as expected, ${states:-no count}, ${seconds:-0} s ${cause:+($cause)}"
+    else
+      failed=$((failed + 1))
+      echo "model $name: $result, expected $expect, ${states:-no count} ${cause:+($cause)} (log: $dir)"
+    fi
+  done
+}
+
 passed=0
 failed=0
-for item in "${runs[@]}"; do
-  IFS=: read -r name model expect edit <<< "$item"
-  dir=$out/$name
-  mkdir -p "$dir"
-  sed -e "${edit:-s/^//}" "$src/$model" > "$dir/model.m"
-
-  # Generate, compile and run; a step that cannot run fails the model
-  result=error
-  if rumur --deadlock-detection stuck --threads "$threads" --output "$dir/model.c" \
-      "$dir/model.m" > "$dir/rumur.log" 2>&1 \
-    && cc -std=gnu11 -O2 -mcx16 -o "$dir/verifier" "$dir/model.c" -lpthread \
-      > "$dir/cc.log" 2>&1; then
-    start=$(date +%s)
-    timeout $limit "$dir/verifier" > "$dir/run.log" 2>&1
-    rc=$?
-    seconds=$(( $(date +%s) - start ))
-    if [ $rc -eq 124 ]; then
-      result=timeout
-    elif grep -q "read of undefined value" "$dir/run.log"; then
-      result=error
-    elif grep -q "No error found" "$dir/run.log" && [ $rc -eq 0 ]; then
-      result=pass
-    elif grep -q "error(s) found" "$dir/run.log"; then
-      result=fail
-    fi
-  fi
-
-  states=$(grep -Eo '[0-9]+ states' "$dir/run.log" 2>/dev/null | tail -n 1)
-  cause=$(grep -m1 -E 'failed|violated|deadlock|undefined' "$dir/run.log" 2>/dev/null \
-    | sed -e 's/^[[:space:]]*//' -e 's#[^ ]*model[.]m:[0-9.-]*: ##')
-  if [ "$result" = "$expect" ]; then
-    passed=$((passed + 1))
-    echo "model $name: $result as expected, ${states:-no count}, ${seconds:-0} s ${cause:+($cause)}"
-  else
-    failed=$((failed + 1))
-    echo "model $name: $result, expected $expect, ${states:-no count} ${cause:+($cause)} (log: $dir)"
-  fi
-done
-
+run_items "${runs[@]}"
 echo "model: $passed passed, $failed failed"
-[ "$failed" -eq 0 ]
+lpm_failed=$failed
 
 # Flow table command engine. The commit model must pass from both starting
 # tables, the loaded one split by the first command's key to stay within the
@@ -131,46 +139,8 @@ flow_runs=(
   "flow_commit_early:flow_commit.m:fail:s/CommitWaitsWrites: true/CommitWaitsWrites: false/"
 )
 
-flow_passed=0
-flow_failed=0
-for item in "${flow_runs[@]}"; do
-  IFS=: read -r name model expect edit <<< "$item"
-  dir=$out/$name
-  mkdir -p "$dir"
-  sed -e "${edit:-s/^//}" "$src/$model" > "$dir/model.m"
-
-  result=error
-  seconds=0
-  if rumur --deadlock-detection stuck --threads "$threads" --output "$dir/model.c" \
-      "$dir/model.m" > "$dir/rumur.log" 2>&1 \
-    && cc -std=gnu11 -O2 -mcx16 -o "$dir/verifier" "$dir/model.c" -lpthread \
-      > "$dir/cc.log" 2>&1; then
-    start=$(date +%s)
-    timeout $limit "$dir/verifier" > "$dir/run.log" 2>&1
-    rc=$?
-    seconds=$(( $(date +%s) - start ))
-    if [ $rc -eq 124 ]; then
-      result=timeout
-    elif grep -q "read of undefined value" "$dir/run.log"; then
-      result=error
-    elif grep -q "No error found" "$dir/run.log" && [ $rc -eq 0 ]; then
-      result=pass
-    elif grep -q "error(s) found" "$dir/run.log"; then
-      result=fail
-    fi
-  fi
-
-  states=$(grep -Eo '[0-9]+ states' "$dir/run.log" 2>/dev/null | tail -n 1)
-  cause=$(grep -m1 -E 'failed|violated|deadlock|undefined' "$dir/run.log" 2>/dev/null \
-    | sed -e 's/^[[:space:]]*//' -e 's#[^ ]*model[.]m:[0-9.-]*: ##')
-  if [ "$result" = "$expect" ]; then
-    flow_passed=$((flow_passed + 1))
-    echo "model $name: $result as expected, ${states:-no count}, $seconds s ${cause:+($cause)}"
-  else
-    flow_failed=$((flow_failed + 1))
-    echo "model $name: $result, expected $expect, ${states:-no count} ${cause:+($cause)} (log: $dir)"
-  fi
-done
-
-echo "model (flow table): $flow_passed passed, $flow_failed failed"
-[ "$failed" -eq 0 ] && [ "$flow_failed" -eq 0 ]
+passed=0
+failed=0
+run_items "${flow_runs[@]}"
+echo "model (flow table): $passed passed, $failed failed"
+[ "$lpm_failed" -eq 0 ] && [ "$failed" -eq 0 ]
