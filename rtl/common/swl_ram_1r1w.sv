@@ -1,8 +1,8 @@
 // Two-port RAM wrapper, one read and one write per cycle, read data one cycle
 // later. A read of the address written in the same cycle returns unknown
 // data, so callers bypass. Arrays over 4,096 bits map to 128 x 64 register
-// file macros in synthesis, and an array of fewer than 128 words uses the
-// low words of one macro row.
+// file macros in synthesis, and an array of 64 to 127 words uses the low
+// words of one macro row.
 module swl_ram_1r1w #(
     parameter  int unsigned Depth = 128,
     parameter  int unsigned Width = 64,
@@ -30,7 +30,7 @@ module swl_ram_1r1w #(
   localparam int unsigned Cols = (Width + MacroWidth - 1) / MacroWidth;
   localparam int unsigned MacroAddrW = 7;
   localparam bit UseMacro = (Depth * Width > 4096) &&
-      ((Depth % MacroDepth == 0) || (Depth < MacroDepth));
+      ((Depth % MacroDepth == 0) || (Depth >= MacroDepth / 2 && Depth < MacroDepth));
 
   if (MapMacros && UseMacro) begin : gen_macro
     localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;

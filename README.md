@@ -185,10 +185,10 @@ unbuffered path-report slack beside it for reference only.
 | reduced build, synthesis estimate of the same netlist | | met with 619 ps to spare; unbuffered path report +592.5 ps; 230,019 cells | `make synth` |
 | large build, synthesis estimate | met at 3,125 ps | met with 12 ps to spare; unbuffered path report -183.9 ps; 700,077 cells, 124,216 registers, 473,629 um2 | `make synth` |
 | small build, synthesis estimate | met at 3,125 ps | met with 292 ps to spare; unbuffered path report +247.2 ps; 295,132 cells, 56,941 registers, 95,553 um2 | `make synth` |
-| reduced build, synthesized netlist against the RTL | equivalent | @EQS@ | `make equivalence` |
-| reduced build, routed netlist against the RTL | equivalent | @EQR@ | `make equivalence` |
-| reduced build, synthesized netlist, top-level test `random` on its fixed seed | pass | @GLS@ | `make gls` |
-| reduced build, synthesized netlist started from unknown state | every control output known after reset | @GLSX@ | `make gls` |
+| reduced build, synthesized netlist against the RTL | equivalent | equivalent, whole design, macros at their pins, 562 s | `make equivalence` |
+| reduced build, routed netlist against the RTL | equivalent | equivalent, whole design, 403 s | `make equivalence` |
+| reduced build, synthesized netlist, top-level test `random` on its fixed seed | pass | pass, 63,738 checks | `make gls` |
+| reduced build, synthesized netlist started from unknown state | every control output known after reset | 12 control outputs known for 32 cycles after reset | `make gls` |
 
 The equivalence checker runs with its rule on clock and reset glitches
 turned off, because it cannot pair the last stage of the reset
@@ -358,7 +358,7 @@ sending and holding credits.
 | aging | the bounds of the specification, every removal reported once | within the bounds for every entry, each removal once, with entries hit every cycle, moved by other tenants' INSERTs and held by a full event stream | `make flow-test` (`aging_bounds`, `f1_hot_key_aging`, `f4_moved_idle_aging`, `aging_event_stall`) |
 | line, branch and cover-point coverage, top-level tests of both builds | 90% | 100.00% of lines, 98.62% of branches, 23 of 23 test plan cover points | `make flow-coverage-gate` |
 | formal proofs | pass | 5 proofs pass: completion's stream, credits and releases and admission's slot split and drain cycles unbounded, completion's order and progress bounded at 11 cycles, admission's quotas at 20 and its lookup order at 12; the properties pass in both simulators | `make flow-formal` |
-| mutants killed or proved equivalent | 30, at most two waived | @FMUT@ | `make flow-mutants` |
+| mutants killed or proved equivalent | 30, at most two waived | 30 drawn, half in control logic: 23 killed, 2 waived (m01, m30), 5 listed survivors (m02, m03, m05, m10, m13) | `make flow-mutants` |
 | large build, synthesis estimate | met at 3,125 ps | met with 11 ps to spare; unbuffered path report -29.0 ps; 389,791 cells, 90,677 registers, 372,643 um2 | `make flow-synth` |
 | small build, synthesis estimate | met at 3,125 ps | met with 30 ps to spare; unbuffered path report +14.2 ps; 250,353 cells, 59,042 registers, 126,223 um2 | `make flow-synth` |
 
