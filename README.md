@@ -145,15 +145,15 @@ backlogged (4 in the small build) and a memory latency drawn uniformly from
 |---|---|---|---|
 | request handshake to ARVALID, empty pipeline, budget of at least the candidates | at most 17 cycles together with the next row | 10, both builds | `make test` (`latency`) |
 | last R beat to result TVALID | | 7, both builds | `make test` (`latency`) |
-| lookups admitted per cycle, no reads | 1 | @THR@ | `make test` (`throughput`) |
-| lookups per cycle against the memory bound | at least 90% of the bound | @PTHR@ | `make test` (`perf_throughput`) |
-| read-beat share over weight share, 100,000 cycles, equal, unequal and fault-loaded | 0.95 to 1.05 | @FAIR@ | `make test` (`perf_fairness`) |
+| lookups admitted per cycle, no reads | 1 | 1.000, both builds | `make test` (`throughput`) |
+| lookups per cycle against the memory bound | at least 90% of the bound | 0.428 at a bound of 0.456, 94% (large); 0.244 at 0.260, 94% (small) | `make test` (`perf_throughput`) |
+| read-beat share over weight share, 100,000 cycles, equal, unequal and fault-loaded | 0.95 to 1.05 | 1.000 in every case, both builds | `make test` (`perf_fairness`) |
 | block's own time of a lookup of a tenant under its share, worst over 100,000 cycles | at most 24 cycles | 24, both builds, for lookups of eight reads; at most 18 with one or two reads. On seeds 1 to 4: 24, 22, 23 and 24 (large), 24, 24, 24 and 22 (small), run on the lookup path's tree before the update engine's change was merged | `make test` (`perf_latency`), seeds by `make test-one TEST=perf_latency ARGS=+seed=N` |
 | lookup rate fall against the memory bound, one update per 64 lookups | at most the update share (5.88% large, 20% small) | 1.60% (large), 1.11% (small); on four further seeds 1.20% to 1.57% and 0.81% to 1.70%, run on the update engine's tree before the lookup path's change was merged | `make test` (`perf_update`), seeds by `make test-one TEST=perf_update ARGS=+seed=N` |
 | commands answered against commands offered in the same run | all, within `U` | 2,102 of 2,102 (large); 935 of 936 (small); every further seed within `U` | `make test` (`perf_update`) |
 | the same at one update per 32 lookups | none | 3,908 of 4,566 answered, fall 2.33% (large); 1,229 of 1,758, fall 1.45% (small), on the update engine's tree | `make test-one TEST=perf_update_double` |
-| line, branch and cover-point coverage, top-level tests, all builds merged | 90% | @COV@ | `make coverage-gate` |
-| formal proofs | pass | @FORMAL@ | `make formal` |
+| line, branch and cover-point coverage, top-level tests, all builds merged | 90% | 99.6% of lines, 98.0% of branches, 6 of 6 cover points | `make coverage-gate` |
+| formal proofs | pass | 10 proofs pass, 9 of them unbounded and the update engine's response order bounded at 10 cycles, 2 cover runs reach their targets, and the properties pass in both simulators | `make formal` |
 | mutants killed or proved equivalent | 30, at most two waived | @MUT@ | `make mutants` |
 | CI in a fresh clone with an empty HOME, both blocks side by side | about 30 minutes each | @CI@ | `.ci/run` (`make ci`) |
 
