@@ -154,8 +154,8 @@ backlogged (4 in the small build) and a memory latency drawn uniformly from
 | the same at one update per 32 lookups | none | 3,908 of 4,566 answered, fall 2.33% (large); 1,229 of 1,758, fall 1.45% (small), on the update engine's tree | `make test-one TEST=perf_update_double` |
 | line, branch and cover-point coverage, top-level tests, all builds merged | 90% | 99.6% of lines, 98.0% of branches, 6 of 6 cover points | `make coverage-gate` |
 | formal proofs | pass | 10 proofs pass, 9 of them unbounded and the update engine's response order bounded at 10 cycles, 2 cover runs reach their targets, and the properties pass in both simulators | `make formal` |
-| mutants killed or proved equivalent | 30, at most two waived | @MUT@ | `make mutants` |
-| CI in a fresh clone with an empty HOME, both blocks side by side | about 30 minutes each | @CI@ | `.ci/run` (`make ci`) |
+| mutants killed or proved equivalent | 30, at most two waived | 77 drawn, 66 count (11 lines gone): 61 killed, 3 proved equivalent (m03, m50, m65), 2 waived, no survivor | `make mutants` |
+| CI in a fresh clone with an empty HOME, both blocks side by side | about 30 minutes each | 60 min (3,596 s) on 8 cores, measured with layout and equivalence runs beside it: the flow table's suite ended after 23 min and the LPM engine's after 60, of which its mutant table took 22. That run failed the LPM engine's formal, coverage and mutant steps on three slips fixed after it (a RAM wrapper mapping that the proofs could not read, two coverage exclusions and one mutant row that the wrapper change moved); a second run of the fixed tree passed the flow table's suite in 19 min and the LPM engine's lint, elab, tests, coverage gate and formal, and its mutant step had not ended when these figures were written | `.ci/run` (`make ci`) |
 
 The latency figure is the block's own time as the interface specification
 defines it under "Performance targets": request to the AR of the last
@@ -257,6 +257,9 @@ checks are incomplete for the LPM engine:
   flops to the large build, mostly in the 32 bank instances.
 - Only the reduced build's netlists are proved equivalent and simulated,
   and only the synthesized one is simulated, not the routed one.
+- Continuous integration takes about an hour, twice the half-hour aim,
+  because the LPM engine's suite now shares the machine with the flow
+  table's, and its unit testbench builds and mutant table run longest.
 - No counter reaches bit 32 in the top-level tests. The statistics unit
   testbench forces the counters near the carry to check it.
 ## Flow table
