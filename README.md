@@ -155,7 +155,7 @@ backlogged (4 in the small build) and a memory latency drawn uniformly from
 | line, branch and cover-point coverage, top-level tests, all builds merged | 90% | 99.6% of lines, 98.0% of branches, 6 of 6 cover points | `make coverage-gate` |
 | formal proofs | pass | 10 proofs pass, 9 of them unbounded and the update engine's response order bounded at 10 cycles, 2 cover runs reach their targets, and the properties pass in both simulators | `make formal` |
 | mutants killed or proved equivalent | 30, at most two waived | 77 drawn, 66 count (11 lines gone): 61 killed, 3 proved equivalent (m03, m50, m65), 2 waived, no survivor | `make mutants` |
-| CI in a fresh clone with an empty HOME, both blocks side by side | about 30 minutes each | 60 min (3,596 s) on 8 cores, measured with layout and equivalence runs beside it: the flow table's suite ended after 23 min and the LPM engine's after 60, of which its mutant table took 22. That run failed the LPM engine's formal, coverage and mutant steps on three slips fixed after it (a RAM wrapper mapping that the proofs could not read, two coverage exclusions and one mutant row that the wrapper change moved); a second run of the fixed tree passed the flow table's suite in 19 min and the LPM engine's lint, elab, tests, coverage gate and formal, and its mutant step had not ended when these figures were written | `.ci/run` (`make ci`) |
+| CI in a fresh clone with an empty HOME, both blocks side by side | about 30 minutes each | 51 min (3,056 s) on 8 cores for the landed tree, passing: the flow table's suite ends after 19 min and the LPM engine's after 51, of which its mutant table takes about 20. A first run, under load from layout and equivalence runs, took 60 min and failed three LPM steps on slips fixed before the second (a RAM wrapper mapping the proofs could not read, two moved coverage exclusions, one moved mutant row) | `.ci/run` (`make ci`) |
 
 The latency figure is the block's own time as the interface specification
 defines it under "Performance targets": request to the AR of the last
