@@ -19,6 +19,22 @@ $(TB_SIM_OUT)/%/harness: $(TB_DEPS)
 	  > $(TB_SIM_OUT)/$*/build.log 2>&1 || { tail -n 40 $(TB_SIM_OUT)/$*/build.log; exit 1; }
 	@cp $(TB_SIM_OUT)/$*/obj/harness $@.new && mv -f $@.new $@
 
+# The flow table's top-level harness in Poppy, over its own test list and
+# known failures
+FLOW_TB_SIM_OUT := $(FLOW_TB_OUT)/poppy
+
+.PHONY: flow-test-sim
+flow-test-sim: $(foreach b,$(FLOW_BUILDS),$(FLOW_TB_SIM_OUT)/$(b)/harness)
+	@TB_TIMEOUT=$(TB_SIM_TIMEOUT) KNOWN_FAILURES=$(FLOW_TB_DIR)/known_failures.txt \
+	  $(SWL_ROOT)/dv/tb/run_tests.sh $(FLOW_TB_SIM_OUT) $(FLOW_JOBS) $(FLOW_BUILDS)
+
+$(FLOW_TB_SIM_OUT)/%/harness: $(FLOW_TB_DEPS)
+	@mkdir -p $(FLOW_TB_SIM_OUT)/$*
+	@echo "flow harness: building $* with $(POPPY)"
+	@$(POPPY) verilate $(call FLOW_TB_FLAGS,$*) -j $(FLOW_JOBS) --Mdir $(FLOW_TB_SIM_OUT)/$*/obj \
+	  > $(FLOW_TB_SIM_OUT)/$*/build.log 2>&1 || { tail -n 40 $(FLOW_TB_SIM_OUT)/$*/build.log; exit 1; }
+	@cp $(FLOW_TB_SIM_OUT)/$*/obj/harness $@.new && mv -f $@.new $@
+
 # The property bench of the formal proofs in Poppy, which exits 1 on a failed
 # assertion. make formal runs the target that FORMAL_SIM_SECOND names.
 FORMAL_SIM_SECOND := formal-sim-second
