@@ -526,6 +526,63 @@ void tenant_no_credits(FlowEnv& env) {
   check_counts(env);
 }
 
+// One tenant alone and without credits fills the result buffer to the edge
+// of its quota, G plus the shared pool B - sum(G), and the next lookup waits
+// in its ingress queue until a result leaves
+void tenant_quota_edge(FlowEnv& env) {
+  // Tenant 0 takes the credit transfer offered at reset
+  unsigned alone = 1;
+  unsigned guaranteed = 8;
+  unsigned buffer = env.params.result_entries;
+  unsigned pool = buffer - env.params.tenants * guaranteed;
+  unsigned edge = guaranteed + pool;
+  env.credit_auto[alone] = false;
+  start(env, 0);
+  env.enable_tenant(alone);
+  env.checks.check(env.credits[alone] == 0, "tenant %u has %llu credits", alone,
+                   static_cast<unsigned long long>(env.credits[alone]));
+  for (unsigned t = 0; t < env.params.tenants; t++) {
+    env.write(reg::tenant(t, reg::kQuota), guaranteed | buffer << 16);
+  }
+  std::vector<Key> keys;
+  for (unsigned k = 0; k < 4; k++) {
+    keys.push_back(random_key(env.rng()));
+    env.command(OpInsert, alone, keys.back(), 0x500 + k);
+  }
+  env.drain();
+
+  // Fill to the edge and one more
+  uint64_t lookups_before = env.read_counter(reg::stat(alone, StatLookups));
+  for (unsigned k = 0; k <= edge; k++) env.lookup(alone, k % 8 < 4 ? keys[k % 4] : random_key(env.rng()));
+  env.run(4 * edge + 200);
+  uint64_t admitted = env.read_counter(reg::stat(alone, StatLookups), false) - lookups_before;
+  env.checks.check(env.results_by_tenant[alone] == 0, "tenant without credits got %llu results",
+                   static_cast<unsigned long long>(env.results_by_tenant[alone]));
+  env.checks.check(admitted == edge, "%llu lookups entered the pipeline, expected the quota edge %u",
+                   static_cast<unsigned long long>(admitted), edge);
+  env.checks.check(env.lookups_waiting() == 0, "%zu lookups not taken at the port", env.lookups_waiting());
+  env.model.set_in_use(alone, edge);
+  uint32_t shared = env.read(reg::kSharedInUse);
+  env.checks.note("tenant %u alone holds %llu results, %u of them from the shared pool of %u", alone,
+                  static_cast<unsigned long long>(admitted), shared, pool);
+
+  // One result out lets exactly the waiting lookup in
+  env.give_credit(alone, 1);
+  env.run(200);
+  admitted = env.read_counter(reg::stat(alone, StatLookups), false) - lookups_before;
+  env.checks.check(env.results_by_tenant[alone] == 1, "tenant got %llu results for one credit",
+                   static_cast<unsigned long long>(env.results_by_tenant[alone]));
+  env.checks.check(admitted == edge + 1, "%llu lookups entered the pipeline after one result, expected %u",
+                   static_cast<unsigned long long>(admitted), edge + 1);
+  env.read(reg::kSharedInUse);
+
+  env.credit_auto[alone] = true;
+  env.drain();
+  env.model.set_in_use(alone, 0);
+  env.read(reg::kSharedInUse);
+  check_counts(env);
+}
+
 void tenant_disabled(FlowEnv& env) {
   start(env, 2);
   unsigned off = 2;
@@ -1419,6 +1476,7 @@ const std::vector<TestCase>& test_cases() {
       {"commit_search_tail", commit_search_tail},
       {"tenant_entry_limit", tenant_entry_limit},
       {"tenant_no_credits", tenant_no_credits},
+      {"tenant_quota_edge", tenant_quota_edge},
       {"tenant_disabled", tenant_disabled},
       {"f3_matrix_write_refused", f3_matrix_write_refused},
       {"f1_hot_key_aging", f1_hot_key_aging},
