@@ -168,6 +168,7 @@ module tb_swl_flow_age #(
   int max_buffer;
   int full_holds;
   int cycles_ready;
+  int marked_copies;
   int reset_cycle;
   bit in_reset;
   int hot_slot;
@@ -591,6 +592,28 @@ module tb_swl_flow_age #(
       return;
     end
 
+    // A mark of a slot on the sweeper's way driven in the cycle the visit
+    // reads, so that it meets the visit's write and waits in the buffer, and
+    // a copy of that slot in the next cycle
+    if (mode == "copy_marked" && !move_busy && dut.u_sweep.start) begin
+      int way = int'(dut.u_sweep.pos_way_q);
+      int visit = way * D + int'(dut.u_sweep.pos_index_q);
+      if (occ[visit]) begin
+        for (int tries = 0; tries < 16; tries++) begin
+          int src = way * D + urange(0, D - 1);
+          if (src != visit && occ[src] && twin[src] < 0) begin
+            int dst = random_slot(1'b0, -1);
+            if (dst >= 0) begin
+              premark_src = src;
+              premark_dst = dst;
+              do_mark(src);
+              return;
+            end
+          end
+        end
+      end
+    end
+
     if (mode == "hot") begin
       if (hot_slot >= 0) begin
         do_mark(hot_slot);
@@ -838,6 +861,16 @@ module tb_swl_flow_age #(
     check_visit();
     if (dut.u_sweep.done) visits++;
 
+    // A copy whose source mark still waits in the buffer writes the mark. The
+    // source may hold a new key by now, so the tenant is the moving key's.
+    if (dut.w_copy && dut.src_marked) begin
+      age_entry_t want = '{valid: 1'b1, tenant: dut.w_q.tenant, hit: 1'b1, age: '0, parity: 1'b0};
+      marked_copies++;
+      check(dut.op_data == want, "copy of a marked source", $sformatf(
+            "slot %0d/%0d from %0d/%0d wrote %p, expected %p", dut.w_q.way, dut.w_q.index,
+            dut.w_q.src_way, dut.w_q.src_index, dut.op_data, want));
+    end
+
     count = $countones(dut.u_marks.valid_q);
     if (count > max_buffer) max_buffer = count;
     if (dut.u_sweep.stage_q == 2'd3 && dut.u_sweep.write_q && dut.u_sweep.buffer_full_i &&
@@ -856,6 +889,7 @@ module tb_swl_flow_age #(
         name, cycles_ready, sweeps_done, visits, lookups, drain_cycles, holes);
     $display("%s: %0d removals, %0d dropped, %0d writes, buffer peak %0d of %0d", name,
              removals_committed, removals_dropped, writes, max_buffer, BufferDepth);
+    $display("%s: %0d copies of a source with a buffered mark", name, marked_copies);
 
     check(max_buffer <= BufferDepth, "buffer never overflows", $sformatf("peak %0d", max_buffer));
     check(full_holds == 0, "sweeper never held by a full buffer", $sformatf("%0d cycles", full_holds
@@ -872,6 +906,9 @@ module tb_swl_flow_age #(
             "%0d empty slots in %0d cycles", holes, cycles_ready));
     end
     check(removals_committed > 0 || mode == "spread", "removals seen", "none committed");
+    if (mode == "copy_marked") begin
+      check(marked_copies >= 100, "copies of marked sources", $sformatf("%0d", marked_copies));
+    end
     check(sweeps_done >= run_sweeps, "sweeps done", $sformatf("%0d of %0d", sweeps_done, run_sweeps
           ));
     running = 1'b0;
