@@ -235,6 +235,82 @@ void move_chains(FlowEnv& env) {
   env.on_commit = nullptr;
 }
 
+// A node's ancestor entries beyond its own chain hold zero, which names slot
+// (0,0). Here (0,0) is the only free candidate of a node at level 1 and then
+// at level 2, so a search that counts a stale entry as on the chain misses it.
+// Rows are given per key bit, and every key sits at index 0 where its row is
+// zero.
+struct ZeroSlotCase {
+  std::vector<std::pair<unsigned, std::array<uint32_t, kWays>>> rows;
+  std::vector<unsigned> fill;
+  unsigned freed;
+  unsigned moved;
+  unsigned inserted;
+  unsigned moves;
+  unsigned way;
+  unsigned index;
+};
+
+void move_zero_slot(FlowEnv& env) {
+  start(env, 0, false);
+  const std::vector<ZeroSlotCase> cases = {
+      // Level 1: key 6 finds (0,2), (1,1), (2,2) and (3,2) taken, and key 1
+      // in (1,1) moves to the freed (0,0)
+      {{{1, {0, 1, 2, 2}}, {2, {2, 2, 2, 2}}, {3, {2, 2, 2, 2}}, {4, {2, 2, 2, 2}}, {5, {2, 2, 2, 2}},
+        {6, {2, 1, 2, 2}}},
+       {0, 1, 2, 3, 4, 5},
+       0,
+       1,
+       6,
+       1,
+       1,
+       1},
+      // Level 2: key 19 fills row 2, key 18 in (2,2) leads to key 11 in
+      // (1,3), and key 11 moves to the freed (0,0)
+      {{{11, {0, 3, 3, 3}}, {12, {3, 3, 3, 3}}, {13, {3, 3, 3, 3}}, {14, {3, 3, 3, 3}}, {15, {2, 2, 2, 2}},
+        {16, {2, 2, 2, 2}}, {17, {2, 2, 2, 2}}, {18, {2, 3, 2, 2}}, {19, {2, 2, 2, 2}}},
+       {10, 11, 12, 13, 14, 15, 18, 16, 17},
+       10,
+       11,
+       19,
+       2,
+       2,
+       2},
+  };
+
+  Response seen;
+  env.on_commit = [&](const CommandRecord& record, const Response& response, const Placement&) {
+    if (record.command.opcode == OpInsert) seen = response;
+  };
+  for (const ZeroSlotCase& test : cases) {
+    for (const auto& [row, index] : test.rows) {
+      for (unsigned w = 0; w < kWays; w++) env.write(reg::matrix(w, row), index[w]);
+    }
+    env.enable_tenant(0);
+    for (unsigned bit : test.fill) env.command(OpInsert, 0, single_bit_key(bit), 0x200 + bit);
+    env.command(OpDelete, 0, single_bit_key(test.freed));
+    env.drain();
+
+    env.command(OpInsert, 0, single_bit_key(test.inserted), 0x200 + test.inserted);
+    env.drain();
+    env.checks.check(seen.status == CmdOk && seen.moves == test.moves && seen.way == test.way &&
+                         seen.index == test.index,
+                     "INSERT of key %u: status %u, %u moves, slot (%u,%u), expected OK, %u moves, slot (%u,%u)",
+                     test.inserted, seen.status, seen.moves, seen.way, seen.index, test.moves, test.way,
+                     test.index);
+    env.lookup(0, single_bit_key(test.moved));
+    env.lookup(0, single_bit_key(test.inserted));
+    env.drain();
+
+    for (unsigned bit : test.fill) env.command(OpDelete, 0, single_bit_key(bit));
+    env.command(OpDelete, 0, single_bit_key(test.inserted));
+    env.drain();
+    env.enable_tenant(0, false);
+  }
+  env.on_commit = nullptr;
+  check_counts(env);
+}
+
 // Near full with random matrices: each INSERT whose search the model
 // predicts to move entries runs under lookups of every key on its chain
 void move_chains_random(FlowEnv& env) {
@@ -1467,6 +1543,7 @@ const std::vector<TestCase>& test_cases() {
       {"cmd_delete_during_move", cmd_delete_during_move},
       {"move_chains", move_chains},
       {"move_chains_random", move_chains_random},
+      {"move_zero_slot", move_zero_slot},
       {"random_traffic", random_traffic},
       {"f5_random_aging_placement", f5_random_aging_placement, 3000000},
       {"commit_removal_race", commit_removal_race, 4000000},
