@@ -864,11 +864,23 @@ module tb_swl_flow_age #(
     // A copy whose source mark still waits in the buffer writes the mark. The
     // source may hold a new key by now, so the tenant is the moving key's.
     if (dut.w_copy && dut.src_marked) begin
-      age_entry_t want = '{valid: 1'b1, tenant: dut.w_q.tenant, hit: 1'b1, age: '0, parity: 1'b0};
+      age_entry_t want = '{
+          valid: 1'b1,
+          tenant: dut.w_q.tenant,
+          hit: 1'b1,
+          age: '0,
+          parity: 1'b0
+      };
       marked_copies++;
       check(dut.op_data == want, "copy of a marked source", $sformatf(
-            "slot %0d/%0d from %0d/%0d wrote %p, expected %p", dut.w_q.way, dut.w_q.index,
-            dut.w_q.src_way, dut.w_q.src_index, dut.op_data, want));
+            "slot %0d/%0d from %0d/%0d wrote %p, expected %p",
+            dut.w_q.way,
+            dut.w_q.index,
+            dut.w_q.src_way,
+            dut.w_q.src_index,
+            dut.op_data,
+            want
+            ));
     end
 
     count = $countones(dut.u_marks.valid_q);
