@@ -125,6 +125,12 @@ Top-level tests
    * - ``move_chains_random``
      - random matrices at 90% fill: every INSERT that the model predicts to
        move entries runs under lookups of every key on its chain
+   * - ``move_zero_slot``
+     - a search whose only free candidate is slot (0,0), found by a node at
+       level 1 and then by a node at level 2. Ancestor entries beyond a
+       node's own chain hold zero, so this is the slot a search would skip
+       if it compared one ancestor too many. The INSERT must answer OK with
+       one and then two moves into the expected slot
    * - ``random_traffic``
      - random commands of every opcode and lookups of every tenant, one
        tenant disabled, tenants of ``T`` and above in the small build,
@@ -162,6 +168,12 @@ Top-level tests
      - a tenant without credits while the others look up at full rate: it
        gets no result, the others lose nothing, ``CREDIT_STALL`` counts, and
        five credits let exactly five results out
+   * - ``tenant_quota_edge``
+     - every ``GUARANTEED`` at 8, one tenant alone and without credits:
+       exactly ``8 + (B - 8T)`` lookups enter the pipeline (40 in the small
+       build, 136 in the large), ``SHARED_IN_USE`` reads ``B - 8T`` and the
+       next lookup waits in its ingress queue until one credit lets one
+       result out and that lookup in
    * - ``tenant_disabled``
      - DISABLED lookups and commands, enabling, and disabling again with
        entries kept
@@ -363,7 +375,22 @@ four groups:
   assertion uses;
 * a move that copies a slot whose hit mark is still pending (``AgeCopy``
   with a marked source in ``swl_flow_age``). ``aging_marks_race`` makes
-  sweeper visits meet pending marks but no move has met one yet.
+  sweeper visits meet pending marks but no top-level move has met one yet.
+
+The last branch is reached in the age unit testbench, whose runs are not
+part of this gate. Its ``copy_marked`` run drives a mark of a slot on the
+sweeper's way in the cycle a visit reads, so the mark loses the port to the
+visit's write and is buffered, and a copy of that slot in the next cycle.
+Every copy that meets a buffered mark must write the mark itself (valid,
+tenant, hit, age 0, parity 0), and the run fails below 100 such copies. On
+seed 7 it makes 7,492 of them in the small build and 32,263 in the large,
+and every unit run now prints its count. The other runs with moves
+reach 39 to 461 such copies in the small build, so the unit testbench met
+this branch before, uncounted, and the sweeper visits that followed were
+checked against its model.
+A line coverage build of the unit testbench, made by hand for this check
+and not a make target, showed the branch taken 7,492 times in
+``copy_marked`` of the small build.
 
 Results
 -------
@@ -428,6 +455,11 @@ above.
 
 The lookup rate with commands backlogged falls by exactly the update share,
 so that target is met with no margin.
+
+``tenant_quota_edge`` and ``move_zero_slot`` came later and pass in both
+builds on their fixed seeds with ``make flow-test-one``. The full
+``make flow-tb-test`` and the coverage gate have not been run again since,
+so the coverage figures above are those of the 35 tests.
 
 Formal proofs
 -------------
@@ -507,9 +539,72 @@ overflow bound depends on when the write stage takes the age RAM port, and
 that has not been written down as an assumption. The command engine's
 response order has no proof either.
 
+Mutation testing
+----------------
+
+``make flow-mutants`` applies each row of ``dv/flow/mutants/mutants.tsv``,
+a deliberate one-line fault, to a copy of the tree and runs the top-level
+test or unit run named in the row. A row is killed when that test fails,
+and a build error or a wall-clock time-out is not a kill. A row that
+survives its test and has a proof in ``dv/flow/mutants/proofs`` is then
+checked with SymbiYosys. The miter runs the unit against its mutated copy
+from a common reset, with the flops without reset equal at the start, and
+asserts equal outputs in every cycle together with enough equal state for
+k-induction to close. A proof that does not pass leaves the row a survivor.
+m01 and m30 are waived in ``dv/flow/mutants/waivers.tsv``, each with its
+reason, and ``dv/flow/mutants/known.tsv`` lists no survivor.
+
+Five rows survived the first run of the 30. Each now has a test or a proof:
+
+.. list-table::
+   :header-rows: 1
+
+   * - row
+     - fault
+     - settled by
+     - result
+   * - m02
+     - the sum of guarantees starts at all ones, so the shared pool is one
+       entry larger
+     - ``tenant_quota_edge``
+     - killed, 41 lookups enter where 40 may
+   * - m10
+     - the search compares one more ancestor entry than the node has, which
+       holds zero and names slot (0,0)
+     - ``move_zero_slot``
+     - killed
+   * - m03
+     - the slots left of the pipeline turn reset to 0 instead of 1
+     - proof ``m03``: admission of the small build, k-induction at depth 1
+     - proved equivalent
+   * - m05
+     - the sweeper's cancel flag resets to 1
+     - proof ``m05``: the sweeper of the small build, depth 6
+     - proved equivalent
+   * - m13
+     - the search's group count resets to all ones
+     - proof ``m13``: the search with its RAMs and meta FIFO as shells,
+       depth 2
+     - proved equivalent
+
+m03 holds because a turn with no slot left and a turn with one slot left
+both end at their next slot, and a cycle without a slot loads the quantum,
+so 0 acts as 1 wherever it is read. The cancel flag is cleared in the data
+cycle of every visit and read only in its commit cycle. The group count is
+cleared by every search start and moves only while a search runs, the only
+time it is read. In the m13 proof the group RAM, the parent RAM and the meta
+FIFO return data that is free but the same in both copies, which is what two
+copies with the same contents return for the same inputs, and the miter
+asserts that every write, read and push of the two copies agrees. Each proof
+was also run on a copy with a fault that can be seen (a slots-left reset
+value of 2, a sweeper that always cancels, a search that starts with a full
+group count), and each of those fails.
+
 Known failures
 --------------
 
 A failing test stays in the suite and is named, with its reason, in
-``dv/flow/tb/known_failures.txt``. The list is empty at the time of
-writing.
+``dv/flow/tb/known_failures.txt``, and a failing unit run in
+``dv/flow/unit/known_failures.txt``. Both lists are empty at the time of
+writing. ``tenant_quota_edge``, ``move_zero_slot`` and the ``copy_marked``
+run found no design fault.
