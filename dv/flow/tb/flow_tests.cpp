@@ -265,8 +265,8 @@ void move_zero_slot(FlowEnv& env) {
        1,
        1,
        1},
-      // Level 2: key 19 fills row 2, key 18 in (2,2) leads to key 11 in
-      // (1,3), and key 11 moves to the freed (0,0)
+      // Level 2: key 19 finds index 2 of every way taken, key 18 in (2,2)
+      // leads to key 11 in (1,3), and key 11 moves to the freed (0,0)
       {{{11, {0, 3, 3, 3}}, {12, {3, 3, 3, 3}}, {13, {3, 3, 3, 3}}, {14, {3, 3, 3, 3}}, {15, {2, 2, 2, 2}},
         {16, {2, 2, 2, 2}}, {17, {2, 2, 2, 2}}, {18, {2, 3, 2, 2}}, {19, {2, 2, 2, 2}}},
        {10, 11, 12, 13, 14, 15, 18, 16, 17},
