@@ -554,7 +554,10 @@ k-induction to close. A proof that does not pass leaves the row a survivor.
 m01 and m30 are waived in ``dv/flow/mutants/waivers.tsv``, each with its
 reason, and ``dv/flow/mutants/known.tsv`` lists no survivor.
 
-Five rows survived the first run of the 30. Each now has a test or a proof:
+Five rows survived the first run of the 30. Each now has a test or a proof,
+and ``make flow-mutants MUTANTS="m02 m03 m05 m10 m13" MUTANTS_JOBS=2`` gives
+2 killed and 3 proved equivalent in 509 s. The other 25 rows were not run
+again with these changes.
 
 .. list-table::
    :header-rows: 1
@@ -572,20 +575,20 @@ Five rows survived the first run of the 30. Each now has a test or a proof:
      - the search compares one more ancestor entry than the node has, which
        holds zero and names slot (0,0)
      - ``move_zero_slot``
-     - killed
+     - killed, the level-1 INSERT answers FULL
    * - m03
      - the slots left of the pipeline turn reset to 0 instead of 1
      - proof ``m03``: admission of the small build, k-induction at depth 1
-     - proved equivalent
+     - proved equivalent in 209 s
    * - m05
      - the sweeper's cancel flag resets to 1
      - proof ``m05``: the sweeper of the small build, depth 6
-     - proved equivalent
+     - proved equivalent in 3 s
    * - m13
      - the search's group count resets to all ones
      - proof ``m13``: the search with its RAMs and meta FIFO as shells,
        depth 2
-     - proved equivalent
+     - proved equivalent in 19 s
 
 m03 holds because a turn with no slot left and a turn with one slot left
 both end at their next slot, and a cycle without a slot loads the quantum,
@@ -595,7 +598,9 @@ cleared by every search start and moves only while a search runs, the only
 time it is read. In the m13 proof the group RAM, the parent RAM and the meta
 FIFO return data that is free but the same in both copies, which is what two
 copies with the same contents return for the same inputs, and the miter
-asserts that every write, read and push of the two copies agrees. Each proof
+asserts that every write, read and push of the two copies agrees. The
+admission proof took 61 s alone and 209 s beside other runs, and deeper
+k-induction steps did not finish in ten minutes. Each proof
 was also run on a copy with a fault that can be seen (a slots-left reset
 value of 2, a sweeper that always cancels, a search that starts with a full
 group count), and each of those fails.
