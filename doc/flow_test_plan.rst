@@ -343,7 +343,7 @@ Every exclusion is listed with its reason in
      - only aligned offsets up to 0x14 decode as tenant registers, and the
        two above 0x0C are read-only
 
-With the list above, the merged data of both builds and all 35 tests gives:
+With the list above, the merged data of both builds and all 37 tests gives:
 
 .. list-table::
    :header-rows: 1
@@ -456,10 +456,11 @@ above.
 The lookup rate with commands backlogged falls by exactly the update share,
 so that target is met with no margin.
 
-``tenant_quota_edge`` and ``move_zero_slot`` came later and pass in both
-builds on their fixed seeds with ``make flow-test-one``. The full
-``make flow-tb-test`` and the coverage gate have not been run again since,
-so the coverage figures above are those of the 35 tests.
+With ``tenant_quota_edge`` and ``move_zero_slot`` added, ``make
+flow-tb-test FLOW_JOBS=2`` passes all 74 runs (37 tests in two builds) on
+the fixed seeds, and ``make flow-coverage-gate`` on their data gives the
+coverage figures above, unchanged. The two tests reach no line or branch
+that the others missed.
 
 Formal proofs
 -------------
