@@ -526,6 +526,46 @@ void aging_marks_race(FlowEnv& env) {
   check_counts(env);
 }
 
+// Moves whose first copy leaves a slot of the way the sweeper is on, while
+// its key is looked up in every other slot. A hit mark that meets a visit's
+// write waits in the mark buffer, and the copy must then carry the mark.
+// AGE_LIMIT 2 and three more sweeps hold the moved keys to the aging bounds.
+void aging_moved_marked(FlowEnv& env) {
+  start(env, all_tenants(env));
+  unsigned slots = kWays * env.params.depth;
+  fill(env, slots * 9 / 10, [&] { return static_cast<unsigned>(env.rng()() % env.params.tenants); });
+  for (unsigned t = 0; t < env.params.tenants; t++) env.write(reg::tenant(t, reg::kAgeLimit), 2);
+  env.write(reg::kWeights, 0x0101);
+  aging_on(env, 4);
+  uint64_t sweep_start = env.cycle();
+  uint64_t way_cycles = env.model.sweep_cycles() / kWays;
+  env.aging_slack = env.model.sweep_cycles();
+
+  unsigned attempts = 0;
+  while (env.cycle() < sweep_start + 2 * env.model.sweep_cycles()) {
+    unsigned way = static_cast<unsigned>((env.cycle() - sweep_start) / way_cycles % kWays);
+    unsigned tenant = static_cast<unsigned>(env.rng()() % env.params.tenants);
+    Key key = random_key(env.rng());
+    Placement placement = env.model.ways().place(tenant, key);
+    if (placement.status != CmdOk || placement.moves == 0 || placement.chain[0].from.way != way) continue;
+    const Slot& slot = env.model.ways().at(placement.chain[0].from);
+    size_t next = 0;
+    keep_looking(env, {{slot.tenant, slot.key}}, &next);
+    env.run(4);
+    env.command(OpInsert, tenant, key, new_action(env));
+    env.wait_until([&] { return env.commands_in_flight() == 0; }, 4000, "the INSERT with moves");
+    env.run(4);
+    env.tick = nullptr;
+    env.command(OpDelete, tenant, key);
+    env.drain();
+    attempts++;
+  }
+  env.checks.note("%u moves from the sweeper's way under lookups of the first moved key", attempts);
+  env.run(3 * env.model.sweep_cycles());
+  env.drain();
+  check_counts(env);
+}
+
 // Tenants
 
 void tenant_entry_limit(FlowEnv& env) {
@@ -1562,6 +1602,7 @@ const std::vector<TestCase>& test_cases() {
       {"aging_bounds", aging_bounds},
       {"weights_zero_sweep_floor", weights_zero_sweep_floor},
       {"aging_marks_race", aging_marks_race},
+      {"aging_moved_marked", aging_moved_marked, 4000000},
       {"reg_reset_values", reg_reset_values},
       {"reg_access", reg_access},
       {"reg_error_timing", reg_error_timing},
