@@ -206,6 +206,13 @@ Top-level tests
        entries looked up in turn while DELETE and INSERT pairs on the other
        half stay backlogged, for three sweeps: hits that lose the age RAM
        write port wait as marks, and sweeper visits meet them
+   * - ``aging_moved_marked``
+     - 90% full, ``AGE_LIMIT`` 2, ``SWEEP_INTERVAL`` 4: for two sweeps,
+       INSERTs whose first copy leaves a slot of the way the sweeper is on,
+       each while the moved key is looked up in every other slot, so that
+       a hit mark that meets a visit's write still waits in the mark buffer
+       when the copy arrives; three more sweeps then hold every moved key
+       to the aging bounds
    * - ``reg_reset_values``
      - every register of every tenant, the counters and matrix rows after
        reset, unlisted and misaligned addresses
@@ -343,7 +350,7 @@ Every exclusion is listed with its reason in
      - only aligned offsets up to 0x14 decode as tenant registers, and the
        two above 0x0C are read-only
 
-With the list above, the merged data of both builds and all 37 tests gives:
+With the list above, the merged data of both builds and all 38 tests gives:
 
 .. list-table::
    :header-rows: 1
@@ -355,7 +362,7 @@ With the list above, the merged data of both builds and all 37 tests gives:
      - 100.00% (865 of 865)
      - 90%
    * - branches
-     - 98.62% (784 of 795)
+     - 99.12% (788 of 795)
      - 90%
    * - test plan cover points
      - 23 of 23
@@ -363,7 +370,7 @@ With the list above, the merged data of both builds and all 37 tests gives:
 
 The branches left are not excluded, because the gate excludes by line and
 each of them shares its line with a branch that is taken. They fall in
-four groups:
+three groups:
 
 * the clamps of a zero weight and of a sweep interval below four in
   ``swl_flow_admission`` and ``swl_flow_age_sweep``, which never see those
@@ -372,13 +379,15 @@ four groups:
 * the simulation-only X of a read that collides with a write, in the
   three ``swl_ram_1r1w`` instances, which no flow table user issues;
 * the failing side of ``slots_unique``, which only the ``OneEntryPerSlot``
-  assertion uses;
-* a move that copies a slot whose hit mark is still pending (``AgeCopy``
-  with a marked source in ``swl_flow_age``). ``aging_marks_race`` makes
-  sweeper visits meet pending marks but no top-level move has met one yet.
+  assertion uses.
 
-The last branch is reached in the age unit testbench, whose runs are not
-part of this gate. Its ``copy_marked`` run drives a mark of a slot on the
+A move that copies a slot whose hit mark is still pending (``AgeCopy``
+with a marked source in ``swl_flow_age``) was missed until
+``aging_moved_marked`` came. It takes that branch in both builds, and the
+merged data shows it taken, so ``swl_flow_age`` has no branch left. The
+top-level test checks the outcome only through the aging bounds. The age
+unit testbench, whose runs are not part of this gate, checks the entry
+written. Its ``copy_marked`` run drives a mark of a slot on the
 sweeper's way in the cycle a visit reads, so the mark loses the port to the
 visit's write and is buffered, and a copy of that slot in the next cycle.
 Every copy that meets a buffered mark must write the mark itself (valid,
@@ -458,9 +467,12 @@ so that target is met with no margin.
 
 With ``tenant_quota_edge`` and ``move_zero_slot`` added, ``make
 flow-tb-test FLOW_JOBS=2`` passes all 74 runs (37 tests in two builds) on
-the fixed seeds, and ``make flow-coverage-gate`` on their data gives the
-coverage figures above, unchanged. The two tests reach no line or branch
-that the others missed.
+the fixed seeds, and ``make flow-coverage-gate`` on their data gives
+100.00% of lines and 98.62% of branches, as before. ``aging_moved_marked``
+came after that run. It passes in both builds with ``make flow-test-one``
+(521 moves from the sweeper's way in the small build and 2,076 in the
+large), and ``make flow-coverage-gate`` over its data and that of the 74
+runs gives the figures above.
 
 Formal proofs
 -------------
