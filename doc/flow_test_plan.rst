@@ -624,5 +624,5 @@ Known failures
 A failing test stays in the suite and is named, with its reason, in
 ``dv/flow/tb/known_failures.txt``, and a failing unit run in
 ``dv/flow/unit/known_failures.txt``. Both lists are empty at the time of
-writing. ``tenant_quota_edge``, ``move_zero_slot`` and the ``copy_marked``
-run found no design fault.
+writing. ``tenant_quota_edge``, ``move_zero_slot``, ``aging_moved_marked``
+and the ``copy_marked`` run found no design fault.
