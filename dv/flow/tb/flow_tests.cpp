@@ -235,6 +235,82 @@ void move_chains(FlowEnv& env) {
   env.on_commit = nullptr;
 }
 
+// A node's ancestor entries beyond its own chain hold zero, which names slot
+// (0,0). Here (0,0) is the only free candidate of a node at level 1 and then
+// at level 2, so a search that counts a stale entry as on the chain misses it.
+// Rows are given per key bit, and every key sits at index 0 where its row is
+// zero.
+struct ZeroSlotCase {
+  std::vector<std::pair<unsigned, std::array<uint32_t, kWays>>> rows;
+  std::vector<unsigned> fill;
+  unsigned freed;
+  unsigned moved;
+  unsigned inserted;
+  unsigned moves;
+  unsigned way;
+  unsigned index;
+};
+
+void move_zero_slot(FlowEnv& env) {
+  start(env, 0, false);
+  const std::vector<ZeroSlotCase> cases = {
+      // Level 1: key 6 finds (0,2), (1,1), (2,2) and (3,2) taken, and key 1
+      // in (1,1) moves to the freed (0,0)
+      {{{1, {0, 1, 2, 2}}, {2, {2, 2, 2, 2}}, {3, {2, 2, 2, 2}}, {4, {2, 2, 2, 2}}, {5, {2, 2, 2, 2}},
+        {6, {2, 1, 2, 2}}},
+       {0, 1, 2, 3, 4, 5},
+       0,
+       1,
+       6,
+       1,
+       1,
+       1},
+      // Level 2: key 19 finds index 2 of every way taken, key 18 in (2,2)
+      // leads to key 11 in (1,3), and key 11 moves to the freed (0,0)
+      {{{11, {0, 3, 3, 3}}, {12, {3, 3, 3, 3}}, {13, {3, 3, 3, 3}}, {14, {3, 3, 3, 3}}, {15, {2, 2, 2, 2}},
+        {16, {2, 2, 2, 2}}, {17, {2, 2, 2, 2}}, {18, {2, 3, 2, 2}}, {19, {2, 2, 2, 2}}},
+       {10, 11, 12, 13, 14, 15, 18, 16, 17},
+       10,
+       11,
+       19,
+       2,
+       2,
+       2},
+  };
+
+  Response seen;
+  env.on_commit = [&](const CommandRecord& record, const Response& response, const Placement&) {
+    if (record.command.opcode == OpInsert) seen = response;
+  };
+  for (const ZeroSlotCase& test : cases) {
+    for (const auto& [row, index] : test.rows) {
+      for (unsigned w = 0; w < kWays; w++) env.write(reg::matrix(w, row), index[w]);
+    }
+    env.enable_tenant(0);
+    for (unsigned bit : test.fill) env.command(OpInsert, 0, single_bit_key(bit), 0x200 + bit);
+    env.command(OpDelete, 0, single_bit_key(test.freed));
+    env.drain();
+
+    env.command(OpInsert, 0, single_bit_key(test.inserted), 0x200 + test.inserted);
+    env.drain();
+    env.checks.check(seen.status == CmdOk && seen.moves == test.moves && seen.way == test.way &&
+                         seen.index == test.index,
+                     "INSERT of key %u: status %u, %u moves, slot (%u,%u), expected OK, %u moves, slot (%u,%u)",
+                     test.inserted, seen.status, seen.moves, seen.way, seen.index, test.moves, test.way,
+                     test.index);
+    env.lookup(0, single_bit_key(test.moved));
+    env.lookup(0, single_bit_key(test.inserted));
+    env.drain();
+
+    for (unsigned bit : test.fill) env.command(OpDelete, 0, single_bit_key(bit));
+    env.command(OpDelete, 0, single_bit_key(test.inserted));
+    env.drain();
+    env.enable_tenant(0, false);
+  }
+  env.on_commit = nullptr;
+  check_counts(env);
+}
+
 // Near full with random matrices: each INSERT whose search the model
 // predicts to move entries runs under lookups of every key on its chain
 void move_chains_random(FlowEnv& env) {
@@ -450,6 +526,46 @@ void aging_marks_race(FlowEnv& env) {
   check_counts(env);
 }
 
+// Moves whose first copy leaves a slot of the way the sweeper is on, while
+// its key is looked up in every other slot. A hit mark that meets a visit's
+// write waits in the mark buffer, and the copy must then carry the mark.
+// AGE_LIMIT 2 and three more sweeps hold the moved keys to the aging bounds.
+void aging_moved_marked(FlowEnv& env) {
+  start(env, all_tenants(env));
+  unsigned slots = kWays * env.params.depth;
+  fill(env, slots * 9 / 10, [&] { return static_cast<unsigned>(env.rng()() % env.params.tenants); });
+  for (unsigned t = 0; t < env.params.tenants; t++) env.write(reg::tenant(t, reg::kAgeLimit), 2);
+  env.write(reg::kWeights, 0x0101);
+  aging_on(env, 4);
+  uint64_t sweep_start = env.cycle();
+  uint64_t way_cycles = env.model.sweep_cycles() / kWays;
+  env.aging_slack = env.model.sweep_cycles();
+
+  unsigned attempts = 0;
+  while (env.cycle() < sweep_start + 2 * env.model.sweep_cycles()) {
+    unsigned way = static_cast<unsigned>((env.cycle() - sweep_start) / way_cycles % kWays);
+    unsigned tenant = static_cast<unsigned>(env.rng()() % env.params.tenants);
+    Key key = random_key(env.rng());
+    Placement placement = env.model.ways().place(tenant, key);
+    if (placement.status != CmdOk || placement.moves == 0 || placement.chain[0].from.way != way) continue;
+    const Slot& slot = env.model.ways().at(placement.chain[0].from);
+    size_t next = 0;
+    keep_looking(env, {{slot.tenant, slot.key}}, &next);
+    env.run(4);
+    env.command(OpInsert, tenant, key, new_action(env));
+    env.wait_until([&] { return env.commands_in_flight() == 0; }, 4000, "the INSERT with moves");
+    env.run(4);
+    env.tick = nullptr;
+    env.command(OpDelete, tenant, key);
+    env.drain();
+    attempts++;
+  }
+  env.checks.note("%u moves from the sweeper's way under lookups of the first moved key", attempts);
+  env.run(3 * env.model.sweep_cycles());
+  env.drain();
+  check_counts(env);
+}
+
 // Tenants
 
 void tenant_entry_limit(FlowEnv& env) {
@@ -523,6 +639,63 @@ void tenant_no_credits(FlowEnv& env) {
                    static_cast<unsigned long long>(env.results_by_tenant[starved]));
   env.credit_auto[starved] = true;
   env.drain();
+  check_counts(env);
+}
+
+// One tenant alone and without credits fills the result buffer to the edge
+// of its quota, G plus the shared pool B - sum(G), and the next lookup waits
+// in its ingress queue until a result leaves
+void tenant_quota_edge(FlowEnv& env) {
+  // Tenant 0 takes the credit transfer offered at reset
+  unsigned alone = 1;
+  unsigned guaranteed = 8;
+  unsigned buffer = env.params.result_entries;
+  unsigned pool = buffer - env.params.tenants * guaranteed;
+  unsigned edge = guaranteed + pool;
+  env.credit_auto[alone] = false;
+  start(env, 0);
+  env.enable_tenant(alone);
+  env.checks.check(env.credits[alone] == 0, "tenant %u has %llu credits", alone,
+                   static_cast<unsigned long long>(env.credits[alone]));
+  for (unsigned t = 0; t < env.params.tenants; t++) {
+    env.write(reg::tenant(t, reg::kQuota), guaranteed | buffer << 16);
+  }
+  std::vector<Key> keys;
+  for (unsigned k = 0; k < 4; k++) {
+    keys.push_back(random_key(env.rng()));
+    env.command(OpInsert, alone, keys.back(), 0x500 + k);
+  }
+  env.drain();
+
+  // Fill to the edge and one more
+  uint64_t lookups_before = env.read_counter(reg::stat(alone, StatLookups));
+  for (unsigned k = 0; k <= edge; k++) env.lookup(alone, k % 8 < 4 ? keys[k % 4] : random_key(env.rng()));
+  env.run(4 * edge + 200);
+  uint64_t admitted = env.read_counter(reg::stat(alone, StatLookups), false) - lookups_before;
+  env.checks.check(env.results_by_tenant[alone] == 0, "tenant without credits got %llu results",
+                   static_cast<unsigned long long>(env.results_by_tenant[alone]));
+  env.checks.check(admitted == edge, "%llu lookups entered the pipeline, expected the quota edge %u",
+                   static_cast<unsigned long long>(admitted), edge);
+  env.checks.check(env.lookups_waiting() == 0, "%zu lookups not taken at the port", env.lookups_waiting());
+  env.model.set_in_use(alone, edge);
+  uint32_t shared = env.read(reg::kSharedInUse);
+  env.checks.note("tenant %u alone holds %llu results, %u of them from the shared pool of %u", alone,
+                  static_cast<unsigned long long>(admitted), shared, pool);
+
+  // One result out lets exactly the waiting lookup in
+  env.give_credit(alone, 1);
+  env.run(200);
+  admitted = env.read_counter(reg::stat(alone, StatLookups), false) - lookups_before;
+  env.checks.check(env.results_by_tenant[alone] == 1, "tenant got %llu results for one credit",
+                   static_cast<unsigned long long>(env.results_by_tenant[alone]));
+  env.checks.check(admitted == edge + 1, "%llu lookups entered the pipeline after one result, expected %u",
+                   static_cast<unsigned long long>(admitted), edge + 1);
+  env.read(reg::kSharedInUse);
+
+  env.credit_auto[alone] = true;
+  env.drain();
+  env.model.set_in_use(alone, 0);
+  env.read(reg::kSharedInUse);
   check_counts(env);
 }
 
@@ -1410,6 +1583,7 @@ const std::vector<TestCase>& test_cases() {
       {"cmd_delete_during_move", cmd_delete_during_move},
       {"move_chains", move_chains},
       {"move_chains_random", move_chains_random},
+      {"move_zero_slot", move_zero_slot},
       {"random_traffic", random_traffic},
       {"f5_random_aging_placement", f5_random_aging_placement, 3000000},
       {"commit_removal_race", commit_removal_race, 4000000},
@@ -1419,6 +1593,7 @@ const std::vector<TestCase>& test_cases() {
       {"commit_search_tail", commit_search_tail},
       {"tenant_entry_limit", tenant_entry_limit},
       {"tenant_no_credits", tenant_no_credits},
+      {"tenant_quota_edge", tenant_quota_edge},
       {"tenant_disabled", tenant_disabled},
       {"f3_matrix_write_refused", f3_matrix_write_refused},
       {"f1_hot_key_aging", f1_hot_key_aging},
@@ -1427,6 +1602,7 @@ const std::vector<TestCase>& test_cases() {
       {"aging_bounds", aging_bounds},
       {"weights_zero_sweep_floor", weights_zero_sweep_floor},
       {"aging_marks_race", aging_marks_race},
+      {"aging_moved_marked", aging_moved_marked, 4000000},
       {"reg_reset_values", reg_reset_values},
       {"reg_access", reg_access},
       {"reg_error_timing", reg_error_timing},
