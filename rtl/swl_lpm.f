@@ -3,6 +3,7 @@ ${SWL_ROOT}/rtl/common/swl_lpm_pkg.sv
 ${SWL_ROOT}/rtl/common/swl_reset_sync.sv
 ${SWL_ROOT}/rtl/common/swl_rr_arb.sv
 ${SWL_ROOT}/rtl/common/swl_fifo.sv
+${SWL_ROOT}/rtl/common/swl_ingress_queues.sv
 ${SWL_ROOT}/rtl/common/swl_skid.sv
 ${SWL_ROOT}/rtl/common/swl_free_list.sv
 ${SWL_ROOT}/rtl/common/swl_ram_1rw.sv

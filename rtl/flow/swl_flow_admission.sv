@@ -54,7 +54,6 @@ module swl_flow_admission
 
   localparam int unsigned B = Cfg.result_entries;
   localparam int unsigned TenantIdxW = (T > 1) ? $clog2(T) : 1;
-  localparam int unsigned QueueCountW = $clog2(IngressDepth + 1);
   localparam int unsigned SumW = QuotaW + TenantIdxW + 1;
 
   typedef logic [TenantIdxW-1:0] tenant_idx_t;
@@ -81,7 +80,6 @@ module swl_flow_admission
   logic [T-1:0] queue_valid;
   logic [T-1:0] queue_pop;
   queued_t [T-1:0] queue_head;
-  logic [T-1:0][QueueCountW-1:0] queue_count;
 
   if (T < MaxTenants) begin : gen_bad_tenant
     assign in_bad = (s_lookup_tdata_i.tenant >= tenant_t'(T));
@@ -99,26 +97,25 @@ module swl_flow_admission
 
   // Ingress queues
 
-  for (genvar t = 0; t < T; t++) begin : gen_queue
+  for (genvar t = 0; t < T; t++) begin : gen_push
     assign queue_push[t] = in_fire && !in_bad && (in_index == tenant_idx_t'(t));
-
-    swl_fifo #(
-        .Depth(IngressDepth),
-        .Width($bits(queued_t))
-    ) u_queue (
-        .clk_i(clk_i),
-        .rst_ni(rst_ni),
-        .in_valid_i(queue_push[t]),
-        .in_ready_o(queue_in_ready[t]),
-        .in_data_i(in_entry),
-        .out_valid_o(queue_valid[t]),
-        .out_ready_i(queue_pop[t]),
-        .out_data_o(queue_head[t]),
-        .count_o(queue_count[t])
-    );
-
-    assign ingress_space_o[t] = (queue_count[t] <= QueueCountW'(IngressDepth - 2));
   end
+
+  swl_ingress_queues #(
+      .Tenants(T),
+      .Depth  (IngressDepth),
+      .Width  ($bits(queued_t))
+  ) u_queues (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .push_i(queue_push),
+      .push_data_i(in_entry),
+      .in_ready_o(queue_in_ready),
+      .space_o(ingress_space_o),
+      .valid_o(queue_valid),
+      .pop_i(queue_pop),
+      .head_o(queue_head)
+  );
 
   // Quota configuration, registered with its sums. A change of any quota
   // blocks lookups for two cycles, because the chargeable flags used in them
@@ -425,7 +422,6 @@ module swl_flow_admission
   `SWL_ASSERT_KNOWN(PipeKnown, pipe_valid_o ? pipe_o : '0)
   `SWL_ASSERT_KNOWN(ReleaseValidKnown, release_valid_i)
   `SWL_ASSERT_ONEHOT0(PopOneHot, queue_pop)
-  `SWL_ASSERT(PushOnlyWithRoom, (queue_push & ~queue_in_ready) == '0)
   `SWL_ASSERT(NoSlotBeforeReady, !ready_i |=> !pipe_valid_o)
   `SWL_ASSERT(NoLookupInDrain, drain_req_i |=> !lookup_o)
   `SWL_ASSERT(NoWriteInDrain, drain_req_i && cmd_go |-> cmd_slot_i.kind != SlotWrite)

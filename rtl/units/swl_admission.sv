@@ -53,7 +53,6 @@ module swl_admission
   localparam int unsigned CountW = $clog2(C + 1);
   localparam int unsigned TenantIdxW = (T > 1) ? $clog2(T) : 1;
   localparam int unsigned QueueDepth = 4;
-  localparam int unsigned QueueCountW = $clog2(QueueDepth + 1);
   localparam int unsigned SumW = QuotaW + TenantIdxW;
   localparam int unsigned ColumnW = CtxColumnW;
   localparam int unsigned Columns = 1 << ColumnW;
@@ -100,7 +99,6 @@ module swl_admission
   logic [T-1:0] queue_valid;
   logic [T-1:0] queue_pop;
   entry_t [T-1:0] queue_head;
-  logic [T-1:0][QueueCountW-1:0] queue_count;
 
   if (T < MaxTenants) begin : gen_bad_tenant
     assign in_bad = (s_lookup_tdata_i.tenant >= tenant_t'(T));
@@ -134,26 +132,25 @@ module swl_admission
 
   logic bypass;
 
-  for (genvar t = 0; t < T; t++) begin : gen_queue
+  for (genvar t = 0; t < T; t++) begin : gen_push
     assign queue_push[t] = in_fire && !in_bad && !bypass && (in_index == tenant_idx_t'(t));
-
-    swl_fifo #(
-        .Depth(QueueDepth),
-        .Width($bits(entry_t))
-    ) u_queue (
-        .clk_i(clk_i),
-        .rst_ni(rst_ni),
-        .in_valid_i(queue_push[t]),
-        .in_ready_o(queue_in_ready[t]),
-        .in_data_i(in_entry),
-        .out_valid_o(queue_valid[t]),
-        .out_ready_i(queue_pop[t]),
-        .out_data_o(queue_head[t]),
-        .count_o(queue_count[t])
-    );
-
-    assign ingress_space_o[t] = (queue_count[t] <= QueueCountW'(QueueDepth - 2));
   end
+
+  swl_ingress_queues #(
+      .Tenants(T),
+      .Depth  (QueueDepth),
+      .Width  ($bits(entry_t))
+  ) u_queues (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .push_i(queue_push),
+      .push_data_i(in_entry),
+      .in_ready_o(queue_in_ready),
+      .space_o(ingress_space_o),
+      .valid_o(queue_valid),
+      .pop_i(queue_pop),
+      .head_o(queue_head)
+  );
 
   // Quota state
 
@@ -587,7 +584,6 @@ module swl_admission
   `SWL_ASSERT_ONEHOT0(PopOneHot, queue_pop)
   `SWL_ASSERT_ONEHOT0(TakeOneHot, take)
   `SWL_ASSERT(BypassFired, bypass |-> in_fire)
-  `SWL_ASSERT(PushOnlyWithRoom, (queue_push & ~queue_in_ready) == '0)
   `SWL_ASSERT(OwedNeverSaturates, owed_q <= {OwedW{1'b1}} - OwedW'(2))
   `SWL_ASSERT(NoAdmitWhileOwed, adm_valid_o |-> $past(owed_q) == '0)
   `SWL_ASSERT(ReleasesDiffer, &release_valid_i |-> release_ctx_i[0] != release_ctx_i[1])

@@ -42,7 +42,7 @@ flow-test-one: $(FLOW_TB_OUT)/$(BUILD)/harness
 # Merges the data of the last flow-tb-test and holds it against the gate. Only
 # the flow table's own sources and the common blocks it instantiates count.
 FLOW_COVERAGE_OUT := $(FLOW_OUT)/coverage
-FLOW_COVERAGE_FILES := rtl/flow/*.sv $(addprefix rtl/common/,swl_reset_sync.sv swl_rr_arb.sv swl_fifo.sv \
+FLOW_COVERAGE_FILES := rtl/flow/*.sv $(addprefix rtl/common/,swl_reset_sync.sv swl_rr_arb.sv swl_fifo.sv swl_ingress_queues.sv \
   swl_skid.sv swl_free_list.sv swl_ram_1rw.sv swl_ram_1r1w.sv)
 
 .PHONY: flow-coverage-gate

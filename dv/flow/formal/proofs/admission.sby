@@ -32,6 +32,7 @@ slots: chformal -remove swl_flow_admission_formal/u_props.BufferNeverOver swl_fl
 ../../../../rtl/flow/swl_flow_pkg.sv
 ../../../../rtl/common/swl_rr_arb.sv
 ../../../../rtl/common/swl_fifo.sv
+../../../../rtl/common/swl_ingress_queues.sv
 ../../../../rtl/common/swl_skid.sv
 ../../../../rtl/common/swl_free_list.sv
 ../../../../rtl/common/swl_ram_1r1w.sv
