@@ -483,11 +483,15 @@ Units
 Admission
 ~~~~~~~~~
 
-Each tenant has a four-entry flop queue holding family, tag and key.
+Each tenant has a four-entry flop queue holding family, tag and key. The
+queues are ``swl_ingress_queues``, which the flow table's admission also uses
+with its own entry. It holds one ``swl_fifo`` per tenant and forms
+``ingress_space_o``, and admission decodes the push and picks the pop.
 ``s_lookup_tready_o`` looks only at the queue of the tenant named by the
 offered request, so a full queue stalls the stream while the other queues
 keep draining. ``ingress_space_o[t]`` is high while queue ``t`` holds two
-lookups or fewer.
+lookups or fewer. A request that bypasses its empty queue (see below) is not
+pushed, so the queues only ever see requests that wait.
 
 Admission takes one cycle, and it works from registered state only. A tenant
 is eligible when its queue is not empty and a context can be charged to it.

@@ -41,7 +41,11 @@ each result buffer entry to admission when its result is handed over.
 Ingress queues
 ~~~~~~~~~~~~~~
 
-Every tenant has an ingress queue of four lookups (``swl_fifo``, tag and key).
+Every tenant has an ingress queue of four lookups (tag and key). The queues
+are ``swl_ingress_queues``, one ``swl_fifo`` per tenant, shared with the LPM
+engine's admission, which adds a bypass of an empty queue that the flow table
+does not have. A lookup therefore always spends at least one cycle in its
+queue before it can be picked.
 ``s_lookup_tready_o`` looks only at the queue of the tenant named by the
 offered request, so a tenant with a full queue holds up the stream until its
 queue drains, and a sender that wants to avoid that watches
