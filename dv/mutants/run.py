@@ -3,6 +3,7 @@
 
 import argparse
 import os
+import queue
 import re
 import shutil
 import signal
@@ -73,6 +74,11 @@ def clean_environment():
     env = dict(os.environ)
     for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES", "SWL_ROOT"):
         env.pop(name, None)
+
+    # Compiled objects are shared through ccache where it is installed
+    if shutil.which("ccache"):
+        env.update(OBJCACHE="ccache", CCACHE_DIR=str(ROOT / "build/ccache"), CCACHE_BASEDIR=str(OUT),
+                   CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime,include_file_ctime")
     return env
 
 
@@ -187,9 +193,8 @@ def find_line(lines, row):
     return matches[0] if len(matches) == 1 else None
 
 
-def run_mutant(row, baseline, args):
+def run_mutant(row, baseline, slots, args):
     identifier = row["id"]
-    tree = OUT / identifier
     result = {"id": identifier, "build_s": 0.0, "run_s": 0.0, "detail": ""}
     if baseline[row["test"]] != "passed":
         return dict(result, result="baseline fails",
@@ -203,28 +208,42 @@ def run_mutant(row, baseline, args):
         return dict(result, result="line gone")
     if index + 1 != int(row["line"]):
         result["detail"] = f"line moved to {index + 1}; "
-
-    # The copy starts from the baseline objects, so only what the mutant
-    # changes is compiled again
-    test = Test(row["test"])
-    if tree.exists():
-        shutil.rmtree(tree)
-    shutil.copytree(base, tree, symlinks=True, ignore=lambda folder, names:
-                    ["build"] if Path(folder) == base else [])
-    shutil.copytree(test.outputs(base), test.outputs(tree), symlinks=True)
     text = lines[index]
-    indent = text[:len(text) - len(text.lstrip())]
-    lines[index] = indent + row["new"] + "\n"
-    (tree / row["file"]).write_text("".join(lines))
+    lines[index] = text[:len(text) - len(text.lstrip())] + row["new"] + "\n"
+    shutil.rmtree(OUT / identifier, ignore_errors=True)
+    mutated = OUT / identifier / row["file"]
+    mutated.parent.mkdir(parents=True, exist_ok=True)
+    mutated.write_text("".join(lines))
 
-    outcome, build_s, run_s = build_and_run(test, tree, tree / "mutant.log", args)
+    # Each worker keeps its own copy of the tree and its builds from mutant to
+    # mutant, so that only the generated files that differ are compiled again.
+    # The last mutant's file is written back first, and a build that stopped
+    # half way is dropped for a fresh copy of the baseline's.
+    test = Test(row["test"])
+    slot = slots.get()
+    tree = OUT / f"slot{slot}"
+    try:
+        if not tree.exists():
+            shutil.copytree(base, tree, symlinks=True, ignore=lambda folder, names:
+                            ["build"] if Path(folder) == base else [])
+        for restored in (tree / "restore").read_text().split() if (tree / "restore").exists() else []:
+            (tree / restored).write_text((base / restored).read_text())
+        (tree / "restore").write_text(row["file"])
+        if not test.outputs(tree).exists():
+            shutil.copytree(test.outputs(base), test.outputs(tree), symlinks=True)
+        (tree / row["file"]).write_text("".join(lines))
+        log_path = OUT / identifier / "mutant.log"
+        outcome, build_s, run_s = build_and_run(test, tree, log_path, args)
+        if outcome in ("no-build", "time-out"):
+            shutil.rmtree(test.outputs(tree), ignore_errors=True)
+    finally:
+        slots.put(slot)
+
     verdict = {"passed": "survived", "failed": "killed"}.get(outcome, outcome)
     if verdict == "killed":
-        result["detail"] += first_failure(tree / "mutant.log") + "; "
-    if not args.keep:
-        shutil.rmtree(tree / "build", ignore_errors=True)
+        result["detail"] += first_failure(log_path) + "; "
     return dict(result, result=verdict, build_s=build_s, run_s=run_s,
-                detail=result["detail"] + f"log {tree.relative_to(ROOT)}/mutant.log")
+                detail=result["detail"] + f"log {log_path.relative_to(ROOT)}")
 
 
 def proof_template(identifier):
@@ -331,7 +350,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=300, help="seconds per test run")
     parser.add_argument("--build-timeout", type=int, default=1200, help="seconds per build")
     parser.add_argument("--proof-timeout", type=int, default=900, help="seconds per proof")
-    parser.add_argument("--keep", action="store_true", help="keep the build outputs of each copy")
+    parser.add_argument("--keep", action="store_true", help="keep the workers' copies and builds")
     args = parser.parse_args()
     args.build_jobs = max(2, cores // args.jobs)
 
@@ -357,8 +376,14 @@ def main():
                                run_s=0.0, detail="")
                for row in rows if row.get("removed")}
 
+    for old in OUT.glob("slot*"):
+        shutil.rmtree(old)
+    slots = queue.Queue()
+    for slot in range(args.jobs):
+        slots.put(slot)
+
     def one(row):
-        result = run_mutant(row, baseline, args)
+        result = run_mutant(row, baseline, slots, args)
         if result["result"] == "survived" and proof_template(row["id"]):
             result = prove(row, result, args)
         if result["result"] == "survived" and row["id"] in waivers:
@@ -374,6 +399,9 @@ def main():
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for result in pool.map(one, live):
             results[result["id"]] = result
+    if not args.keep:
+        for slot in range(args.jobs):
+            shutil.rmtree(OUT / f"slot{slot}", ignore_errors=True)
 
     # Results table and summary
     with open(OUT / "results.tsv", "w") as out:
