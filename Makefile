@@ -5,6 +5,7 @@ BUILD_DIR := $(SWL_ROOT)/build
 FILELIST := $(SWL_ROOT)/rtl/swl_lpm.f
 BUILDS := BuildLarge BuildSmall BuildReduced
 JOBS ?= $(shell nproc)
+HALF_JOBS := $(shell echo $$(( $(JOBS) > 1 ? $(JOBS) / 2 : 1 )))
 
 .PHONY: all lint lint-verilator lint-slang test help
 all: lint elab test
@@ -85,12 +86,25 @@ coverage-gate:
 	@$(MAKE) --no-print-directory coverage-check
 
 # Continuous integration: the command named in the README. The two blocks'
-# suites run side by side, each printing its output when it ends.
-.PHONY: ci lpm-ci
+# suites run side by side, each printing its output when it ends. Within a
+# suite the proofs and the mutant table need only the sources, so they start
+# beside the other checks. Priority follows the slack: the LPM engine's checks
+# and proofs come first, the flow table's run at nice 5, and both mutant
+# tables at nice 19 take whatever cores are left idle.
+.PHONY: ci lpm-ci flow-ci-nice
 lpm-ci:
-	@status=0; for step in lint elab test coverage-gate formal mutants; do \
+	@mkdir -p $(BUILD_DIR)
+	@$(MAKE) --no-print-directory formal > $(BUILD_DIR)/formal.log 2>&1 & formal=$$!; \
+	nice -n 19 $(MAKE) --no-print-directory mutants > $(BUILD_DIR)/mutants.log 2>&1 & mutants=$$!; \
+	status=0; for step in lint elab test coverage-gate; do \
 	  $(MAKE) --no-print-directory $$step || status=1; \
-	done; exit $$status
+	done; \
+	wait $$formal || status=1; cat $(BUILD_DIR)/formal.log; \
+	wait $$mutants || status=1; cat $(BUILD_DIR)/mutants.log; exit $$status
+
+flow-ci-nice:
+	@nice -n 5 $(MAKE) --no-print-directory flow-ci
 
 ci:
-	@$(MAKE) --no-print-directory -j2 -Otarget lpm-ci flow-ci
+	@$(MAKE) --no-print-directory -j2 -Otarget lpm-ci flow-ci-nice MUTANTS_JOBS=$(HALF_JOBS) \
+	  FLOW_JOBS=$(HALF_JOBS)

@@ -86,6 +86,11 @@ flow-test:
 	@$(MAKE) --no-print-directory flow-tb-test
 
 flow-ci:
-	@status=0; for step in flow-lint flow-elab flow-test flow-coverage-gate flow-formal flow-mutants; do \
+	@mkdir -p $(FLOW_OUT)
+	@$(MAKE) --no-print-directory flow-formal > $(FLOW_OUT)/formal.log 2>&1 & formal=$$!; \
+	nice -n 19 $(MAKE) --no-print-directory flow-mutants > $(FLOW_OUT)/mutants.log 2>&1 & mutants=$$!; \
+	status=0; for step in flow-lint flow-elab flow-test flow-coverage-gate; do \
 	  $(MAKE) --no-print-directory $$step || status=1; \
-	done; exit $$status
+	done; \
+	wait $$formal || status=1; cat $(FLOW_OUT)/formal.log; \
+	wait $$mutants || status=1; cat $(FLOW_OUT)/mutants.log; exit $$status
