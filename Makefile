@@ -90,7 +90,9 @@ coverage-gate:
 # suite the proofs and the mutant table need only the sources, so they start
 # beside the other checks. Priority follows the slack: the LPM engine's checks
 # and proofs come first, the flow table's run at nice 5, and both mutant
-# tables at nice 19 take whatever cores are left idle.
+# tables at nice 19 take whatever cores are left idle. The LPM engine's table
+# is the larger and usually the last to end, so it runs nproc mutants at a
+# time and the flow table's half that.
 .PHONY: ci lpm-ci flow-ci-nice
 lpm-ci:
 	@mkdir -p $(BUILD_DIR)
@@ -103,8 +105,7 @@ lpm-ci:
 	wait $$mutants || status=1; cat $(BUILD_DIR)/mutants.log; exit $$status
 
 flow-ci-nice:
-	@nice -n 5 $(MAKE) --no-print-directory flow-ci
+	@nice -n 5 $(MAKE) --no-print-directory flow-ci MUTANTS_JOBS=$(HALF_JOBS)
 
 ci:
-	@$(MAKE) --no-print-directory -j2 -Otarget lpm-ci flow-ci-nice MUTANTS_JOBS=$(HALF_JOBS) \
-	  FLOW_JOBS=$(HALF_JOBS)
+	@$(MAKE) --no-print-directory -j2 -Otarget lpm-ci flow-ci-nice FLOW_JOBS=$(HALF_JOBS)

@@ -1000,9 +1000,10 @@ mutant table need only the sources, so they start together with lint,
 elaboration and the tests, and the coverage gate follows the tests. Priority
 follows the slack: the LPM engine's checks and proofs run at normal
 priority, the flow table's suite at ``nice -n 5``, and both mutant tables at
-``nice -n 19``, so they take the cores that the checks leave idle. Each
-mutant table runs four mutants at a time on the 8-core machine (half of
-``nproc``), and the flow table's builds and test runs also take half. A
+``nice -n 19``, so they take the cores that the checks leave idle. The LPM
+engine's mutant table is the larger and usually ends last, so it runs
+``nproc`` mutants at a time, and the flow table's mutants, builds and test
+runs take half of ``nproc``. A
 mutant worker keeps its copy of the tree and its builds from one mutant to
 the next and compiles through ccache where it is installed, so an object
 whose source is the same as in an earlier build is not compiled again.
