@@ -86,26 +86,23 @@ coverage-gate:
 	@$(MAKE) --no-print-directory coverage-check
 
 # Continuous integration: the command named in the README. The two blocks'
-# suites run side by side, each printing its output when it ends. Within a
-# suite the proofs and the mutant table need only the sources, so they start
-# beside the other checks. Priority follows the slack: the LPM engine's checks
-# and proofs come first, the flow table's run at nice 5, and both mutant
-# tables at nice 19 take whatever cores are left idle. The LPM engine's table
-# is the larger and usually the last to end, so it runs nproc mutants at a
-# time and the flow table's half that.
-.PHONY: ci lpm-ci flow-ci-nice
+# suites run side by side, each printing its output when it ends. A mutant
+# table needs only the sources, so it starts with the checks of its suite at
+# nice 19 and takes the cores that they leave idle. Its time limits count
+# processor time, so waiting does not stop a mutant. The proofs keep their
+# place after the tests, because their limits are in wall-clock time.
+.PHONY: ci lpm-ci ci-flow
 lpm-ci:
 	@mkdir -p $(BUILD_DIR)
-	@$(MAKE) --no-print-directory formal > $(BUILD_DIR)/formal.log 2>&1 & formal=$$!; \
-	nice -n 19 $(MAKE) --no-print-directory mutants > $(BUILD_DIR)/mutants.log 2>&1 & mutants=$$!; \
-	status=0; for step in lint elab test coverage-gate; do \
+	@nice -n 19 $(MAKE) --no-print-directory mutants > $(BUILD_DIR)/mutants.log 2>&1 & mutants=$$!; \
+	status=0; for step in lint elab test coverage-gate formal; do \
 	  $(MAKE) --no-print-directory $$step || status=1; \
-	done; \
-	wait $$formal || status=1; cat $(BUILD_DIR)/formal.log; \
-	wait $$mutants || status=1; cat $(BUILD_DIR)/mutants.log; exit $$status
+	done; wait $$mutants || status=1; cat $(BUILD_DIR)/mutants.log; exit $$status
 
-flow-ci-nice:
-	@nice -n 5 $(MAKE) --no-print-directory flow-ci MUTANTS_JOBS=$(HALF_JOBS)
+# The flow table's suite ends well before the LPM engine's, so its builds,
+# test runs and mutants take half the cores
+ci-flow:
+	@$(MAKE) --no-print-directory flow-ci MUTANTS_JOBS=$(HALF_JOBS)
 
 ci:
-	@$(MAKE) --no-print-directory -j2 -Otarget lpm-ci flow-ci-nice FLOW_JOBS=$(HALF_JOBS)
+	@$(MAKE) --no-print-directory -j2 -Otarget lpm-ci ci-flow FLOW_JOBS=$(HALF_JOBS)

@@ -995,18 +995,19 @@ coverage gate with its six cover points, the formal proofs with their
 property runs in both simulators, and the whole mutant table. Each
 performance test runs on its fixed seed only.
 
-The two blocks' suites run side by side. Within a suite the proofs and the
-mutant table need only the sources, so they start together with lint,
-elaboration and the tests, and the coverage gate follows the tests. Priority
-follows the slack: the LPM engine's checks and proofs run at normal
-priority, the flow table's suite at ``nice -n 5``, and both mutant tables at
-``nice -n 19``, so they take the cores that the checks leave idle. The LPM
-engine's mutant table is the larger and usually ends last, so it runs
-``nproc`` mutants at a time, and the flow table's mutants, builds and test
-runs take half of ``nproc``. A
-mutant worker keeps its copy of the tree and its builds from one mutant to
-the next and compiles through ccache where it is installed, so an object
-whose source is the same as in an earlier build is not compiled again.
+The two blocks' suites run side by side. Each block's mutant table needs
+only the sources, so it starts together with the block's checks at
+``nice -n 19`` and takes the cores that the checks leave idle. Its time
+limits count processor seconds (300 per test run, 2,400 per build and 1,800
+per proof), so a mutant that waits for a core is not stopped, and a command
+that sleeps is stopped an hour past its limit. The proofs still follow the
+tests, because their limits are in wall-clock time. The LPM engine's mutant
+table is the larger and usually ends last, so it runs ``nproc`` mutants at a
+time, and the flow table's mutants, builds and test runs take half of
+``nproc``. A mutant worker keeps its copy of the tree and its builds from
+one mutant to the next and compiles through ccache where it is installed, so
+an object whose source is the same as in an earlier build is not compiled
+again.
 
 These are not run by it:
 

@@ -87,10 +87,7 @@ flow-test:
 
 flow-ci:
 	@mkdir -p $(FLOW_OUT)
-	@$(MAKE) --no-print-directory flow-formal > $(FLOW_OUT)/formal.log 2>&1 & formal=$$!; \
-	nice -n 19 $(MAKE) --no-print-directory flow-mutants > $(FLOW_OUT)/mutants.log 2>&1 & mutants=$$!; \
-	status=0; for step in flow-lint flow-elab flow-test flow-coverage-gate; do \
+	@nice -n 19 $(MAKE) --no-print-directory flow-mutants > $(FLOW_OUT)/mutants.log 2>&1 & mutants=$$!; \
+	status=0; for step in flow-lint flow-elab flow-test flow-coverage-gate flow-formal; do \
 	  $(MAKE) --no-print-directory $$step || status=1; \
-	done; \
-	wait $$formal || status=1; cat $(FLOW_OUT)/formal.log; \
-	wait $$mutants || status=1; cat $(FLOW_OUT)/mutants.log; exit $$status
+	done; wait $$mutants || status=1; cat $(FLOW_OUT)/mutants.log; exit $$status

@@ -82,19 +82,40 @@ def clean_environment():
     return env
 
 
+def group_seconds(group):
+    """Processor seconds of a process group, with those of the children it reaped."""
+    ticks = 0
+    for stat in Path("/proc").glob("[0-9]*/stat"):
+        try:
+            fields = stat.read_text().rsplit(")", 1)[1].split()
+        except OSError:
+            continue
+        if int(fields[2]) == group:
+            ticks += sum(int(field) for field in fields[11:15])
+    return ticks / os.sysconf("SC_CLK_TCK")
+
+
 def call(command, log, timeout, cwd=None):
-    """Runs a command into the log; returns its exit code, or None on a time-out."""
+    """Runs a command into the log; returns its exit code, or None on a time-out.
+    The limit is in processor seconds, because the table may run at low
+    priority beside other checks. A command that sleeps is stopped an hour
+    past the limit in wall-clock time."""
     log.write(f"$ {' '.join(str(part) for part in command)}\n")
     log.flush()
     process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
                                env=clean_environment(), process_group=0)
-    try:
-        return process.wait(timeout=timeout)
-    except subprocess.TimeoutExpired:
-        os.killpg(process.pid, signal.SIGKILL)
-        process.wait()
-        log.write(f"time-out after {timeout} s\n")
-        return None
+    started = time.monotonic()
+    while True:
+        try:
+            return process.wait(timeout=5)
+        except subprocess.TimeoutExpired:
+            if (group_seconds(process.pid) > timeout
+                    or time.monotonic() - started > timeout + 3600):
+                break
+    os.killpg(process.pid, signal.SIGKILL)
+    process.wait()
+    log.write(f"time-out after {timeout} processor seconds or an hour more in wall-clock time\n")
+    return None
 
 
 class Test:
@@ -280,13 +301,8 @@ def prove(row, result, args):
     proof.write_text(template.read_text().replace("@ROOT@", str(OUT / "base")))
     tool = "eqy" if template.suffix == ".eqy" else "sby"
     started = time.monotonic()
-    try:
-        done = subprocess.run([tool, "-f", proof.name], cwd=work, capture_output=True,
-                              text=True, timeout=args.proof_timeout)
-        passed = done.returncode == 0
-        (work / f"{tool}.log").write_text(done.stdout + done.stderr)
-    except subprocess.TimeoutExpired:
-        passed = False
+    with open(work / f"{tool}.log", "w") as log:
+        passed = call([tool, "-f", proof.name], log, args.proof_timeout, cwd=work) == 0
     seconds = time.monotonic() - started
     verdict = "proved equivalent" if passed else "survived"
     detail = (f"{tool} {'passed' if passed else 'did not pass'} in {seconds:.0f} s; "
@@ -347,9 +363,9 @@ def main():
     parser.add_argument("--known", type=Path, default=ROOT / "dv/mutants/known.tsv")
     parser.add_argument("--out", type=Path, default=OUT, help="work folder")
     parser.add_argument("-j", "--jobs", type=int, default=cores)
-    parser.add_argument("--timeout", type=int, default=300, help="seconds per test run")
-    parser.add_argument("--build-timeout", type=int, default=1200, help="seconds per build")
-    parser.add_argument("--proof-timeout", type=int, default=900, help="seconds per proof")
+    parser.add_argument("--timeout", type=int, default=300, help="processor seconds per test run")
+    parser.add_argument("--build-timeout", type=int, default=2400, help="processor seconds per build")
+    parser.add_argument("--proof-timeout", type=int, default=1800, help="processor seconds per proof")
     parser.add_argument("--keep", action="store_true", help="keep the workers' copies and builds")
     args = parser.parse_args()
     args.build_jobs = max(2, cores // args.jobs)
