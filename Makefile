@@ -5,6 +5,7 @@ BUILD_DIR := $(SWL_ROOT)/build
 FILELIST := $(SWL_ROOT)/rtl/swl_lpm.f
 BUILDS := BuildLarge BuildSmall BuildReduced
 JOBS ?= $(shell nproc)
+HALF_JOBS := $(shell echo $$(( $(JOBS) > 1 ? $(JOBS) / 2 : 1 )))
 
 .PHONY: all lint lint-verilator lint-slang test help
 all: lint elab test
@@ -85,12 +86,23 @@ coverage-gate:
 	@$(MAKE) --no-print-directory coverage-check
 
 # Continuous integration: the command named in the README. The two blocks'
-# suites run side by side, each printing its output when it ends.
-.PHONY: ci lpm-ci
+# suites run side by side, each printing its output when it ends. A mutant
+# table needs only the sources, so it starts with the checks of its suite at
+# nice 19 and takes the cores that they leave idle. Its time limits count
+# processor time, so waiting does not stop a mutant. The proofs keep their
+# place after the tests, because their limits are in wall-clock time.
+.PHONY: ci lpm-ci ci-flow
 lpm-ci:
-	@status=0; for step in lint elab test coverage-gate formal mutants; do \
+	@mkdir -p $(BUILD_DIR)
+	@nice -n 19 $(MAKE) --no-print-directory mutants > $(BUILD_DIR)/mutants.log 2>&1 & mutants=$$!; \
+	status=0; for step in lint elab test coverage-gate formal; do \
 	  $(MAKE) --no-print-directory $$step || status=1; \
-	done; exit $$status
+	done; wait $$mutants || status=1; cat $(BUILD_DIR)/mutants.log; exit $$status
+
+# The flow table's suite ends well before the LPM engine's, so its builds,
+# test runs and mutants take half the cores
+ci-flow:
+	@$(MAKE) --no-print-directory flow-ci MUTANTS_JOBS=$(HALF_JOBS)
 
 ci:
-	@$(MAKE) --no-print-directory -j2 -Otarget lpm-ci flow-ci
+	@$(MAKE) --no-print-directory -j2 -Otarget lpm-ci ci-flow FLOW_JOBS=$(HALF_JOBS)

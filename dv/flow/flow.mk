@@ -86,6 +86,8 @@ flow-test:
 	@$(MAKE) --no-print-directory flow-tb-test
 
 flow-ci:
-	@status=0; for step in flow-lint flow-elab flow-test flow-coverage-gate flow-formal flow-mutants; do \
+	@mkdir -p $(FLOW_OUT)
+	@nice -n 19 $(MAKE) --no-print-directory flow-mutants > $(FLOW_OUT)/mutants.log 2>&1 & mutants=$$!; \
+	status=0; for step in flow-lint flow-elab flow-test flow-coverage-gate flow-formal; do \
 	  $(MAKE) --no-print-directory $$step || status=1; \
-	done; exit $$status
+	done; wait $$mutants || status=1; cat $(FLOW_OUT)/mutants.log; exit $$status

@@ -3,6 +3,7 @@
 
 import argparse
 import os
+import queue
 import re
 import shutil
 import signal
@@ -73,22 +74,48 @@ def clean_environment():
     env = dict(os.environ)
     for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES", "SWL_ROOT"):
         env.pop(name, None)
+
+    # Compiled objects are shared through ccache where it is installed
+    if shutil.which("ccache"):
+        env.update(OBJCACHE="ccache", CCACHE_DIR=str(ROOT / "build/ccache"), CCACHE_BASEDIR=str(OUT),
+                   CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime,include_file_ctime")
     return env
 
 
+def group_seconds(group):
+    """Processor seconds of a process group, with those of the children it reaped."""
+    ticks = 0
+    for stat in Path("/proc").glob("[0-9]*/stat"):
+        try:
+            fields = stat.read_text().rsplit(")", 1)[1].split()
+        except OSError:
+            continue
+        if int(fields[2]) == group:
+            ticks += sum(int(field) for field in fields[11:15])
+    return ticks / os.sysconf("SC_CLK_TCK")
+
+
 def call(command, log, timeout, cwd=None):
-    """Runs a command into the log; returns its exit code, or None on a time-out."""
+    """Runs a command into the log; returns its exit code, or None on a time-out.
+    The limit is in processor seconds, because the table may run at low
+    priority beside other checks. A command that sleeps is stopped an hour
+    past the limit in wall-clock time."""
     log.write(f"$ {' '.join(str(part) for part in command)}\n")
     log.flush()
     process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
                                env=clean_environment(), process_group=0)
-    try:
-        return process.wait(timeout=timeout)
-    except subprocess.TimeoutExpired:
-        os.killpg(process.pid, signal.SIGKILL)
-        process.wait()
-        log.write(f"time-out after {timeout} s\n")
-        return None
+    started = time.monotonic()
+    while True:
+        try:
+            return process.wait(timeout=5)
+        except subprocess.TimeoutExpired:
+            if (group_seconds(process.pid) > timeout
+                    or time.monotonic() - started > timeout + 3600):
+                break
+    os.killpg(process.pid, signal.SIGKILL)
+    process.wait()
+    log.write(f"time-out after {timeout} processor seconds or an hour more in wall-clock time\n")
+    return None
 
 
 class Test:
@@ -187,9 +214,8 @@ def find_line(lines, row):
     return matches[0] if len(matches) == 1 else None
 
 
-def run_mutant(row, baseline, args):
+def run_mutant(row, baseline, slots, args):
     identifier = row["id"]
-    tree = OUT / identifier
     result = {"id": identifier, "build_s": 0.0, "run_s": 0.0, "detail": ""}
     if baseline[row["test"]] != "passed":
         return dict(result, result="baseline fails",
@@ -203,28 +229,42 @@ def run_mutant(row, baseline, args):
         return dict(result, result="line gone")
     if index + 1 != int(row["line"]):
         result["detail"] = f"line moved to {index + 1}; "
-
-    # The copy starts from the baseline objects, so only what the mutant
-    # changes is compiled again
-    test = Test(row["test"])
-    if tree.exists():
-        shutil.rmtree(tree)
-    shutil.copytree(base, tree, symlinks=True, ignore=lambda folder, names:
-                    ["build"] if Path(folder) == base else [])
-    shutil.copytree(test.outputs(base), test.outputs(tree), symlinks=True)
     text = lines[index]
-    indent = text[:len(text) - len(text.lstrip())]
-    lines[index] = indent + row["new"] + "\n"
-    (tree / row["file"]).write_text("".join(lines))
+    lines[index] = text[:len(text) - len(text.lstrip())] + row["new"] + "\n"
+    shutil.rmtree(OUT / identifier, ignore_errors=True)
+    mutated = OUT / identifier / row["file"]
+    mutated.parent.mkdir(parents=True, exist_ok=True)
+    mutated.write_text("".join(lines))
 
-    outcome, build_s, run_s = build_and_run(test, tree, tree / "mutant.log", args)
+    # Each worker keeps its own copy of the tree and its builds from mutant to
+    # mutant, so that only the generated files that differ are compiled again.
+    # The last mutant's file is written back first, and a build that stopped
+    # half way is dropped for a fresh copy of the baseline's.
+    test = Test(row["test"])
+    slot = slots.get()
+    tree = OUT / f"slot{slot}"
+    try:
+        if not tree.exists():
+            shutil.copytree(base, tree, symlinks=True, ignore=lambda folder, names:
+                            ["build"] if Path(folder) == base else [])
+        for restored in (tree / "restore").read_text().split() if (tree / "restore").exists() else []:
+            (tree / restored).write_text((base / restored).read_text())
+        (tree / "restore").write_text(row["file"])
+        if not test.outputs(tree).exists():
+            shutil.copytree(test.outputs(base), test.outputs(tree), symlinks=True)
+        (tree / row["file"]).write_text("".join(lines))
+        log_path = OUT / identifier / "mutant.log"
+        outcome, build_s, run_s = build_and_run(test, tree, log_path, args)
+        if outcome in ("no-build", "time-out"):
+            shutil.rmtree(test.outputs(tree), ignore_errors=True)
+    finally:
+        slots.put(slot)
+
     verdict = {"passed": "survived", "failed": "killed"}.get(outcome, outcome)
     if verdict == "killed":
-        result["detail"] += first_failure(tree / "mutant.log") + "; "
-    if not args.keep:
-        shutil.rmtree(tree / "build", ignore_errors=True)
+        result["detail"] += first_failure(log_path) + "; "
     return dict(result, result=verdict, build_s=build_s, run_s=run_s,
-                detail=result["detail"] + f"log {tree.relative_to(ROOT)}/mutant.log")
+                detail=result["detail"] + f"log {log_path.relative_to(ROOT)}")
 
 
 def proof_template(identifier):
@@ -261,13 +301,8 @@ def prove(row, result, args):
     proof.write_text(template.read_text().replace("@ROOT@", str(OUT / "base")))
     tool = "eqy" if template.suffix == ".eqy" else "sby"
     started = time.monotonic()
-    try:
-        done = subprocess.run([tool, "-f", proof.name], cwd=work, capture_output=True,
-                              text=True, timeout=args.proof_timeout)
-        passed = done.returncode == 0
-        (work / f"{tool}.log").write_text(done.stdout + done.stderr)
-    except subprocess.TimeoutExpired:
-        passed = False
+    with open(work / f"{tool}.log", "w") as log:
+        passed = call([tool, "-f", proof.name], log, args.proof_timeout, cwd=work) == 0
     seconds = time.monotonic() - started
     verdict = "proved equivalent" if passed else "survived"
     detail = (f"{tool} {'passed' if passed else 'did not pass'} in {seconds:.0f} s; "
@@ -328,10 +363,10 @@ def main():
     parser.add_argument("--known", type=Path, default=ROOT / "dv/mutants/known.tsv")
     parser.add_argument("--out", type=Path, default=OUT, help="work folder")
     parser.add_argument("-j", "--jobs", type=int, default=cores)
-    parser.add_argument("--timeout", type=int, default=300, help="seconds per test run")
-    parser.add_argument("--build-timeout", type=int, default=1200, help="seconds per build")
-    parser.add_argument("--proof-timeout", type=int, default=900, help="seconds per proof")
-    parser.add_argument("--keep", action="store_true", help="keep the build outputs of each copy")
+    parser.add_argument("--timeout", type=int, default=300, help="processor seconds per test run")
+    parser.add_argument("--build-timeout", type=int, default=2400, help="processor seconds per build")
+    parser.add_argument("--proof-timeout", type=int, default=1800, help="processor seconds per proof")
+    parser.add_argument("--keep", action="store_true", help="keep the workers' copies and builds")
     args = parser.parse_args()
     args.build_jobs = max(2, cores // args.jobs)
 
@@ -357,8 +392,14 @@ def main():
                                run_s=0.0, detail="")
                for row in rows if row.get("removed")}
 
+    for old in OUT.glob("slot*"):
+        shutil.rmtree(old)
+    slots = queue.Queue()
+    for slot in range(args.jobs):
+        slots.put(slot)
+
     def one(row):
-        result = run_mutant(row, baseline, args)
+        result = run_mutant(row, baseline, slots, args)
         if result["result"] == "survived" and proof_template(row["id"]):
             result = prove(row, result, args)
         if result["result"] == "survived" and row["id"] in waivers:
@@ -374,6 +415,9 @@ def main():
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for result in pool.map(one, live):
             results[result["id"]] = result
+    if not args.keep:
+        for slot in range(args.jobs):
+            shutil.rmtree(OUT / f"slot{slot}", ignore_errors=True)
 
     # Results table and summary
     with open(OUT / "results.tsv", "w") as out:
