@@ -1128,16 +1128,24 @@ than any DELETE it holds. A lookup admitted after a DELETE's response
 therefore never returns the deleted entry, unless a later command adds it
 again.
 
+Two routes nest when they are of one family and their prefixes agree on
+the shorter of their lengths, so that one covers the other. A lookup's
+result depends only on the routes that contain its key, and any two of
+those nest. Two commands on routes that do not nest therefore commute for
+every lookup, and a DELETE only has to keep its order with the earlier
+commands of its tenant whose routes nest with its own. The result is still
+the table after a set as above: the commands that a DELETE overtook do not
+touch the routes of the lookup's key, so they can be counted in the set or
+left out as the set requires.
+
 DELETEs of one tenant that are in flight together share a drain of the
 tenant's lookups, and most of them may write in any order. Two DELETEs can
 only both matter to one lookup when their routes nest, and then the order
-has to be kept. Take Y = 10.0.0.0/16 and X = 10.1.0.0/24 in the table, then
+has to be kept. Take Y = 10.1.0.0/16 and X = 10.1.2.0/24 in the table, then
 DELETE Y and DELETE X. A lookup of 10.1.2.3 reads both buckets in one round,
 so if X went first, the lookup could find X gone and Y still there and
 return Y, which is the table after neither order. The later DELETE X
-therefore reads its bucket only after DELETE Y's last write response. In
-the reverse order (DELETE X, then DELETE Y) the result Y is the table
-between the two, so nothing waits.
+therefore reads its bucket only after DELETE Y's last write response.
 
 Filter words and turns are ordered per tenant, while responses stay in
 global command order. This rests on tenant isolation. A lookup of tenant
@@ -1156,9 +1164,9 @@ The engine keeps these rules:
 * A command reads and writes its primary bucket and the linked overflow
   bucket only while no earlier command in flight holds that primary.
 * A DELETE also starts its reads only after the last write response of
-  every earlier DELETE in flight of its tenant and family whose route is
-  shorter and covers its own, that is, whose prefix agrees with the
-  DELETE's prefix on the shorter length.
+  every earlier command in flight of its tenant and family whose route
+  nests with its own, covering it or covered by it. The start stage makes
+  this compare with both prefixes masked to the shorter length.
 * A new entry is written with its valid bit clear, and its valid bit is set
   only after that write's response. Only an entry that is free (valid bit
   clear, length 255) is taken.
@@ -1168,6 +1176,13 @@ The engine keeps these rules:
   bucket under another primary, and its header write would clear the new
   entry. Such a DELETE is always of the same tenant, since the spare lies
   in the tenant's window.
+* An ADD that needs its spare is refused with ``UpdErrSpare`` at step
+  ``UpdStepSpareWrite``, and writes nothing, when an earlier command of its
+  tenant failed a write and had not responded by the time the ADD was
+  accepted. A failed DELETE can leave the emptied bucket linked under its
+  old primary, and the spare would then sit in two chains. A failure of
+  another tenant, or one that responded before the ADD was accepted, does
+  not count, since software has then seen it and named its spares after.
 * A DELETE clears the valid bit, overwrites the length with 255 after that
   write's response, and unlinks an emptied overflow bucket after that.
 * A command's filter word is written once its last write response is in
@@ -1181,12 +1196,20 @@ The engine keeps these rules:
 * A DELETE that found its entry makes its first write only after its turn,
   a flip of its tenant at or after the turn, and the decision of every
   lookup of its tenant admitted before that flip. The turn is the first
-  cycle in which every earlier command of its tenant that is not a DELETE
-  has passed its filter step and admission has left an empty cycle after
-  the last filter write. The flip comes in the first cycle at or after the
-  turn in which the drain of the tenant's previous flip has ended, and
-  every DELETE of the tenant that has its turn by then shares it and its
-  drain.
+  cycle in which every earlier FILTER_WRITE and EPOCH_SWITCH of its tenant,
+  and every earlier ADD of its tenant and family whose route nests with its
+  own, has passed its filter step, and admission has left an empty cycle
+  after the last filter write. The flip comes in the first cycle at or
+  after the turn in which the drain of the tenant's previous flip has
+  ended, and every DELETE of the tenant that has its turn by then shares it
+  and its drain.
+
+The turn counts a nesting ADD until its filter step, also when its context
+has been freed before the DELETE starts, since its word may still wait
+behind slower commands of the tenant. Filter steps pass in command order
+within a tenant, so an engine may wait instead for every earlier command of
+the tenant up to the last of the commands above. It waits longer then, but
+keeps the rule.
 
 Each wait of a DELETE has its own reason:
 
@@ -1195,10 +1218,17 @@ Each wait of a DELETE has its own reason:
 
    * - wait
      - reason
-   * - the filter steps of the earlier ADDs of its tenant
-     - an earlier ADD may be a longer route that replaces the deleted one,
-       and its entry must be findable through the filter before the shorter
-       route goes (see the example below)
+   * - the filter step of an earlier ADD of its tenant whose route is
+       longer and lies under its own
+     - the ADD may replace the deleted route for some keys, and its entry
+       must be findable through the filter before the shorter route goes
+       (see the covering case of the example below)
+   * - the filter step of an earlier ADD of its tenant whose route is
+       shorter and covers its own
+     - a lookup that tested the filters before the ADD's word was written
+       has only the DELETE's length as a candidate of the two, and would
+       find nothing once the DELETE has written (see the covered case of the
+       example below)
    * - the filter steps of the earlier FILTER_WRITEs and EPOCH_SWITCHes of
        its tenant
      - software may set the bits of an earlier route with a FILTER_WRITE,
@@ -1222,18 +1252,39 @@ Each wait of a DELETE has its own reason:
      - a lookup reads the buckets of both routes in one round and could
        otherwise find the longer route gone and the shorter one still
        there (see the example above)
+   * - the last write response of an earlier command of a nesting route
+       other than the one above
+     - made by the same masked compare, which does not tell the two
+       directions or the kinds apart
 
-A DELETE does not wait for the other earlier DELETEs of its tenant, for a
-DELETE that found nothing, or for commands of other tenants.
-Its filter word still follows those of the earlier commands of its tenant,
-and its response every earlier response, as for any command.
+A DELETE does not wait for earlier commands of its tenant whose routes do
+not nest with its own, for a DELETE that found nothing, or for commands of
+other tenants. Its filter word still follows those of the earlier commands
+of its tenant, and its response every earlier response, as for any command.
 
-The fence keeps a replacement by a longer route from dropping traffic.
-Take Y = 10.0.0.0/16 in the table, then ADD X = 10.1.0.0/24 with its
-filter bit, then DELETE Y. A lookup of 10.1.2.3 that tested the filters
-before the ADD's filter word was written has no /24 candidate. Without the
-fence it could probe /16 after the DELETE and return DEFAULT, which is
-neither Y nor X.
+Route replacements show which waits a DELETE keeps. Software adds the new
+route and then deletes the old one, and in most replacements the two do
+not nest:
+
+* Y = 10.1.0.0/16 is replaced by Z = 10.2.0.0/16: ADD Z, then DELETE Y.
+  Nothing nests, so the DELETE starts, has its turn and writes as soon as
+  its own read is in and its drain is over, even while the ADD still waits
+  for its read. A lookup of 10.1.2.3 depends only on Y and one of 10.2.3.4
+  only on Z, so either order of the two is a table after some order.
+* Y = 10.1.0.0/16 is in the table and a longer route X = 10.1.2.0/24 takes
+  over part of it: ADD X, then DELETE Y, which covers X. The DELETE reads
+  after the ADD's last write response and has its turn after the ADD's
+  filter step, so the fence holds. A lookup of 10.1.2.3 that tested the
+  filters before X's word was written has no /24 candidate. Without the
+  fence it could probe /16 after the DELETE and return DEFAULT, which is
+  neither Y nor X.
+* X = 10.1.2.0/24 is in the table and a shorter route Y = 10.1.0.0/16
+  takes its place: ADD Y, then DELETE X, which Y covers. The DELETE waits
+  in the same way for the ADD's filter step. A lookup of 10.1.2.3 that
+  tested the filters before Y's word was written has no /16 candidate, and
+  once X is gone it would return DEFAULT, while the table holds X before
+  the DELETE and Y after it.
+
 Only DELETEs are fenced. After ADD X = 10.1.0.0/24 and then ADD Z =
 10.1.0.0/20, a lookup that tested the filters before X's filter word was
 written can return Z, the route after Z and before X. Fencing every write
@@ -1269,12 +1320,19 @@ they carry length 255.
    * - a DELETE and a lookup of its tenant admitted before the flip that
        the DELETE shares
      - the lookup is decided before the DELETE writes
-   * - two DELETEs of one tenant on different buckets
-     - both have their turn once the earlier ADDs of the tenant have passed
-       their filter step, share a flip and write after one drain
-   * - two DELETEs of one tenant whose routes nest, the shorter one first
-     - the longer one reads its bucket after the shorter one's last write
+   * - two DELETEs of one tenant whose routes do not nest
+     - both have their turn once the earlier FILTER_WRITEs and
+       EPOCH_SWITCHes of the tenant, and the earlier ADDs of routes that
+       nest with their own, have passed their filter step, share a flip and
+       write after one drain
+   * - two DELETEs of one tenant whose routes nest
+     - the later one reads its bucket after the earlier one's last write
        response, and then has a flip of its own
+   * - an ADD and then a DELETE of one tenant whose routes do not nest
+     - the DELETE does not wait for the ADD
+   * - an ADD and then a DELETE of one tenant whose routes nest
+     - the DELETE reads after the ADD's last write response and has its
+       turn after the ADD's filter step
    * - an ADD's spare is the overflow bucket that an earlier DELETE empties
      - the spare write follows the DELETE's unlink write response. When an
        earlier command of the tenant failed a write and had not responded
