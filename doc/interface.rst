@@ -1164,9 +1164,11 @@ The engine keeps these rules:
 * A command reads and writes its primary bucket and the linked overflow
   bucket only while no earlier command in flight holds that primary.
 * A DELETE also starts its reads only after the last write response of
-  every earlier command in flight of its tenant and family whose route
-  nests with its own, covering it or covered by it. The start stage makes
-  this compare with both prefixes masked to the shorter length.
+  every earlier DELETE in flight of its tenant and family whose route is
+  shorter and covers its own. The start stage makes this compare with both
+  prefixes masked to the shorter length. The engine may make the same
+  compare against every earlier command in flight of a nesting route, in
+  either direction, because a wait for the others only delays the read.
 * A new entry is written with its valid bit clear, and its valid bit is set
   only after that write's response. Only an entry that is free (valid bit
   clear, length 255) is taken.
@@ -1253,9 +1255,13 @@ Each wait of a DELETE has its own reason:
        otherwise find the longer route gone and the shorter one still
        there (see the example above)
    * - the last write response of an earlier command of a nesting route
-       other than the one above
-     - made by the same masked compare, which does not tell the two
-       directions or the kinds apart
+       other than the one above, where the engine makes it
+     - none of its own. Two DELETEs of which the longer goes first can
+       share a flip, because a lookup that finds the shorter route gone and
+       the longer one still there returns the table before both. An earlier
+       ADD of a nesting route is waited for through its filter step, which
+       follows its last write response. The wait only comes from a masked
+       compare that does not tell the directions or the kinds apart
 
 A DELETE does not wait for earlier commands of its tenant whose routes do
 not nest with its own, for a DELETE that found nothing, or for commands of
@@ -1272,9 +1278,8 @@ not nest:
   for its read. A lookup of 10.1.2.3 depends only on Y and one of 10.2.3.4
   only on Z, so either order of the two is a table after some order.
 * Y = 10.1.0.0/16 is in the table and a longer route X = 10.1.2.0/24 takes
-  over part of it: ADD X, then DELETE Y, which covers X. The DELETE reads
-  after the ADD's last write response and has its turn after the ADD's
-  filter step, so the fence holds. A lookup of 10.1.2.3 that tested the
+  over part of it: ADD X, then DELETE Y, which covers X. The DELETE has its
+  turn after the ADD's filter step, so the fence holds. A lookup of 10.1.2.3 that tested the
   filters before X's word was written has no /24 candidate. Without the
   fence it could probe /16 after the DELETE and return DEFAULT, which is
   neither Y nor X.
@@ -1325,14 +1330,15 @@ they carry length 255.
        EPOCH_SWITCHes of the tenant, and the earlier ADDs of routes that
        nest with their own, have passed their filter step, share a flip and
        write after one drain
-   * - two DELETEs of one tenant whose routes nest
-     - the later one reads its bucket after the earlier one's last write
+   * - two DELETEs of one tenant whose routes nest, the shorter one first
+     - the longer one reads its bucket after the shorter one's last write
        response, and then has a flip of its own
+   * - two DELETEs of one tenant whose routes nest, the longer one first
+     - no order is needed, and they may share a flip
    * - an ADD and then a DELETE of one tenant whose routes do not nest
      - the DELETE does not wait for the ADD
    * - an ADD and then a DELETE of one tenant whose routes nest
-     - the DELETE reads after the ADD's last write response and has its
-       turn after the ADD's filter step
+     - the DELETE has its turn after the ADD's filter step
    * - an ADD's spare is the overflow bucket that an earlier DELETE empties
      - the spare write follows the DELETE's unlink write response. When an
        earlier command of the tenant failed a write and had not responded
