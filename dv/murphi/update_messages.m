@@ -2,9 +2,9 @@
 
 const
   NumCmds: 3;
-  NumScenarios: 9;
+  NumScenarios: 14;
   FirstScenario: 1;
-  LastScenario: 9;
+  LastScenario: 14;
 
   -- Entry contents: a deleted entry (length 255), never written bytes (all
   -- zero, which reads as tenant 0, length 0) and routes
@@ -36,15 +36,32 @@ const
   -- DELETE waits for its turn and the lookups admitted before it
   DeleteFence: true;
 
-  -- The turn waits for the filter step of every earlier ADD
-  TurnWaitsAdds: true;
+  -- The turn waits for the filter step of an earlier ADD whose route nests
+  -- with the DELETE's: a longer one under it, a shorter one above it
+  TurnWaitsCovered: true;
+  TurnWaitsCovering: true;
+
+  -- The turn waits for the filter step of an earlier FILTER_WRITE
+  TurnWaitsFilter: true;
+
+  -- The turn counts only the nesting ADDs that still held a context when
+  -- the DELETE started
+  TurnLiveOnly: false;
 
   -- A DELETE brings every earlier command along, not only the earlier ADDs
   StrictDeletes: true;
 
-  -- A DELETE starts only after the last write response of an earlier DELETE
-  -- whose shorter route covers its own
+  -- A DELETE starts only after the last write response of an earlier
+  -- command of a nesting route: a DELETE of a shorter route that covers its
+  -- own, a DELETE of a longer route under it, an ADD of either
   CoverWait: true;
+  CoveredWait: true;
+  NestAddWait: true;
+
+  -- An ADD that needs its spare is refused when an earlier command failed a
+  -- write and had not responded when the ADD was accepted, which here is at
+  -- the start of the script
+  SpareRefusal: true;
 
   -- An ADD takes a free entry only when its length is already 255
   FreeNeedsDead: true;
@@ -80,8 +97,9 @@ type
 
   step_t: enum { StepNextHop, StepEntry, StepSetValid, StepSpare, StepLink,
                  StepClear, StepLength, StepUnlink };
-  op_t: enum { OpNone, OpAdd, OpDelete };
-  status_t: enum { StatusOk, StatusFull, StatusNotFound, StatusWriteResp };
+  op_t: enum { OpNone, OpAdd, OpDelete, OpFilter };
+  status_t: enum { StatusOk, StatusFull, StatusNotFound, StatusWriteResp,
+                   StatusSpare };
 
   spec_t: record
     op: op_t;
@@ -91,6 +109,7 @@ type
     filter_valid: boolean;
     filter_cand: cand_t;
     filter_bit: boolean;
+    deferred: boolean;
     expect: status_t;
     fail_step: boolean;
     fail_at: step_t;
@@ -110,6 +129,8 @@ type
     fence_armed: boolean;
     fence_wait: boolean;
     filter_done: boolean;
+    snapped: boolean;
+    live_add: array [cmd_t] of boolean;
   end;
 
   write_t: record
@@ -210,13 +231,24 @@ begin
   return t;
 end;
 
+-- A command changes the table when it succeeds, or fails after its first
+-- write
+function changes_table(i: cmd_t): boolean;
+begin
+  if spec[i].op = OpNone then return false; end;
+  if spec[i].expect = StatusOk then return true; end;
+  return spec[i].expect = StatusWriteResp & spec[i].fail_step & spec[i].fail_at != StepClear;
+end;
+
+-- An ADD whose filter bit is deferred puts its route in the table only with
+-- the FILTER_WRITE that sets the bit
 procedure apply_cmd(var t: table_t; i: cmd_t);
 begin
-  if spec[i].op = OpNone then return; end;
-  if spec[i].expect != StatusOk & spec[i].expect != StatusWriteResp then return; end;
+  if !changes_table(i) then return; end;
   for k: cand_t do
     if class_of(spec[i].route) = cand_class(k) then
-      if spec[i].op = OpAdd then t[k] := spec[i].route; end;
+      if spec[i].op = OpAdd & !spec[i].deferred then t[k] := spec[i].route; end;
+      if spec[i].op = OpFilter & spec[i].filter_bit then t[k] := spec[i].route; end;
       if spec[i].op = OpDelete then t[k] := Dead; end;
     end;
   end;
@@ -231,7 +263,10 @@ end;
 -- A result is allowed when some set of commands explains it: every command
 -- that responded before admission is in it, none that had not started at the
 -- decision is, and a DELETE in it brings every earlier command along (only
--- the earlier ADDs without StrictDeletes).
+-- the earlier ADDs without StrictDeletes). The engine keeps the order of a
+-- DELETE only with nesting routes, but the commands it overtakes do not
+-- touch the lookup's key, so this stricter set must still explain the
+-- result.
 function allowed(result: content_t): boolean;
 var t: table_t;
 var member: boolean;
@@ -282,13 +317,29 @@ begin
   return true;
 end;
 
--- Turn: every earlier command that is not a DELETE has passed its filter
--- step, which these models take at retirement
+-- Routes of the lookup's key nest, and other routes nest with none of them
+function nests(j: cmd_t; i: cmd_t): boolean;
+begin
+  return class_of(spec[j].route) != ClassOther & class_of(spec[i].route) != ClassOther;
+end;
+
+-- The short route of the lookup's key covers the long one
+function covers(j: cmd_t; i: cmd_t): boolean;
+begin
+  return class_of(spec[j].route) = ClassShort & class_of(spec[i].route) = ClassLong;
+end;
+
+-- Turn: every earlier FILTER_WRITE and every earlier ADD of a nesting route
+-- has passed its filter step, which these models take at retirement
 function earlier_turn_done(i: cmd_t): boolean;
 begin
   for j: cmd_t do
-    if j < i & !cmd_idle(j) & TurnWaitsAdds & spec[j].op != OpDelete then
-      return false;
+    if j < i & !cmd_idle(j) then
+      if spec[j].op = OpFilter & TurnWaitsFilter then return false; end;
+      if spec[j].op = OpAdd & nests(j, i) & (!TurnLiveOnly | ctx[i].live_add[j]) then
+        if covers(j, i) & TurnWaitsCovering then return false; end;
+        if !covers(j, i) & TurnWaitsCovered then return false; end;
+      end;
     end;
   end;
   return true;
@@ -311,11 +362,22 @@ begin
          | ctx[j].phase = PhaseWrite | ctx[j].phase = PhaseWaitB;
 end;
 
--- The short route of the lookup's key covers the long one
-function route_covers(j: cmd_t; i: cmd_t): boolean;
+-- The masked compare of a DELETE against an earlier command
+function nest_lock(j: cmd_t; i: cmd_t): boolean;
 begin
-  return spec[j].op = OpDelete & spec[i].op = OpDelete
-         & class_of(spec[j].route) = ClassShort & class_of(spec[i].route) = ClassLong;
+  if spec[i].op != OpDelete | !nests(j, i) then return false; end;
+  if spec[j].op = OpDelete & covers(j, i) then return CoverWait; end;
+  if spec[j].op = OpDelete & covers(i, j) then return CoveredWait; end;
+  if spec[j].op = OpAdd then return NestAddWait; end;
+  return false;
+end;
+
+function earlier_failed(i: cmd_t): boolean;
+begin
+  for j: cmd_t do
+    if j < i & spec[j].op != OpNone & ctx[j].status = StatusWriteResp then return true; end;
+  end;
+  return false;
 end;
 
 procedure clear_write(i: cmd_t);
@@ -473,6 +535,7 @@ begin
   s.filter_valid := false;
   undefine s.filter_cand;
   undefine s.filter_bit;
+  s.deferred := false;
   undefine s.expect;
   s.fail_step := false;
   undefine s.fail_at;
@@ -488,6 +551,7 @@ begin
   s.filter_valid := fv;
   s.filter_cand := fk;
   s.filter_bit := fb;
+  s.deferred := false;
   s.expect := ex;
   s.fail_step := false;
   undefine s.fail_at;
@@ -607,6 +671,70 @@ startstate "scenario"
     initial_filter[0] := true;
     cmd(spec[1], OpDelete, RouteY, ShortBucket, false, true, 1, false, StatusOk);
     cmd(spec[2], OpDelete, RouteX, LongBucket, false, true, 0, false, StatusOk);
+  case 10:
+    -- ADD of a shorter route, then DELETE of the longer one it replaces
+    initial[LongBucket].header.valid[0] := true;
+    initial[LongBucket].entry[0] := RouteX;
+    initial[ShortBucket].header.valid[0] := true;
+    initial[ShortBucket].entry[0] := RouteO3;
+    initial_filter[0] := true;
+    initial_filter[1] := false;
+    cmd(spec[1], OpAdd, RouteY, ShortBucket, false, true, 1, true, StatusOk);
+    cmd(spec[2], OpDelete, RouteX, LongBucket, false, true, 0, false, StatusOk);
+  case 11:
+    -- DELETE of the long route, then of the shorter one above it
+    initial[LongBucket].header.valid[0] := true;
+    initial[LongBucket].entry[0] := RouteX;
+    initial[ShortBucket].header.valid[1] := true;
+    initial[ShortBucket].entry[1] := RouteY;
+    initial_filter[0] := true;
+    cmd(spec[1], OpDelete, RouteX, LongBucket, false, true, 0, false, StatusOk);
+    cmd(spec[2], OpDelete, RouteY, ShortBucket, false, true, 1, false, StatusOk);
+  case 12:
+    -- ADD of a route elsewhere, DELETE of the short route, ADD of the long
+    spare_is_primary := true;
+    initial[LongBucket].header.valid[0] := true;
+    initial[LongBucket].entry[0] := RouteO1;
+    initial[ShortBucket].header.valid[1] := true;
+    initial[ShortBucket].entry[1] := RouteY;
+    cmd(spec[1], OpAdd, RouteO2, SpareBucket, false, false, 0, false, StatusOk);
+    cmd(spec[2], OpDelete, RouteY, ShortBucket, false, true, 1, false, StatusOk);
+    cmd(spec[3], OpAdd, RouteX, LongBucket, false, true, 0, true, StatusOk);
+  case 13:
+    -- ADD of the long route without its bit, the bit by FILTER_WRITE, then
+    -- DELETE of the short route
+    initial[LongBucket].header.valid[0] := true;
+    initial[LongBucket].entry[0] := RouteO1;
+    initial[ShortBucket].header.valid[1] := true;
+    initial[ShortBucket].entry[1] := RouteY;
+    cmd(spec[1], OpAdd, RouteX, LongBucket, false, false, 0, false, StatusOk);
+    spec[1].deferred := true;
+    cmd(spec[2], OpFilter, RouteX, LongBucket, false, true, 0, true, StatusOk);
+    cmd(spec[3], OpDelete, RouteY, ShortBucket, false, true, 1, false, StatusOk);
+  case 14:
+    -- DELETE of the last route of an overflow bucket fails its header
+    -- write, and an ADD of another primary names that bucket as its spare
+    initial[LongBucket].header.valid[0] := true;
+    initial[LongBucket].header.valid[1] := true;
+    initial[LongBucket].header.overflow := true;
+    initial[LongBucket].header.pointer := SpareBucket;
+    initial[LongBucket].entry[0] := RouteO1;
+    initial[LongBucket].entry[1] := RouteO2;
+    initial[SpareBucket].header.valid[0] := true;
+    initial[SpareBucket].entry[0] := RouteX;
+    initial[ShortBucket].header.valid[0] := true;
+    initial[ShortBucket].header.valid[1] := true;
+    initial[ShortBucket].entry[0] := RouteO3;
+    initial[ShortBucket].entry[1] := RouteV;
+    initial_filter[0] := true;
+    cmd(spec[1], OpDelete, RouteX, LongBucket, false, false, 0, false, StatusWriteResp);
+    spec[1].fail_step := true;
+    spec[1].fail_at := StepClear;
+    if SpareRefusal then
+      cmd(spec[2], OpAdd, RouteW, ShortBucket, true, false, 0, false, StatusSpare);
+    else
+      cmd(spec[2], OpAdd, RouteW, ShortBucket, true, false, 0, false, StatusOk);
+    end;
   end;
 
   mem := initial;
@@ -622,6 +750,8 @@ startstate "scenario"
     ctx[i].fence_armed := false;
     ctx[i].fence_wait := false;
     ctx[i].filter_done := false;
+    ctx[i].snapped := false;
+    for j: cmd_t do ctx[i].live_add[j] := false; end;
     clear_write(i);
     bresp[i] := false;
     berror[i] := false;
@@ -643,10 +773,24 @@ ruleset i: cmd_t do
   ==>
   var locked: boolean;
   begin
+    -- A FILTER_WRITE takes no context
+    if spec[i].op = OpFilter then
+      free_ctx(i);
+      return;
+    end;
+
+    -- Nesting ADDs still holding a context at the first attempt
+    if TurnLiveOnly & !ctx[i].snapped then
+      ctx[i].snapped := true;
+      for j: cmd_t do
+        ctx[i].live_add[j] := j < i & spec[j].op = OpAdd & holds_lock(j);
+      end;
+    end;
+
     locked := false;
     for j: cmd_t do
       if j < i & holds_lock(j) & spec[j].bucket = spec[i].bucket then locked := true; end;
-      if j < i & holds_lock(j) & CoverWait & route_covers(j, i) then locked := true; end;
+      if j < i & holds_lock(j) & nest_lock(j, i) then locked := true; end;
     end;
     if !locked then ctx[i].phase := PhaseReadPrimary; end;
   end;
@@ -692,6 +836,11 @@ ruleset i: cmd_t do
   var e: entry_t;
   begin
     assert !wr[i].active "second write of one context";
+    if ctx[i].step = StepSpare & SpareRefusal & earlier_failed(i) then
+      ctx[i].status := StatusSpare;
+      free_ctx(i);
+      return;
+    end;
     t := ctx[i].target;
     e := ctx[i].slot;
     switch ctx[i].step
@@ -944,7 +1093,7 @@ begin
   end;
 
   for i: cmd_t do
-    if spec[i].op = OpDelete & lookup.responded[i] & result != Dead
+    if spec[i].op = OpDelete & changes_table(i) & lookup.responded[i] & result != Dead
        & key_of(result) = key_of(spec[i].route) then
       assert exists j: cmd_t do
           j > i & spec[j].op = OpAdd & key_of(spec[j].route) = key_of(result)
@@ -1017,8 +1166,7 @@ begin
   m := initial;
   n := chain_counts(m);
   for i: cmd_t do
-    if spec[i].op != OpNone
-       & (spec[i].expect = StatusOk | spec[i].expect = StatusWriteResp) then
+    if (spec[i].op = OpAdd | spec[i].op = OpDelete) & changes_table(i) then
       p := spec[i].bucket;
       for c: content_t do
         if c != Dead & key_of(c) = key_of(spec[i].route) then n[p][c] := 0; end;
