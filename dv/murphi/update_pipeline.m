@@ -7,6 +7,10 @@ const
   NumLookups: 2;
   NumBuckets: 2;
 
+  -- Every route is of the lookup key, or each command picks one that nests
+  -- with none (run with three commands to stay within the time limit)
+  AllKeyed: true;
+
   -- The retirement queue entry is taken when a command starts
   QueueAtStart: true;
 
@@ -17,6 +21,20 @@ const
 
   -- A decision in the cycle of the flip's snapshot clears its fence bit
   FenceMergesDecision: true;
+
+  -- A DELETE reads only after the last write response of an earlier DELETE
+  -- of a covering route, found by a compare made like the lock compare
+  CoverWait: true;
+  CoverBypass: true;
+
+  -- The turn waits for the filter steps of the earlier commands without
+  -- writes and of the earlier ADDs of nesting routes
+  TurnWaitsNoWrite: true;
+  TurnWaitsNested: true;
+
+  -- The turn counts only the nesting ADDs that held a context when the
+  -- DELETE started
+  TurnLiveOnly: false;
 
 type
   seq_t: 0..NumCmds;
@@ -30,9 +48,12 @@ type
   -- DELETE turn: not flipped, flipped and waiting for the drain, fenced
   turn_t: enum { TurnNone, TurnFlipped, TurnFenced };
 
+  -- A route of the lookup key (short in bucket 0, long in bucket 1) or a
+  -- route that nests with none of them
   script_t: record
     kind: kind_t;
     bucket: bucket_t;
+    keyed: boolean;
   end;
 
   ctx_t: record
@@ -41,6 +62,7 @@ type
     phase: phase_t;
     writes_left: 0..2;
     turn: turn_t;
+    live_add: array [cmd_t] of boolean;
   end;
 
   mem_event_t: enum { MemNone, MemData, MemB };
@@ -93,6 +115,34 @@ begin
   return n;
 end;
 
+function nests(r: cmd_t; s: cmd_t): boolean;
+begin
+  return script[r].keyed & script[s].keyed;
+end;
+
+function covers(r: cmd_t; s: cmd_t): boolean;
+begin
+  return nests(r, s) & script[r].bucket = 0 & script[s].bucket = 1;
+end;
+
+function is_add(r: cmd_t): boolean;
+begin
+  return script[r].kind = KindAdd | script[r].kind = KindSpare;
+end;
+
+-- Start compare of a DELETE against an earlier DELETE of a covering route
+function cover_hit(r: cmd_t; s: cmd_t): boolean;
+begin
+  return CoverWait & script[r].kind = KindDelete & script[s].kind = KindDelete
+         & covers(r, s);
+end;
+
+-- Commands whose filter step a DELETE's turn waits for
+function turn_needs(r: cmd_t; s: cmd_t): boolean;
+begin
+  return script[r].kind = KindNoWrite | (is_add(r) & nests(r, s));
+end;
+
 function lock_match(s: cmd_t): boolean;
 begin
   for c: uctx_t do
@@ -100,6 +150,7 @@ begin
        & script[ctx[c].seq].bucket = script[s].bucket then
       return true;
     end;
+    if ctx[c].busy & cover_hit(ctx[c].seq, s) then return true; end;
   end;
   return false;
 end;
@@ -137,8 +188,9 @@ begin
   end;
 end;
 
--- A DELETE has its turn once every earlier command that is not a DELETE has
--- retired, which is its filter step in this model
+-- A DELETE has its turn once every earlier command without writes and every
+-- earlier ADD of a nesting route has retired, which is its filter step in
+-- this model
 function has_turn(c: uctx_t): boolean;
 var s: cmd_t;
 begin
@@ -149,24 +201,43 @@ begin
     return false;
   end;
   for r: cmd_t do
-    if r < s & r > retired & script[r].kind != KindDelete then return false; end;
+    if r < s & r > retired then
+      if script[r].kind = KindNoWrite & TurnWaitsNoWrite then return false; end;
+      if is_add(r) & nests(r, s) & TurnWaitsNested
+         & (!TurnLiveOnly | ctx[c].live_add[r]) then
+        return false;
+      end;
+    end;
   end;
   return true;
 end;
 
 -- The first command's bucket is 0 without loss of generality
 ruleset k1: kind_t; k2: kind_t; k3: kind_t; k4: kind_t; b2: bucket_t; b3: bucket_t;
-        b4: bucket_t do
+        b4: bucket_t; r1: boolean; r2: boolean; r3: boolean; r4: boolean do
 startstate "script"
   script[1].kind := k1;
   script[1].bucket := 0;
+  script[1].keyed := r1;
   script[2].kind := k2;
   script[2].bucket := b2;
+  script[2].keyed := r2;
   script[3].kind := k3;
   script[3].bucket := b3;
+  script[3].keyed := r3;
   if NumCmds >= 4 then
     script[4].kind := k4;
     script[4].bucket := b4;
+    script[4].keyed := r4;
+  end;
+
+  -- A command without writes has no bucket or route
+  for s: cmd_t do
+    if AllKeyed then script[s].keyed := true; end;
+    if script[s].kind = KindNoWrite then
+      script[s].bucket := 0;
+      script[s].keyed := false;
+    end;
   end;
   intake_valid := true;
   intake_seq := 1;
@@ -177,6 +248,7 @@ startstate "script"
     undefine ctx[c].phase;
     undefine ctx[c].writes_left;
     undefine ctx[c].turn;
+    for s: cmd_t do ctx[c].live_add[s] := false; end;
     for l: lk_t do before_turn[c][l] := false; end;
   end;
   started := 0;
@@ -313,6 +385,10 @@ begin
         assert !before_turn[aw_ctx][l]
           "DELETE written while a lookup admitted before its turn is undecided";
       end;
+      for s: cmd_t do
+        assert !(s < ctx[aw_ctx].seq & s > retired & turn_needs(s, ctx[aw_ctx].seq))
+          "DELETE written before the filter step of a command its turn needs";
+      end;
     end;
     ctx[aw_ctx].phase := PhaseWriteWait;
   end;
@@ -328,6 +404,7 @@ begin
         undefine ctx[c].phase;
         undefine ctx[c].writes_left;
         undefine ctx[c].turn;
+        for s: cmd_t do ctx[c].live_add[s] := false; end;
         for l: lk_t do before_turn[c][l] := false; end;
       end;
     end;
@@ -361,7 +438,24 @@ begin
       ctx[alloc_ctx].phase := PhaseRead;
       undefine ctx[alloc_ctx].writes_left;
       ctx[alloc_ctx].turn := TurnNone;
+      if TurnLiveOnly then
+        for s: cmd_t do
+          ctx[alloc_ctx].live_add[s] := false;
+          for c: uctx_t do
+            if ctx_q[c].busy & ctx_q[c].seq = s & is_add(s) then
+              ctx[alloc_ctx].live_add[s] := true;
+            end;
+          end;
+        end;
+      end;
       if QueueAtStart then queued[alloc_seq] := true; end;
+
+      -- Reads follow every earlier covering DELETE's last write response
+      for s: cmd_t do
+        assert !(s < alloc_seq & script[s].kind = KindDelete & script[alloc_seq].kind = KindDelete
+                 & covers(s, alloc_seq) & !last_b[s])
+          "DELETE read before an earlier covering DELETE's last write response";
+      end;
     end;
     started := started + 1;
   end;
@@ -387,11 +481,13 @@ begin
          & script[ctx_q[c].seq].bucket = script[next_seq].bucket then
         lock_q := true;
       end;
+      if ctx_q[c].busy & cover_hit(ctx_q[c].seq, next_seq) then lock_q := true; end;
     end;
     if LockBypass & alloc & script[alloc_seq].kind != KindNoWrite
        & script[alloc_seq].bucket = script[next_seq].bucket then
       lock_q := true;
     end;
+    if CoverBypass & alloc & cover_hit(alloc_seq, next_seq) then lock_q := true; end;
   else
     undefine intake_seq;
     lock_q := false;
