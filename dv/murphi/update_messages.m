@@ -30,6 +30,9 @@ const
   SpareRest: Dead;
   TableFill: Dead;
 
+  -- A command starts only once no earlier command holds its primary
+  BucketLock: true;
+
   -- Spare write waits for every earlier command's last write response
   SpareWait: true;
 
@@ -52,11 +55,12 @@ const
   StrictDeletes: true;
 
   -- A DELETE starts only after the last write response of an earlier
-  -- command of a nesting route: a DELETE of a shorter route that covers its
-  -- own, a DELETE of a longer route under it, an ADD of either
+  -- DELETE of a shorter route that covers its own. The engine's compare may
+  -- also hold it for an earlier DELETE of a longer route under it, or an ADD
+  -- of either, which the rule does not need.
   CoverWait: true;
-  CoveredWait: true;
-  NestAddWait: true;
+  CoveredWait: false;
+  NestAddWait: false;
 
   -- An ADD that needs its spare is refused when an earlier command failed a
   -- write and had not responded when the ADD was accepted, which here is at
@@ -789,7 +793,9 @@ ruleset i: cmd_t do
 
     locked := false;
     for j: cmd_t do
-      if j < i & holds_lock(j) & spec[j].bucket = spec[i].bucket then locked := true; end;
+      if j < i & holds_lock(j) & BucketLock & spec[j].bucket = spec[i].bucket then
+        locked := true;
+      end;
       if j < i & holds_lock(j) & nest_lock(j, i) then locked := true; end;
     end;
     if !locked then ctx[i].phase := PhaseReadPrimary; end;

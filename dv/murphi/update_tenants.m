@@ -2,9 +2,9 @@
 
 const
   NumCmds: 4;
-  NumScenarios: 4;
+  NumScenarios: 6;
   FirstScenario: 1;
-  LastScenario: 4;
+  LastScenario: 6;
 
   -- Entry contents: a deleted entry (length 255) and the routes of each
   -- tenant, route r of tenant t at FirstRoute + RoutesPerTenant t + r
@@ -39,9 +39,11 @@ const
   FenceOwn: true;
   FenceOther: false;
 
-  -- A DELETE brings every earlier command of its tenant along, and starts
-  -- only after the last write response of an earlier DELETE whose shorter
-  -- route covers its own
+  -- The reference set of a DELETE brings every earlier command of its
+  -- tenant along. The engine keeps a DELETE's order only with the earlier
+  -- ADDs of nesting routes, but the others do not touch the lookup's key.
+  -- A DELETE starts only after the last write response of an earlier DELETE
+  -- whose shorter route covers its own.
   StrictDeletes: true;
   CoverWait: true;
 
@@ -321,11 +323,18 @@ begin
   return true;
 end;
 
--- Turn: the filter steps of the earlier commands that are not DELETEs
+-- Routes of the lookup key nest, whatever the tenant, and other routes nest
+-- with none of them
+function nests(j: cmd_t; i: cmd_t): boolean;
+begin
+  return class_of(spec[j].route) != ClassOther & class_of(spec[i].route) != ClassOther;
+end;
+
+-- Turn: the filter steps of the earlier ADDs of nesting routes
 function earlier_turn_done(i: cmd_t): boolean;
 begin
   for j: cmd_t do
-    if j < i & spec[j].op != OpDelete & covers(i, j, TurnWaitsOwn, TurnWaitsOther)
+    if j < i & spec[j].op = OpAdd & nests(j, i) & covers(i, j, TurnWaitsOwn, TurnWaitsOther)
        & !ctx[j].filter_done then
       return false;
     end;
@@ -666,6 +675,28 @@ startstate "scenario"
     cmd(spec[1], OpDelete, 0, RouteY, ShortBucket, true, 1, false);
     cmd(spec[2], OpAdd, 1, RouteX, LongBucket, true, 0, true);
     cmd(spec[3], OpDelete, 0, RouteX, LongBucket, true, 0, false);
+    cmd(spec[4], OpDelete, 1, RouteY, ShortBucket, true, 1, false);
+  case 5:
+    -- Tenant 0 replaces its long route by the short one above it, and
+    -- tenant 1 its short route by the long one below it
+    place(0, LongBucket, 0, RouteX);
+    place(0, ShortBucket, 0, RouteO3);
+    filter[0][0] := true;
+    filter[0][1] := false;
+    replacement_table(1);
+    cmd(spec[1], OpAdd, 0, RouteY, ShortBucket, true, 1, true);
+    cmd(spec[2], OpAdd, 1, RouteX, LongBucket, true, 0, true);
+    cmd(spec[3], OpDelete, 0, RouteX, LongBucket, true, 0, false);
+    cmd(spec[4], OpDelete, 1, RouteY, ShortBucket, true, 1, false);
+  case 6:
+    -- Tenant 0 adds a route that nests with none of its key and deletes
+    -- its short route without waiting for it, around a replacement of
+    -- tenant 1
+    replacement_table(0);
+    replacement_table(1);
+    cmd(spec[1], OpAdd, 0, RouteO2, LongBucket, false, 0, false);
+    cmd(spec[2], OpAdd, 1, RouteX, LongBucket, true, 0, true);
+    cmd(spec[3], OpDelete, 0, RouteY, ShortBucket, true, 1, false);
     cmd(spec[4], OpDelete, 1, RouteY, ShortBucket, true, 1, false);
   end;
   software_words();

@@ -12,8 +12,18 @@ const
   FirstPattern: 0;
   LastPattern: 2;
 
+  -- The routes of a tenant's two buckets nest, the short one in the first
+  -- bucket, or they do not nest. Commands on one bucket share a route.
+  NestedRoutes: true;
+
+  -- Bucket of tenant A's second command, or of tenant B's second command in
+  -- the order ABB, as a range that splits a run
+  FirstSecondBucket: 0;
+  LastSecondBucket: 1;
+
   -- A turn and a filter word wait for the earlier commands of their own
-  -- tenant, a DELETE's turn only for those that are not DELETEs
+  -- tenant, a DELETE's turn only for those without writes and the ADDs of
+  -- nesting routes
   TurnWaitsOwn: true;
   FilterWaitsOwn: true;
 
@@ -32,6 +42,11 @@ const
   -- command started in the cycle of the compare
   LockBypass: true;
 
+  -- A DELETE waits in its context for an earlier DELETE of its tenant whose
+  -- route covers its own, through the same registered vector and bypass
+  CoverWait: true;
+  CoverBypass: true;
+
 type
   seq_t: 0..NumCmds;
   cmd_t: 1..NumCmds;
@@ -47,12 +62,15 @@ type
   -- banks, or taken and followed by a cycle without admission
   word_t: enum { WordNone, WordHeld, WordTaken, WordLanded };
 
+  -- A tenant's first bucket holds its short route and its second bucket
+  -- the long one below it. A DELETE's turn target is one more than the rank
+  -- of the last earlier command of its tenant that its turn needs.
   script_t: record
     kind: kind_t;
     tenant: tenant_t;
     bucket: bucket_t;
     rank: seq_t;
-    barrier_rank: seq_t;
+    turn_target: seq_t;
   end;
 
   lock_t: array [0..NumCtx-1] of boolean;
@@ -86,7 +104,6 @@ var
   filtered: array [cmd_t] of boolean;
   ready_q: array [cmd_t] of boolean;
   filtered_count: array [tenant_t] of seq_t;
-  barrier_count: array [tenant_t] of seq_t;
 
   -- Filter register and the landed flag
   fw_valid: boolean;
@@ -124,6 +141,33 @@ end;
 function has_word(s: cmd_t): boolean;
 begin
   return script[s].kind != KindNoWrite;
+end;
+
+function nests(r: cmd_t; s: cmd_t): boolean;
+begin
+  return script[r].tenant = script[s].tenant
+         & (NestedRoutes | script[r].bucket = script[s].bucket);
+end;
+
+function covers(r: cmd_t; s: cmd_t): boolean;
+begin
+  return nests(r, s)
+         & script[r].bucket % BucketsPerTenant = 0 & script[s].bucket % BucketsPerTenant = 1;
+end;
+
+-- Commands whose filter step a DELETE's turn waits for
+function turn_needs(r: cmd_t; s: cmd_t): boolean;
+begin
+  return script[r].tenant = script[s].tenant
+         & (script[r].kind = KindNoWrite
+            | ((script[r].kind = KindAdd | script[r].kind = KindSpare) & nests(r, s)));
+end;
+
+-- Start compare of a DELETE against an earlier DELETE of a covering route
+function cover_hit(r: cmd_t; s: cmd_t): boolean;
+begin
+  return CoverWait & script[r].kind = KindDelete & script[s].kind = KindDelete
+         & covers(r, s);
 end;
 
 function free_ctx(): boolean;
@@ -168,7 +212,7 @@ end;
 -- tenant takes that tenant's first bucket without loss of generality, and
 -- tenant t owns buckets 2t and 2t + 1.
 ruleset k1: kind_t; k2: kind_t; k3: kind_t; pattern: FirstPattern..LastPattern;
-        b: 0..BucketsPerTenant-1 do
+        b: FirstSecondBucket..LastSecondBucket do
 startstate "script"
   script[1].kind := k1;
   script[2].kind := k2;
@@ -194,13 +238,11 @@ startstate "script"
   end;
   for s: cmd_t do
     script[s].rank := 0;
-    script[s].barrier_rank := 0;
+    script[s].turn_target := 0;
     for r: cmd_t do
       if r < s & script[r].tenant = script[s].tenant then
         script[s].rank := script[s].rank + 1;
-        if script[r].kind != KindDelete then
-          script[s].barrier_rank := script[s].barrier_rank + 1;
-        end;
+        if turn_needs(r, s) then script[s].turn_target := script[s].rank; end;
       end;
     end;
   end;
@@ -231,7 +273,6 @@ startstate "script"
   fw_landed := true;
   for t: tenant_t do
     filtered_count[t] := 0;
-    barrier_count[t] := 0;
     fence_busy[t] := false;
     generation[t] := 0;
     count[t][0] := 0;
@@ -286,12 +327,10 @@ var in_order_d: array [uctx_t] of boolean;
 var ready_d: array [cmd_t] of boolean;
 var ctx_q: array [uctx_t] of ctx_t;
 var filtered_count_q: array [tenant_t] of seq_t;
-var barrier_count_q: array [tenant_t] of seq_t;
 var count_up: array [tenant_t] of boolean;
 begin
   ctx_q := ctx;
   filtered_count_q := filtered_count;
-  barrier_count_q := barrier_count;
 
   -- Ready flags on this cycle's queue, registered for the next pick
   for r: cmd_t do
@@ -369,9 +408,9 @@ begin
     if flip_ctx[c] then
       s := ctx[c].seq;
       for r: cmd_t do
-        assert !(r < s & script[r].tenant = script[s].tenant & script[r].kind != KindDelete
+        assert !(r < s & turn_needs(r, s)
                  & (!filtered[r] | (word[r] != WordNone & word[r] != WordLanded)))
-          "DELETE turn before an earlier word of its tenant has landed";
+          "DELETE turn before an earlier word that it needs has landed";
       end;
     end;
   end;
@@ -461,9 +500,6 @@ begin
     end;
     filtered[s] := true;
     filtered_count[t] := filtered_count[t] + 1;
-    if script[s].kind != KindDelete then
-      barrier_count[t] := barrier_count[t] + 1;
-    end;
     ready_d[s] := false;
   end;
   for r: cmd_t do
@@ -536,12 +572,16 @@ begin
     for c: uctx_t do
       lock_q[c] := false;
       if ctx_q[c].busy then
-        lock_q[c] := script[ctx_q[c].seq].bucket = script[next_seq].bucket;
+        lock_q[c] := script[ctx_q[c].seq].bucket = script[next_seq].bucket
+                     | cover_hit(ctx_q[c].seq, next_seq);
       end;
       if LockBypass & script[alloc_seq].kind != KindNoWrite then
         if c = alloc_ctx & script[alloc_seq].bucket = script[next_seq].bucket then
           lock_q[c] := true;
         end;
+      end;
+      if CoverBypass & script[alloc_seq].kind != KindNoWrite then
+        if c = alloc_ctx & cover_hit(alloc_seq, next_seq) then lock_q[c] := true; end;
       end;
       lock_q[c] := lock_q[c] & !release[c];
     end;
@@ -562,7 +602,7 @@ begin
         s := ctx_q[c].seq;
         if script[s].kind = KindDelete then
           in_order_d[c] := !TurnWaitsOwn
-                           | script[s].barrier_rank = barrier_count_q[script[s].tenant];
+                           | script[s].turn_target <= filtered_count_q[script[s].tenant];
         else
           in_order_d[c] := !TurnWaitsOwn
                            | script[s].rank = filtered_count_q[script[s].tenant];
@@ -643,3 +683,10 @@ invariant "a flipped DELETE waits on its tenant's busy fence"
   forall c: uctx_t do
     fenced_q[c] -> (waiting(c) & fence_busy[script[ctx[c].seq].tenant])
   end;
+
+invariant "a DELETE reads after an earlier covering DELETE's last write response"
+  forall c: uctx_t do forall r: cmd_t do
+    (ctx[c].busy & ctx[c].phase != PhaseLockWait & script[ctx[c].seq].kind = KindDelete
+     & r < ctx[c].seq & script[r].kind = KindDelete & covers(r, ctx[c].seq))
+    -> last_b[r]
+  end end;
