@@ -1357,97 +1357,145 @@ Model checking
 ~~~~~~~~~~~~~~
 
 The rules were checked in Murphi (``make model``, outside CI) with four
-models at the smallest size at which requests meet. Two of them have one
-tenant:
+models at the smallest size at which requests meet. Each model holds the
+rules as stated above, and each wait is also removed on its own, in a run
+that must find a counterexample. The runs, with what each checks, its
+expected outcome, states and time, are listed in the test plan under
+"Model runs".
+
+A model knows only the routes of one lookup key, a long and a short one,
+which nest, and routes that contain no key of the lookup and are taken to
+nest with none of them. A route that nests with the short one without
+containing the key (a longer route beside the key) is such a route, so the
+models let a DELETE overtake commands that the engine keeps in order, which
+only adds behaviour.
+
+Two models have one tenant:
 
 * ``dv/murphi/update_messages.m`` holds the engine, one lookup with two
   candidate lengths and a memory that writes and serves each 32-byte half
-  at its own time, with reads and writes unordered. Nine command scripts
-  cover the longer route replacing a shorter one (also behind a DELETE in
-  another bucket), DELETE then ADD on one entry, ADD, DELETE and ADD on one
-  entry, an overflow bucket linked by a spare, emptied and linked again, a
-  spare that an earlier DELETE empties under another primary, an ADD into
-  an entry never written, a DELETE whose length write fails, and a DELETE
-  of a short route followed by a DELETE of the longer route above it. It
-  checks every result against the property above, the final buckets, and
-  that every command retires and the lookup is decided from every state
-  (27,035 states, 3 seconds).
+  at its own time, with reads and writes unordered. Fourteen command
+  scripts cover the longer route replacing a shorter one (also behind a
+  DELETE in another bucket), DELETE then ADD on one entry, ADD, DELETE and
+  ADD on one entry, an overflow bucket linked by a spare, emptied and
+  linked again, a spare that an earlier DELETE empties under another
+  primary, an ADD into an entry never written, a DELETE whose length write
+  fails, the nested DELETE pair in both orders, a shorter route replacing a
+  longer one, a DELETE overtaking an ADD of a route that does not nest, an
+  ADD whose filter bit a later FILTER_WRITE sets (the route counts as added
+  by the FILTER_WRITE), and a spare named after a DELETE of its last route
+  that fails its header write. Every command of a script is accepted at
+  its start, so a failed write always counts for the spare refusal. The
+  model checks every result against the property above with the set closed
+  over every earlier command of a held DELETE, which is stricter than the
+  engine's order, the final buckets, and that every command retires and
+  the lookup is decided from every state.
 * ``dv/murphi/update_pipeline.m`` steps the engine cycle by cycle with two
   contexts, a retirement queue of three entries and the DELETE fence, in
   which every DELETE that has its turn flips at once when the previous
-  drain has ended, under every script of four commands on two buckets, any
+  drain has ended, under every script of commands on two buckets, any
   read and write latency, retirement stalls and lookups admitted and
-  decided in any cycle. It checks one context per bucket, the spare wait,
-  filter words after every earlier write response, that each DELETE
-  writes only after the decision of every lookup admitted before its flip,
-  and progress (478,392 states, 75 seconds).
+  decided in any cycle. A command is an ADD, an ADD with a spare, a DELETE
+  or a command without writes (FILTER_WRITE or EPOCH_SWITCH). A route of
+  the key is the short one in bucket 0 and the long one in bucket 1. A
+  DELETE is held at the start, like a locked command, while an earlier
+  DELETE of a covering route is in a context, with the same compare
+  against the command started in that cycle. The model checks one context
+  per bucket, the spare wait, filter words after every earlier write
+  response, that a DELETE reads after the last write response of an
+  earlier covering DELETE, that it writes after the filter steps of the
+  earlier commands without writes and ADDs of nesting routes and after the
+  decision of every lookup admitted before its flip, and progress. It runs
+  four commands whose routes are all of the key, and three commands whose
+  routes are free, to stay within the limit of 300 seconds per run.
 
 These two write a command's filter word when it responds, as the engine
-did before filter words were ordered per tenant, so a DELETE's turn there
-waits for the earlier ADDs to respond. With one tenant the only difference
-is how long a response can lag its word.
+did before filter words were ordered per tenant. With one tenant the only
+difference is how long a response can lag its word.
 
 The other two have two tenants. Each tenant owns its buckets, filter words,
-DELETE turns, fence and one lookup, and the three per-tenant waits are
-modelled as stated above:
+DELETE turns, fence and one lookup, and the per-tenant waits are modelled
+as stated above:
 
 * ``dv/murphi/update_tenants.m`` is the message model with six buckets
   (a long primary, a short primary and a spare per tenant) and four
-  commands, in which the filter step comes apart from the response. In
-  four scripts the tenants interleave. Tenant B adds a long route, tenant A
+  commands, in which the filter step comes apart from the response. In six
+  scripts the tenants interleave. Tenant B adds a long route, tenant A
   adds a long route and deletes its short one, then B deletes its short
   one. Each tenant deletes the last route of its overflow bucket, then
   each reuses that bucket as the spare of its short primary. Tenant A adds,
   deletes and adds again one key on one filter word while an ADD of B is in
   flight. Tenant A deletes its short route and then the longer one above
   it, around a replacement of B, so A's second DELETE waits for the first.
-  The model checks every result of either lookup against the
-  property above, that no command writes and no lookup reads a bucket of
-  the other tenant, each command's status, the final buckets, that every
-  route left in a tenant's table has its filter bit (no false negative),
-  and that an ADD sets its filter bit only once its entry is in the bucket.
-  Every rule except the one of the finished state moves the state forward,
-  so the check that no state is stuck also shows that every command
-  retires and both lookups are decided. Rumur's liveness check did not
-  finish within the run limit at this size. The four scripts are run one
-  at a time (3,527,105, 1,440,410, 1,416,666 and 2,759,589 states, 120, 42,
-  66 and 101 seconds).
+  Tenant A replaces its long route by the short one while B replaces its
+  short route by the long one. Tenant A adds a route that nests with none
+  of its key and deletes its short route without waiting for it, around a
+  replacement of B. The model checks every result of either lookup against
+  the property above, that no command writes and no lookup reads a bucket
+  of the other tenant, each command's status, the final buckets, that
+  every route left in a tenant's table has its filter bit (no false
+  negative), and that an ADD sets its filter bit only once its entry is in
+  the bucket. Every rule except the one of the finished state moves the
+  state forward, so the check that no state is stuck also shows that every
+  command retires and both lookups are decided. Rumur's liveness check did
+  not finish within the run limit at this size, and the scripts are run one
+  at a time.
 * ``dv/murphi/update_tenants_pipeline.m`` steps the engine cycle by cycle
   like the one-tenant pipeline model, with the per-tenant filter pick
-  ahead of the responses, the registered order compares, the barrier
-  counts of the DELETE turns, the filter register and its landed flag, and
-  per tenant a fence over two generations of lookup counts, flipped once
-  for every DELETE of the tenant that has its turn. A command whose bucket is locked starts
-  and waits in its context for the contexts that the registered lock
-  compare named, less those freed since. It runs every script of three commands of
-  any kind in which both tenants have a command, each tenant owning two
-  buckets, with both lookups admitted and decided in any cycle and the
+  ahead of the responses, the registered order compares, the turn targets
+  of the DELETEs, the filter register and its landed flag, and per tenant
+  a fence over two generations of lookup counts, flipped once for every
+  DELETE of the tenant that has its turn. A command whose bucket is locked,
+  or a DELETE behind an earlier DELETE of its tenant whose route covers
+  its own, starts and waits in its context for the contexts that the
+  registered compare named, less those freed since. Commands on one
+  bucket share a route, and a tenant's two buckets hold either two routes
+  that nest, the short one in the first bucket, or two that do not, in
+  separate runs. A DELETE's turn target is one more than the rank of the
+  last earlier command of its tenant that its turn needs, and its turn
+  comes once the tenant's count of filter steps reaches it. The target is
+  taken from the script, as if the engine knew the route of every earlier
+  command not yet past its filter step. The model runs every
+  script of three commands of any kind in which both tenants have a
+  command, with both lookups admitted and decided in any cycle and the
   filter banks taking the word in any cycle. It checks one context per
   bucket, that each tenant's filter steps follow its command order and
   each command's last write response, that a response follows its filter
   step, that a spare's first write follows the last write response of
-  every earlier command of its tenant, that a DELETE's turn follows the
-  landed words of the earlier commands of its tenant that are not DELETEs,
-  that its first write follows the decision of every lookup of its tenant
-  admitted before its flip, that a busy fence belongs to flipped DELETEs
-  of its tenant, and progress. The scripts are run in three parts by the
-  order of the tenants, AAB, ABA and ABB (225,382, 273,036 and 230,778 states, 112, 132
-  and 108 seconds).
+  every earlier command of its tenant, that a DELETE reads after the last
+  write response of an earlier covering DELETE of its tenant, that its turn
+  follows the landed words of the earlier commands of its tenant that it
+  needs, that its first write follows the decision of every lookup
+  of its tenant admitted before its flip, that a busy fence belongs to
+  flipped DELETEs of its tenant, and progress. The scripts are run in
+  nine parts: by the order of the tenants (AAB, ABA and ABB), and by
+  whether the tenant with two commands has them on one bucket, on two
+  buckets with nesting routes or on two buckets with routes that do not
+  nest.
 
-Each rule is also removed on its own, and ``make model`` requires the
-models to find a fault then. Three rules as first written were wrong, and
-the models gave a counterexample for each. A spare written with its unused
-entries zero lets a torn read return an entry of tenant 0, length 0 and
-next hop 0. Taking any entry with a clear valid bit lets a torn read return
-a deleted route after a failed length write, or the zero entry of a new
-table. Overlapping DELETEs of one tenant were first left in any order. In
-the nested pair of the ninth script the lookup's read of the short bucket
-was served before DELETE Y's write and its read of the long bucket after
-DELETE X's, and it returned Y. Write order alone cannot prevent that,
-because a lookup reads its candidates in one round, so the later DELETE of
-a nested pair now waits for the earlier one's last write response before
-it reads, and both message models must fail on their nested pair without
-that wait.
+Three rules as first written were wrong, and the models gave a
+counterexample for each. A spare written with its unused entries zero lets
+a torn read return an entry of tenant 0, length 0 and next hop 0. Taking
+any entry with a clear valid bit lets a torn read return a deleted route
+after a failed length write, or the zero entry of a new table. Overlapping
+DELETEs of one tenant were first left in any order. In the nested pair of
+the ninth script the lookup's read of the short bucket was served before
+DELETE Y's write and its read of the long bucket after DELETE X's, and it
+returned Y. Write order alone cannot prevent that, because a lookup reads
+its candidates in one round, so the later DELETE of a nested pair waits for
+the earlier one's last write response before it reads.
+
+When the turn was narrowed to nesting routes, the models showed two more
+things. The turn must count a nesting ADD until its filter step, and not
+only while the ADD holds a context. In the eighth script DELETE O3 (another
+route) reads slowly, ADD X writes its entry and frees its context, and
+DELETE Y starts after that. Counting only live contexts, Y has its turn at
+once and clears its entry, and a lookup admitted then tests the filters
+before X's word, finds no long candidate and the short one gone, and
+returns DEFAULT. The start wait, on the other hand, is needed only for an
+earlier DELETE of a covering route. The message model passes with the
+engine's compare also holding a DELETE for an earlier DELETE of a longer
+route and for an earlier ADD of a nesting route, and without them.
 
 Three choices were left open, and the models showed which one holds:
 
@@ -1455,7 +1503,8 @@ Three choices were left open, and the models showed which one holds:
   the context is freed, the queue can fill with younger commands while the
   oldest still holds its context, and nothing retires.
 * A bucket compare that is registered for timing also compares with the
-  command started in the cycle of the compare.
+  command started in the cycle of the compare. The covering compare of a
+  DELETE does the same.
 * The fence snapshot at a flip holds the lookups admitted in earlier
   cycles and not decided, a decision in the snapshot cycle clears its
   lookup, and after the snapshot lookups only leave it.
@@ -1468,23 +1517,19 @@ DELETE Y with the long bits of both tenants in one word and the short bits
 in another. B's DELETE writes A's short bit as clear, because software had
 seen A's DELETE by then. That word can land before A's ADD has written its
 long bit, and a lookup of A then tests neither length and returns DEFAULT.
-The one-tenant message model must fail when the turn does not wait for the
-earlier ADDs. The two-tenant pipeline model must fail when the turn or the
-filter pick ignores the tenant's order, when a DELETE takes its turn
-without the empty admission cycle after the last filter write, when a
-fence waits for the other tenant's lookups, when a flip does not wait for
-the end of the tenant's previous drain, and when the lock compare misses
-the command started in its cycle. The models found no counterexample to
-the rules as stated.
+The two-tenant pipeline model must fail when the turn or the filter pick
+ignores the tenant's order, when a DELETE takes its turn without the empty
+admission cycle after the last filter write, when a fence waits for the
+other tenant's lookups, when a flip does not wait for the end of the
+tenant's previous drain, and when the lock or covering compare misses the
+command started in its cycle.
 
 ``make model`` also checks a variant that the engine does not use, in
 which filter words leave in command order ahead of the responses and a
 DELETE writes its own word before its bucket writes. It keeps the
-property (17,169 states) and fails without the fence. It would also take a
-DELETE's bucket writes out of the wait of a later DELETE behind an ADD, at
-the cost of a word that is written for a DELETE that may still fail.
-
-The times above were taken on a machine shared with other jobs.
+property and fails without the fence. It would also take a DELETE's bucket
+writes out of the wait of a later DELETE behind an ADD, at the cost of a
+word that is written for a DELETE that may still fail.
 
 The message models take admission and the filter test as one step, which
 the turn's empty admission cycle makes exact. The models leave out the
@@ -1492,16 +1537,17 @@ epoch switch, read errors, overflow pointers outside the window, more than
 two tenants, IPv4 buckets (entries 2 and 3 behave like IPv6 entry 1),
 overflow reads in the pipeline models, and engine reads torn in halves (no
 other command writes a bucket the engine reads). A DELETE's wait for an
-earlier FILTER_WRITE or EPOCH_SWITCH is checked only through the commands
-without writes of the pipeline models, which count in the barrier like
-them. The pipeline models leave out the wait of a DELETE for an earlier
-DELETE of a covering route, which the engine adds to the bucket lock
-vector, so it behaves there like a lock on one more bucket. The two-tenant message
-model also leaves out write errors, the unwritten entries of a new table
-and spares, and more than one lookup of a tenant at a time. The two-tenant
-pipeline model has three commands where the one-tenant model has four,
-to keep each run within the limit of 300 seconds, and it marks a command done in the cycle of its last write response, a
-cycle earlier than the engine.
+earlier EPOCH_SWITCH is checked only through the commands without writes
+of the pipeline models, and for an earlier FILTER_WRITE also in the
+thirteenth script of the one-tenant message model. A turn that counts a
+nesting ADD only while it holds a context is checked in the one-tenant
+models, since the two-tenant pipeline model takes the turn targets from
+the script. The two-tenant message model also leaves out write errors,
+the spare refusal, the unwritten entries of a new table and spares, and
+more than one lookup of a tenant at a time. The two-tenant
+pipeline model has three commands where the one-tenant model has four, to
+keep each run within the limit of 300 seconds, and it marks a command done
+in the cycle of its last write response, a cycle earlier than the engine.
 
 Requests that meet
 ------------------
