@@ -1133,19 +1133,22 @@ the shorter of their lengths, so that one covers the other. A lookup's
 result depends only on the routes that contain its key, and any two of
 those nest. Two commands on routes that do not nest therefore commute for
 every lookup, and a DELETE only has to keep its order with the earlier
-commands of its tenant whose routes nest with its own. The result is still
-the table after a set as above: the commands that a DELETE overtook do not
-touch the routes of the lookup's key, so they can be counted in the set or
-left out as the set requires.
+commands of its tenant whose routes nest with its own. The result is
+therefore still the table after a set as above, because the commands that
+a DELETE overtook do not touch the routes of the lookup's key and can be
+counted in the set or left out as it requires.
 
 DELETEs of one tenant that are in flight together share a drain of the
 tenant's lookups, and most of them may write in any order. Two DELETEs can
 only both matter to one lookup when their routes nest, and then the order
-has to be kept. Take Y = 10.1.0.0/16 and X = 10.1.2.0/24 in the table, then
+has to be kept when the shorter route goes first. Take Y = 10.1.0.0/16 and X = 10.1.2.0/24 in the table, then
 DELETE Y and DELETE X. A lookup of 10.1.2.3 reads both buckets in one round,
 so if X went first, the lookup could find X gone and Y still there and
 return Y, which is the table after neither order. The later DELETE X
-therefore reads its bucket only after DELETE Y's last write response.
+therefore reads its bucket only after DELETE Y's last write response. In
+the reverse order (DELETE X, then DELETE Y) a lookup that finds Y gone and
+X still there returns X, the table before both, so the two may share a
+flip.
 
 Filter words and turns are ordered per tenant, while responses stay in
 global command order. This rests on tenant isolation. A lookup of tenant
