@@ -613,6 +613,356 @@ Every counterexample of the update ordering models has a test of its own:
    * - ``perf_update``
      - the update target, under Performance targets
 
+Model runs
+~~~~~~~~~~
+
+``make model`` runs the Murphi models of the update ordering (see the
+interface specification, "Model checking") outside continuous integration,
+together with the flow table's commit model. Each run takes one model with
+its constants set by ``dv/murphi/run_models.sh``, generates the checker
+with rumur, compiles it with ``-O2 -mcx16`` and explores every state with
+two threads, within 300 seconds. A pass run must finish without an error.
+A variant run removes one wait or rule and must end in a counterexample,
+which shows that the wait is needed. A run that cannot be built, crashes,
+reads an undefined value or reaches the limit fails whatever it was
+expected to do. ``make model MURPHI_JOBS=2`` runs two models at a time.
+
+The figures below come from one run of ``make model MURPHI_JOBS=2`` on
+commit d518a32, which took 43 minutes. The machine was shared with
+other jobs (load average about 25 to 40 on 8 cores), so the times are
+wall-clock times under that load and roughly twice those of an idle
+machine. A variant run stops at its first counterexample, so its states
+are those explored up to it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - what it checks
+     - expected
+     - states
+     - seconds
+   * - ``messages``
+     - all 14 scripts of the one-tenant message model with the waits of
+       the rule
+     - pass
+     - 44,807
+     - 4
+   * - ``messages_symmetric_compare``
+     - the same with the start compare also holding a DELETE for an
+       earlier DELETE of a longer route and for an earlier ADD of a
+       nesting route, as the engine may
+     - pass
+     - 38,431
+     - 4
+   * - ``messages_pipelined_fence``
+     - filter words in command order ahead of the responses, a DELETE's
+       own word before its bucket writes (not used by the engine)
+     - pass
+     - 25,123
+     - 2
+   * - ``pipeline``
+     - one-tenant pipeline, every script of four commands, every route of
+       the key
+     - pass
+     - 336,998
+     - 126
+   * - ``pipeline_other_routes``
+     - one-tenant pipeline, every script of three commands, each route of
+       the key or nesting with none
+     - pass
+     - 243,545
+     - 70
+   * - ``tenants_replacement``
+     - two-tenant message model, interleaved replacements by longer
+       routes (script 1)
+     - pass
+     - 3,527,105
+     - 217
+   * - ``tenants_spare``
+     - overflow buckets emptied and reused as spares in both tenants
+       (script 2)
+     - pass
+     - 1,440,410
+     - 108
+   * - ``tenants_one_word``
+     - ADD, DELETE and ADD of one key on one word beside an ADD of the
+       other tenant (script 3)
+     - pass
+     - 1,416,666
+     - 106
+   * - ``tenants_delete_pair``
+     - nested DELETE pair of one tenant around a replacement of the other
+       (script 4)
+     - pass
+     - 2,759,589
+     - 181
+   * - ``tenants_short_replacement``
+     - replacement by a shorter route in one tenant and by a longer one
+       in the other (script 5)
+     - pass
+     - 3,471,706
+     - 201
+   * - ``tenants_other_route``
+     - a DELETE that overtakes an ADD of a route that does not nest,
+       beside a replacement of the other tenant (script 6)
+     - pass
+     - 1,220,779
+     - 80
+   * - ``tenants_pipeline_aab_one_bucket``
+     - two-tenant pipeline, tenant order AAB, A's commands on one bucket
+     - pass
+     - 100,927
+     - 105
+   * - ``tenants_pipeline_aab_nested``
+     - order AAB, A's commands on two buckets with nesting routes
+     - pass
+     - 115,797
+     - 126
+   * - ``tenants_pipeline_aab_apart``
+     - order AAB, A's commands on two buckets with routes that do not
+       nest
+     - pass
+     - 138,658
+     - 142
+   * - ``tenants_pipeline_aba_one_bucket``
+     - order ABA, A's commands on one bucket
+     - pass
+     - 130,071
+     - 137
+   * - ``tenants_pipeline_aba_nested``
+     - order ABA, nesting routes
+     - pass
+     - 138,319
+     - 155
+   * - ``tenants_pipeline_aba_apart``
+     - order ABA, routes that do not nest
+     - pass
+     - 147,413
+     - 156
+   * - ``tenants_pipeline_abb_one_bucket``
+     - order ABB, B's commands on one bucket
+     - pass
+     - 105,007
+     - 92
+   * - ``tenants_pipeline_abb_nested``
+     - order ABB, nesting routes
+     - pass
+     - 117,828
+     - 125
+   * - ``tenants_pipeline_abb_apart``
+     - order ABB, routes that do not nest
+     - pass
+     - 133,973
+     - 130
+   * - ``messages_no_bucket_lock``
+     - without the bucket lock (script 3)
+     - counterexample
+     - 283
+     - 0
+   * - ``messages_no_fence``
+     - without the DELETE fence (script 1)
+     - counterexample
+     - 251
+     - 0
+   * - ``messages_turn_no_longer_add``
+     - turn without the wait for an earlier ADD of a longer route under
+       the DELETE's (script 1)
+     - counterexample
+     - 599
+     - 0
+   * - ``messages_turn_no_shorter_add``
+     - turn without the wait for an earlier ADD of a shorter route above
+       the DELETE's (script 10)
+     - counterexample
+     - 448
+     - 0
+   * - ``messages_turn_no_filter_write``
+     - turn without the wait for an earlier FILTER_WRITE (script 13)
+     - counterexample
+     - 863
+     - 0
+   * - ``messages_turn_live_adds``
+     - turn that counts a nesting ADD only while it holds a context
+       (script 8)
+     - counterexample
+     - 2,908
+     - 1
+   * - ``messages_no_cover_wait``
+     - without the start wait for an earlier covering DELETE (script 9)
+     - counterexample
+     - 2,739
+     - 0
+   * - ``messages_no_spare_wait``
+     - spare written without waiting for earlier write responses (script
+       5)
+     - counterexample
+     - 350
+     - 0
+   * - ``messages_no_spare_refusal``
+     - spare used after an earlier failed write (script 14)
+     - counterexample
+     - 795
+     - 0
+   * - ``messages_spare_rest_zero``
+     - spare written with its unused entries zero (script 5)
+     - counterexample
+     - 14,120
+     - 0
+   * - ``messages_free_any_length``
+     - any entry with a clear valid bit taken as free (script 7)
+     - counterexample
+     - 1,508
+     - 0
+   * - ``messages_table_zero``
+     - a new table filled with zeros (script 6)
+     - counterexample
+     - 96
+     - 0
+   * - ``messages_pipelined_no_fence``
+     - the pipelined variant without the fence (script 8)
+     - counterexample
+     - 1,723
+     - 1
+   * - ``pipeline_queue_at_free``
+     - retirement queue entry taken when the context is freed
+     - counterexample
+     - 355,446
+     - 100
+   * - ``pipeline_no_lock_bypass``
+     - registered lock compare that misses the command started in its
+       cycle
+     - counterexample
+     - 3,430
+     - 1
+   * - ``pipeline_fence_drops_decision``
+     - fence snapshot that keeps a lookup decided in the snapshot cycle
+     - counterexample
+     - 17,859
+     - 1
+   * - ``pipeline_no_cover_wait``
+     - without the start wait for an earlier covering DELETE
+     - counterexample
+     - 8,436
+     - 1
+   * - ``pipeline_cover_no_bypass``
+     - covering compare that misses the DELETE started in its cycle
+     - counterexample
+     - 7,731
+     - 1
+   * - ``pipeline_turn_no_nested_add``
+     - turn without the wait for earlier ADDs of nesting routes
+     - counterexample
+     - 50,194
+     - 7
+   * - ``pipeline_turn_no_write_less``
+     - turn without the wait for earlier commands without writes
+     - counterexample
+     - 63,042
+     - 9
+   * - ``pipeline_turn_live_adds``
+     - turn that counts a nesting ADD only while it holds a context
+     - counterexample
+     - 146,842
+     - 19
+   * - ``tenants_shared_word``
+     - the tenants' bits of one length in one filter word (script 1)
+     - counterexample
+     - 180,255
+     - 6
+   * - ``tenants_shared_spare``
+     - each tenant's spare the other tenant's overflow bucket (script 2)
+     - counterexample
+     - 45,393
+     - 2
+   * - ``tenants_turn_other``
+     - turn waiting for the other tenant's ADDs instead of its own
+       (script 1)
+     - counterexample
+     - 54,571
+     - 1
+   * - ``tenants_fence_other``
+     - fence waiting for the other tenant's lookup instead of its own
+       (script 1)
+     - counterexample
+     - 44,420
+     - 2
+   * - ``tenants_spare_other``
+     - spare waiting for the other tenant's write responses (script 2)
+     - counterexample
+     - 23,731
+     - 0
+   * - ``tenants_filter_other``
+     - filter step ordered by the other tenant's commands (script 3)
+     - counterexample
+     - 1,180,803
+     - 43
+   * - ``tenants_no_cover_wait``
+     - without the start wait for an earlier covering DELETE (script 4)
+     - counterexample
+     - 111,988
+     - 1
+   * - ``tenants_pipeline_turn_any``
+     - turn compare that ignores the tenant's order (AAB)
+     - counterexample
+     - 11,366
+     - 1
+   * - ``tenants_pipeline_filter_any``
+     - filter pick that ignores the tenant's order (AAB)
+     - counterexample
+     - 4,007
+     - 1
+   * - ``tenants_pipeline_flip_in_drain``
+     - flip during the tenant's previous drain (AAB, routes that do not
+       nest)
+     - counterexample
+     - 15,768
+     - 4
+   * - ``tenants_pipeline_not_landed``
+     - turn without the empty admission cycle after the last filter write
+       (AAB)
+     - counterexample
+     - 25,348
+     - 4
+   * - ``tenants_pipeline_other_fence``
+     - fence counting the other tenant's lookups (ABA)
+     - counterexample
+     - 18,417
+     - 4
+   * - ``tenants_pipeline_no_lock_bypass``
+     - lock compare that misses the command started in its cycle (AAB)
+     - counterexample
+     - 560
+     - 0
+   * - ``tenants_pipeline_no_cover_wait``
+     - without the covering DELETE wait (AAB)
+     - counterexample
+     - 762
+     - 0
+   * - ``tenants_pipeline_cover_no_bypass``
+     - covering compare that misses the DELETE started in its cycle (AAB)
+     - counterexample
+     - 786
+     - 0
+
+Every run ended as expected. The longest, ``tenants_replacement``, took
+217 seconds, so a machine under heavier load can push it past the limit,
+which then fails the run. The flow table's eight runs, which the same
+target makes, are described in the flow table's interface specification
+under "Model checking", and in this run they also ended as expected, the
+longest in 124 seconds.
+
+The counterexamples of ``messages_turn_no_shorter_add``,
+``messages_turn_no_filter_write``, ``messages_turn_live_adds`` (also
+``pipeline_turn_live_adds``) and ``pipeline_cover_no_bypass`` came with the
+narrowed DELETE turn and have no top-level test yet. The cases are a
+shorter route replacing a longer one, an ADD whose bit a later FILTER_WRITE
+sets ahead of a DELETE of the route above it, a DELETE whose nesting ADD
+has freed its context while its filter word waits behind a slow command of
+the tenant, and two nested DELETEs started in consecutive cycles. The
+counterexample of ``messages_no_spare_refusal`` is the case of
+``update_spare_after_failed_delete``.
+
 Isolation
 ---------
 
@@ -1013,7 +1363,8 @@ These are not run by it:
      - It doubles the test time. The formal property modules run in both
        simulators within ``make formal``.
    * - ``make model``, the Murphi models
-     - Its 29 runs take several minutes in all and need the rumur package.
+     - Its 64 runs take about 45 minutes with two at a time and need the
+       rumur package.
    * - ``make synth``, ``make pnr``, ``make equivalence`` and ``make gls``
      - These are the sign-off steps of a release, outside the per-landing
        run, and take about 25 minutes together.
