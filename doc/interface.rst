@@ -1128,16 +1128,27 @@ than any DELETE it holds. A lookup admitted after a DELETE's response
 therefore never returns the deleted entry, unless a later command adds it
 again.
 
+Two routes nest when they are of one family and their prefixes agree on
+the shorter of their lengths, so that one covers the other. A lookup's
+result depends only on the routes that contain its key, and any two of
+those nest. Two commands on routes that do not nest therefore commute for
+every lookup, and a DELETE only has to keep its order with the earlier
+commands of its tenant whose routes nest with its own. The result is
+therefore still the table after a set as above, because the commands that
+a DELETE overtook do not touch the routes of the lookup's key and can be
+counted in the set or left out as it requires.
+
 DELETEs of one tenant that are in flight together share a drain of the
 tenant's lookups, and most of them may write in any order. Two DELETEs can
 only both matter to one lookup when their routes nest, and then the order
-has to be kept. Take Y = 10.0.0.0/16 and X = 10.1.0.0/24 in the table, then
+has to be kept when the shorter route goes first. Take Y = 10.1.0.0/16 and X = 10.1.2.0/24 in the table, then
 DELETE Y and DELETE X. A lookup of 10.1.2.3 reads both buckets in one round,
 so if X went first, the lookup could find X gone and Y still there and
 return Y, which is the table after neither order. The later DELETE X
 therefore reads its bucket only after DELETE Y's last write response. In
-the reverse order (DELETE X, then DELETE Y) the result Y is the table
-between the two, so nothing waits.
+the reverse order (DELETE X, then DELETE Y) a lookup that finds Y gone and
+X still there returns X, the table before both, so the two may share a
+flip.
 
 Filter words and turns are ordered per tenant, while responses stay in
 global command order. This rests on tenant isolation. A lookup of tenant
@@ -1157,8 +1168,10 @@ The engine keeps these rules:
   bucket only while no earlier command in flight holds that primary.
 * A DELETE also starts its reads only after the last write response of
   every earlier DELETE in flight of its tenant and family whose route is
-  shorter and covers its own, that is, whose prefix agrees with the
-  DELETE's prefix on the shorter length.
+  shorter and covers its own. The start stage makes this compare with both
+  prefixes masked to the shorter length. The engine may make the same
+  compare against every earlier command in flight of a nesting route, in
+  either direction, because a wait for the others only delays the read.
 * A new entry is written with its valid bit clear, and its valid bit is set
   only after that write's response. Only an entry that is free (valid bit
   clear, length 255) is taken.
@@ -1168,6 +1181,13 @@ The engine keeps these rules:
   bucket under another primary, and its header write would clear the new
   entry. Such a DELETE is always of the same tenant, since the spare lies
   in the tenant's window.
+* An ADD that needs its spare is refused with ``UpdErrSpare`` at step
+  ``UpdStepSpareWrite``, and writes nothing, when an earlier command of its
+  tenant failed a write and had not responded by the time the ADD was
+  accepted. A failed DELETE can leave the emptied bucket linked under its
+  old primary, and the spare would then sit in two chains. A failure of
+  another tenant, or one that responded before the ADD was accepted, does
+  not count, since software has then seen it and named its spares after.
 * A DELETE clears the valid bit, overwrites the length with 255 after that
   write's response, and unlinks an emptied overflow bucket after that.
 * A command's filter word is written once its last write response is in
@@ -1181,12 +1201,20 @@ The engine keeps these rules:
 * A DELETE that found its entry makes its first write only after its turn,
   a flip of its tenant at or after the turn, and the decision of every
   lookup of its tenant admitted before that flip. The turn is the first
-  cycle in which every earlier command of its tenant that is not a DELETE
-  has passed its filter step and admission has left an empty cycle after
-  the last filter write. The flip comes in the first cycle at or after the
-  turn in which the drain of the tenant's previous flip has ended, and
-  every DELETE of the tenant that has its turn by then shares it and its
-  drain.
+  cycle in which every earlier FILTER_WRITE and EPOCH_SWITCH of its tenant,
+  and every earlier ADD of its tenant and family whose route nests with its
+  own, has passed its filter step, and admission has left an empty cycle
+  after the last filter write. The flip comes in the first cycle at or
+  after the turn in which the drain of the tenant's previous flip has
+  ended, and every DELETE of the tenant that has its turn by then shares it
+  and its drain.
+
+The turn counts a nesting ADD until its filter step, also when its context
+has been freed before the DELETE starts, since its word may still wait
+behind slower commands of the tenant. Filter steps pass in command order
+within a tenant, so an engine may wait instead for every earlier command of
+the tenant up to the last of the commands above. It waits longer then, but
+keeps the rule.
 
 Each wait of a DELETE has its own reason:
 
@@ -1195,10 +1223,17 @@ Each wait of a DELETE has its own reason:
 
    * - wait
      - reason
-   * - the filter steps of the earlier ADDs of its tenant
-     - an earlier ADD may be a longer route that replaces the deleted one,
-       and its entry must be findable through the filter before the shorter
-       route goes (see the example below)
+   * - the filter step of an earlier ADD of its tenant whose route is
+       longer and lies under its own
+     - the ADD may replace the deleted route for some keys, and its entry
+       must be findable through the filter before the shorter route goes
+       (see the covering case of the example below)
+   * - the filter step of an earlier ADD of its tenant whose route is
+       shorter and covers its own
+     - a lookup that tested the filters before the ADD's word was written
+       has only the DELETE's length as a candidate of the two, and would
+       find nothing once the DELETE has written (see the covered case of the
+       example below)
    * - the filter steps of the earlier FILTER_WRITEs and EPOCH_SWITCHes of
        its tenant
      - software may set the bits of an earlier route with a FILTER_WRITE,
@@ -1222,18 +1257,42 @@ Each wait of a DELETE has its own reason:
      - a lookup reads the buckets of both routes in one round and could
        otherwise find the longer route gone and the shorter one still
        there (see the example above)
+   * - the last write response of an earlier command of a nesting route
+       other than the one above, where the engine makes it
+     - none of its own. Two DELETEs of which the longer goes first can
+       share a flip, because a lookup that finds the shorter route gone and
+       the longer one still there returns the table before both. An earlier
+       ADD of a nesting route is waited for through its filter step, which
+       follows its last write response. The wait only comes from a masked
+       compare that does not tell the directions or the kinds apart
 
-A DELETE does not wait for the other earlier DELETEs of its tenant, for a
-DELETE that found nothing, or for commands of other tenants.
-Its filter word still follows those of the earlier commands of its tenant,
-and its response every earlier response, as for any command.
+A DELETE does not wait for earlier commands of its tenant whose routes do
+not nest with its own, for a DELETE that found nothing, or for commands of
+other tenants. Its filter word still follows those of the earlier commands
+of its tenant, and its response every earlier response, as for any command.
 
-The fence keeps a replacement by a longer route from dropping traffic.
-Take Y = 10.0.0.0/16 in the table, then ADD X = 10.1.0.0/24 with its
-filter bit, then DELETE Y. A lookup of 10.1.2.3 that tested the filters
-before the ADD's filter word was written has no /24 candidate. Without the
-fence it could probe /16 after the DELETE and return DEFAULT, which is
-neither Y nor X.
+Route replacements show which waits a DELETE keeps. Software adds the new
+route and then deletes the old one, and in most replacements the two do
+not nest:
+
+* Y = 10.1.0.0/16 is replaced by Z = 10.2.0.0/16: ADD Z, then DELETE Y.
+  Nothing nests, so the DELETE starts, has its turn and writes as soon as
+  its own read is in and its drain is over, even while the ADD still waits
+  for its read. A lookup of 10.1.2.3 depends only on Y and one of 10.2.3.4
+  only on Z, so either order of the two is a table after some order.
+* Y = 10.1.0.0/16 is in the table and a longer route X = 10.1.2.0/24 takes
+  over part of it: ADD X, then DELETE Y, which covers X. The DELETE has its
+  turn after the ADD's filter step, so the fence holds. A lookup of 10.1.2.3 that tested the
+  filters before X's word was written has no /24 candidate. Without the
+  fence it could probe /16 after the DELETE and return DEFAULT, which is
+  neither Y nor X.
+* X = 10.1.2.0/24 is in the table and a shorter route Y = 10.1.0.0/16
+  takes its place: ADD Y, then DELETE X, which Y covers. The DELETE waits
+  in the same way for the ADD's filter step. A lookup of 10.1.2.3 that
+  tested the filters before Y's word was written has no /16 candidate, and
+  once X is gone it would return DEFAULT, while the table holds X before
+  the DELETE and Y after it.
+
 Only DELETEs are fenced. After ADD X = 10.1.0.0/24 and then ADD Z =
 10.1.0.0/20, a lookup that tested the filters before X's filter word was
 written can return Z, the route after Z and before X. Fencing every write
@@ -1269,12 +1328,20 @@ they carry length 255.
    * - a DELETE and a lookup of its tenant admitted before the flip that
        the DELETE shares
      - the lookup is decided before the DELETE writes
-   * - two DELETEs of one tenant on different buckets
-     - both have their turn once the earlier ADDs of the tenant have passed
-       their filter step, share a flip and write after one drain
+   * - two DELETEs of one tenant whose routes do not nest
+     - both have their turn once the earlier FILTER_WRITEs and
+       EPOCH_SWITCHes of the tenant, and the earlier ADDs of routes that
+       nest with their own, have passed their filter step, share a flip and
+       write after one drain
    * - two DELETEs of one tenant whose routes nest, the shorter one first
      - the longer one reads its bucket after the shorter one's last write
        response, and then has a flip of its own
+   * - two DELETEs of one tenant whose routes nest, the longer one first
+     - no order is needed, and they may share a flip
+   * - an ADD and then a DELETE of one tenant whose routes do not nest
+     - the DELETE does not wait for the ADD
+   * - an ADD and then a DELETE of one tenant whose routes nest
+     - the DELETE has its turn after the ADD's filter step
    * - an ADD's spare is the overflow bucket that an earlier DELETE empties
      - the spare write follows the DELETE's unlink write response. When an
        earlier command of the tenant failed a write and had not responded
@@ -1293,97 +1360,145 @@ Model checking
 ~~~~~~~~~~~~~~
 
 The rules were checked in Murphi (``make model``, outside CI) with four
-models at the smallest size at which requests meet. Two of them have one
-tenant:
+models at the smallest size at which requests meet. Each model holds the
+rules as stated above, and each wait is also removed on its own, in a run
+that must find a counterexample. The runs, with what each checks, its
+expected outcome, states and time, are listed in the test plan under
+"Model runs".
+
+A model knows only the routes of one lookup key, a long and a short one,
+which nest, and routes that contain no key of the lookup and are taken to
+nest with none of them. A route that nests with the short one without
+containing the key (a longer route beside the key) is such a route, so the
+models let a DELETE overtake commands that the engine keeps in order, which
+only adds behaviour.
+
+Two models have one tenant:
 
 * ``dv/murphi/update_messages.m`` holds the engine, one lookup with two
   candidate lengths and a memory that writes and serves each 32-byte half
-  at its own time, with reads and writes unordered. Nine command scripts
-  cover the longer route replacing a shorter one (also behind a DELETE in
-  another bucket), DELETE then ADD on one entry, ADD, DELETE and ADD on one
-  entry, an overflow bucket linked by a spare, emptied and linked again, a
-  spare that an earlier DELETE empties under another primary, an ADD into
-  an entry never written, a DELETE whose length write fails, and a DELETE
-  of a short route followed by a DELETE of the longer route above it. It
-  checks every result against the property above, the final buckets, and
-  that every command retires and the lookup is decided from every state
-  (27,035 states, 3 seconds).
+  at its own time, with reads and writes unordered. Fourteen command
+  scripts cover the longer route replacing a shorter one (also behind a
+  DELETE in another bucket), DELETE then ADD on one entry, ADD, DELETE and
+  ADD on one entry, an overflow bucket linked by a spare, emptied and
+  linked again, a spare that an earlier DELETE empties under another
+  primary, an ADD into an entry never written, a DELETE whose length write
+  fails, the nested DELETE pair in both orders, a shorter route replacing a
+  longer one, a DELETE overtaking an ADD of a route that does not nest, an
+  ADD whose filter bit a later FILTER_WRITE sets (the route counts as added
+  by the FILTER_WRITE), and a spare named after a DELETE of its last route
+  that fails its header write. Every command of a script is accepted at
+  its start, so a failed write always counts for the spare refusal. The
+  model checks every result against the property above with the set closed
+  over every earlier command of a held DELETE, which is stricter than the
+  engine's order, the final buckets, and that every command retires and
+  the lookup is decided from every state.
 * ``dv/murphi/update_pipeline.m`` steps the engine cycle by cycle with two
   contexts, a retirement queue of three entries and the DELETE fence, in
   which every DELETE that has its turn flips at once when the previous
-  drain has ended, under every script of four commands on two buckets, any
+  drain has ended, under every script of commands on two buckets, any
   read and write latency, retirement stalls and lookups admitted and
-  decided in any cycle. It checks one context per bucket, the spare wait,
-  filter words after every earlier write response, that each DELETE
-  writes only after the decision of every lookup admitted before its flip,
-  and progress (478,392 states, 75 seconds).
+  decided in any cycle. A command is an ADD, an ADD with a spare, a DELETE
+  or a command without writes (FILTER_WRITE or EPOCH_SWITCH). A route of
+  the key is the short one in bucket 0 and the long one in bucket 1. A
+  DELETE is held at the start, like a locked command, while an earlier
+  DELETE of a covering route is in a context, with the same compare
+  against the command started in that cycle. The model checks one context
+  per bucket, the spare wait, filter words after every earlier write
+  response, that a DELETE reads after the last write response of an
+  earlier covering DELETE, that it writes after the filter steps of the
+  earlier commands without writes and ADDs of nesting routes and after the
+  decision of every lookup admitted before its flip, and progress. It runs
+  four commands whose routes are all of the key, and three commands whose
+  routes are free, to stay within the limit of 300 seconds per run.
 
 These two write a command's filter word when it responds, as the engine
-did before filter words were ordered per tenant, so a DELETE's turn there
-waits for the earlier ADDs to respond. With one tenant the only difference
-is how long a response can lag its word.
+did before filter words were ordered per tenant. With one tenant the only
+difference is how long a response can lag its word.
 
 The other two have two tenants. Each tenant owns its buckets, filter words,
-DELETE turns, fence and one lookup, and the three per-tenant waits are
-modelled as stated above:
+DELETE turns, fence and one lookup, and the per-tenant waits are modelled
+as stated above:
 
 * ``dv/murphi/update_tenants.m`` is the message model with six buckets
   (a long primary, a short primary and a spare per tenant) and four
-  commands, in which the filter step comes apart from the response. In
-  four scripts the tenants interleave. Tenant B adds a long route, tenant A
+  commands, in which the filter step comes apart from the response. In six
+  scripts the tenants interleave. Tenant B adds a long route, tenant A
   adds a long route and deletes its short one, then B deletes its short
   one. Each tenant deletes the last route of its overflow bucket, then
   each reuses that bucket as the spare of its short primary. Tenant A adds,
   deletes and adds again one key on one filter word while an ADD of B is in
   flight. Tenant A deletes its short route and then the longer one above
   it, around a replacement of B, so A's second DELETE waits for the first.
-  The model checks every result of either lookup against the
-  property above, that no command writes and no lookup reads a bucket of
-  the other tenant, each command's status, the final buckets, that every
-  route left in a tenant's table has its filter bit (no false negative),
-  and that an ADD sets its filter bit only once its entry is in the bucket.
-  Every rule except the one of the finished state moves the state forward,
-  so the check that no state is stuck also shows that every command
-  retires and both lookups are decided. Rumur's liveness check did not
-  finish within the run limit at this size. The four scripts are run one
-  at a time (3,527,105, 1,440,410, 1,416,666 and 2,759,589 states, 120, 42,
-  66 and 101 seconds).
+  Tenant A replaces its long route by the short one while B replaces its
+  short route by the long one. Tenant A adds a route that nests with none
+  of its key and deletes its short route without waiting for it, around a
+  replacement of B. The model checks every result of either lookup against
+  the property above, that no command writes and no lookup reads a bucket
+  of the other tenant, each command's status, the final buckets, that
+  every route left in a tenant's table has its filter bit (no false
+  negative), and that an ADD sets its filter bit only once its entry is in
+  the bucket. Every rule except the one of the finished state moves the
+  state forward, so the check that no state is stuck also shows that every
+  command retires and both lookups are decided. Rumur's liveness check did
+  not finish within the run limit at this size, and the scripts are run one
+  at a time.
 * ``dv/murphi/update_tenants_pipeline.m`` steps the engine cycle by cycle
   like the one-tenant pipeline model, with the per-tenant filter pick
-  ahead of the responses, the registered order compares, the barrier
-  counts of the DELETE turns, the filter register and its landed flag, and
-  per tenant a fence over two generations of lookup counts, flipped once
-  for every DELETE of the tenant that has its turn. A command whose bucket is locked starts
-  and waits in its context for the contexts that the registered lock
-  compare named, less those freed since. It runs every script of three commands of
-  any kind in which both tenants have a command, each tenant owning two
-  buckets, with both lookups admitted and decided in any cycle and the
+  ahead of the responses, the registered order compares, the turn targets
+  of the DELETEs, the filter register and its landed flag, and per tenant
+  a fence over two generations of lookup counts, flipped once for every
+  DELETE of the tenant that has its turn. A command whose bucket is locked,
+  or a DELETE behind an earlier DELETE of its tenant whose route covers
+  its own, starts and waits in its context for the contexts that the
+  registered compare named, less those freed since. Commands on one
+  bucket share a route, and a tenant's two buckets hold either two routes
+  that nest, the short one in the first bucket, or two that do not, in
+  separate runs. A DELETE's turn target is one more than the rank of the
+  last earlier command of its tenant that its turn needs, and its turn
+  comes once the tenant's count of filter steps reaches it. The target is
+  taken from the script, as if the engine knew the route of every earlier
+  command not yet past its filter step. The model runs every
+  script of three commands of any kind in which both tenants have a
+  command, with both lookups admitted and decided in any cycle and the
   filter banks taking the word in any cycle. It checks one context per
   bucket, that each tenant's filter steps follow its command order and
   each command's last write response, that a response follows its filter
   step, that a spare's first write follows the last write response of
-  every earlier command of its tenant, that a DELETE's turn follows the
-  landed words of the earlier commands of its tenant that are not DELETEs,
-  that its first write follows the decision of every lookup of its tenant
-  admitted before its flip, that a busy fence belongs to flipped DELETEs
-  of its tenant, and progress. The scripts are run in three parts by the
-  order of the tenants, AAB, ABA and ABB (225,382, 273,036 and 230,778 states, 112, 132
-  and 108 seconds).
+  every earlier command of its tenant, that a DELETE reads after the last
+  write response of an earlier covering DELETE of its tenant, that its turn
+  follows the landed words of the earlier commands of its tenant that it
+  needs, that its first write follows the decision of every lookup
+  of its tenant admitted before its flip, that a busy fence belongs to
+  flipped DELETEs of its tenant, and progress. The scripts are run in
+  nine parts: by the order of the tenants (AAB, ABA and ABB), and by
+  whether the tenant with two commands has them on one bucket, on two
+  buckets with nesting routes or on two buckets with routes that do not
+  nest.
 
-Each rule is also removed on its own, and ``make model`` requires the
-models to find a fault then. Three rules as first written were wrong, and
-the models gave a counterexample for each. A spare written with its unused
-entries zero lets a torn read return an entry of tenant 0, length 0 and
-next hop 0. Taking any entry with a clear valid bit lets a torn read return
-a deleted route after a failed length write, or the zero entry of a new
-table. Overlapping DELETEs of one tenant were first left in any order. In
-the nested pair of the ninth script the lookup's read of the short bucket
-was served before DELETE Y's write and its read of the long bucket after
-DELETE X's, and it returned Y. Write order alone cannot prevent that,
-because a lookup reads its candidates in one round, so the later DELETE of
-a nested pair now waits for the earlier one's last write response before
-it reads, and both message models must fail on their nested pair without
-that wait.
+Three rules as first written were wrong, and the models gave a
+counterexample for each. A spare written with its unused entries zero lets
+a torn read return an entry of tenant 0, length 0 and next hop 0. Taking
+any entry with a clear valid bit lets a torn read return a deleted route
+after a failed length write, or the zero entry of a new table. Overlapping
+DELETEs of one tenant were first left in any order. In the nested pair of
+the ninth script the lookup's read of the short bucket was served before
+DELETE Y's write and its read of the long bucket after DELETE X's, and it
+returned Y. Write order alone cannot prevent that, because a lookup reads
+its candidates in one round, so the later DELETE of a nested pair waits for
+the earlier one's last write response before it reads.
+
+When the turn was narrowed to nesting routes, the models showed two more
+things. The turn must count a nesting ADD until its filter step, and not
+only while the ADD holds a context. In the eighth script DELETE O3 (another
+route) reads slowly, ADD X writes its entry and frees its context, and
+DELETE Y starts after that. Counting only live contexts, Y has its turn at
+once and clears its entry, and a lookup admitted then tests the filters
+before X's word, finds no long candidate and the short one gone, and
+returns DEFAULT. The start wait, on the other hand, is needed only for an
+earlier DELETE of a covering route. The message model passes with the
+engine's compare also holding a DELETE for an earlier DELETE of a longer
+route and for an earlier ADD of a nesting route, and without them.
 
 Three choices were left open, and the models showed which one holds:
 
@@ -1391,7 +1506,8 @@ Three choices were left open, and the models showed which one holds:
   the context is freed, the queue can fill with younger commands while the
   oldest still holds its context, and nothing retires.
 * A bucket compare that is registered for timing also compares with the
-  command started in the cycle of the compare.
+  command started in the cycle of the compare. The covering compare of a
+  DELETE does the same.
 * The fence snapshot at a flip holds the lookups admitted in earlier
   cycles and not decided, a decision in the snapshot cycle clears its
   lookup, and after the snapshot lookups only leave it.
@@ -1404,23 +1520,19 @@ DELETE Y with the long bits of both tenants in one word and the short bits
 in another. B's DELETE writes A's short bit as clear, because software had
 seen A's DELETE by then. That word can land before A's ADD has written its
 long bit, and a lookup of A then tests neither length and returns DEFAULT.
-The one-tenant message model must fail when the turn does not wait for the
-earlier ADDs. The two-tenant pipeline model must fail when the turn or the
-filter pick ignores the tenant's order, when a DELETE takes its turn
-without the empty admission cycle after the last filter write, when a
-fence waits for the other tenant's lookups, when a flip does not wait for
-the end of the tenant's previous drain, and when the lock compare misses
-the command started in its cycle. The models found no counterexample to
-the rules as stated.
+The two-tenant pipeline model must fail when the turn or the filter pick
+ignores the tenant's order, when a DELETE takes its turn without the empty
+admission cycle after the last filter write, when a fence waits for the
+other tenant's lookups, when a flip does not wait for the end of the
+tenant's previous drain, and when the lock or covering compare misses the
+command started in its cycle.
 
 ``make model`` also checks a variant that the engine does not use, in
 which filter words leave in command order ahead of the responses and a
 DELETE writes its own word before its bucket writes. It keeps the
-property (17,169 states) and fails without the fence. It would also take a
-DELETE's bucket writes out of the wait of a later DELETE behind an ADD, at
-the cost of a word that is written for a DELETE that may still fail.
-
-The times above were taken on a machine shared with other jobs.
+property and fails without the fence. It would also take a DELETE's bucket
+writes out of the wait of a later DELETE behind an ADD, at the cost of a
+word that is written for a DELETE that may still fail.
 
 The message models take admission and the filter test as one step, which
 the turn's empty admission cycle makes exact. The models leave out the
@@ -1428,16 +1540,17 @@ epoch switch, read errors, overflow pointers outside the window, more than
 two tenants, IPv4 buckets (entries 2 and 3 behave like IPv6 entry 1),
 overflow reads in the pipeline models, and engine reads torn in halves (no
 other command writes a bucket the engine reads). A DELETE's wait for an
-earlier FILTER_WRITE or EPOCH_SWITCH is checked only through the commands
-without writes of the pipeline models, which count in the barrier like
-them. The pipeline models leave out the wait of a DELETE for an earlier
-DELETE of a covering route, which the engine adds to the bucket lock
-vector, so it behaves there like a lock on one more bucket. The two-tenant message
-model also leaves out write errors, the unwritten entries of a new table
-and spares, and more than one lookup of a tenant at a time. The two-tenant
-pipeline model has three commands where the one-tenant model has four,
-to keep each run within the limit of 300 seconds, and it marks a command done in the cycle of its last write response, a
-cycle earlier than the engine.
+earlier EPOCH_SWITCH is checked only through the commands without writes
+of the pipeline models, and for an earlier FILTER_WRITE also in the
+thirteenth script of the one-tenant message model. A turn that counts a
+nesting ADD only while it holds a context is checked in the one-tenant
+models, since the two-tenant pipeline model takes the turn targets from
+the script. The two-tenant message model also leaves out write errors,
+the spare refusal, the unwritten entries of a new table and spares, and
+more than one lookup of a tenant at a time. The two-tenant
+pipeline model has three commands where the one-tenant model has four, to
+keep each run within the limit of 300 seconds, and it marks a command done
+in the cycle of its last write response, a cycle earlier than the engine.
 
 Requests that meet
 ------------------
