@@ -10,7 +10,7 @@ module swl_flow_age
     // Cycles from a slot leaving admission to its age request at age_i
     parameter int unsigned MarkPipeDepth = 8,
     parameter int unsigned MarkBufferDepth = 16,
-    localparam flow_cfg_t Cfg = flow_cfg(Build),
+    parameter flow_cfg_t Cfg = flow_cfg(Build),
     localparam int unsigned T = Cfg.num_tenants
 ) (
     input logic clk_i,
@@ -298,7 +298,8 @@ module swl_flow_age
   removal_t removal_in;
 
   swl_flow_age_sweep #(
-      .Build(Build)
+      .Build(Build),
+      .Cfg  (Cfg)
   ) u_sweep (
       .clk_i(clk_i),
       .rst_ni(rst_ni),

@@ -6,7 +6,7 @@ module swl_flow_age_sweep
   import swl_flow_pkg::*;
 #(
     parameter  flow_build_e Build = FlowLarge,
-    localparam flow_cfg_t   Cfg   = flow_cfg(Build),
+    parameter  flow_cfg_t   Cfg   = flow_cfg(Build),
     localparam int unsigned T     = Cfg.num_tenants,
     localparam int unsigned D     = Cfg.way_depth,
     localparam int unsigned IdxW  = $clog2(D)

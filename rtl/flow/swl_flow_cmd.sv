@@ -9,7 +9,7 @@ module swl_flow_cmd
   import swl_flow_cmd_pkg::*;
 #(
     parameter flow_build_e Build = FlowLarge,
-    localparam flow_cfg_t Cfg = flow_cfg(Build),
+    parameter flow_cfg_t Cfg = flow_cfg(Build),
     localparam int unsigned T = Cfg.num_tenants
 ) (
     input logic clk_i,
