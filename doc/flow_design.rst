@@ -771,6 +771,22 @@ a larger ``MarkPipeDepth``, and the parameter check fails at elaboration when
 the buffer is too small for it. As a last guard the sweeper holds its write
 while the buffer is full, so a mark is never lost.
 
+A buffered mark leaves the buffer in one of four ways: it is written to its
+age entry, the sweeper's visit of its slot takes it, a copy from its slot
+takes it, or a write age operation to its slot drops it. The drain takes the
+lowest entry of a way in each cycle in which that way's write port is free,
+that is, with no write age operation, no sweeper write and no direct mark in
+the way. When the last entry of the same way was added, at most 15 other
+entries of that way sat below our mark, so the mark leaves at the latest in
+the 16th such free cycle after that. A mark added after ours that lands
+below it starts the count again, which can only happen once per visit.
+
+There is no bound in cycles alone. A key of the same way looked up in every
+cycle keeps the port busy with direct marks, and a mark that waits below the
+threshold asks for no drain slot. Such a mark is still seen by the sweeper's
+visit and by a copy, and the visit of its slot takes it, so it waits at most
+one sweep while sweeping is enabled.
+
 Copies
 ~~~~~~
 

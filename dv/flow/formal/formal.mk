@@ -5,7 +5,7 @@ FLOW_FORMAL_JOBS ?= 2
 
 # Each proof is FILE:TASK, longest first. ABC can hang without a terminal when
 # TMPDIR is a long path, so the proofs use /tmp.
-FLOW_FORMAL_PROOFS := completion:bmc admission:quota admission:order admission:slots completion:credits
+FLOW_FORMAL_PROOFS := marks:prove completion:bmc admission:quota admission:order admission:slots completion:credits
 FLOW_FORMAL_STAMPS := $(foreach p,$(FLOW_FORMAL_PROOFS),$(FLOW_FORMAL_OUT)/$(subst :,_,$(p)).status)
 
 .PHONY: flow-formal flow-formal-proofs flow-formal-sim
