@@ -1,16 +1,20 @@
-# swl_flow_admission with 2 tenants and 8 result entries. The slot split and
-# drain rules unbounded (PDR) with weights up to 3, the quota rules bounded to
-# 20 cycles with any weight, and lookup order bounded to 12 cycles with 4-bit
-# keys.
+# swl_flow_admission with 2 tenants and 8 result entries, quotas changing as
+# the register file allows. The slot split and drain rules unbounded (PDR)
+# with weights up to 3, the quota rules bounded to 16 cycles with any weight,
+# and lookup order bounded to 12 cycles with 4-bit keys. quotapdr proves the
+# quota rules unbounded with weights up to 3 in about 12 minutes, too long for
+# make flow-formal.
 [tasks]
 slots
 quota
 order
+quotapdr
 
 [options]
 slots: mode prove
 quota: mode bmc
-quota: depth 20
+quota: depth 16
+quotapdr: mode prove
 order: mode bmc
 order: depth 12
 
@@ -18,14 +22,17 @@ order: depth 12
 slots: abc pdr
 quota: abc bmc3
 order: abc bmc3
+quotapdr: abc pdr
 
 [script]
 slots: read_slang -D FORMAL -D SWL_UNIT_FLOW_ADMISSION --top swl_flow_admission_formal -G WeightMax=3 -f props.f swl_flow_admission_formal.sv
+quotapdr: read_slang -D FORMAL -D SWL_UNIT_FLOW_ADMISSION --top swl_flow_admission_formal -G WeightMax=3 -f props.f swl_flow_admission_formal.sv
 quota: read_slang -D FORMAL -D SWL_UNIT_FLOW_ADMISSION --top swl_flow_admission_formal -f props.f swl_flow_admission_formal.sv
 order: read_slang -D FORMAL -D SWL_UNIT_FLOW_ADMISSION --top swl_flow_admission_formal -G KeyBits=4 -f props.f swl_flow_admission_formal.sv
 prep -top swl_flow_admission_formal
 quota: chformal -remove swl_flow_admission_formal/u_props.Lookup*
-slots: chformal -remove swl_flow_admission_formal/u_props.BufferNeverOver swl_flow_admission_formal/u_props.TenantWithinLimit swl_flow_admission_formal/u_props.Shared* swl_flow_admission_formal/u_props.Lookup*
+quotapdr: chformal -remove swl_flow_admission_formal/u_props.Lookup* swl_flow_admission_formal/u_props.Cmd* swl_flow_admission_formal/u_props.No*
+slots: chformal -remove swl_flow_admission_formal/u_props.BufferNeverOver swl_flow_admission_formal/u_props.ChargeWithinRule swl_flow_admission_formal/u_props.TenantWithinLimit swl_flow_admission_formal/u_props.Shared* swl_flow_admission_formal/u_props.Lookup*
 
 [files]
 ../../../../rtl/common/swl_assert.svh

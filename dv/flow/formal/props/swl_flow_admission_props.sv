@@ -139,49 +139,126 @@ module swl_flow_admission_props
     end
   end
 
-  // Cycles the command side waits with a slot that may go
+  // Cycles the command side waits with a slot that may go. A lookup turn
+  // takes the weight of the cycle it starts in, so the bound uses the largest
+  // lookup weight since the last command slot outside a drain cycle, which
+  // leaves the turn as it was.
   logic [WaitW-1:0] cmd_wait_q;
+  weight_t weight_seen_q;
+  weight_t weight_seen;
   logic [WaitW-1:0] cmd_bound;
   logic cmd_blocked;
 
   assign cmd_blocked = !ready_i || !cmd_slot_valid_i || drain_req_i;
-  assign cmd_bound   = WaitW'((lookup_weight_i == '0) ? 1 : lookup_weight_i) + WaitW'(1);
+  assign weight_seen = (lookup_weight_i > weight_seen_q) ? lookup_weight_i : weight_seen_q;
+  assign cmd_bound   = WaitW'((weight_seen == '0) ? 1 : weight_seen) + WaitW'(1);
+
+  // A quota change blocks lookups for two cycles, and so does the change that
+  // reset makes. They keep their turn, which starts afresh because no side
+  // sends, so we count the wait again from the end of the block.
+  logic quota_recent;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cmd_wait_q <= '0;
-    end else if (cmd_blocked || cmd_slot_ready_o) begin
-      cmd_wait_q <= '0;
-    end else if (cmd_wait_q <= cmd_bound) begin
-      cmd_wait_q <= cmd_wait_q + WaitW'(1);
+      weight_seen_q <= '0;
+    end else begin
+      weight_seen_q <= (cmd_slot_ready_o && !drain_req_i) ? lookup_weight_i : weight_seen;
+      if (cmd_blocked || quota_recent || cmd_slot_ready_o) begin
+        cmd_wait_q <= '0;
+      end else if (cmd_wait_q <= cmd_bound) begin
+        cmd_wait_q <= cmd_wait_q + WaitW'(1);
+      end
     end
   end
 
-  // Drain request and settings of the last cycle
+  // Drain request, settings and counters of the last cycle
   logic drain_q;
   logic settled_q;
+  logic steady_q;
+  logic same_q;
   flow_tenant_cfg_t [T-1:0] cfg_q;
-  weight_t lookup_weight_q;
+  quota_t [T-1:0] in_use_q;
+  logic [T-1:0] released_q;
+  logic quota_same;
+  logic same_now;
+  logic settled2_q;
+  logic [TenantIdxW:0] quota_changed;
+  sum_t claimed_sum;
 
   always_ff @(posedge clk_i) begin
     cfg_q <= tenant_cfg_i;
-    lookup_weight_q <= lookup_weight_i;
+    in_use_q <= in_use_o;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      drain_q   <= 1'b0;
+      drain_q <= 1'b0;
       settled_q <= 1'b0;
+      steady_q <= 1'b1;
+      same_q <= 1'b1;
+      settled2_q <= 1'b0;
+      released_q <= '0;
     end else begin
-      drain_q   <= drain_req_i;
+      drain_q <= drain_req_i;
       settled_q <= 1'b1;
+      steady_q <= steady_q && same_now;
+      same_q <= same_now;
+      settled2_q <= settled_q;
+      for (int unsigned t = 0; t < T; t++) begin
+        released_q[t] <= release_valid_i && (release_tenant_i == tenant_t'(t));
+      end
     end
   end
 
-  // Inputs. Quotas and weights are held, since a live change may leave a
-  // tenant above its new limit until its results drain.
-  `SWL_ASSUME(QuotaHeld,
-              !settled_q || ((tenant_cfg_i == cfg_q) && (lookup_weight_i == lookup_weight_q)))
+  // A QUOTA write changes one tenant's pair. The register file refuses it when
+  // the sum over tenants of max(G, in_use) with the new G exceeds B, reading
+  // in_use_o of its own cycle, and admission sees the new pair a cycle later.
+  assign same_now = !settled_q || quota_same;
+  assign quota_recent = !settled2_q || !same_now || !same_q;
+
+  always_comb begin
+    quota_same = 1'b1;
+    quota_changed = '0;
+    claimed_sum = '0;
+    for (int unsigned t = 0; t < T; t++) begin
+      if ((tenant_cfg_i[t].quota_guaranteed != cfg_q[t].quota_guaranteed) ||
+          (tenant_cfg_i[t].quota_shared != cfg_q[t].quota_shared)) begin
+        quota_same = 1'b0;
+        quota_changed += (TenantIdxW + 1)'(1);
+      end
+      claimed_sum += (tenant_cfg_i[t].quota_guaranteed > in_use_q[t]) ?
+          sum_t'(tenant_cfg_i[t].quota_guaranteed) : sum_t'(in_use_q[t]);
+    end
+  end
+
+  // Each charge follows the quota rule on the counters and settings of its
+  // own cycle, seen here a cycle later with lookup_o
+  logic [T-1:0] charge_ok;
+  logic [T-1:0] charge_ok_q;
+  logic total_open_q;
+
+  always_comb begin
+    for (int unsigned t = 0; t < T; t++) begin
+      sum_t base;
+      sum_t limit;
+      base = sum_t'(in_use_o[t]) - sum_t'(released_q[t]);
+      limit = sum_t'(tenant_cfg_i[t].quota_guaranteed) + sum_t'(tenant_cfg_i[t].quota_shared);
+      charge_ok[t] = (base < sum_t'(tenant_cfg_i[t].quota_guaranteed)) ||
+          ((base < limit) && (sum_t'(shared_in_use_o) < pool));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    charge_ok_q  <= charge_ok;
+    total_open_q <= (in_use_sum < sum_t'(B));
+  end
+
+  // Inputs. Weights may change in any cycle, and quotas as the register file
+  // allows.
+  `SWL_ASSUME(
+      QuotaWriteAllowed,
+      !settled_q || quota_same || ((quota_changed == (TenantIdxW + 1)'(1)) && (claimed_sum <= sum_t'(B))))
   `SWL_ASSUME(GuaranteesFit, guaranteed_sum <= sum_t'(B))
   `SWL_ASSUME(ReleaseInRange, !release_valid_i || (release_tenant_i < tenant_t'(T)))
   `SWL_ASSUME(ReleaseOnlyCharged,
@@ -189,9 +266,17 @@ module swl_flow_admission_props
 
   // Quotas
   `SWL_PROVE(BufferNeverOver, in_use_sum <= sum_t'(B))
-  `SWL_PROVE(TenantWithinLimit, within_limit == '1)
-  `SWL_PROVE(SharedWithinPool, shared_sum <= pool)
-  `SWL_PROVE(SharedReported, sum_t'(shared_in_use_o) == shared_sum)
+  `SWL_PROVE(ChargeWithinRule,
+             !lookup_o || (total_open_q && charge_ok_q[lookup_tenant_o[TenantIdxW-1:0]]))
+
+  // While the quotas have not changed since reset. A lowered quota leaves a
+  // tenant above its new limit until its results drain.
+  `SWL_PROVE(TenantWithinLimit, !(steady_q && same_now) || (within_limit == '1))
+  `SWL_PROVE(SharedWithinPool, !(steady_q && same_now) || (shared_sum <= pool))
+
+  // shared_in_use_o is formed from quotas registered a cycle earlier, so it
+  // follows a change two cycles later
+  `SWL_PROVE(SharedReported, !(same_now && same_q) || (sum_t'(shared_in_use_o) == shared_sum))
 
   // Lookup order
   `SWL_PROVE(LookupLeftQueued, !lookup_o || (queued_q[lookup_tenant_o[TenantIdxW-1:0]] != '0))
