@@ -9,11 +9,7 @@ module swl_flow_age_formal
     // Cycles from drain_req_o to the empty slot at age_i: admission 1, hash 2,
     // table 4
     parameter int unsigned HoleCycles = 7,
-    localparam flow_cfg_t Cfg = '{
-        num_tenants: Tenants,
-        way_depth: Depth,
-        result_entries: 32
-    },
+    localparam flow_cfg_t Cfg = '{num_tenants: Tenants, way_depth: Depth, result_entries: 32},
     localparam int unsigned T = Tenants
 ) (
     input logic clk_i,

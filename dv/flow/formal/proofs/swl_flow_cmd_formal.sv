@@ -11,11 +11,7 @@ module swl_flow_cmd_formal
     parameter int unsigned KeyBits = 3,
     parameter int unsigned TagBits = 3,
     parameter int unsigned Latency = 1,
-    localparam flow_cfg_t Cfg = '{
-        num_tenants: Tenants,
-        way_depth: 1024,
-        result_entries: 32
-    },
+    localparam flow_cfg_t Cfg = '{num_tenants: Tenants, way_depth: 1024, result_entries: 32},
     localparam int unsigned T = Tenants
 ) (
     input logic clk_i,

@@ -66,10 +66,10 @@ module swl_flow_cmd_props
   count_t handed_q;
   count_t taken_q;
   count_t waiting_q;
-  logic rsp_seen_q;
-  seq_t rsp_seq_q;
-  logic event_seen_q;
-  seq_t event_seq_q;
+  logic   rsp_seen_q;
+  seq_t   rsp_seq_q;
+  logic   event_seen_q;
+  seq_t   event_seq_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -84,9 +84,9 @@ module swl_flow_cmd_props
       event_seq_q <= '0;
     end else begin
       commits_q <= commits_q + count_t'(rsp_push || removal_commit);
-      pushed_q <= pushed_q + count_t'(outbox_in_valid && outbox_in_ready);
-      handed_q <= handed_q + count_t'(write_push);
-      taken_q <= taken_q + count_t'(write_taken);
+      pushed_q  <= pushed_q + count_t'(outbox_in_valid && outbox_in_ready);
+      handed_q  <= handed_q + count_t'(write_push);
+      taken_q   <= taken_q + count_t'(write_taken);
       waiting_q <= waiting_q + count_t'(accept) - count_t'(rsp_sent);
       if (rsp_sent) begin
         rsp_seen_q <= 1'b1;
@@ -157,12 +157,12 @@ module swl_flow_cmd_props
   // The last commit: its sequence number and the writes pushed for it, which
   // end when the next commit starts. A response or event leaves only once
   // admission has taken them, and no write of its commit follows it.
-  logic last_valid_q;
-  seq_t last_seq_q;
+  logic   last_valid_q;
+  seq_t   last_seq_q;
   count_t last_writes_q;
-  logic last_closed_q;
-  logic last_sent_q;
-  logic last_leaves;
+  logic   last_closed_q;
+  logic   last_sent_q;
+  logic   last_leaves;
 
   assign last_leaves = last_valid_q && ((rsp_sent && m_rsp_tdata_o.seq == last_seq_q) ||
       (event_valid_o && event_o.seq == last_seq_q));
@@ -185,7 +185,7 @@ module swl_flow_cmd_props
         last_writes_q <= pushed_q + count_t'(outbox_in_valid && outbox_in_ready);
       end
       if (last_leaves) begin
-        last_sent_q <= 1'b1;
+        last_sent_q   <= 1'b1;
         last_closed_q <= 1'b1;
       end
     end
@@ -213,8 +213,9 @@ module swl_flow_cmd_props
       end
       if (removal_accept) begin
         removal_q <= 1'b1;
-        removal_hit_q <= last_write_q[slot_of('{way: removal_i.way, index: removal_i.index})] >
-            count_t'(removal_i.write_seq);
+        removal_hit_q <= last_write_q[slot_of(
+            '{way:removal_i.way, index:removal_i.index}
+        )] > count_t'(removal_i.write_seq);
       end else begin
         if (removal_commit) begin
           removal_q <= 1'b0;
@@ -234,13 +235,15 @@ module swl_flow_cmd_props
 
   // One commit at a time, each after the writes of the one before
   `SWL_PROVE(OneCommit, !(rsp_push && removal_commit))
-  `SWL_PROVE(CommitQuiet, !commit || ((outbox_count == '0) && !search_busy && (pushed_q == handed_q)))
+  `SWL_PROVE(CommitQuiet,
+             !commit || ((outbox_count == '0) && !search_busy && (pushed_q == handed_q)))
   `SWL_PROVE(CommitNumbered, !commit || (count_t'(seq_q) == commits_q))
 
   // Responses in command order, and each stream in sequence order
   `SWL_PROVE(RspOwed, !rsp_sent || (waiting_q != '0))
-  `SWL_PROVE(RspInOrder, !track_sent ||
-             ((m_rsp_tdata_o.tag == track_tag_q) && (m_rsp_tdata_o.tenant == track_tenant_q)))
+  `SWL_PROVE(
+      RspInOrder,
+      !track_sent || ((m_rsp_tdata_o.tag == track_tag_q) && (m_rsp_tdata_o.tenant == track_tenant_q)))
   `SWL_PROVE(RspSeqRising, !(rsp_sent && rsp_seen_q) || (m_rsp_tdata_o.seq > rsp_seq_q))
   `SWL_PROVE(EventSeqRising, !(event_valid_o && event_seen_q) || (event_o.seq > event_seq_q))
   `SWL_PROVE(OneLeaves, !(rsp_sent && event_valid_o) || (m_rsp_tdata_o.seq != event_o.seq))
@@ -251,7 +254,8 @@ module swl_flow_cmd_props
              !(last_sent_q && !commit) || !(outbox_in_valid && outbox_in_ready))
 
   // A pass that a later write hit is made again, and such a removal dropped
-  `SWL_PROVE(CommitFresh, !(track_q && command_go && (head_q == track_entry_q) && head_needs_pass) || !stale_q)
+  `SWL_PROVE(CommitFresh,
+             !(track_q && command_go && (head_q == track_entry_q) && head_needs_pass) || !stale_q)
   `SWL_PROVE(RemovalDropped, !(removal_q && removal_commit) || !removal_hit_q)
 
 endmodule
