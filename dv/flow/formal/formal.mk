@@ -5,7 +5,7 @@ FLOW_FORMAL_JOBS ?= 2
 
 # Each proof is FILE:TASK, longest first. ABC can hang without a terminal when
 # TMPDIR is a long path, so the proofs use /tmp.
-FLOW_FORMAL_PROOFS := marks:prove completion:bmc admission:quota admission:order admission:slots completion:credits
+FLOW_FORMAL_PROOFS := marks:prove completion:bmc cmd:bmc admission:order admission:slots admission:quota completion:credits
 FLOW_FORMAL_STAMPS := $(foreach p,$(FLOW_FORMAL_PROOFS),$(FLOW_FORMAL_OUT)/$(subst :,_,$(p)).status)
 
 .PHONY: flow-formal flow-formal-proofs flow-formal-sim
@@ -51,3 +51,9 @@ flow-formal-sim:
 	@$(FLOW_FORMAL_SIM_OUT)/obj/Vtb +seed=$(FLOW_FORMAL_SIM_SEED) > $(FLOW_FORMAL_SIM_OUT)/run.log 2>&1 || \
 	  { tail -n 20 $(FLOW_FORMAL_SIM_OUT)/run.log; exit 1; }
 	@grep -E "^flow_formal_props: " $(FLOW_FORMAL_SIM_OUT)/run.log
+
+# Planted proof faults: each is applied to a copy of the tree and its proof
+# must fail
+.PHONY: flow-formal-faults
+flow-formal-faults:
+	@python3 $(FLOW_FORMAL_DIR)/faults.py --jobs $(FLOW_FORMAL_JOBS)
