@@ -432,15 +432,17 @@ so that target is met with no margin.
 Formal proofs
 -------------
 
-``make flow-formal`` proves properties of completion and admission with
-SymbiYosys at small sizes, then runs the same properties as concurrent
-assertions on random traffic in Verilator and in the second simulator
-(``dv/flow/formal/sim``, seed 11, 100,000 cycles). The make fails unless
-every proof ends in PASS and both simulations pass. The proofs run
-completion with two tenants and 32 result entries, the smallest size of
-its free list, and admission with two tenants and 8 entries. The bench runs
-completion at that size and in the small build, and admission in the small
-build.
+``make flow-formal`` proves properties of completion, admission, the age
+unit's hit-mark buffer and the command engine with SymbiYosys at small
+sizes, then runs the same properties as concurrent assertions on random
+traffic in Verilator and in the second simulator (``dv/flow/formal/sim``,
+seed 11, 100,000 cycles). The make fails unless every proof ends in PASS
+and both simulations pass. The proofs run completion with two tenants and
+32 result entries, the smallest size of its free list, admission with two
+tenants and 8 entries, the age unit with two tenants, 16 slots per way and
+its 16-entry mark buffer, and the command engine with two tenants. The
+bench runs completion at that size and in the small build, admission in the
+small build, and the age unit and the command engine at the proof sizes.
 
 Completion is checked by tracking one result, chosen freely by the prover,
 together with the number of results of its tenant still ahead of it. The
@@ -452,14 +454,56 @@ credits, the credit counters follow the rule of the interface
 specification, each release pulse is a handshake, and a tenant with a
 result, a credit and TREADY high sends within ``2T + 4`` cycles (a refill
 round, two cycles for the result RAM, an output round and the skid).
+
 Admission tracks one accepted lookup in the same way, so lookups of a
-tenant leave for the pipeline in the order they were accepted, and is
-also checked for the buffer total, each tenant's limit ``G + S``,
-the shared pool, ``shared_in_use``, a command slot within the lookup weight
-plus one cycle of waiting, no write slot in a drain cycle, and no lookup
-slot from a drain cycle. The admission proofs hold the quota settings and
-weights steady, since a live change may leave a tenant above its new
-limit until its results drain.
+tenant leave for the pipeline in the order they were accepted. The quota
+settings change as the register file allows: one tenant's ``QUOTA`` pair at
+a time, refused when the sum over tenants of ``max(G, in_use)`` with the new
+``G`` exceeds ``B``, and seen by admission a cycle after that check. The
+weights may change in any cycle. Under these settings admission keeps the
+buffer total within ``B``, charges a lookup only when the quota rule holds
+on the counters and settings of its cycle and fewer than ``B`` entries are
+in use, and reports ``shared_in_use`` two cycles after the last change.
+Each tenant's limit ``G + S`` and the shared pool are checked while the
+quotas have not changed since reset, because a lowered quota leaves a
+tenant above its new limit until its results drain. The slot properties
+are a command slot within the largest lookup weight since the last command
+slot plus one cycle, counted again after each quota change, no write slot
+in a drain cycle, and no lookup slot from a drain cycle.
+
+The mark buffer is proved inside the whole age unit. Table requests are
+free, except that the request slot seven cycles after a drain request is
+empty (one cycle in admission, two in the hash, four in the table), and the
+sweeper runs at intervals up to 7 and is turned on and off freely. The
+buffer never overflows, holds at most one entry per slot, and lets a mark go
+only by a drain write with the mark's slot and tenant, the sweeper's visit,
+a copy or a write age operation to its slot. A mark leaves by the 16th
+cycle in which its way's write port is free after the last entry of that
+way was added, which is the bound the design document derives. A helper
+property, that the entries of the same way below the mark and those free
+cycles add up to fewer than 16, makes the bound inductive.
+
+The command engine gets its pass results one cycle after admission takes
+each pass, in order, with the candidate index of way ``w`` equal to the two
+low key bits XOR ``w`` and with free table contents. Keys are cut to three
+bits, tags to three and actions to one, and the search RAMs read free data.
+Removals are held until taken, name one of the four lowest indices and
+carry a ``write_seq`` no later than the writes admission has taken and no
+earlier than the last removal's, and the event
+FIFO of four entries is filled only by the engine. The properties are:
+
+* one commit at a time, each starting only when every write of the one
+  before has entered the skid and the search is idle;
+* every commit takes the next sequence number;
+* responses leave in command order (one tracked command with the responses
+  owed ahead of it), and the responses and the events each leave in rising
+  sequence order;
+* a response or event leaves only once admission has taken every write up
+  to its commit's last, and no write of its commit follows it;
+* a command commits only on a pass made after the last write to one of its
+  candidates, so a pass that a later write hit is made again;
+* a removal does not commit once a write numbered above its ``write_seq``
+  has hit its slot, so such a removal is dropped.
 
 .. list-table::
    :header-rows: 1
@@ -468,44 +512,140 @@ limit until its results drain.
      - properties
      - kind
      - time
+   * - ``marks_prove``
+     - mark buffer: size, slots, how a mark leaves and its bound
+     - unbounded (k-induction)
+     - 235 s
+   * - ``cmd_bmc``
+     - all of the command engine
+     - bounded, 10 cycles
+     - 263 s
    * - ``completion_credits``
      - stream hold, credits, releases
      - unbounded (PDR)
-     - 8 s
+     - 18 s
    * - ``completion_bmc``
      - all of completion, order and progress included
      - bounded, 11 cycles
-     - 99 s
+     - 307 s
    * - ``admission_slots``
      - slot split and drain cycles, weights up to 3
      - unbounded (PDR)
-     - 15 s
+     - 59 s
    * - ``admission_quota``
      - quotas, slot split and drain cycles, any weight
-     - bounded, 20 cycles
-     - 57 s
+     - bounded, 16 cycles
+     - 50 s
    * - ``admission_order``
      - all of admission, lookup order included, keys of 4 bits
      - bounded, 12 cycles
-     - 50 s
+     - 114 s
 
-The whole target took about 3 minutes with two proofs at a time. PDR did
-not finish the order and progress properties of completion, nor the quota
-properties of admission, within 10 minutes, so these are bounded, as is
-the lookup order. Eleven cycles of completion do not fill its 32 entries,
-and its order proof covers the fronts and the first entries of a list
-only. Each bound still catches a planted fault on a copy of the unit.
-Completion that sends an arrival straight to a front while its list holds
-results fails ``TrackedInOrder`` at cycle 10, and admission that lets a
-tenant past its guarantee without checking the pool fails
-``SharedWithinPool`` at cycle 5. Admission moves a key without looking at
-it, so the lookup order proof limits keys to 4 bits, which is enough to
-tell the lookups apart.
+The whole target took about 10 minutes with two proofs at a time, the two
+simulations included, on a machine shared with other jobs, where
+``completion_bmc`` took 307 s against the 99 s recorded before. The quota
+properties with changing quotas are also proved unbounded by PDR with
+weights up to 3 (task ``quotapdr`` of the admission proof), which took 717 s
+once by hand and is not part of the target. With the quotas changing, the
+quota bound fell from 20 to 16 cycles to keep the target's time.
 
-The hit-mark buffer (``swl_flow_age_marks``) has no proof yet, because its
-overflow bound depends on when the write stage takes the age RAM port, and
-that has not been written down as an assumption. The command engine's
-response order has no proof either.
+Several properties remain bounded. PDR did not finish the order and progress
+properties of completion within 10 minutes, and completion's order proof is
+still bounded at 11 cycles, which does not fill its 32 entries (that takes
+34 cycles). We tried a deeper bound with tags and actions cut to one or two
+bits. ABC's BMC needed 20 to 30 s for the ninth cycle and more for each
+further one, the SMT engine (Yices) 2 minutes for the tenth, and PDR on the
+order properties alone made no progress in 5 minutes, so neither a filled
+buffer nor an unbounded proof was reached. The command engine is bounded at
+10 cycles because each further cycle costs minutes with Boolector and
+Yices. Ten cycles carry a command or a removal from its arrival to its
+response or event, and a second command whose pass the first one's write
+makes stale, as the planted faults below show. A cuckoo search with moves takes longer, so the search and its
+commit are not covered by the proof, and the bench, which keeps no table,
+ends every search with FULL. Admission moves a key without looking at it,
+so the lookup order proof limits keys to 4 bits, which is enough to tell the
+lookups apart.
+
+Each proof fails on a deliberate test bug. ``make flow-formal-faults``
+applies each row of ``dv/flow/formal/faults.tsv`` to a copy of the tree,
+never to the product, and expects its proof to fail, with a counterexample
+or, for k-induction, with an induction step that no longer holds. Every
+row fails its proof:
+
+.. list-table::
+   :header-rows: 1
+
+   * - fault
+     - deliberate test bug
+     - proof
+     - outcome
+   * - pf01
+     - a mark of a buffered slot takes a second entry
+     - ``marks_prove``
+     - induction fails on ``OneEntryPerSlot``, no trace
+   * - pf02
+     - way 0 never drains
+     - ``marks_prove``
+     - induction fails on ``LowerWithinFree``, no trace
+   * - pf11
+     - as pf01
+     - ``marks_bmc4``
+     - ``OneEntryPerSlot`` fails at cycle 16
+   * - pf12
+     - as pf02
+     - ``marks_bmc4``
+     - ``LeavesWithinFree`` and ``LowerWithinFree`` fail at cycle 28
+   * - pf03
+     - no limit on the total, so a charge that races a ``QUOTA`` write
+       overfills the buffer
+     - ``admission_quota``
+     - ``BufferNeverOver`` and ``ChargeWithinRule`` fail at cycle 15
+   * - pf04
+     - a write slot goes in a drain cycle
+     - ``admission_slots``
+     - ``NoWriteInDrain`` fails at cycle 2
+   * - pf05
+     - every lookup takes the tag of tenant 0's queue head
+     - ``admission_order``
+     - ``LookupInOrder`` fails at cycle 5
+   * - pf06
+     - an arrival goes straight to the front while its list holds results
+     - ``completion_bmc``
+     - ``TrackedInOrder`` fails at cycle 10
+   * - pf07
+     - a credit transfer and a send in one cycle keep the credit
+     - ``completion_credits``
+     - ``CreditsMatch`` fails at cycle 5
+   * - pf08
+     - a commit starts while the last one's write waits in the outbox
+     - ``cmd_bmc``
+     - ``CommitQuiet`` fails at cycle 8
+   * - pf09
+     - a response leaves before admission takes its write
+     - ``cmd_bmc``
+     - ``LeavesAfterWrites`` fails at cycle 8
+   * - pf10
+     - a write to a held removal's slot does not drop it
+     - ``cmd_bmc``
+     - ``RemovalDropped`` fails at cycle 9
+   * - pf13
+     - a write to a candidate of a held pass leaves the pass held
+     - ``cmd_bmc``
+     - ``CommitFresh`` fails at cycle 9
+
+The base case of the mark buffer's k-induction ends before the 16 cycles of
+the age RAMs' initialization, so a fault there fails the induction step
+without a trace. Task ``bmc4`` of the mark buffer proof runs the age unit
+with 4 slots per way for 30 cycles and gives the traces. It passes on the
+unchanged design in 33 s and is not part of ``make flow-formal``.
+
+The proofs found one weakness, which is not a fault against the interface
+specification. A ``QUOTA`` change blocks lookups for two cycles and they keep
+their turn from the command side. No side sends meanwhile, so the lookup
+turn starts afresh with its full weight, and a command slot can wait up to
+about twice the lookup weight plus two cycles after each change. Writes
+every two cycles would hold back both sides. The slot proofs count the wait
+again from the end of each quota block for this reason.
 
 Known failures
 --------------
