@@ -515,39 +515,40 @@ FIFO of four entries is filled only by the engine. The properties are:
    * - ``marks_prove``
      - mark buffer: size, slots, how a mark leaves and its bound
      - unbounded (k-induction)
-     - 235 s
+     - 120 s
    * - ``cmd_bmc``
      - all of the command engine
      - bounded, 10 cycles
-     - 263 s
+     - 157 s
    * - ``completion_credits``
      - stream hold, credits, releases
      - unbounded (PDR)
-     - 18 s
+     - 9 s
    * - ``completion_bmc``
      - all of completion, order and progress included
      - bounded, 11 cycles
-     - 307 s
+     - 159 s
    * - ``admission_slots``
      - slot split and drain cycles, weights up to 3
      - unbounded (PDR)
-     - 59 s
+     - 14 s
    * - ``admission_quota``
      - quotas, slot split and drain cycles, any weight
      - bounded, 16 cycles
-     - 50 s
+     - 25 s
    * - ``admission_order``
      - all of admission, lookup order included, keys of 4 bits
      - bounded, 12 cycles
-     - 114 s
+     - 63 s
 
-The whole target took about 10 minutes with two proofs at a time, the two
-simulations included, on a machine shared with other jobs, where
-``completion_bmc`` took 307 s against the 99 s recorded before. The quota
-properties with changing quotas are also proved unbounded by PDR with
-weights up to 3 (task ``quotapdr`` of the admission proof), which took 717 s
-once by hand and is not part of the target. With the quotas changing, the
-quota bound fell from 20 to 16 cycles to keep the target's time.
+The times are from a run of the whole target that took 5 minutes with two
+proofs at a time, the two simulations included. An earlier run on a busier
+machine took 10 minutes, with 235 s for ``marks_prove`` and 307 s for
+``completion_bmc``. The quota properties with changing quotas are also
+proved unbounded by PDR with weights up to 3 (task ``quotapdr`` of the
+admission proof), which took 717 s once by hand and is not part of the
+target. With the quotas changing, the quota bound fell from 20 to 16 cycles
+to keep the target's time.
 
 Several properties remain bounded. PDR did not finish the order and progress
 properties of completion within 10 minutes, and completion's order proof is
