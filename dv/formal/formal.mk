@@ -5,6 +5,9 @@ export SWL_ROOT
 FORMAL_DIR := $(SWL_ROOT)/dv/formal
 FORMAL_OUT := $(SWL_ROOT)/build/formal
 FORMAL_JOBS ?= 2
+# A proof's wall-clock limit. CI runs the mutant tables beside the proofs, so
+# the limit leaves room for a loaded machine; a proof that reaches it fails.
+FORMAL_TIMEOUT ?= 1800
 
 # Each proof is FILE:TASK, with TASK empty for a file without tasks. ABC can
 # hang without a terminal when TMPDIR is a long path, so the proofs use /tmp.
@@ -33,7 +36,7 @@ formal-proofs: $(FORMAL_STAMPS)
 define FORMAL_RULE
 $(FORMAL_OUT)/$(call FORMAL_NAME,$(1)).status:
 	@echo "formal: $(call FORMAL_NAME,$(1))"
-	@cd $(FORMAL_DIR)/proofs && TMPDIR=/tmp timeout 600 sby -f -d $(FORMAL_OUT)/$(call FORMAL_NAME,$(1)) \
+	@cd $(FORMAL_DIR)/proofs && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_OUT)/$(call FORMAL_NAME,$(1)) \
 	  $(word 1,$(subst :, ,$(1))).sby $(word 2,$(subst :, ,$(1))) \
 	  > $(FORMAL_OUT)/$(call FORMAL_NAME,$(1)).log 2>&1; \
 	  echo $$$$? > $$@
