@@ -25,27 +25,34 @@ The top module ``swl_flow`` has one parameter, ``Build``, of type
    * - figure
      - ``FlowLarge``
      - ``FlowSmall``
+     - ``FlowReduced``
    * - tenants ``T``
      - 16
      - 4
+     - 2
    * - ways
+     - 4
      - 4
      - 4
    * - slots per way ``D``
      - 4,096
      - 1,024
+     - 256
    * - slots in all
      - 16,384
      - 4,096
+     - 1,024
    * - index width ``IdxW`` (log2 ``D``)
      - 12
      - 10
+     - 8
    * - result buffer entries ``B``
      - 256
      - 64
+     - 32
 
-Index fields are 12 bits wide in both builds. In the small build their upper
-two bits are zero.
+The reduced build is the one that is laid out. Index fields are 12 bits wide
+in every build, and the smaller builds leave their upper bits zero.
 
 Clock and reset
 ---------------
@@ -152,8 +159,8 @@ Request
 Each tenant has an ingress queue of four lookups. ``s_lookup_tready_o`` is
 low only while the block is not ready and while the queue of the tenant named
 by the offered request is full. A request whose tenant is ``T`` or above
-(possible in the small build only) is accepted and dropped without a result,
-and it sets ``ERR_STATUS.BAD_TENANT``.
+(possible in the small and reduced builds) is accepted and dropped without a
+result, and it sets ``ERR_STATUS.BAD_TENANT``.
 
 Result
 ~~~~~~
@@ -491,8 +498,8 @@ Global registers
    * - 0x0000
      - ``ID``
      - RO
-     - 7:0 ``T``, 15:8 log2 ``D``, 16 small build, 27:24 minor and 31:28
-       major release number, reading 0.1
+     - 7:0 ``T``, 15:8 log2 ``D``, 17:16 build (0 large, 1 small, 2
+       reduced), 27:24 minor and 31:28 major release number, reading 0.1
    * - 0x0004
      - ``CTRL``
      - RW

@@ -9,6 +9,7 @@ FLOW_SOURCES := $(FLOW_FILELIST) $(wildcard $(SWL_ROOT)/rtl/flow/*.sv $(SWL_ROOT
 FLOW_BUILDS := large small
 FLOW_NUMBER_large := 0
 FLOW_NUMBER_small := 1
+FLOW_NUMBER_reduced := 2
 FLOW_JOBS ?= $(shell nproc)
 FLOW_SEED ?= 7
 
@@ -16,14 +17,14 @@ FLOW_SEED ?= 7
 flow-lint: flow-lint-verilator flow-lint-slang
 
 flow-lint-verilator:
-	@for b in 0 1; do \
+	@for b in 0 1 2; do \
 	  echo "flow-lint: verilator build $$b"; \
 	  verilator --lint-only -Wall $(SWL_ROOT)/rtl/lint/verilator.vlt -f $(FLOW_FILELIST) \
-	    --top-module swl_flow "-GBuild=1'd$$b" || exit 1; \
+	    --top-module swl_flow "-GBuild=2'd$$b" || exit 1; \
 	done
 
 flow-lint-slang:
-	@for b in FlowLarge FlowSmall; do \
+	@for b in FlowLarge FlowSmall FlowReduced; do \
 	  echo "flow-lint: slang $$b"; \
 	  slang -f $(FLOW_FILELIST) --top swl_flow -G Build=$$b -Wextra $(SLANG_WAIVERS) \
 	    --error-limit=20 -q || exit 1; \

@@ -2,9 +2,10 @@
 package swl_flow_pkg;
 
   // Builds
-  typedef enum logic {
-    FlowLarge = 1'b0,
-    FlowSmall = 1'b1
+  typedef enum logic [1:0] {
+    FlowLarge = 2'd0,
+    FlowSmall = 2'd1,
+    FlowReduced = 2'd2
   } flow_build_e;
 
   typedef struct packed {
@@ -17,8 +18,16 @@ package swl_flow_pkg;
 
   localparam flow_cfg_t FlowCfgSmall = '{num_tenants: 4, way_depth: 1024, result_entries: 64};
 
+  // Layout build: every unit at the smallest sizes that keep a way in one row
+  // of RAM macros (six per way)
+  localparam flow_cfg_t FlowCfgReduced = '{num_tenants: 2, way_depth: 256, result_entries: 32};
+
   function automatic flow_cfg_t flow_cfg(flow_build_e build);
-    return (build == FlowSmall) ? FlowCfgSmall : FlowCfgLarge;
+    case (build)
+      FlowSmall: return FlowCfgSmall;
+      FlowReduced: return FlowCfgReduced;
+      default: return FlowCfgLarge;
+    endcase
   endfunction
 
   // Field widths, sized for the large build; the small build leaves upper bits zero

@@ -60,7 +60,6 @@ module swl_flow_regs
   localparam int unsigned TotalW = 16;
   localparam int unsigned GroupSize = 4;
   localparam int unsigned Groups = (T + GroupSize - 1) / GroupSize;
-  localparam bit SmallBuild = (Build == FlowSmall);
 
   // Global register offsets
   localparam logic [7:0] OffId = 8'h00;
@@ -355,7 +354,7 @@ module swl_flow_regs
       OffId: begin
         global_word[7:0] = 8'(T);
         global_word[15:8] = 8'(IdxW);
-        global_word[16] = SmallBuild;
+        global_word[17:16] = Build;
         global_word[27:24] = FlowReleaseMinor;
         global_word[31:28] = FlowReleaseMajor;
       end

@@ -4,9 +4,12 @@
 namespace swl::flow {
 
 const FlowParams& flow_params(FlowBuild build) {
-  static const FlowParams large{16, 4096, 12, 256, false};
-  static const FlowParams small{4, 1024, 10, 64, true};
-  return build == FlowBuild::Small ? small : large;
+  static const FlowParams large{16, 4096, 12, 256, false, 0};
+  static const FlowParams small{4, 1024, 10, 64, true, 1};
+  static const FlowParams reduced{2, 256, 8, 32, false, 2};
+  if (build == FlowBuild::Small) return small;
+  if (build == FlowBuild::Reduced) return reduced;
+  return large;
 }
 
 Key random_key(std::mt19937_64& rng) {

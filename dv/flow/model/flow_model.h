@@ -10,7 +10,7 @@
 
 namespace swl::flow {
 
-enum class FlowBuild { Large, Small };
+enum class FlowBuild { Large, Small, Reduced };
 
 struct FlowParams {
   unsigned tenants;
@@ -18,6 +18,7 @@ struct FlowParams {
   unsigned index_bits;
   unsigned result_entries;
   bool small;
+  unsigned build_code;
 };
 
 const FlowParams& flow_params(FlowBuild build);

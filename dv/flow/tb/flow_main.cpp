@@ -44,7 +44,7 @@ int main(int argc, char** argv) {
     return 2;
   }
 
-  FlowBuild build = TB_BUILD ? FlowBuild::Small : FlowBuild::Large;
+  FlowBuild build = TB_BUILD == 2 ? FlowBuild::Reduced : TB_BUILD ? FlowBuild::Small : FlowBuild::Large;
   uint64_t seed = name_seed(name) + TB_BUILD * 7919;
   if (const char* value = plusarg(argc, argv, "+seed=")) seed = std::strtoull(value, nullptr, 0);
 
@@ -66,7 +66,7 @@ int main(int argc, char** argv) {
   }
   dut.finish();
   if (const char* path = plusarg(argc, argv, "+cov=")) dut.write_coverage(path);
-  checks.note("%s build, %llu cycles, seed %llu", TB_BUILD ? "small" : "large",
+  checks.note("%s build, %llu cycles, seed %llu", TB_BUILD == 2 ? "reduced" : TB_BUILD ? "small" : "large",
               static_cast<unsigned long long>(cycles), static_cast<unsigned long long>(seed));
   std::printf("%s: %llu passed, %llu failed\n", name, static_cast<unsigned long long>(checks.passed()),
               static_cast<unsigned long long>(checks.failed()));

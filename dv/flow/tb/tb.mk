@@ -1,4 +1,4 @@
-# Flow table top-level harness: Verilator builds of both builds and the test runs
+# Flow table top-level harness: Verilator builds of the three builds and the test runs
 include $(SWL_ROOT)/dv/flow/model/flow_model.mk
 
 FLOW_TB_DIR := $(SWL_ROOT)/dv/flow/tb
@@ -16,7 +16,11 @@ FLOW_TB_FLAGS = --cc --exe --build --assert --x-assign unique --x-initial unique
 
 FLOW_TB_COVERAGE_FLAGS := --coverage-line --coverage-user
 
-FLOW_TB_BINARIES := $(foreach b,$(FLOW_BUILDS),$(FLOW_TB_OUT)/$(b)/harness)
+# The reduced build is the layout build and runs a few top-level tests only
+FLOW_TB_BUILDS := $(FLOW_BUILDS) reduced
+FLOW_TB_TESTS_reduced := random_traffic perf_latency reg_reset_values
+
+FLOW_TB_BINARIES := $(foreach b,$(FLOW_TB_BUILDS),$(FLOW_TB_OUT)/$(b)/harness)
 
 $(FLOW_TB_OUT)/%/harness: $(FLOW_TB_DEPS)
 	@mkdir -p $(FLOW_TB_OUT)/$*
@@ -30,10 +34,10 @@ flow-tb-build: $(FLOW_TB_BINARIES)
 
 # FLOW_JOBS tests run at a time; the known failures are the flow table's own list
 flow-tb-test: flow-tb-build
-	@KNOWN_FAILURES=$(FLOW_TB_DIR)/known_failures.txt $(SWL_ROOT)/dv/tb/run_tests.sh $(FLOW_TB_OUT) \
-	  $(FLOW_JOBS) $(FLOW_BUILDS)
+	@KNOWN_FAILURES=$(FLOW_TB_DIR)/known_failures.txt TB_TESTS_reduced="$(FLOW_TB_TESTS_reduced)" \
+	  $(SWL_ROOT)/dv/tb/run_tests.sh $(FLOW_TB_OUT) $(FLOW_JOBS) $(FLOW_TB_BUILDS)
 
-# BUILD is large or small; ARGS takes plusargs such as +seed=N
+# BUILD is large, small or reduced; ARGS takes plusargs such as +seed=N
 BUILD ?= large
 flow-test-one: $(FLOW_TB_OUT)/$(BUILD)/harness
 	@mkdir -p $(FLOW_TB_OUT)/$(BUILD)/cov
