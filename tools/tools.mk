@@ -82,10 +82,11 @@ pnr: $(SYNTH_DIR)/reduced/swl_lpm.v $(MACRO_DIR)/fakeregfile_128x64.lef
 pnr-report:
 	@python3 $(SWL_ROOT)/syn/pnr_report.py $(PNR_DIR) swl_lpm_reduced
 
-# Flow table: elaboration check and synthesis of its two builds
-FLOW_SYNTH_BUILDS := large small
+# Flow table: elaboration check and synthesis of its three builds
+FLOW_SYNTH_BUILDS := large small reduced
 FLOW_SYNTH_NUMBER_large := 0
 FLOW_SYNTH_NUMBER_small := 1
+FLOW_SYNTH_NUMBER_reduced := 2
 FLOW_SYNTH_DIR := $(BUILD_DIR)/flow/synth
 FLOW_SYNTH_DEPS := $(SWL_ROOT)/tools/synth.tcl $(SWL_ROOT)/syn/swl_flow.sdc $(SWL_ROOT)/rtl/swl_flow.f \
   $(wildcard $(SWL_ROOT)/rtl/flow/*.sv $(SWL_ROOT)/rtl/common/*.sv $(SWL_ROOT)/rtl/common/*.svh)
@@ -93,7 +94,7 @@ FLOW_SYNTH_DEPS := $(SWL_ROOT)/tools/synth.tcl $(SWL_ROOT)/syn/swl_flow.sdc $(SW
 .PHONY: flow-elab flow-synth flow-synth-summary
 flow-elab:
 	@mkdir -p $(BUILD_DIR)/flow/elab
-	@for b in 0 1; do \
+	@for b in 0 1 2; do \
 	  echo "flow-elab: build $$b"; \
 	  $(GATESYN) lint --top swl_flow --rules chip --no-latches --check-all \
 	    --ours $(SWL_ROOT)/syn/macro_stubs.v --empty-blackboxes \
