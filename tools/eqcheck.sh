@@ -33,9 +33,13 @@ cp "$reference.boxes" "$run/in/ref.v.boxes"
 cp "$netlist" "$run/in/net.v"
 cp -r "$stages" "$run/in/stages"
 
-# Clears and presets, which the control rule would have covered
+# Clears and presets, which the control rule would have covered. The two
+# block tops hold the reset synchronizer, a unit synthesized alone does not.
 unit=()
-[ "${EQCHECK_TOP:-swl_lpm}" = swl_lpm ] || unit=(--unit)
+case ${EQCHECK_TOP:-swl_lpm} in
+  swl_lpm | swl_flow) ;;
+  *) unit=(--unit) ;;
+esac
 python3 "$(dirname "$0")/reset_nets.py" "${unit[@]}" "$run/in/net.v" || fail "clear or preset behind logic"
 
 libs=()

@@ -62,31 +62,43 @@ for b in $(2); do \
 done
 endef
 
-# Layout of the reduced build: the stock flow with laypnr as its OpenROAD,
-# from the netlist above. Results, reports and logs go under build/pnr, and
-# each run starts afresh, since the flow cannot tell a new netlist by its date.
+# Layout of one build: the stock flow with laypnr as its OpenROAD, from the
+# netlist above. PNR_BUILD picks the build, the reduced one unless given.
+# Results, reports and logs go under build/pnr (build/pnr-BUILD for another
+# build), and each run starts afresh, since the flow cannot tell a new netlist
+# by its date.
 LAYPNR ?= $(shell command -v laypnr)
-PNR_DIR := $(BUILD_DIR)/pnr
-PNR_FLOW = $(MAKE) --no-print-directory -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(SWL_ROOT)/syn/config.mk WORK_HOME=$(PNR_DIR) \
-  OPENROAD_EXE=$(LAYPNR) NUM_CORES=2
+PNR_BUILD ?= reduced
+PNR_SUFFIX := $(if $(filter reduced,$(PNR_BUILD)),,-$(PNR_BUILD))
+PNR_DIR := $(BUILD_DIR)/pnr$(PNR_SUFFIX)
+
+# Arguments: label, work folder, top, netlist
+define PNR_RUN
+	@test -n "$(FLOW_HOME)" -a -x "$(LAYPNR)" || { echo "$(1): FLOW_HOME or laypnr missing"; exit 1; }
+	@rm -rf $(2) && mkdir -p $(2)
+	@echo "$(1): layout of the $(PNR_BUILD) build of $(3), log in $(2)/flow.log"
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -C $(2) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(SWL_ROOT)/syn/config.mk WORK_HOME=$(2) OPENROAD_EXE=$(LAYPNR) NUM_CORES=2 \
+	  SWL_DESIGN=$(3) SWL_BUILD=$(PNR_BUILD) SWL_NETLIST=$(4) > $(2)/flow.log 2>&1 || \
+	  { tail -n 30 $(2)/flow.log; echo "$(1): stopped after $$(( $$(date +%s) - start )) s"; exit 1; }; \
+	echo "$(1): finished in $$(( $$(date +%s) - start )) s"
+endef
 
 .PHONY: pnr pnr-report
-pnr: $(SYNTH_DIR)/reduced/swl_lpm.v $(MACRO_DIR)/fakeregfile_128x64.lef
-	@test -n "$(FLOW_HOME)" -a -x "$(LAYPNR)" || { echo "pnr: FLOW_HOME or laypnr missing"; exit 1; }
-	@rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)
-	@echo "pnr: layout of the reduced build, log in $(PNR_DIR)/flow.log"
-	@$(PNR_FLOW) > $(PNR_DIR)/flow.log 2>&1 || { tail -n 30 $(PNR_DIR)/flow.log; exit 1; }
+pnr: $(SYNTH_DIR)/$(PNR_BUILD)/swl_lpm.v $(MACRO_DIR)/fakeregfile_128x64.lef
+	$(call PNR_RUN,pnr,$(PNR_DIR),swl_lpm,$<)
 	@$(MAKE) --no-print-directory pnr-report
 
 pnr-report:
-	@python3 $(SWL_ROOT)/syn/pnr_report.py $(PNR_DIR) swl_lpm_reduced
+	@python3 $(SWL_ROOT)/syn/pnr_report.py $(PNR_DIR) swl_lpm_$(PNR_BUILD)
 
 # Flow table: elaboration check and synthesis of its three builds
 FLOW_SYNTH_BUILDS := large small reduced
 FLOW_SYNTH_NUMBER_large := 0
 FLOW_SYNTH_NUMBER_small := 1
 FLOW_SYNTH_NUMBER_reduced := 2
+FLOW_SYNTH_STAGES_reduced := stages
 FLOW_SYNTH_DIR := $(BUILD_DIR)/flow/synth
 FLOW_SYNTH_DEPS := $(SWL_ROOT)/tools/synth.tcl $(SWL_ROOT)/syn/swl_flow.sdc $(SWL_ROOT)/rtl/swl_flow.f \
   $(wildcard $(SWL_ROOT)/rtl/flow/*.sv $(SWL_ROOT)/rtl/common/*.sv $(SWL_ROOT)/rtl/common/*.svh)
@@ -107,7 +119,7 @@ flow-elab:
 $(FLOW_SYNTH_DIR)/%/swl_flow.v: $(FLOW_SYNTH_DEPS)
 	@mkdir -p $(@D)
 	@echo "flow-synth: building $*"
-	@$(GATESYN) $(SWL_ROOT)/tools/synth.tcl $(FLOW_SYNTH_NUMBER_$*) $(@D) - swl_flow \
+	@$(GATESYN) $(SWL_ROOT)/tools/synth.tcl $(FLOW_SYNTH_NUMBER_$*) $(@D) $(or $(FLOW_SYNTH_STAGES_$*),-) swl_flow \
 	  > $(@D)/synth.log 2>&1 || { tail -n 20 $(@D)/synth.log; rm -f $@; exit 1; }
 
 flow-synth: $(foreach b,$(FLOW_SYNTH_BUILDS),$(FLOW_SYNTH_DIR)/$(b)/swl_flow.v)
@@ -115,3 +127,14 @@ flow-synth: $(foreach b,$(FLOW_SYNTH_BUILDS),$(FLOW_SYNTH_DIR)/$(b)/swl_flow.v)
 
 flow-synth-summary:
 	@$(call SYNTH_SUMMARY,flow-synth,$(FLOW_SYNTH_BUILDS),$(FLOW_SYNTH_DIR))
+
+# Layout of a flow table build, as for the LPM engine above
+FLOW_PNR_DIR := $(BUILD_DIR)/flow/pnr$(PNR_SUFFIX)
+
+.PHONY: flow-pnr flow-pnr-report
+flow-pnr: $(FLOW_SYNTH_DIR)/$(PNR_BUILD)/swl_flow.v $(MACRO_DIR)/fakeregfile_128x64.lef
+	$(call PNR_RUN,flow-pnr,$(FLOW_PNR_DIR),swl_flow,$<)
+	@$(MAKE) --no-print-directory flow-pnr-report
+
+flow-pnr-report:
+	@python3 $(SWL_ROOT)/syn/pnr_report.py $(FLOW_PNR_DIR) swl_flow_$(PNR_BUILD)
