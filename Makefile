@@ -65,11 +65,11 @@ include $(SWL_ROOT)/dv/model/model.mk
 include $(SWL_ROOT)/dv/unit/unit.mk
 include $(SWL_ROOT)/dv/tb/tb.mk
 include $(SWL_ROOT)/tools/sim.mk
-include $(SWL_ROOT)/tools/signoff.mk
 include $(SWL_ROOT)/dv/mutants/mutants.mk
 include $(SWL_ROOT)/dv/formal/formal.mk
 include $(SWL_ROOT)/dv/murphi/murphi.mk
 include $(SWL_ROOT)/dv/flow/flow.mk
+include $(SWL_ROOT)/tools/signoff.mk
 
 # Model self-test, unit testbenches, then the top-level tests, whose closing
 # line counts every top-level check

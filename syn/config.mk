@@ -1,10 +1,16 @@
-# Reduced build on ASAP7, laid out from the synthesized netlist
-export PLATFORM = asap7
-export DESIGN_NAME = swl_lpm
-export DESIGN_NICKNAME = swl_lpm_reduced
+# One build of a block on ASAP7, laid out from its synthesized netlist. The
+# caller names the block (swl_lpm or swl_flow), the build and the netlist, and
+# the LPM engine's reduced build is the default.
+SWL_DESIGN ?= swl_lpm
+SWL_BUILD ?= reduced
+SWL_NETLIST ?= $(SWL_ROOT)/build/synth/$(SWL_BUILD)/$(SWL_DESIGN).v
 
-export SYNTH_NETLIST_FILES = $(SWL_ROOT)/build/synth/reduced/swl_lpm.v
-export SDC_FILE = $(SWL_ROOT)/syn/swl_lpm.sdc
+export PLATFORM = asap7
+export DESIGN_NAME = $(SWL_DESIGN)
+export DESIGN_NICKNAME = $(SWL_DESIGN)_$(SWL_BUILD)
+
+export SYNTH_NETLIST_FILES = $(SWL_NETLIST)
+export SDC_FILE = $(SWL_ROOT)/syn/$(SWL_DESIGN).sdc
 
 # Memory macros behind the RAM wrappers
 # (the register file's view is the PDK's with a wider M4 obstruction)

@@ -60,9 +60,14 @@ module swl_flow_tb_top #(
   assign m_rsp_tdata_o = 72'(rsp);
   assign m_event_tdata_o = 424'(event_data);
 
+  // A netlist has the build fixed and no parameter
+`ifdef SWL_NETLIST
+  swl_flow dut (
+`else
   swl_flow #(
       .Build(flow_build_e'(Build))
   ) dut (
+`endif
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .s_lookup_tvalid_i(s_lookup_tvalid_i),
