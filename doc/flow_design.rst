@@ -139,7 +139,10 @@ not yet sent. The chosen result goes into a two-entry skid buffer
 tenant can have at most two results in the skid, so we keep a flag per tenant
 for each of the values 0, 1 and 2 that tells whether the counter exceeds it,
 and readiness is read from flops alone. The pick waits only while the skid
-holds two results.
+holds two results. For the tenant of a credit transfer, the new flags come
+from the two low bits of the counter and of the transfer and from whether
+either has a higher bit set, so the transfer reaches them without the
+counter's adder.
 
 A credit transfer is counted in its own cycle, together with a result
 handshake of the same tenant, and the sum saturates at 65,535 with a pulse on
@@ -609,7 +612,11 @@ search fills both RAMs from address 0 and never wraps. The 324 nodes of level
 160 because 160 words take two rows of 128-word macros anyway.
 
 The search ends at the first node with a free candidate, or with FULL when
-the count of nodes found but not yet handled reaches zero. Passes of later
+the count of nodes found but not yet handled reaches zero. The count reaches
+zero exactly when the last node returns without children, because a node
+with children adds at least one, so the state does not wait for the child
+count. The count's own update picks one of its four neighbours (one less to
+two more), each formed from its flops, rather than adding the child count. Passes of later
 nodes may still be in the pipeline when the search ends. The search epoch in
 the tag is flipped at every start, and results of an older epoch only pop
 their node record. One bit is enough because a new search cannot end before
@@ -716,12 +723,16 @@ reads, copies first. The write port serves, in this order:
 #. one entry of the mark buffer.
 
 Requests from the table pass three registered stages (S1, S2 and the write
-stage), so a request at ``age_i`` is written four edges later. A copy reads
-its source in S1. The RAM returns unknown data for an address written on the
-same edge, and the requests ahead of the copy may still write the source
-after its read, so we keep the writes of the last edge of every way in flops
-and let S2 and the write stage pick them up. The source entry a copy writes
-is therefore the entry after every request ahead of it in the stream.
+stage). The write port's choice is registered once more before it reaches the
+RAM, so that the address and data nets of a way's macros start at flops, and
+a request at ``age_i`` is written five edges later. A copy reads its source in
+S1. The RAM returns unknown data for an address written on the same edge, a
+read misses the write still held in that register, and the requests ahead of
+the copy may still write the source after its read. We therefore keep the
+writes of the last two edges of every way in flops and let S2 and the write
+stage pick them up, the newer last. The source entry a copy writes is the
+entry after every request ahead of it in the stream. The sweeper's read takes
+the same two writes.
 
 The values written are:
 

@@ -88,38 +88,48 @@ module swl_flow_age
   addr_t [Ways-1:0] ram_raddr;
   age_entry_t [Ways-1:0] ram_rdata;
 
+  // Writes of the last two cycles. The RAMs write from the flops of the
+  // previous cycle, so the write logic never drives the wide address and data
+  // nets of a way's macros. A read therefore misses the writes of the two
+  // cycles before its data returns, and we bypass both, the newer last.
+
+  logic [Ways-1:0] prev_we_q;
+  addr_t [Ways-1:0] prev_index_q;
+  age_entry_t [Ways-1:0] prev_data_q;
+  logic [Ways-1:0] older_we_q;
+  addr_t [Ways-1:0] older_index_q;
+  age_entry_t [Ways-1:0] older_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prev_we_q  <= '0;
+      older_we_q <= '0;
+    end else begin
+      prev_we_q  <= ram_we;
+      older_we_q <= prev_we_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    prev_index_q  <= ram_waddr;
+    prev_data_q   <= ram_wdata;
+    older_index_q <= prev_index_q;
+    older_data_q  <= prev_data_q;
+  end
+
   for (genvar w = 0; w < Ways; w++) begin : gen_ram
     swl_ram_1r1w #(
         .Depth(D),
         .Width(AgeEntryW)
     ) u_ram (
         .clk_i(clk_i),
-        .we_i(ram_we[w]),
-        .waddr_i(ram_waddr[w]),
-        .wdata_i(ram_wdata[w]),
+        .we_i(prev_we_q[w]),
+        .waddr_i(prev_index_q[w]),
+        .wdata_i(prev_data_q[w]),
         .re_i(ram_re[w]),
         .raddr_i(ram_raddr[w]),
         .rdata_o(ram_rdata[w])
     );
-  end
-
-  // Writes of the previous cycle, for bypass
-
-  logic [Ways-1:0] prev_we_q;
-  addr_t [Ways-1:0] prev_index_q;
-  age_entry_t [Ways-1:0] prev_data_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prev_we_q <= '0;
-    end else begin
-      prev_we_q <= ram_we;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    prev_index_q <= ram_waddr;
-    prev_data_q  <= ram_wdata;
   end
 
   function automatic age_entry_t bypass(age_entry_t data, way_t way, addr_t slot,
@@ -160,10 +170,12 @@ module swl_flow_age
         ram_rdata[s2_q.src_way],
         s2_q.src_way,
         addr_t'(s2_q.src_index),
-        prev_we_q,
-        prev_index_q,
-        prev_data_q
+        older_we_q,
+        older_index_q,
+        older_data_q
       );
+      s2_src = bypass(s2_src, s2_q.src_way, addr_t'(s2_q.src_index), prev_we_q, prev_index_q,
+                      prev_data_q);
     end
   end
 
@@ -310,6 +322,9 @@ module swl_flow_age
       .read_way_o(sweep_read_way),
       .read_index_o(sweep_read_index),
       .read_data_i(ram_rdata),
+      .older_we_i(older_we_q),
+      .older_index_i(older_index_q),
+      .older_data_i(older_data_q),
       .prev_we_i(prev_we_q),
       .prev_index_i(prev_index_q),
       .prev_data_i(prev_data_q),

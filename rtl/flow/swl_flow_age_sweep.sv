@@ -25,7 +25,11 @@ module swl_flow_age_sweep
     output logic [IdxW-1:0] read_index_o,
     input age_entry_t [Ways-1:0] read_data_i,
 
-    // Writes of the previous cycle, for bypass
+    // Writes of the cycle before the previous one and of the previous cycle,
+    // for bypass
+    input logic [Ways-1:0] older_we_i,
+    input logic [Ways-1:0][IdxW-1:0] older_index_i,
+    input age_entry_t [Ways-1:0] older_data_i,
     input logic [Ways-1:0] prev_we_i,
     input logic [Ways-1:0][IdxW-1:0] prev_index_i,
     input age_entry_t [Ways-1:0] prev_data_i,
@@ -224,11 +228,17 @@ module swl_flow_age_sweep
     end
   end
 
-  // Visit data, not reset
+  // Visit data, not reset. The read missed the writes of the two cycles
+  // before it returned.
+  age_entry_t read_older;
+
+  assign read_older = bypass(
+      read_data_i[pos_way_q], older_we_i, older_index_i, older_data_i, pos_way_q, pos_index_q
+  );
+
   always_ff @(posedge clk_i) begin
     if (stage_q == VisitData) begin
-      entry_q <= bypass(read_data_i[pos_way_q], prev_we_i, prev_index_i, prev_data_i, pos_way_q,
-                        pos_index_q);
+      entry_q <= bypass(read_older, prev_we_i, prev_index_i, prev_data_i, pos_way_q, pos_index_q);
     end
     if (stage_q == VisitDecide) begin
       next_q <= next;

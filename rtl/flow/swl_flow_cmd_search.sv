@@ -258,6 +258,28 @@ module swl_flow_cmd_search
   assign group_write  = current && !found && (meta.level < moves_t'(MaxMoves)) && (occupied != '0);
   assign parent_write = group_write;
 
+  // The search runs dry when its last node returns without children. A group
+  // write always adds at least one node, so this needs no count of them. The
+  // count itself takes one of its neighbours, each formed from the flops, so
+  // that no adder follows the child count.
+  logic last_node;
+  logic [Children:0][NodeCountW-1:0] outstanding_next;
+  logic [NodeCountW-1:0] outstanding_result;
+
+  assign last_node = (outstanding_q == NodeCountW'(1)) && !group_write;
+
+  always_comb begin
+    for (int c = 0; c <= Children; c++) begin
+      outstanding_next[c] = outstanding_q + NodeCountW'(c) - NodeCountW'(1);
+    end
+    outstanding_result = outstanding_next[0];
+    for (int c = 1; c <= Children; c++) begin
+      if (group_write && child_count == ($clog2(Children + 1))'(c)) begin
+        outstanding_result = outstanding_next[c];
+      end
+    end
+  end
+
   swl_ram_1r1w #(
       .Depth(GroupEntries),
       .Width($bits(node_group_t))
@@ -306,11 +328,10 @@ module swl_flow_cmd_search
       level_one_d[level_one_way] = 1'b0;
     end
     if (current) begin
-      outstanding_d = outstanding_q - NodeCountW'(1)
-          + (group_write ? NodeCountW'(child_count) : '0);
+      outstanding_d = outstanding_result;
       if (found) begin
         state_d = SearchChain;
-      end else if (outstanding_d == '0) begin
+      end else if (last_node) begin
         state_d = SearchIdle;
       end
     end
@@ -480,7 +501,7 @@ module swl_flow_cmd_search
     if (!rst_ni) begin
       done_o <= 1'b0;
     end else begin
-      done_o <= current && (found || outstanding_d == '0);
+      done_o <= current && (found || last_node);
     end
   end
 
@@ -494,6 +515,11 @@ module swl_flow_cmd_search
 
   assign busy_o = (state_q != SearchIdle) || done_o;
 
+  // Count of the assertions below
+  logic [NodeCountW-1:0] outstanding_sum;
+
+  assign outstanding_sum = outstanding_q - NodeCountW'(1) + (group_write ? NodeCountW'(child_count) : '0);
+
   // Fields the search does not use
   logic unused_fields;
 
@@ -505,6 +531,10 @@ module swl_flow_cmd_search
   `SWL_ASSERT(NextBehindCurrent, next_valid_q |-> group_valid_q)
   `SWL_ASSERT(GroupRoom, group_write |-> group_count_q < (GroupAddrW + 1)'(GroupEntries))
   `SWL_ASSERT(ParentRoom, parent_write |-> parent_count_q != '1)
+  `SWL_ASSERT(ResultOutstanding, current |-> outstanding_q != '0)
+  `SWL_ASSERT(GroupHasChildren, group_write |-> child_count != '0)
+  `SWL_ASSERT(LastNodeEmpties, current |-> (last_node == (outstanding_d == '0)))
+  `SWL_ASSERT(OutstandingCount, current |-> outstanding_d == outstanding_sum)
   `SWL_ASSERT(ChainWriteTaken, write_valid_o |-> write_ready_i)
   `SWL_ASSERT(OwnSlotHoldsNode, current |-> result_i.entry[meta.own.way].valid)
 

@@ -435,6 +435,34 @@ module swl_flow_completion
       credit_sum_less[CreditCountW-1:0];
   assign overflow = credit_take && (sent[credit_index] ? credit_over_less : credit_over);
 
+  // Flags of the transfer's tenant, formed without the adder, because the
+  // sum exceeds a small k unless both addends are small. The counter after
+  // a handshake is sum - 1, which exceeds k when the sum exceeds k + 1 or
+  // is zero (the wrap of the netted counter). The flags of the other tenants
+  // come from their flops alone, in the same way.
+  localparam int unsigned LowW = 2;
+  logic [T-1:0] credit_high;
+  logic sum_small;
+  logic [LowW:0] sum_low;
+  logic [OutSlots+1:0] sum_above;
+  logic sum_zero;
+
+  always_comb begin
+    for (int unsigned t = 0; t < T; t++) begin
+      credit_high[t] = (credit_q[t][CreditCountW-1:LowW] != '0);
+    end
+  end
+
+  assign sum_small = !credit_high[credit_index] && (credit_count_i[CreditW-1:LowW] == '0);
+  assign sum_low = (LowW + 1)'(credit_q[credit_index][LowW-1:0]) + (LowW + 1)'(credit_count_i[LowW-1:0]);
+  assign sum_zero = sum_small && (sum_low == '0);
+
+  always_comb begin
+    for (int unsigned k = 0; k <= OutSlots + 1; k++) begin
+      sum_above[k] = !sum_small || (sum_low > (LowW + 1)'(k));
+    end
+  end
+
   always_comb begin
     for (int unsigned t = 0; t < T; t++) begin
       credit_keep[t] = credit_q[t];
@@ -445,8 +473,13 @@ module swl_flow_completion
       end
       credit_d[t] = sent[t] ? credit_less[t] : credit_keep[t];
       for (int unsigned k = 0; k <= OutSlots; k++) begin
-        credit_above_d[t][k] = sent[t] ? (credit_less[t] > credit_count_t'(k)) :
-            (credit_keep[t] > credit_count_t'(k));
+        if (credit_take && (credit_index == tenant_idx_t'(t))) begin
+          credit_above_d[t][k] = sent[t] ? (sum_above[k+1] || sum_zero) : sum_above[k];
+        end else begin
+          credit_above_d[t][k] = sent[t] ?
+              ((credit_q[t] > credit_count_t'(k + 1)) || (credit_q[t] == '0)) :
+              (credit_q[t] > credit_count_t'(k));
+        end
       end
       reserved_d[t] = reserved_q[t] + reserved_t'(pop[t]) - reserved_t'(sent[t]);
     end
