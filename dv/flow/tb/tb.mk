@@ -44,7 +44,8 @@ flow-test-one: $(FLOW_TB_OUT)/$(BUILD)/harness
 	@$(FLOW_TB_OUT)/$(BUILD)/harness $(TEST) +cov=$(FLOW_TB_OUT)/$(BUILD)/cov/$(TEST).dat $(ARGS)
 
 # Merges the data of the last flow-tb-test and holds it against the gate. Only
-# the flow table's own sources and the common blocks it instantiates count.
+# the flow table's own sources and the common blocks it instantiates count,
+# and only the large and small builds, whose top-level lists run whole.
 FLOW_COVERAGE_OUT := $(FLOW_OUT)/coverage
 FLOW_COVERAGE_FILES := rtl/flow/*.sv $(addprefix rtl/common/,swl_reset_sync.sv swl_rr_arb.sv swl_fifo.sv \
   swl_skid.sv swl_free_list.sv swl_ram_1rw.sv swl_ram_1r1w.sv)
@@ -52,9 +53,9 @@ FLOW_COVERAGE_FILES := rtl/flow/*.sv $(addprefix rtl/common/,swl_reset_sync.sv s
 .PHONY: flow-coverage-gate
 flow-coverage-gate:
 	@mkdir -p $(FLOW_COVERAGE_OUT)
-	@ls $(FLOW_TB_OUT)/*/cov/*.dat > /dev/null 2>&1 || \
+	@ls $(foreach b,$(FLOW_BUILDS),$(FLOW_TB_OUT)/$(b)/cov/*.dat) > /dev/null 2>&1 || \
 	  { echo "flow-coverage-gate: FAIL, no coverage data in $(FLOW_TB_OUT) (run make flow-tb-test first)"; exit 1; }
-	@verilator_coverage --write $(FLOW_COVERAGE_OUT)/coverage.dat $(FLOW_TB_OUT)/*/cov/*.dat
+	@verilator_coverage --write $(FLOW_COVERAGE_OUT)/coverage.dat $(foreach b,$(FLOW_BUILDS),$(FLOW_TB_OUT)/$(b)/cov/*.dat)
 	@python3 $(SWL_ROOT)/dv/formal/coverage_check.py --data $(FLOW_COVERAGE_OUT)/coverage.dat \
 	  --exclusions $(FLOW_DIR)/coverage_exclusions.txt --rtl $(SWL_ROOT)/rtl \
 	  $(foreach f,$(FLOW_COVERAGE_FILES),--files '$(f)') --plan $(FLOW_TB_DIR)/cover_points.txt \
