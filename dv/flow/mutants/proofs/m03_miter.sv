@@ -38,7 +38,7 @@ module m03_miter
   for (genvar t = 0; t < T; t++) begin : gen_queue_start
     always_comb begin
       if (!started_q) begin
-        assume (u_gold.gen_queue[t].u_queue.mem_q == u_gate.gen_queue[t].u_queue.mem_q);
+        assume (u_gold.u_queues.gen_queue[t].u_queue.mem_q == u_gate.u_queues.gen_queue[t].u_queue.mem_q);
       end
     end
   end
@@ -148,10 +148,10 @@ module m03_miter
 
   for (genvar t = 0; t < T; t++) begin : gen_queue
     always_comb begin
-      assert (u_gold.gen_queue[t].u_queue.mem_q == u_gate.gen_queue[t].u_queue.mem_q);
-      assert (u_gold.gen_queue[t].u_queue.wr_ptr_q == u_gate.gen_queue[t].u_queue.wr_ptr_q);
-      assert (u_gold.gen_queue[t].u_queue.rd_ptr_q == u_gate.gen_queue[t].u_queue.rd_ptr_q);
-      assert (u_gold.gen_queue[t].u_queue.count_q == u_gate.gen_queue[t].u_queue.count_q);
+      assert (u_gold.u_queues.gen_queue[t].u_queue.mem_q == u_gate.u_queues.gen_queue[t].u_queue.mem_q);
+      assert (u_gold.u_queues.gen_queue[t].u_queue.wr_ptr_q == u_gate.u_queues.gen_queue[t].u_queue.wr_ptr_q);
+      assert (u_gold.u_queues.gen_queue[t].u_queue.rd_ptr_q == u_gate.u_queues.gen_queue[t].u_queue.rd_ptr_q);
+      assert (u_gold.u_queues.gen_queue[t].u_queue.count_q == u_gate.u_queues.gen_queue[t].u_queue.count_q);
     end
   end
 
