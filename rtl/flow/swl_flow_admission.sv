@@ -190,7 +190,9 @@ module swl_flow_admission
   // Slot split between lookups and commands. Each side's turn lasts its
   // weight in slots, and a side that sends alone starts a fresh turn, so an
   // idle side loses what was left of its own. A drain cycle leaves the turn
-  // as it was.
+  // as it was, and so does a cycle in which a quota change holds back the
+  // lookup whose turn it is. Reloading the turn there would let every QUOTA
+  // write start the lookup turn over while the command slot waits.
   side_e turn_q;
   side_e turn_d;
   weight_t left_q;
@@ -201,6 +203,7 @@ module swl_flow_admission
   logic cmd_want;
   logic cmd_go;
   logic lookup_turn;
+  logic lookup_held;
   side_e sent_side;
 
   assign lookup_quantum = (lookup_weight_i == '0) ? weight_t'(1) : lookup_weight_i;
@@ -212,6 +215,7 @@ module swl_flow_admission
   // A lookup held back by a quota change still keeps its turn from the
   // command side, which keeps the quota compare off cmd_slot_ready_o
   assign lookup_turn = lookup_want && (!cmd_want || (turn_q == SideLookup));
+  assign lookup_held = lookup_turn && quota_block;
   assign lookup_go = lookup_turn && !quota_block;
   assign cmd_go = cmd_want && !lookup_turn;
   assign cmd_slot_ready_o = cmd_go;
@@ -229,7 +233,7 @@ module swl_flow_admission
   always_comb begin
     turn_d = turn_q;
     left_d = left_q;
-    if (!drain_req_i) begin
+    if (!drain_req_i && !lookup_held) begin
       if (lookup_go || cmd_go) begin
         if (sent_left <= weight_t'(1)) begin
           turn_d = (sent_side == SideLookup) ? SideCmd : SideLookup;
