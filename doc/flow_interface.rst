@@ -499,7 +499,7 @@ Global registers
      - ``ID``
      - RO
      - 7:0 ``T``, 15:8 log2 ``D``, 17:16 build (0 large, 1 small, 2
-       reduced), 27:24 minor and 31:28 major release number, reading 0.1
+       reduced), 27:24 minor and 31:28 major release number, reading 1.0
    * - 0x0004
      - ``CTRL``
      - RW

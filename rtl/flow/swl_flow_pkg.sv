@@ -298,8 +298,8 @@ package swl_flow_pkg;
   localparam int unsigned FlowErrCauses = 3;
 
   // Release number in the ID register
-  localparam logic [3:0] FlowReleaseMajor = 4'd0;
-  localparam logic [3:0] FlowReleaseMinor = 4'd1;
+  localparam logic [3:0] FlowReleaseMajor = 4'd1;
+  localparam logic [3:0] FlowReleaseMinor = 4'd0;
 
   // H3 of {tenant, key}: XOR of the rows whose input bit is set
   function automatic index_t h3(matrix_t matrix, tenant_t tenant, key_t key);

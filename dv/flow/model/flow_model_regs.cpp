@@ -221,7 +221,7 @@ ApbResult FlowModel::apb_read(unsigned address) {
   }
   switch (address) {
     case reg::kId:
-      result.data = params_.tenants | (params_.index_bits << 8) | (params_.build_code << 16) | (1u << 24);
+      result.data = params_.tenants | (params_.index_bits << 8) | (params_.build_code << 16) | (1u << 28);
       return result;
     case reg::kCtrl:
       result.data = ctrl_;
