@@ -130,6 +130,13 @@ module tb_swl_flow_admission #(
   int lookups_total;
   int bad_total;
 
+  // Command slot wait, with the cycles of quota blocks counted apart
+  bit check_cmd_wait;
+  int cmd_wait_bound;
+  int cmd_waited;
+  int cmd_wait_blocked;
+  int cmd_wait_max;
+
   function automatic int guaranteed(int t);
     return int'(cfg_want[t].quota_guaranteed);
   endfunction
@@ -330,6 +337,25 @@ module tb_swl_flow_admission #(
     end
     check(!(cmd_ready && !cmd_valid), "command ready only with a slot", "ready without a slot");
 
+    // A quota change blocks lookups in its own cycle and the next, and only
+    // those cycles may add to the command slot's wait
+    if (check_cmd_wait && cmd_valid && !cmd_ready) begin
+      cmd_waited++;
+      if (cycle - cfg_changed_at < 2) cmd_wait_blocked++;
+      if (cmd_waited - cmd_wait_blocked > cmd_wait_max)
+        cmd_wait_max = cmd_waited - cmd_wait_blocked;
+      check(cmd_waited - cmd_wait_blocked <= cmd_wait_bound,
+            "command slot wait outside quota blocks", $sformatf(
+            "%0d cycles waited, %0d of them blocked, bound %0d",
+            cmd_waited,
+            cmd_wait_blocked,
+            cmd_wait_bound
+            ));
+    end else begin
+      cmd_waited = 0;
+      cmd_wait_blocked = 0;
+    end
+
     if (release_valid) begin
       landing.push_back('{due: cycle + ReleaseLag, tenant: release_tenant});
       void'(releases.pop_front());
@@ -436,6 +462,35 @@ module tb_swl_flow_admission #(
     drain("share");
   endtask
 
+  // Both sides backlogged while QUOTA changes every few cycles. Every change
+  // moves the shared limit of tenant 0 only, so lookups stay chargeable.
+  task automatic quota_wait_run(int wl, int wc);
+    lookup_weight_want = weight_t'(wl);
+    cmd_weight_want = weight_t'(wc);
+    release_min = 4;
+    release_max = 12;
+    set_phase(100, 100, 0, -1, 0);
+    repeat (50) step();
+    cmd_wait_bound = (wl == 0) ? 1 : wl;
+    cmd_wait_max = 0;
+    cmd_waited = 0;
+    cmd_wait_blocked = 0;
+    check_cmd_wait = 1'b1;
+    for (int change = 0; change < 400; change++) begin
+      cfg_want[0].quota_shared = quota_t'(B - (change + 1) % 2);
+      cfg_changed_at = cycle;
+      repeat (urange(2, 2 * cmd_wait_bound + 4)) step();
+    end
+    check_cmd_wait = 1'b0;
+    $display(
+        "weights %0d/%0d with quota changes: longest command wait outside blocks %0d, bound %0d",
+        wl, wc, cmd_wait_max, cmd_wait_bound);
+    drain("quota wait");
+    configure(B / T, B, 100);
+    release_min = 8;
+    release_max = 20;
+  endtask
+
   initial begin
     int seed;
 
@@ -460,6 +515,7 @@ module tb_swl_flow_admission #(
     offer_any = 1'b0;
     bad_pct = 0;
     check_latency = 1'b0;
+    check_cmd_wait = 1'b0;
     lookup_weight_want = 15;
     cmd_weight_want = 1;
     configure(B / T, B, 100);
@@ -580,6 +636,15 @@ module tb_swl_flow_admission #(
       configure(B / T, B, 100);
       release_min = 8;
       release_max = 20;
+    end
+
+    // Command slot wait while QUOTA changes
+    if (phase_on("quota_wait")) begin
+      quota_wait_run(15, 1);
+      quota_wait_run(7, 2);
+      quota_wait_run(3, 1);
+      lookup_weight_want = 15;
+      cmd_weight_want = 1;
     end
 
     // Random traffic, commands, drains, quotas, disabled and unknown tenants
