@@ -111,6 +111,16 @@ drain is meant to free. A command pass may use the slot. The turn state does
 not move in a drain cycle. Nothing is accepted and nothing is sent until
 ``ready_i`` is high.
 
+A quota change blocks lookups for two cycles (see Result buffer quotas), and
+a blocked lookup keeps its turn. When it is the lookup side's turn, nobody
+sends in those cycles, and the turn and the slots left in it stay as they
+were, as in a drain cycle. If the turn were reloaded there instead, every
+``QUOTA`` write would start the lookup turn over, and frequent writes could
+hold a waiting command slot back for as long as they went on. With both sides
+busy, a command slot is therefore taken after at most ``LOOKUP_WEIGHT``
+cycles of waiting (a weight of 0 acts as 1), not counting drain cycles and
+the two blocked cycles of each quota change.
+
 Result buffer and lists
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -230,8 +240,10 @@ TREADY and credits, and compares the stream against a queue per tenant and the
 counters against a credit model. The admission testbench drives lookups,
 command slots, drain requests, releases and quota changes under traffic. It
 checks every charge against the quota rule, checks that no slot is left empty
-when a lookup or a command could have gone, and measures the slot shares. Both
-run in ``make flow-unit-test``.
+when a lookup or a command could have gone, and measures the slot shares. With
+both sides busy it also writes a new quota every 2 to ``2 x LOOKUP_WEIGHT + 4``
+cycles and checks the command slot's wait against the bound of Tenant pick
+and slot split. Both run in ``make flow-unit-test``.
 
 .. list-table::
    :header-rows: 1
@@ -260,6 +272,11 @@ run in ``make flow-unit-test``.
      - 3,750
      - 3,750
      - 3,750
+   * - longest command slot wait outside quota blocks, weights 15 and 1,
+       7 and 2, 3 and 1, 400 quota changes each
+     - ``LOOKUP_WEIGHT``
+     - 15, 7, 3
+     - 15, 7, 3
 
 Hash, way RAMs and register file
 --------------------------------
