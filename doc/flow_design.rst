@@ -924,6 +924,7 @@ moves                85% fill, moves with marks before and during the copy
 event_stall          event TREADY 1%, removal ready 30%
 reset                reset under traffic, initialization and a fresh run
 pause_and_interval   as random, the sweeper paused and its interval changed
+copy_marked          a mark held in the buffer, then a copy of its slot
 ===================  =========================================================
 
 Every run also checks the event stream order and data, ``event_space_o``, the
