@@ -931,5 +931,7 @@ Every run also checks the event stream order and data, ``event_space_o``, the
 ``write_seq`` of each request, no more drain requests than visits, a buffer
 that never fills, and for hot_key and the spread runs at most one empty slot
 per ``max(SWEEP_INTERVAL, 4)`` cycles. In hot_key at most two drain slots
-are allowed, and none is requested. All 20 runs (ten per build) pass with
+are allowed, and none is requested. copy_marked fails below 100 copies
+that meet a buffered mark, and makes 32,263 in the large build and 7,492 in
+the small on seed 7. All 22 runs (eleven per build) pass with
 ``make flow-unit-test``.
