@@ -111,6 +111,16 @@ drain is meant to free. A command pass may use the slot. The turn state does
 not move in a drain cycle. Nothing is accepted and nothing is sent until
 ``ready_i`` is high.
 
+A quota change blocks lookups for two cycles (see Result buffer quotas), and
+a blocked lookup keeps its turn. When it is the lookup side's turn, nobody
+sends in those cycles, and the turn and the slots left in it stay as they
+were, as in a drain cycle. If the turn were reloaded there instead, every
+``QUOTA`` write would start the lookup turn over, and frequent writes could
+hold a waiting command slot back for as long as they went on. With both sides
+busy, a command slot is therefore taken after at most ``LOOKUP_WEIGHT``
+cycles of waiting (a weight of 0 acts as 1), not counting drain cycles and
+the two blocked cycles of each quota change.
+
 Result buffer and lists
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -143,7 +153,10 @@ not yet sent. The chosen result goes into a two-entry skid buffer
 tenant can have at most two results in the skid, so we keep a flag per tenant
 for each of the values 0, 1 and 2 that tells whether the counter exceeds it,
 and readiness is read from flops alone. The pick waits only while the skid
-holds two results.
+holds two results. For the tenant of a credit transfer, the new flags come
+from the two low bits of the counter and of the transfer and from whether
+either has a higher bit set, so the transfer reaches them without the
+counter's adder.
 
 A credit transfer is counted in its own cycle, together with a result
 handshake of the same tenant, and the sum saturates at 65,535 with a pulse on
@@ -227,8 +240,10 @@ TREADY and credits, and compares the stream against a queue per tenant and the
 counters against a credit model. The admission testbench drives lookups,
 command slots, drain requests, releases and quota changes under traffic. It
 checks every charge against the quota rule, checks that no slot is left empty
-when a lookup or a command could have gone, and measures the slot shares. Both
-run in ``make flow-unit-test``.
+when a lookup or a command could have gone, and measures the slot shares. With
+both sides busy it also writes a new quota every 2 to ``2 x LOOKUP_WEIGHT + 4``
+cycles and checks the command slot's wait against the bound of Tenant pick
+and slot split. Both run in ``make flow-unit-test``.
 
 .. list-table::
    :header-rows: 1
@@ -257,6 +272,11 @@ run in ``make flow-unit-test``.
      - 3,750
      - 3,750
      - 3,750
+   * - longest command slot wait outside quota blocks, weights 15 and 1,
+       7 and 2, 3 and 1, 400 quota changes each
+     - ``LOOKUP_WEIGHT``
+     - 15, 7, 3
+     - 15, 7, 3
 
 Hash, way RAMs and register file
 --------------------------------
@@ -613,7 +633,11 @@ search fills both RAMs from address 0 and never wraps. The 324 nodes of level
 160 because 160 words take two rows of 128-word macros anyway.
 
 The search ends at the first node with a free candidate, or with FULL when
-the count of nodes found but not yet handled reaches zero. Passes of later
+the count of nodes found but not yet handled reaches zero. The count reaches
+zero exactly when the last node returns without children, because a node
+with children adds at least one, so the state does not wait for the child
+count. The count's own update picks one of its four neighbours (one less to
+two more), each formed from its flops, rather than adding the child count. Passes of later
 nodes may still be in the pipeline when the search ends. The search epoch in
 the tag is flipped at every start, and results of an older epoch only pop
 their node record. One bit is enough because a new search cannot end before
@@ -720,12 +744,16 @@ reads, copies first. The write port serves, in this order:
 #. one entry of the mark buffer.
 
 Requests from the table pass three registered stages (S1, S2 and the write
-stage), so a request at ``age_i`` is written four edges later. A copy reads
-its source in S1. The RAM returns unknown data for an address written on the
-same edge, and the requests ahead of the copy may still write the source
-after its read, so we keep the writes of the last edge of every way in flops
-and let S2 and the write stage pick them up. The source entry a copy writes
-is therefore the entry after every request ahead of it in the stream.
+stage). The write port's choice is registered once more before it reaches the
+RAM, so that the address and data nets of a way's macros start at flops, and
+a request at ``age_i`` is written five edges later. A copy reads its source in
+S1. The RAM returns unknown data for an address written on the same edge, a
+read misses the write still held in that register, and the requests ahead of
+the copy may still write the source after its read. We therefore keep the
+writes of the last two edges of every way in flops and let S2 and the write
+stage pick them up, the newer last. The source entry a copy writes is the
+entry after every request ahead of it in the stream. The sweeper's read takes
+the same two writes.
 
 The values written are:
 
@@ -912,11 +940,14 @@ moves                85% fill, moves with marks before and during the copy
 event_stall          event TREADY 1%, removal ready 30%
 reset                reset under traffic, initialization and a fresh run
 pause_and_interval   as random, the sweeper paused and its interval changed
+copy_marked          a mark held in the buffer, then a copy of its slot
 ===================  =========================================================
 
 Every run also checks the event stream order and data, ``event_space_o``, the
 ``write_seq`` of each request, no more drain requests than visits, a buffer
 that never fills, and for hot_key and the spread runs at most one empty slot
 per ``max(SWEEP_INTERVAL, 4)`` cycles. In hot_key at most two drain slots
-are allowed, and none is requested. All 20 runs (ten per build) pass with
+are allowed, and none is requested. copy_marked fails below 100 copies
+that meet a buffered mark, and makes 32,263 in the large build and 7,492 in
+the small on seed 7. All 22 runs (eleven per build) pass with
 ``make flow-unit-test``.
