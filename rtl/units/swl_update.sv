@@ -3,8 +3,9 @@
 // no earlier context holds its primary bucket. Every command takes an entry
 // of the retirement queue at start. Filter words leave in command order per
 // tenant and responses in global command order. A DELETE writes once the
-// earlier commands of its tenant that are not DELETEs are past their filter
-// word and the lookups of its tenant from before its shared flip are decided.
+// earlier FILTER_WRITEs, EPOCH_SWITCHes and nesting ADDs of its tenant are
+// past their filter word and the lookups of its tenant from before its shared
+// flip are decided.
 module swl_update
   import swl_lpm_pkg::*;
 #(
@@ -84,6 +85,8 @@ module swl_update
   localparam int unsigned CmdW = $bits(update_cmd_t);
   localparam int unsigned InFlightMax = RingDepth + 3;
   localparam int unsigned InFlightW = $clog2(InFlightMax + 1);
+  localparam int unsigned FailW = InFlightW;
+  localparam int unsigned NestW = 16;
 
   // Command intake
   logic open_q;
@@ -91,8 +94,10 @@ module swl_update
   logic in_ready;
   logic c_valid;
   logic c_ready;
-  logic [CmdW-1:0] c_bits;
+  logic [FailW+CmdW-1:0] c_bits;
   update_cmd_t c_cmd;
+  logic [FailW-1:0] c_failed;
+  logic [RingDepth-1:0] c_nest;
   update_status_e c_status;
   logic c_filter;
   logic [T-1:0] c_other;
@@ -106,6 +111,8 @@ module swl_update
   logic s_filter_q;
   logic [T-1:0] s_other_q;
   logic [U-1:0] s_lock_q;
+  logic [FailW-1:0] s_failed_q;
+  logic [RingDepth-1:0] s_nest_q;
   logic s_needs_ctx;
   logic s_in_flight;
   logic s_fire;
@@ -122,23 +129,30 @@ module swl_update
   addr_t wr_addr;
   logic [BucketW-1:0] wr_data;
   logic [BucketBytes-1:0] wr_strb;
-  logic [1:0] done_valid;
-  logic [1:0][RingW-1:0] done_ring;
-  update_status_e [1:0] done_status;
-  update_step_e [1:0] done_step;
+  logic [2:0] done_valid;
+  logic [2:0][RingW-1:0] done_ring;
+  update_status_e [2:0] done_status;
+  update_step_e [2:0] done_step;
   logic [T-1:0] flip;
   logic [T-1:0] drained;
   logic [SeqW-1:0] push_seq;
-  logic [SeqW-1:0] push_barrier;
   logic [T-1:0][SeqW-1:0] filtered_seq;
-  logic [T-1:0][SeqW-1:0] barrier_seq;
+  logic [T-1:0][FailW-1:0] failed;
+  logic [RingDepth-1:0] filter_pass;
   logic fw_idle;
   logic fw_landed;
   logic [U-1:0] turn_waiting;
   logic [U-1:0] turn_delete;
   tenant_t [U-1:0] turn_tenant;
   logic [U-1:0][SeqW-1:0] turn_seq;
+  logic [U-1:0][FailW-1:0] turn_failed;
+  logic [U-1:0] turn_nest_clear;
   logic [U-1:0] turn_go;
+  logic [U-1:0] turn_refuse;
+
+  // Failed responses per tenant, sampled with each command at its handshake
+  logic [T-1:0][FailW-1:0] rsp_failed_q;
+  logic [FailW-1:0] in_failed;
 
   // Intake: the command stream opens one edge after reset, like BREADY
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -155,19 +169,36 @@ module swl_update
   assign m_axi_bready_o = bready_q;
 
   swl_skid #(
-      .Width(CmdW)
+      .Width(FailW + CmdW)
   ) u_intake (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .in_valid_i(s_update_tvalid_i && open_q),
       .in_ready_o(in_ready),
-      .in_data_i(s_update_tdata_i),
+      .in_data_i({in_failed, s_update_tdata_i}),
       .out_valid_o(c_valid),
       .out_ready_i(c_ready),
       .out_data_o(c_bits)
   );
 
-  assign c_cmd = update_cmd_t'(c_bits);
+  assign c_cmd = update_cmd_t'(c_bits[CmdW-1:0]);
+  assign c_failed = c_bits[FailW+CmdW-1:CmdW];
+
+  // Top bits of the route masks, for the nesting compare of the retirement
+  // queue
+  function automatic logic [NestW-1:0] nest_mask(len_t length);
+    logic [NestW-1:0] mask;
+    for (int unsigned i = 0; i < NestW; i++) begin
+      mask[NestW-1-i] = (i < length);
+    end
+    return mask;
+  endfunction
+
+  logic [NestW-1:0] c_mask;
+  logic [NestW-1:0] s_mask;
+
+  assign c_mask = nest_mask(c_cmd.length);
+  assign s_mask = nest_mask(s_cmd_q.length);
 
   // Check stage
   swl_update_check #(
@@ -195,6 +226,7 @@ module swl_update
       s_filter_q <= 1'b0;
       s_other_q  <= '0;
       s_lock_q   <= '0;
+      s_nest_q   <= '0;
     end else begin
       if (c_ready) begin
         s_valid_q  <= c_valid;
@@ -202,8 +234,10 @@ module swl_update
         s_filter_q <= c_filter;
         s_other_q  <= c_other;
         s_lock_q   <= c_lock & ~release_vec;
+        s_nest_q   <= c_nest & ~filter_pass;
       end else begin
         s_lock_q <= s_lock_q & ~release_vec;
+        s_nest_q <= s_nest_q & ~filter_pass;
       end
     end
   end
@@ -211,6 +245,7 @@ module swl_update
   always_ff @(posedge clk_i) begin
     if (c_ready && c_valid) begin
       s_cmd_q <= c_cmd;
+      s_failed_q <= c_failed;
     end
   end
 
@@ -237,7 +272,8 @@ module swl_update
   swl_update_ctx #(
       .Cfg  (Cfg),
       .RingW(RingW),
-      .SeqW (SeqW)
+      .SeqW (SeqW),
+      .FailW(FailW)
   ) u_ctx (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -247,8 +283,10 @@ module swl_update
       .start_cmd_i(s_cmd_q),
       .start_ring_i(ring_idx),
       .start_seq_i(push_seq),
-      .start_barrier_i(push_barrier),
+      .start_failed_i(s_failed_q),
       .start_lock_i(s_lock_q),
+      .start_nest_i(s_nest_q),
+      .filter_pass_i(filter_pass),
       .lock_bucket_i(c_cmd.bucket),
       .lock_o(c_lock),
       .release_o(release_vec),
@@ -274,7 +312,10 @@ module swl_update
       .turn_delete_o(turn_delete),
       .turn_tenant_o(turn_tenant),
       .turn_seq_o(turn_seq),
-      .turn_go_i(turn_go)
+      .turn_failed_o(turn_failed),
+      .turn_nest_clear_o(turn_nest_clear),
+      .turn_go_i(turn_go),
+      .turn_refuse_i(turn_refuse)
   );
 
   swl_update_write #(
@@ -301,7 +342,8 @@ module swl_update
 
   swl_update_retire #(
       .Cfg  (Cfg),
-      .Depth(RingDepth)
+      .Depth(RingDepth),
+      .NestW(NestW)
   ) u_retire (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -316,14 +358,22 @@ module swl_update
       .push_status_i(s_status),
       .push_step_i((s_status == UpdOk) ? UpdStepNone : UpdStepCheck),
       .push_done_i(!s_in_flight),
+      .push_family_i(s_cmd_q.family),
+      .push_prefix_i(s_cmd_q.prefix[KeyW-1-:NestW]),
+      .push_mask_i(s_mask),
       .push_seq_o(push_seq),
-      .push_barrier_o(push_barrier),
+      .probe_tenant_i(c_cmd.tenant),
+      .probe_family_i(c_cmd.family),
+      .probe_prefix_i(c_cmd.prefix[KeyW-1-:NestW]),
+      .probe_mask_i(c_mask),
+      .probe_nest_o(c_nest),
+      .filter_pass_o(filter_pass),
       .done_valid_i(done_valid),
       .done_idx_i(done_ring),
       .done_status_i(done_status),
       .done_step_i(done_step),
       .filtered_seq_o(filtered_seq),
-      .barrier_seq_o(barrier_seq),
+      .failed_o(failed),
       .fw_idle_o(fw_idle),
       .fw_landed_o(fw_landed),
       .epoch_req_valid_o(epoch_req_valid_o),
@@ -341,8 +391,9 @@ module swl_update
   );
 
   swl_update_turn #(
-      .Cfg (Cfg),
-      .SeqW(SeqW)
+      .Cfg  (Cfg),
+      .SeqW (SeqW),
+      .FailW(FailW)
   ) u_turn (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
@@ -350,13 +401,16 @@ module swl_update
       .delete_i(turn_delete),
       .tenant_i(turn_tenant),
       .seq_i(turn_seq),
+      .failed_seen_i(turn_failed),
+      .nest_clear_i(turn_nest_clear),
       .filtered_seq_i(filtered_seq),
-      .barrier_seq_i(barrier_seq),
+      .failed_i(failed),
       .fw_idle_i(fw_idle),
       .fw_landed_i(fw_landed),
       .flip_o(flip),
       .drained_i(drained),
-      .go_o(turn_go)
+      .go_o(turn_go),
+      .refuse_o(turn_refuse)
   );
 
   swl_update_fence #(
@@ -407,6 +461,31 @@ module swl_update
   end
 
   assign cmd_in_flight_o = in_flight_any_q;
+
+  // Failed responses per tenant. A command counts those that left up to and
+  // including the cycle of its own handshake.
+  logic rsp_failed;
+  logic [T-1:0][FailW-1:0] rsp_failed_next;
+
+  assign rsp_failed = rsp_leave && (m_update_tdata_o.status == UpdErrWriteResp);
+
+  for (genvar t = 0; t < T; t++) begin : gen_rsp_failed
+    assign rsp_failed_next[t] = rsp_failed_q[t] +
+        FailW'(rsp_failed && (m_update_tdata_o.tenant == tenant_t'(t)));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        rsp_failed_q[t] <= '0;
+      end else begin
+        rsp_failed_q[t] <= rsp_failed_next[t];
+      end
+    end
+  end
+
+  assign in_failed = (32'(s_update_tdata_i.tenant) < T) ?
+      rsp_failed_next[s_update_tdata_i.tenant[$clog2(
+      T
+  )-1:0]] : '0;
 
   `SWL_ASSERT(OtherHitOnlyWithFilter, s_valid_q && (s_status == UpdErrFilterRegion) |-> s_filter_q)
   `SWL_ASSERT(BresponseIdInRange, m_axi_bvalid_i && bready_q |-> 32'(m_axi_bid_i) < U)

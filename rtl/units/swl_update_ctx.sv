@@ -1,17 +1,19 @@
 // Update contexts. Each ADD or DELETE runs on its own context from start to
 // its last write response. It first waits for the earlier contexts that hold
-// its primary bucket, and a DELETE also for the earlier DELETEs whose shorter
-// route covers its own. It then reads the primary bucket and any linked
-// overflow bucket, decides its writes from the returned data, and issues them
-// one at a time, each after the previous write's response. A DELETE and a
-// spare-bucket ADD wait in the context for their turn before the first
-// write.
+// its primary bucket, and a DELETE also for the earlier commands of its tenant
+// whose route nests with its own. It then reads the primary bucket and any
+// linked overflow bucket, decides its writes from the returned data, and
+// issues them one at a time, each after the previous write's response. A
+// DELETE and a spare-bucket ADD wait in the context for their turn before the
+// first write, and a refused spare ADD leaves from there.
 module swl_update_ctx
   import swl_lpm_pkg::*;
 #(
     parameter cfg_t Cfg = CfgLarge,
     parameter int unsigned RingW = 6,
     parameter int unsigned SeqW = 7,
+    parameter int unsigned FailW = 8,
+    localparam int unsigned Depth = 1 << RingW,
     localparam int unsigned T = Cfg.num_tenants,
     localparam int unsigned U = Cfg.num_uctx
 ) (
@@ -29,8 +31,12 @@ module swl_update_ctx
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [RingW-1:0] start_ring_i,
     input logic [SeqW-1:0] start_seq_i,
-    input logic [SeqW-1:0] start_barrier_i,
+    input logic [FailW-1:0] start_failed_i,
     input logic [U-1:0] start_lock_i,
+    input logic [Depth-1:0] start_nest_i,
+
+    // Retirement entries passing their filter step in this cycle
+    input logic [Depth-1:0] filter_pass_i,
 
     // Contexts that hold a primary bucket, and contexts freed this cycle
     input bucket_idx_t lock_bucket_i,
@@ -56,17 +62,21 @@ module swl_update_ctx
     input logic [1:0] b_resp_i,
 
     // Commands finished, to the retirement queue
-    output logic [1:0] done_valid_o,
-    output logic [1:0][RingW-1:0] done_ring_o,
-    output update_status_e [1:0] done_status_o,
-    output update_step_e [1:0] done_step_o,
+    output logic [2:0] done_valid_o,
+    output logic [2:0][RingW-1:0] done_ring_o,
+    output update_status_e [2:0] done_status_o,
+    output update_step_e [2:0] done_step_o,
 
-    // DELETEs and spare-bucket ADDs waiting for their turn, and turns given
+    // DELETEs and spare-bucket ADDs waiting for their turn, turns given and
+    // spare ADDs refused
     output logic [U-1:0] turn_waiting_o,
     output logic [U-1:0] turn_delete_o,
     output tenant_t [U-1:0] turn_tenant_o,
     output logic [U-1:0][SeqW-1:0] turn_seq_o,
-    input logic [U-1:0] turn_go_i
+    output logic [U-1:0][FailW-1:0] turn_failed_o,
+    output logic [U-1:0] turn_nest_clear_o,
+    input logic [U-1:0] turn_go_i,
+    input logic [U-1:0] turn_refuse_i
 );
 
   `include "swl_assert.svh"
@@ -94,7 +104,8 @@ module swl_update_ctx
     CtxTurn         = 4'd5,
     CtxWriteReq     = 4'd6,
     CtxWriteWait    = 4'd7,
-    CtxLockWait     = 4'd8
+    CtxLockWait     = 4'd8,
+    CtxRefused      = 4'd9
   } ctx_state_e;
 
   // Bucket writes, in the order a context issues them
@@ -121,8 +132,9 @@ module swl_update_ctx
     logic spare_valid;
     bucket_idx_t spare_bucket;
     ring_idx_t ring;
-    // Push count, or for a DELETE the barrier number its turn compares
+    // Push count and failed responses seen at intake, for a spare ADD's turn
     logic [SeqW-1:0] seq;
+    logic [FailW-1:0] failed;
   } cmd_rec_t;
 
   // Progress of an update context
@@ -238,9 +250,14 @@ module swl_update_ctx
   ctx_rec_t [U-1:0] ctx_q;
   logic [U-1:0] live;
   logic [U-1:0] start_hit;
-  logic [U-1:0] start_cover;
+  logic [U-1:0] start_nest;
   logic [U-1:0] start_wait;
   logic [U-1:0][U-1:0] wait_q;
+  logic [U-1:0][Depth-1:0] nest_q;
+  logic [U-1:0] refused;
+  logic refuse_valid;
+  uidx_t refuse_idx;
+  logic [U-1:0] refuse_hit;
   logic [U-1:0] unlocked;
   uidx_t free_idx;
 
@@ -328,24 +345,27 @@ module swl_update_ctx
         (start_hit[u] && (start_cmd_i.bucket == lock_bucket_i));
   end
 
-  // Earlier DELETEs of the tenant and family whose shorter route covers the
-  // route of a starting DELETE. The starting DELETE waits for them as for a
-  // lock, because a lookup reads its candidate buckets in one round and could
-  // otherwise find the longer route gone and the shorter one still there.
-  for (genvar u = 0; u < U; u++) begin : gen_cover
+  // Earlier commands of the tenant and family whose route nests with the route
+  // of a starting DELETE, covering it or covered by it. The starting DELETE
+  // waits for them as for a lock, because a lookup reads its candidate
+  // buckets in one round and could otherwise see the two in the wrong order.
+  key_t start_mask;
+
+  assign start_mask = prefix_mask(start_cmd_i.length);
+
+  for (genvar u = 0; u < U; u++) begin : gen_nest
     key_t mask;
 
-    assign mask = prefix_mask(rec_q[u].length);
-    assign start_cover[u] = live[u] && rec_q[u].is_delete && (start_cmd_i.op == OpDelete) &&
+    assign mask = prefix_mask(rec_q[u].length) & start_mask;
+    assign start_nest[u] = live[u] && (start_cmd_i.op == OpDelete) &&
         (rec_q[u].tenant == start_cmd_i.tenant) && (rec_q[u].family == start_cmd_i.family) &&
-        (rec_q[u].length < start_cmd_i.length) &&
         (((rec_q[u].prefix ^ start_cmd_i.prefix) & mask) == '0);
   end
 
-  // Contexts that hold the bucket of a starting command or cover its route,
-  // less those freed in this cycle. The vector only loses contexts
+  // Contexts that hold the bucket of a starting command or nest with its
+  // route, less those freed in this cycle. The vector only loses contexts
   // afterwards, and the command reads once it is empty.
-  assign start_wait = (start_lock_i | start_cover) & ~release_o;
+  assign start_wait = (start_lock_i | start_nest) & ~release_o;
 
   for (genvar u = 0; u < U; u++) begin : gen_wait
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -359,6 +379,20 @@ module swl_update_ctx
     end
 
     assign unlocked[u] = (ctx_q[u].state == CtxLockWait) && (wait_q[u] == '0);
+  end
+
+  // Retirement entries that a DELETE's turn waits for, dropped as they pass
+  // their filter step. An entry passes before it can be reused.
+  for (genvar u = 0; u < U; u++) begin : gen_nest_wait
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        nest_q[u] <= '0;
+      end else if (start_hit[u]) begin
+        nest_q[u] <= (start_cmd_i.op == OpDelete) ? (start_nest_i & ~filter_pass_i) : '0;
+      end else begin
+        nest_q[u] <= nest_q[u] & ~filter_pass_i;
+      end
+    end
   end
 
   // Command of each context
@@ -376,7 +410,8 @@ module swl_update_ctx
             spare_valid: start_cmd_i.spare_valid,
             spare_bucket: start_cmd_i.spare_bucket,
             ring: start_ring_i,
-            seq: (start_cmd_i.op == OpDelete) ? start_barrier_i : start_seq_i
+            seq: start_seq_i,
+            failed: start_failed_i
         };
       end
     end
@@ -750,9 +785,21 @@ module swl_update_ctx
     assign b_hit[u] = b_valid_q && (b_idx_q == uidx_t'(u));
   end
 
+  // Refused spare ADDs leave one per cycle, the lowest first
+  for (genvar u = 0; u < U; u++) begin : gen_refused
+    assign refused[u] = (ctx_q[u].state == CtxRefused);
+  end
+
+  assign refuse_valid = (refused != '0);
+  assign refuse_idx   = lowest_index(refused);
+
+  for (genvar u = 0; u < U; u++) begin : gen_refuse_hit
+    assign refuse_hit[u] = refuse_valid && (refuse_idx == uidx_t'(u));
+  end
+
   // Context state, one event per context and cycle
   for (genvar u = 0; u < U; u++) begin : gen_ctx
-    assign release_o[u] = (dec_hit[u] && dec_done) || (b_hit[u] && b_done);
+    assign release_o[u] = (dec_hit[u] && dec_done) || (b_hit[u] && b_done) || refuse_hit[u];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -781,22 +828,39 @@ module swl_update_ctx
         if (turn_go_i[u]) begin
           ctx_q[u].state <= CtxWriteReq;
         end
+        if (turn_refuse_i[u]) begin
+          ctx_q[u].state <= CtxRefused;
+        end
+        if (refuse_hit[u]) begin
+          ctx_q[u].state <= CtxIdle;
+        end
       end
     end
 
-    `SWL_ASSERT_ONEHOT0(
-        OneEvent, {
-        start_hit[u], unlocked[u], rd_hit[u], dec_hit[u], wr_hit[u], b_hit[u], turn_go_i[u]})
+    `SWL_ASSERT_ONEHOT0(OneEvent, {
+                        start_hit[u],
+                        unlocked[u],
+                        rd_hit[u],
+                        dec_hit[u],
+                        wr_hit[u],
+                        b_hit[u],
+                        turn_go_i[u],
+                        turn_refuse_i[u],
+                        refuse_hit[u]
+                        })
+    `SWL_ASSERT(RefuseSpareOnly, turn_refuse_i[u] |-> !rec_q[u].is_delete)
     // A context waits only for live contexts other than itself
     `SWL_ASSERT(WaitOnLive, (wait_q[u] & ~live) == '0 && !wait_q[u][u])
   end
 
   // Commands waiting for their turn
   for (genvar u = 0; u < U; u++) begin : gen_turn_waiting
-    assign turn_waiting_o[u] = (ctx_q[u].state == CtxTurn);
-    assign turn_delete_o[u]  = rec_q[u].is_delete;
-    assign turn_tenant_o[u]  = rec_q[u].tenant;
-    assign turn_seq_o[u]     = rec_q[u].seq;
+    assign turn_waiting_o[u]    = (ctx_q[u].state == CtxTurn);
+    assign turn_delete_o[u]     = rec_q[u].is_delete;
+    assign turn_tenant_o[u]     = rec_q[u].tenant;
+    assign turn_seq_o[u]        = rec_q[u].seq;
+    assign turn_failed_o[u]     = rec_q[u].failed;
+    assign turn_nest_clear_o[u] = (nest_q[u] == '0);
   end
 
   // Finished commands, registered to the retirement queue
@@ -804,14 +868,14 @@ module swl_update_ctx
     if (!rst_ni) begin
       done_valid_o <= '0;
     end else begin
-      done_valid_o <= {b_valid_q && b_done, r_valid_q && dec_done};
+      done_valid_o <= {refuse_valid, b_valid_q && b_done, r_valid_q && dec_done};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    done_ring_o   <= {rec_q[b_idx_q].ring, d_rec.ring};
-    done_status_o <= {b_error_q ? UpdErrWriteResp : UpdOk, dec_status};
-    done_step_o   <= {b_error_q ? b_step : UpdStepNone, dec_step};
+    done_ring_o   <= {rec_q[refuse_idx].ring, rec_q[b_idx_q].ring, d_rec.ring};
+    done_status_o <= {UpdErrSpare, b_error_q ? UpdErrWriteResp : UpdOk, dec_status};
+    done_step_o   <= {UpdStepSpareWrite, b_error_q ? b_step : UpdStepNone, dec_step};
   end
 
   // Invariants
@@ -820,6 +884,7 @@ module swl_update_ctx
   `SWL_ASSERT(WriteResponseForWriter, b_valid_q |-> ctx_q[b_idx_q].state == CtxWriteWait)
   `SWL_ASSERT(BuiltForWriter, w_valid_q |-> ctx_q[w_idx_q].state == CtxWriteWait)
   `SWL_ASSERT(GoForWaiting, (turn_go_i & ~turn_waiting_o) == '0)
+  `SWL_ASSERT(RefuseForWaiting, (turn_refuse_i & ~turn_waiting_o) == '0)
   `SWL_ASSERT(ReadIdInRange, upd_data_valid_i |-> 32'(upd_data_i.uctx) < U)
   `SWL_ASSERT(WriteIdInRange, b_valid_i |-> 32'(b_uctx_i) < U)
   `SWL_ASSERT(StartOnFree, start_valid_i |-> free_valid_o)

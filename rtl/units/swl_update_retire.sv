@@ -4,16 +4,19 @@
 // tenant are done, whatever other tenants are waiting for. Responses leave
 // from the head in global command order, each after its command's filter
 // word, and the head also holds an EPOCH_SWITCH request until it is answered.
-// A second count per tenant covers only the commands that are not DELETEs,
-// which is all a DELETE's turn waits for.
+// A starting DELETE also learns here which entries its turn waits for: the
+// FILTER_WRITEs and EPOCH_SWITCHes of its tenant and the ADDs whose route may
+// nest with its own.
 module swl_update_retire
   import swl_lpm_pkg::*;
 #(
     parameter  cfg_t        Cfg   = CfgLarge,
     parameter  int unsigned Depth = 64,
+    parameter  int unsigned NestW = 16,
     localparam int unsigned T     = Cfg.num_tenants,
     localparam int unsigned IdxW  = $clog2(Depth),
-    localparam int unsigned SeqW  = IdxW + 1
+    localparam int unsigned SeqW  = IdxW + 1,
+    localparam int unsigned FailW = $clog2(Depth + 4)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -30,20 +33,31 @@ module swl_update_retire
     input update_status_e push_status_i,
     input update_step_e push_step_i,
     input logic push_done_i,
+    input family_e push_family_i,
+    input logic [NestW-1:0] push_prefix_i,
+    input logic [NestW-1:0] push_mask_i,
     output logic [SeqW-1:0] push_seq_o,
-    output logic [SeqW-1:0] push_barrier_o,
+
+    // Entries that a DELETE in the check stage must see past their filter
+    // step before its turn, and the entries passing that step in this cycle
+    input tenant_t probe_tenant_i,
+    input family_e probe_family_i,
+    input logic [NestW-1:0] probe_prefix_i,
+    input logic [NestW-1:0] probe_mask_i,
+    output logic [Depth-1:0] probe_nest_o,
+    output logic [Depth-1:0] filter_pass_o,
 
     // Commands finished by their update context
-    input logic [1:0] done_valid_i,
-    input logic [1:0][IdxW-1:0] done_idx_i,
-    input update_status_e [1:0] done_status_i,
-    input update_step_e [1:0] done_step_i,
+    input logic [2:0] done_valid_i,
+    input logic [2:0][IdxW-1:0] done_idx_i,
+    input update_status_e [2:0] done_status_i,
+    input update_step_e [2:0] done_step_i,
 
     // For the turns: commands per tenant past their filter word, those of
-    // them that are not DELETEs, the filter output empty and an empty
+    // them that failed a write, the filter output empty and an empty
     // admission cycle since the last filter write
     output logic [T-1:0][SeqW-1:0] filtered_seq_o,
-    output logic [T-1:0][SeqW-1:0] barrier_seq_o,
+    output logic [T-1:0][FailW-1:0] failed_o,
     output logic fw_idle_o,
     output logic fw_landed_o,
 
@@ -87,6 +101,9 @@ module swl_update_retire
     logic filter;
     filter_write_t fw;
     seq_t seq;
+    family_e family;
+    logic [NestW-1:0] prefix;
+    logic [NestW-1:0] mask;
   } entry_t;
 
   entry_t [Depth-1:0] entry_q;
@@ -108,8 +125,7 @@ module swl_update_retire
   logic fw_landed_q;
   seq_t [T-1:0] pushed_seq_q;
   seq_t [T-1:0] filtered_seq_q;
-  seq_t [T-1:0] pushed_barrier_q;
-  seq_t [T-1:0] barrier_seq_q;
+  logic [T-1:0][FailW-1:0] failed_q;
 
   logic push;
   logic push_counted;
@@ -130,9 +146,9 @@ module swl_update_retire
 
   logic [Depth-1:0] pick_gnt;
   logic [Depth-1:0][T-1:0] tenant_hot;
-  logic [Depth-1:0] barrier;
+  logic [Depth-1:0] write_failed;
   logic [T-1:0] pick_tenant;
-  logic [T-1:0] pick_barrier;
+  logic [T-1:0] pick_failed;
   filter_write_t pick_word;
 
   // The head reads only some fields of the entry
@@ -146,7 +162,6 @@ module swl_update_retire
   assign push_idx_o = tail_q;
   assign push_counted = (32'(push_tenant_i) < T);
   assign push_seq_o = push_counted ? pushed_seq_q[push_tenant_i[TenantIdxW-1:0]] : '0;
-  assign push_barrier_o = push_counted ? pushed_barrier_q[push_tenant_i[TenantIdxW-1:0]] : '0;
 
   // Oldest entry of its tenant not yet past its filter word. A tenant of T or
   // above counts nowhere and never has a word.
@@ -157,7 +172,32 @@ module swl_update_retire
     assign in_order[i] = (32'(entry_q[i].tenant) >= T) || (entry_q[i].seq == filtered_seq_q[tenant]);
     assign needs_fw[i] = entry_q[i].filter && (status_q[i] == UpdOk);
     assign tenant_hot[i] = (32'(entry_q[i].tenant) < T) ? (T'(1) << tenant) : '0;
-    assign barrier[i] = (entry_q[i].op != OpDelete);
+    assign write_failed[i] = (status_q[i] == UpdErrWriteResp);
+  end
+
+  // Entries a DELETE's turn waits for. Routes are compared on their top NestW
+  // bits only, masked to the shorter length, which finds every nesting pair
+  // and a few more. The entry pushed in this cycle is compared from the push
+  // inputs.
+  for (genvar i = 0; i < Depth; i++) begin : gen_probe
+    logic own;
+    logic push_here;
+    logic [NestW-1:0] prefix;
+    logic [NestW-1:0] mask;
+    update_op_e op;
+    family_e family;
+    tenant_t tenant;
+
+    assign push_here = push && (tail_q == idx_t'(i));
+    assign prefix = push_here ? push_prefix_i : entry_q[i].prefix;
+    assign mask = push_here ? push_mask_i : entry_q[i].mask;
+    assign op = push_here ? push_op_i : entry_q[i].op;
+    assign family = push_here ? push_family_i : entry_q[i].family;
+    assign tenant = push_here ? push_tenant_i : entry_q[i].tenant;
+    assign own = (push_here || (valid_q[i] && !filtered_q[i])) && (tenant == probe_tenant_i);
+    assign probe_nest_o[i] = own && ((op inside {OpFilterWrite, OpEpochSwitch}) ||
+        ((op == OpAdd) && (family == probe_family_i) &&
+         (((prefix ^ probe_prefix_i) & mask & probe_mask_i) == '0)));
   end
 
   // Filter pick, one entry per cycle. The ready vector is registered for
@@ -191,14 +231,14 @@ module swl_update_retire
   // Fields of the picked entry, selected by the one-hot grant, which comes
   // earlier than its index
   always_comb begin
-    pick_tenant  = '0;
-    pick_barrier = '0;
-    pick_word    = '0;
+    pick_tenant = '0;
+    pick_failed = '0;
+    pick_word   = '0;
     for (int i = 0; i < Depth; i++) begin
       if (pick_gnt[i]) begin
-        pick_tenant  = pick_tenant | tenant_hot[i];
-        pick_barrier = pick_barrier | (barrier[i] ? tenant_hot[i] : '0);
-        pick_word    = pick_word | entry_q[i].fw;
+        pick_tenant = pick_tenant | tenant_hot[i];
+        pick_failed = pick_failed | (write_failed[i] ? tenant_hot[i] : '0);
+        pick_word   = pick_word | entry_q[i].fw;
       end
     end
   end
@@ -327,7 +367,7 @@ module swl_update_retire
         status_q[tail_q]   <= push_status_i;
         step_q[tail_q]     <= push_step_i;
       end
-      for (int p = 0; p < 2; p++) begin
+      for (int p = 0; p < 3; p++) begin
         if (done_valid_i[p]) begin
           done_q[done_idx_i[p]]   <= 1'b1;
           status_q[done_idx_i[p]] <= done_status_i[p];
@@ -351,57 +391,60 @@ module swl_update_retire
           op: push_op_i,
           filter: push_filter_i,
           fw: push_fw_i,
-          seq: push_seq_o
+          seq: push_seq_o,
+          family: push_family_i,
+          prefix: push_prefix_i,
+          mask: push_mask_i
       };
     end
   end
 
   assign update_err_o = err_q;
 
-  // Commands pushed and past their filter word per tenant, all of them and
-  // those that are not DELETEs
+  // Commands pushed and past their filter word per tenant, and those past it
+  // that failed a write. The failed count wraps and is only compared for
+  // equality with a sample taken less than Depth + 4 commands earlier.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pushed_seq_q     <= '0;
-      filtered_seq_q   <= '0;
-      pushed_barrier_q <= '0;
-      barrier_seq_q    <= '0;
+      pushed_seq_q   <= '0;
+      filtered_seq_q <= '0;
+      failed_q       <= '0;
     end else begin
       if (push && push_counted) begin
         pushed_seq_q[push_tenant_i[TenantIdxW-1:0]] <=
             pushed_seq_q[push_tenant_i[TenantIdxW-1:0]] + SeqW'(1);
       end
-      if (push && push_counted && (push_op_i != OpDelete)) begin
-        pushed_barrier_q[push_tenant_i[TenantIdxW-1:0]] <=
-            pushed_barrier_q[push_tenant_i[TenantIdxW-1:0]] + SeqW'(1);
-      end
       for (int t = 0; t < T; t++) begin
         if (pick_tenant[t]) begin
           filtered_seq_q[t] <= filtered_seq_q[t] + SeqW'(1);
         end
-        if (pick_barrier[t]) begin
-          barrier_seq_q[t] <= barrier_seq_q[t] + SeqW'(1);
+        if (pick_failed[t]) begin
+          failed_q[t] <= failed_q[t] + FailW'(1);
         end
       end
     end
   end
 
   assign filtered_seq_o = filtered_seq_q;
-  assign barrier_seq_o  = barrier_seq_q;
+  assign failed_o = failed_q;
+  assign filter_pass_o = pick_gnt;
 
   // Entries written by completions are in flight and not done
-  for (genvar p = 0; p < 2; p++) begin : gen_done_check
+  for (genvar p = 0; p < 3; p++) begin : gen_done_check
     `SWL_ASSERT(DoneOnce, done_valid_i[p] |-> valid_q[done_idx_i[p]] && !done_q[done_idx_i[p]])
+    for (genvar q = p + 1; q < 3; q++) begin : gen_pair
+      `SWL_ASSERT(DonesDiffer,
+                  done_valid_i[p] && done_valid_i[q] |-> done_idx_i[p] != done_idx_i[q])
+    end
   end
-  `SWL_ASSERT(DonesDiffer, &done_valid_i |-> done_idx_i[0] != done_idx_i[1])
   `SWL_ASSERT(PickInOrder,
               pick_valid |-> valid_q[pick_idx] && done_q[pick_idx] && in_order[pick_idx])
   `SWL_ASSERT(PickOnce, pick_valid |-> !filtered_q[pick_idx])
   `SWL_ASSERT(RetireFiltered, retire |-> done_q[head_q] && filtered_q[head_q])
   `SWL_ASSERT(ValidCount, $countones(valid_q) == 32'(count_q))
-  `SWL_ASSERT(BarrierInPicks, (pick_barrier & ~pick_tenant) == '0)
+  `SWL_ASSERT(FailedInPicks, (pick_failed & ~pick_tenant) == '0)
   for (genvar t = 0; t < T; t++) begin : gen_count_check
-    `SWL_ASSERT(BarrierBehindPushed, (pushed_barrier_q[t] - barrier_seq_q[t]) <= SeqW'(Depth))
+    `SWL_ASSERT(FilteredBehindPushed, (pushed_seq_q[t] - filtered_seq_q[t]) <= SeqW'(Depth))
   end
   `SWL_ASSERT(EpochOnlyAtHead, epoch_req_q |-> head_valid && head_is_epoch && !done_q[head_q])
   `SWL_ASSERT(RspOnlyWhenAsked, epoch_rsp_valid_i |-> epoch_req_q)

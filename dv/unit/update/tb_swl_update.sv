@@ -264,6 +264,7 @@ module tb_swl_update #(
     bit epoch_answered;
     int epoch_cycle = -1;
     bit responded;
+    int rsp_cycle = -1;
     bit read_error_primary;
     bit read_error_overflow;
     bit fence_checked;
@@ -931,15 +932,34 @@ module tb_swl_update #(
     return 1'b1;
   endfunction
 
+  // A spare ADD is refused when an earlier command of its tenant failed a
+  // write and had not responded by the cycle the ADD was taken
+  function automatic bit spare_refused(Cmd k, ref string which);
+    foreach (sent[i]) begin
+      Cmd e = sent[i];
+      if (e.id >= k.id) break;
+      if (e.c.tenant != k.c.tenant || e.status != UpdErrWriteResp) continue;
+      if (e.responded && e.rsp_cycle <= k.send_cycle) continue;
+      which = $sformatf("command %0d", e.id);
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic bit same_tenant_before(Cmd e, Cmd k);
     return e.id < k.id && e.c.tenant == k.c.tenant;
   endfunction
 
-  // An earlier DELETE holds back a later one only when its shorter route
-  // covers the later route, and then only until its last write response
-  function automatic bit route_covers(Cmd e, Cmd k);
-    return e.c.op == OpDelete && k.c.op == OpDelete && e.c.family == k.c.family &&
-        e.c.length < k.c.length && ((e.c.prefix ^ k.c.prefix) & prefix_mask(e.c.length)) == '0;
+  // An earlier ADD or DELETE holds back a later DELETE only when the two
+  // routes nest, one covering the other. FILTER_WRITEs and EPOCH_SWITCHes
+  // always do.
+  function automatic bit route_nests(Cmd e, Cmd k);
+    len_t shorter = (e.c.length < k.c.length) ? e.c.length : k.c.length;
+    return e.c.family == k.c.family && ((e.c.prefix ^ k.c.prefix) & prefix_mask(shorter)) == '0;
+  endfunction
+
+  function automatic bit holds_delete(Cmd e, Cmd k);
+    return !(e.c.op inside {OpAdd, OpDelete}) || route_nests(e, k);
   endfunction
 
   // Earliest cycle at which the DELETE's turn may lie. Only commands of its
@@ -951,7 +971,7 @@ module tb_swl_update #(
       Cmd e = sent[i];
       if (e.id >= k.id) break;
       if (!same_tenant_before(e, k)) continue;
-      if (e.c.op == OpDelete && !route_covers(e, k)) continue;
+      if (!holds_delete(e, k)) continue;
       if (e.last_b_cycle + 1 > bound) bound = e.last_b_cycle + 1;
       if (e.c.op == OpDelete) continue;
       if (e.fw_expected && e.gap_cycle < 0) bound = cycle + 1;
@@ -983,6 +1003,9 @@ module tb_swl_update #(
       check(earlier_mem_done(k, 1'b1, which), "spare written after every earlier write response of its tenant",
             $sformatf("command %0d writes spare %h while %s has writes to come", k.id,
                       k.c.spare_bucket, which));
+      check(!spare_refused(k, which), "no spare written after a failed write of its tenant",
+            $sformatf("command %0d writes spare %h after %s failed a write and had not responded at its intake",
+                      k.id, k.c.spare_bucket, which));
     end
     if (k.writes[0].kind == WriteClear && !k.fence_checked) begin
       k.fence_checked = 1'b1;
@@ -1057,9 +1080,10 @@ module tb_swl_update #(
     foreach (problems[i]) fail(problems[i].name, problems[i].detail);
   endfunction
 
-  // DELETE fence: earlier commands of the tenant that are not DELETEs done
-  // and their filter words written, an earlier DELETE of a covering route
-  // done, earlier lookups of the tenant decided
+  // DELETE fence: earlier FILTER_WRITEs and EPOCH_SWITCHes of the tenant and
+  // earlier ADDs of a nesting route done and their filter words written, an
+  // earlier DELETE of a nesting route done, earlier lookups of the tenant
+  // decided
   function automatic void fence_problems(Cmd k, ref problem_t problems[$]);
     int bound = turn_bound(k);
     problems.delete();
@@ -1067,7 +1091,7 @@ module tb_swl_update #(
       Cmd e = sent[i];
       if (e.id >= k.id) break;
       if (!same_tenant_before(e, k)) continue;
-      if (e.c.op == OpDelete && !route_covers(e, k)) continue;
+      if (!holds_delete(e, k)) continue;
       if (!e.mem_done) begin
         problems.push_back('{"DELETE after its turn",
             $sformatf("command %0d clears a valid bit while command %0d of tenant %0d has writes to come",
@@ -1253,6 +1277,21 @@ module tb_swl_update #(
     end
     k = unanswered.pop_front();
     k.responded = 1'b1;
+    k.rsp_cycle = cycle;
+    // A spare ADD refused at its turn makes no write
+    if (r.status == UpdErrSpare && r.step == UpdStepSpareWrite && k.known && k.status == UpdOk &&
+        k.writes.size() > 0 && k.writes[0].kind == WriteSpare && k.done_writes.size() == 0) begin
+      string which;
+      check(spare_refused(k, which), "spare ADD refused only after a failed write of its tenant",
+            $sformatf("command %0d refused with no failed write of tenant %0d open at its intake",
+                      k.id, k.c.tenant));
+      k.status = UpdErrSpare;
+      k.step = UpdStepSpareWrite;
+      k.writes.delete();
+      k.mem_done = 1'b1;
+      k.fw_expected = 1'b0;
+      k.spare_back = k.c.spare_valid;
+    end
     check(k.known && k.mem_done, "response after the command's last write response",
           $sformatf("command %0d answered before it finished (known %0b, writes done %0b)", k.id,
                     k.known, k.mem_done));
@@ -2014,8 +2053,8 @@ module tb_swl_update #(
     check(problems.size() == 0, "checker lets a DELETE pass another tenant",
           $sformatf("faults from another tenant's traffic: %p", problems));
 
-    // An earlier DELETE with open writes holds a DELETE only when its route
-    // covers the later one's
+    // An earlier DELETE or ADD with open writes holds a DELETE only when the
+    // routes nest
     earlier.c.op = OpDelete;
     earlier.mem_done = 1'b0;
     earlier.c.length = 16;
@@ -2024,13 +2063,29 @@ module tb_swl_update #(
     fence_problems(later, problems);
     check(flagged(problems, turn), "checker flags a DELETE ahead of a covering DELETE",
           "no fault for a DELETE while an earlier DELETE of a covering route has writes to come");
+    earlier.c.length = 24;
+    later.c.length = 16;
+    later.c.prefix = earlier.c.prefix;
+    fence_problems(later, problems);
+    check(flagged(problems, turn), "checker flags a DELETE ahead of a covered DELETE",
+          "no fault for a DELETE while an earlier DELETE of a covered route has writes to come");
+    earlier.c.length = 16;
+    later.c.length = 24;
     later.c.prefix = earlier.c.prefix | (key_t'(1) << (KeyW - 10));
     fence_problems(later, problems);
     check(problems.size() == 0, "checker lets a DELETE pass another DELETE",
           $sformatf("faults from an earlier DELETE of a route apart: %p", problems));
     earlier.c.op = OpAdd;
     earlier.mem_done = 1'b1;
+    earlier.fw_done = 1'b0;
+    fence_problems(later, problems);
+    check(problems.size() == 0, "checker lets a DELETE pass an ADD of a route apart",
+          $sformatf("faults from an earlier ADD of a route apart: %p", problems));
     later.c.prefix = earlier.c.prefix;
+    fence_problems(later, problems);
+    check(flagged(problems, turn), "checker flags a DELETE ahead of a nesting ADD's filter word",
+          "no fault for a DELETE ahead of the filter word of an earlier ADD of a covering route");
+    earlier.fw_done = 1'b1;
 
     // Filter words: tenant order and bucket writes first
     earlier.fw_done = 1'b0;
