@@ -791,6 +791,9 @@ struct UpdatePlan {
 struct UpdateContext {
   int drain_busy = 0;            // the tenant's drain at the switch: 0 idle, 1 busy, -1 either
   int failing_write = -1;        // index of the write that gets SLVERR
+  // An earlier failure of the tenant refuses the ADD's spare: 1 yes, 0 no,
+  // -1 as the scoreboard finds it from the order of acceptance and responses
+  int spare_refused = -1;
   std::vector<bool> draining;    // other tenants' drains busy at the switch
 };
 
@@ -903,6 +906,7 @@ class UpdateScoreboard {
   };
   struct UpdateRecord {
     UpdateCommand command;
+    uint64_t responded_at_accept = 0;
   };
 
   UpdateModel& model_;

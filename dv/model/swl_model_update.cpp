@@ -401,6 +401,7 @@ UpdatePlan UpdateModel::plan(const UpdateCommand& command, const UpdateContext& 
         value.entry_valid |= 1u << slot->second;
         plan.writes.push_back(header_write(slot->first, bucket, value, byte_range(0, 1)));
       } else if (!overflow && command.spare_valid) {
+        if (context.spare_refused == 1) return refuse(UpdateStatus::Spare, UpdateStep::SpareWrite);
         // Whole spare bucket, then the link in the primary header
         const uint64_t spare = command.spare_bucket << 6;
         Bucket bucket{};
@@ -701,7 +702,7 @@ std::string UpdateScoreboard::result(uint64_t word) {
   return message;
 }
 
-void UpdateScoreboard::update_accepted(const UpdateCommand& command) { updates_.push_back({command}); }
+void UpdateScoreboard::update_accepted(const UpdateCommand& command) { updates_.push_back({command, responded_}); }
 
 std::vector<std::string> UpdateScoreboard::update_response(uint32_t word, const UpdateContext& given) {
   std::vector<std::string> messages;
@@ -713,6 +714,17 @@ std::vector<std::string> UpdateScoreboard::update_response(uint32_t word, const 
   const uint64_t sequence = responded_++;
   const UpdateCommand& command = updates_[sequence].command;
   UpdateContext context = sequence < contexts.size() ? contexts[sequence] : given;
+
+  // A write failure of the tenant that had not responded at the ADD's
+  // acceptance refuses its spare
+  if (context.spare_refused < 0) {
+    context.spare_refused = 0;
+    for (uint64_t earlier = updates_[sequence].responded_at_accept; earlier < sequence; earlier++) {
+      if (updates_[earlier].command.tenant == command.tenant && plans_[earlier].status == UpdateStatus::WriteResp) {
+        context.spare_refused = 1;
+      }
+    }
+  }
   UpdatePlan plan = model_.plan(command, context);
   if (context.drain_busy == -1 && got.status == UpdateStatus::DrainBusy) {
     context.drain_busy = 1;
