@@ -3425,6 +3425,15 @@ const std::vector<TestCase> kTests = {
     {"update_slow_head", test_update_slow_head},
     {"update_fence_liveness", test_update_fence_liveness},
     {"update_delete_other_tenant", test_update_delete_other_tenant},
+    {"update_spare_failed_tenants", test_update_spare_failed_tenants},
+    {"update_spare_failure_responded", test_update_spare_failure_responded},
+    {"update_spare_after_failed_read", test_update_spare_after_failed_read},
+    {"update_spare_failed_before_accept", test_update_spare_failed_before_accept},
+    {"update_replace_covering", test_update_replace_covering},
+    {"update_delete_behind_adds", test_update_delete_behind_adds},
+    {"update_delete_past_add", test_update_delete_past_add},
+    {"update_delete_group_split", test_update_delete_group_split},
+    {"update_epoch_mid_group", test_update_epoch_mid_group},
     {"update_reset", test_update_reset},
     {"update_epoch_renumber", test_update_epoch_renumber},
     {"update_epoch_credits", test_update_epoch_credits},
@@ -3441,6 +3450,8 @@ const std::vector<TestCase> kTests = {
     {"perf_update_double", test_perf_update_double},
     {"perf_update_replace_one_tenant", test_perf_update_replace_one_tenant},
     {"perf_update_replace_spread", test_perf_update_replace_spread},
+    {"perf_update_replace_one_tenant_double", test_perf_update_replace_one_tenant_double},
+    {"perf_update_replace_spread_double", test_perf_update_replace_spread_double},
 };
 
 }  // namespace

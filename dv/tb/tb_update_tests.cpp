@@ -3420,3 +3420,723 @@ void test_isolation_enable_retry(Bench& b) {
                 static_cast<unsigned long long>(alone), static_cast<unsigned long long>(longest_switch),
                 static_cast<unsigned long long>(bound), b.apb.longest_enable_wait, b.apb.longest_enable_wait_switch);
 }
+
+namespace {
+
+// A full primary A whose overflow bucket X holds only V, and a full primary
+// B, in one tenant and family. W is a route for B and Z one for A.
+struct SpareScene {
+  uint64_t bucket_a = 0;
+  uint64_t bucket_b = 0;
+  uint64_t spare = 0;
+  Route v, w, z;
+  bool ready = false;
+};
+
+SpareScene spare_scene(Updates& u, unsigned tenant, unsigned family, unsigned slot) {
+  Bench& b = u.b;
+  SpareScene scene;
+  const swl::TenantConfig& tc = b.config.tenant[tenant];
+  const swl::FamilyConfig& fc = tc.bank[tc.active_bank & 1].family[family];
+  const unsigned n = swl::entries_per_bucket(family);
+  scene.bucket_a = (fc.table_base >> 6) + 3 + 8 * slot;
+  scene.bucket_b = (fc.table_base >> 6) + 5 + 8 * slot;
+  std::vector<Route> in_a = u.routes_for_bucket(tenant, family, scene.bucket_a, n + 2);
+  std::vector<Route> in_b = u.routes_for_bucket(tenant, family, scene.bucket_b, n + 1);
+  if (!b.checks.check(in_a.size() == n + 2 && in_b.size() == n + 1, "routes for buckets A and B of tenant %u", tenant)) {
+    return scene;
+  }
+  for (unsigned i = 0; i < n; i++) {
+    u.run(u.add(in_a[i]));
+    u.run(u.add(in_b[i]));
+  }
+  scene.v = in_a[n];
+  UpdateCommand first = u.add(scene.v);
+  auto response = u.run(first);
+  if (!response || !u.expect(*response, UpdateStatus::Ok, UpdateStep::None, "V into spare X under A")) return scene;
+  scene.spare = first.spare_bucket;
+  scene.w = in_b[n];
+  scene.z = in_a[n + 1];
+  scene.ready = true;
+  return scene;
+}
+
+// X must stay linked under A and nowhere else
+void check_single_link(Updates& u, const SpareScene& scene, const char* what) {
+  swl::BucketHeader header_a = swl::get_header(u.memory.read(scene.bucket_a << 6));
+  swl::BucketHeader header_b = swl::get_header(u.memory.read(scene.bucket_b << 6));
+  u.b.checks.check(header_a.overflow_valid && header_a.overflow_ptr == scene.spare, "%s: X still linked under A",
+                   what);
+  u.b.checks.check(!(header_b.overflow_valid && header_b.overflow_ptr == scene.spare),
+                   "%s: X linked under B as well as under A", what);
+}
+
+UpdateCommand with_spare(UpdateCommand command, uint64_t spare) {
+  command.spare_valid = true;
+  command.spare_bucket = spare;
+  return command;
+}
+
+}  // namespace
+
+// Failed DELETEs of two tenants in flight together. Tenants 1 and 2 each hold
+// the scene above, and DELETE V1 and DELETE V2 fail their header writes.
+// Behind them ADD W3 of tenant 3 needs a fresh spare and must succeed, since
+// only a failure of the ADD's own tenant counts. ADD W2 names X2 and ADD W1 a
+// fresh spare, and both must be refused with UpdErrSpare at the spare write,
+// because the engine cannot tell which bucket a failed DELETE left linked.
+void test_update_spare_failed_tenants(Bench& b) {
+  Updates u(b);
+  u.start(swl::random_config(b.build, u.rng(), update_options(b, 4)));
+  add_initial_routes(b, 2, u.rng, 1);
+  u.take_tables();
+  u.writes.options.latency_min = 100;
+  u.writes.options.latency_max = 200;
+  b.lookups.gap = 0.7;
+  if (!b.checks.check(b.tenants() >= 4, "four tenants")) return;
+
+  const unsigned family = 1;
+  for (unsigned round = 0; round < 2; round++) {
+    SpareScene scenes[4];
+    for (unsigned t = 1; t < 4; t++) scenes[t] = spare_scene(u, t, family, round);
+    if (!scenes[1].ready || !scenes[2].ready || !scenes[3].ready) break;
+
+    std::set<uint64_t> to_fail{scenes[1].spare << 6, scenes[2].spare << 6};
+    u.writes.fail = [&to_fail](const WriteRecord& record) { return to_fail.erase(record.address) > 0; };
+    UpdateContext failing;
+    failing.failing_write = 0;
+    size_t before = u.received.size();
+    u.send(u.remove(scenes[1].v), failing);
+    u.send(u.remove(scenes[2].v), failing);
+    u.send(u.add(scenes[3].w));
+    u.send(with_spare(u.add(scenes[2].w), scenes[2].spare));
+    u.send(u.add(scenes[1].w));
+    for (unsigned i = 0; i < 40; i++) {
+      const SpareScene& scene = scenes[1 + i % 3];
+      const Route& route = i % 2 ? scene.w : scene.z;
+      b.send(u.request(route.tenant, family, swl::random_key_under(route, u.rng)));
+    }
+    u.drain();
+    u.writes.fail = nullptr;
+    if (u.received.size() >= before + 5) {
+      u.expect(u.received[before], UpdateStatus::WriteResp, UpdateStep::HeaderWrite, "DELETE V1");
+      u.expect(u.received[before + 1], UpdateStatus::WriteResp, UpdateStep::HeaderWrite, "DELETE V2");
+      u.expect(u.received[before + 2], UpdateStatus::Ok, UpdateStep::None, "ADD W3 of a third tenant");
+      u.expect(u.received[before + 3], UpdateStatus::Spare, UpdateStep::SpareWrite, "ADD W2 naming X2");
+      u.expect(u.received[before + 4], UpdateStatus::Spare, UpdateStep::SpareWrite, "ADD W1 with a fresh spare");
+    }
+    check_single_link(u, scenes[1], "tenant 1");
+    check_single_link(u, scenes[2], "tenant 2");
+    for (unsigned t = 1; t < 4; t++) {
+      u.lookup(t, family, swl::random_key_under(scenes[t].w, u.rng), "W after the round");
+      u.lookup(t, family, swl::random_key_under(scenes[t].v, u.rng), "V after the round");
+    }
+  }
+  u.finish();
+}
+
+// A failed DELETE that has responded before the ADD is sent. DELETE V fails
+// its header write (first run) or its length write (second run), and once its
+// response is in, software sends ADD W on B with a fresh spare and ADD Z on A.
+// The failure is no longer pending, so W takes its spare and succeeds, Z goes
+// into X, and X stays linked under A only.
+void test_update_spare_failure_responded(Bench& b) {
+  Updates u(b);
+  u.start(swl::random_config(b.build, u.rng(), update_options(b, 4)));
+  add_initial_routes(b, 2, u.rng, 1);
+  u.take_tables();
+  u.writes.options.latency_min = 100;
+  u.writes.options.latency_max = 200;
+  b.lookups.gap = 0.7;
+
+  const unsigned tenant = 2 % b.tenants();
+  const unsigned family = 1;
+  for (unsigned run = 0; run < 2; run++) {
+    SpareScene scene = spare_scene(u, tenant, family, run);
+    if (!scene.ready) break;
+    uint64_t failing = u.writes.writes + run;
+    u.writes.fail = [&failing](const WriteRecord& record) { return record.number == failing; };
+    UpdateContext context;
+    context.failing_write = static_cast<int>(run);
+    auto response = u.run(u.remove(scene.v), context);
+    u.writes.fail = nullptr;
+    if (response) u.expect(*response, UpdateStatus::WriteResp, std::nullopt, "DELETE V with a failing write");
+
+    UpdateCommand take = u.add(scene.w);
+    b.checks.check(take.spare_valid && take.spare_bucket != scene.spare, "ADD W carries a fresh spare");
+    size_t before = u.received.size();
+    u.send(take);
+    u.send(u.add(scene.z));
+    for (unsigned i = 0; i < 40; i++) {
+      const Route& route = i % 3 == 0 ? scene.v : (i % 3 == 1 ? scene.w : scene.z);
+      b.send(u.request(tenant, family, swl::random_key_under(route, u.rng)));
+    }
+    u.drain();
+    if (u.received.size() >= before + 2) {
+      u.expect(u.received[before], UpdateStatus::Ok, UpdateStep::None, "ADD W after the failure responded");
+      u.expect(u.received[before + 1], UpdateStatus::Ok, UpdateStep::None, "ADD Z on A");
+    }
+    check_single_link(u, scene, "after the failure responded");
+    swl::BucketHeader header_b = swl::get_header(u.memory.read(scene.bucket_b << 6));
+    b.checks.check(header_b.overflow_valid && header_b.overflow_ptr == take.spare_bucket,
+                   "B links W's fresh spare");
+  }
+  u.finish();
+}
+
+// A DELETE that fails before its writes leaves X linked too. The read of X
+// for DELETE V returns SLVERR, so V fails with UpdErrReadResp and writes
+// nothing. ADD W on B names X as its spare, sent right behind. Written, X
+// would lose V, whose DELETE failed, and sit under A and B. The test expects
+// W to be refused with UpdErrSpare at the spare write, V to stay in the table
+// and X to stay under A only.
+void test_update_spare_after_failed_read(Bench& b) {
+  Updates u(b);
+  u.start(swl::random_config(b.build, u.rng(), update_options(b, 4)));
+  add_initial_routes(b, 2, u.rng, 1);
+  u.take_tables();
+  u.writes.options.latency_min = 100;
+  u.writes.options.latency_max = 200;
+
+  const unsigned tenant = 2 % b.tenants();
+  const unsigned family = 1;
+  for (unsigned run = 0; run < 2; run++) {
+    SpareScene scene = spare_scene(u, tenant, family, run);
+    if (!scene.ready) break;
+    const uint64_t x = scene.spare << 6;
+    u.memory.mark_error(x);
+    u.model->memory().mark_error(x);
+    UpdateCommand remove = u.remove(scene.v);
+    u.on_response = [&](const UpdateResponse&, const UpdateCommand& command) {
+      if (command.tag != remove.tag) return;
+      u.memory.clear_error(x);
+      u.model->memory().clear_error(x);
+    };
+    UpdateContext refused;
+    refused.spare_refused = 1;
+    size_t before = u.received.size();
+    u.send(remove);
+    u.send(with_spare(u.add(scene.w), scene.spare), refused);
+    u.wait_responses();
+    u.on_response = nullptr;
+    u.drain();
+    if (u.received.size() >= before + 2) {
+      u.expect(u.received[before], UpdateStatus::ReadResp, UpdateStep::OverflowRead, "DELETE V with a read error");
+      u.expect(u.received[before + 1], UpdateStatus::Spare, UpdateStep::SpareWrite, "ADD W naming X");
+    }
+    check_single_link(u, scene, "after a failed read");
+    u.lookup(tenant, family, swl::random_key_under(scene.v, u.rng), "V after its failed DELETE");
+    auto response = u.run(u.add(scene.z));
+    if (response) u.expect(*response, UpdateStatus::Ok, UpdateStep::None, "ADD Z on A");
+  }
+  u.finish();
+}
+
+// A failed DELETE whose response leaves while the ADD behind it waits at the
+// command port. Responses are held, so the engine fills up and drops command
+// TREADY with ADD W (naming X) presented. DELETE V fails its length write,
+// and when responses are released V responds first and W is taken after it.
+// Software could not see the failure when it presented W and may not take a
+// transfer back, so the test expects W to be refused with UpdErrSpare at the
+// spare write and X to stay under A only. The fillers are bad opcodes of
+// tenant 0, and a first pass counts how many commands the engine takes
+// before it stops.
+void test_update_spare_failed_before_accept(Bench& b) {
+  Updates u(b);
+  u.start(swl::random_config(b.build, u.rng(), update_options(b, 4)));
+  add_initial_routes(b, 2, u.rng, 1);
+  u.take_tables();
+  u.writes.options.latency_min = 100;
+  u.writes.options.latency_max = 200;
+  b.env.watchdog = 40000;
+
+  auto filler = [&u] {
+    UpdateCommand bad = u.software->epoch_switch(0);
+    bad.op = 7;
+    return bad;
+  };
+  std::map<uint16_t, uint64_t> accepted_at;
+  std::map<uint16_t, uint64_t> responded_at;
+  auto saved_accept = u.driver.on_accept;
+  u.driver.on_accept = [&](const UpdateCommand& command, uint64_t cycle) {
+    saved_accept(command, cycle);
+    accepted_at[command.tag] = cycle;
+  };
+  u.on_response = [&](const UpdateResponse& response, const UpdateCommand&) { responded_at[response.tag] = b.env.cycle(); };
+
+  // Commands taken with responses held
+  u.responses.hold_low = true;
+  const uint64_t first = u.driver.accepted;
+  for (unsigned i = 0; i < 8 * b.params.update_contexts; i++) u.send(filler());
+  uint64_t last = first;
+  for (unsigned quiet = 0; quiet < 600; quiet++) {
+    b.env.run(1);
+    if (u.driver.accepted != last) {
+      last = u.driver.accepted;
+      quiet = 0;
+    }
+  }
+  const uint64_t capacity = u.driver.accepted - first;
+  u.responses.hold_low = false;
+  u.wait_responses();
+  b.checks.note("the engine takes %llu commands with responses held", static_cast<unsigned long long>(capacity));
+  if (!b.checks.check(capacity > 2 && capacity < 8 * b.params.update_contexts, "command TREADY dropped")) return;
+
+  const unsigned tenant = 2 % b.tenants();
+  const unsigned family = 1;
+  for (unsigned run = 0; run < 2; run++) {
+    SpareScene scene = spare_scene(u, tenant, family, run);
+    if (!scene.ready) break;
+    uint64_t failing = u.writes.writes + 1;
+    u.writes.fail = [&failing](const WriteRecord& record) { return record.number == failing; };
+    UpdateContext context;
+    context.failing_write = 1;
+    UpdateContext refused;
+    refused.spare_refused = 1;
+
+    size_t before = u.received.size();
+    u.responses.hold_low = true;
+    UpdateCommand remove = u.remove(scene.v);
+    u.send(remove, context);
+    for (uint64_t i = 0; i + 1 < capacity; i++) u.send(filler());
+    UpdateCommand take = with_spare(u.add(scene.w), scene.spare);
+    u.send(take, refused);
+    b.env.run(1500);
+    const bool waiting = u.driver.queued() == 1 && !accepted_at.count(take.tag);
+    b.checks.check(waiting, "ADD W waits at the command port with responses held (run %u)", run);
+    u.responses.hold_low = false;
+    u.wait_responses();
+    u.drain();
+    u.writes.fail = nullptr;
+    if (waiting && accepted_at.count(take.tag) && responded_at.count(remove.tag)) {
+      b.checks.check(accepted_at[take.tag] > responded_at[remove.tag],
+                     "ADD W taken at cycle %llu, after DELETE V's response at %llu",
+                     static_cast<unsigned long long>(accepted_at[take.tag]),
+                     static_cast<unsigned long long>(responded_at[remove.tag]));
+    }
+    if (u.received.size() > before + capacity) {
+      u.expect(u.received[before], UpdateStatus::WriteResp, UpdateStep::LengthWrite, "DELETE V");
+      u.expect(u.received[before + capacity], UpdateStatus::Spare, UpdateStep::SpareWrite,
+               "ADD W presented before V's response");
+    }
+    check_single_link(u, scene, "ADD presented before the failure responded");
+  }
+  u.on_response = nullptr;
+  u.driver.on_accept = saved_accept;
+  u.finish();
+}
+
+namespace {
+
+// Cycle of the first write to any of the buckets, or 0
+struct FirstWrite {
+  std::set<uint64_t> addresses;
+  uint64_t cycle = 0;
+};
+
+// Primary and linked overflow bucket of a route in the model
+std::set<uint64_t> buckets_of(Updates& u, const Route& route) {
+  std::set<uint64_t> addresses{u.primary(route) << 6};
+  swl::BucketHeader header = swl::get_header(u.model->memory().read(u.primary(route) << 6));
+  if (header.overflow_valid) addresses.insert(header.overflow_ptr << 6);
+  return addresses;
+}
+
+// A route of the tenant's IPv4 family nesting with none of the given routes
+// and on a primary of its own
+Route route_apart_from(Updates& u, unsigned tenant, const std::vector<Route>& others) {
+  Route route;
+  for (unsigned attempt = 0; attempt < 10000; attempt++) {
+    route = swl::random_route(u.b.config, tenant, 0, u.rng);
+    bool clear = !u.model->route(tenant, 0, route.length, route.prefix);
+    for (const Route& other : others) clear &= !nested(route, other) && u.primary(route) != u.primary(other);
+    if (clear) return route;
+  }
+  u.b.checks.fail("no route apart from the others");
+  return route;
+}
+
+}  // namespace
+
+// A route replaced by one that covers it: IPv4 lengths /24 and /16, X (/24 of
+// K) in the table, then ADD Y (/16 of K) and DELETE X back to back with write
+// responses held for 300 cycles, while lookups under X run every cycle. In
+// odd rounds a slow ADD Q of a route that nests with neither goes first, with
+// its bucket read taking 2,000 cycles, so Y's filter step waits for Q long
+// after Y's context is freed. The DELETE must wait for that filter step, so
+// every result is X or Y, never the default or a miss.
+void test_update_replace_covering(Bench& b) {
+  Updates u(b);
+  swl::Config config = lengths_config(b, u.rng, {24, 16}, {64, 48}, 2, 4);
+  config.tenant[0].bank[0].family[0].default_valid = true;
+  config.tenant[0].bank[0].family[0].default_nexthop = 0xDEF;
+  config.tenant[0].bank[1] = config.tenant[0].bank[0];
+  u.start(config);
+  add_initial_routes(b, 4, u.rng, 1);
+  u.take_tables();
+  measure_memory(b);
+  b.env.watchdog = 40000;
+
+  unsigned wrong = 0;
+  u.on_result = [&](uint64_t word, uint64_t) {
+    swl::Result result = swl::Result::unpack(word);
+    if (result.tenant == 0 && result.family == 0 && result.status != swl::Status::Hit) wrong++;
+  };
+  for (unsigned round = 0; round < 6; round++) {
+    const bool slow = round % 2 == 1;
+    Key key = swl::random_key(0, u.rng);
+    Route x{0, 0, key.masked(24), 24, static_cast<uint32_t>(0x200000 + round)};
+    Route y{0, 0, key.masked(16), 16, static_cast<uint32_t>(0x100000 + round)};
+    if (u.model->route(0, 0, 16, y.prefix) || u.model->route(0, 0, 24, x.prefix)) continue;
+    auto response = u.run(u.add(x));
+    if (response) u.expect(*response, UpdateStatus::Ok, UpdateStep::None, "ADD X");
+    const Route q = route_apart_from(u, 0, {x, y});
+
+    look_under(u, {x});
+    b.env.run(300);
+    u.writes.options.latency_min = 300;
+    u.writes.options.latency_max = 300;
+    size_t before = u.received.size();
+    if (slow) {
+      b.memory.latency_override[u.primary(q) << 6] = 2000;
+      u.send(u.add(q));
+    }
+    u.send(u.add(y));
+    u.send(u.remove(x));
+    u.wait_responses();
+    b.env.run(600);
+    u.on_tick = nullptr;
+    b.memory.latency_override.clear();
+    u.writes.options.latency_min = 20;
+    u.writes.options.latency_max = 120;
+    u.drain();
+    for (size_t i = before; i < u.received.size(); i++) {
+      u.expect(u.received[i], UpdateStatus::Ok, UpdateStep::None, "replacement by a covering route");
+    }
+    u.run(u.remove(y));
+    if (slow) u.run(u.remove(q));
+  }
+  b.checks.check(wrong == 0, "%u lookups under X got no route while X or Y was present", wrong);
+  u.finish();
+}
+
+// A DELETE behind ADDs of a covered and of a covering route: IPv4 lengths
+// /24, /16 and /8, Y (/16 of K) in the table, then ADD X (/24 of K), ADD W
+// (/8 of K) and DELETE Y with write responses held for 300 cycles, while
+// lookups under X and under Y run every cycle. In odd rounds a slow ADD Q of
+// a route that nests with none of them goes first. Y's DELETE must wait for
+// the filter steps of both ADDs, so no lookup gets the default or a miss.
+// The scoreboard also fails a result of W under X or of the default under Y,
+// since a set that holds the DELETE holds both ADDs.
+void test_update_delete_behind_adds(Bench& b) {
+  Updates u(b);
+  swl::Config config = lengths_config(b, u.rng, {24, 16, 8}, {64, 48, 32}, 3, 4);
+  config.tenant[0].bank[0].family[0].default_valid = true;
+  config.tenant[0].bank[0].family[0].default_nexthop = 0xDEF;
+  config.tenant[0].bank[1] = config.tenant[0].bank[0];
+  u.start(config);
+  add_initial_routes(b, 4, u.rng, 1);
+  u.take_tables();
+  measure_memory(b);
+  b.env.watchdog = 40000;
+
+  unsigned wrong = 0;
+  u.on_result = [&](uint64_t word, uint64_t) {
+    swl::Result result = swl::Result::unpack(word);
+    if (result.tenant == 0 && result.family == 0 && result.status != swl::Status::Hit) wrong++;
+  };
+  for (unsigned round = 0; round < 6; round++) {
+    const bool slow = round % 2 == 1;
+    Key key = swl::random_key(0, u.rng);
+    Route x{0, 0, key.masked(24), 24, static_cast<uint32_t>(0x200000 + round)};
+    Route y{0, 0, key.masked(16), 16, static_cast<uint32_t>(0x100000 + round)};
+    Route w{0, 0, key.masked(8), 8, static_cast<uint32_t>(0x300000 + round)};
+    if (u.model->route(0, 0, 8, w.prefix) || u.model->route(0, 0, 16, y.prefix) ||
+        u.model->route(0, 0, 24, x.prefix)) {
+      continue;
+    }
+    auto response = u.run(u.add(y));
+    if (response) u.expect(*response, UpdateStatus::Ok, UpdateStep::None, "ADD Y");
+    const Route q = route_apart_from(u, 0, {x, y, w});
+
+    look_under(u, {x, y});
+    b.env.run(300);
+    u.writes.options.latency_min = 300;
+    u.writes.options.latency_max = 300;
+    size_t before = u.received.size();
+    if (slow) {
+      b.memory.latency_override[u.primary(q) << 6] = 2000;
+      u.send(u.add(q));
+    }
+    u.send(u.add(x));
+    u.send(u.add(w));
+    u.send(u.remove(y));
+    u.wait_responses();
+    b.env.run(600);
+    u.on_tick = nullptr;
+    b.memory.latency_override.clear();
+    u.writes.options.latency_min = 20;
+    u.writes.options.latency_max = 120;
+    u.drain();
+    for (size_t i = before; i < u.received.size(); i++) {
+      u.expect(u.received[i], UpdateStatus::Ok, UpdateStep::None, "ADD X, ADD W and DELETE Y");
+    }
+    u.run(u.remove(x));
+    u.run(u.remove(w));
+    if (slow) u.run(u.remove(q));
+  }
+  b.checks.check(wrong == 0, "%u lookups under Y got no route while X, Y or W was present", wrong);
+  u.finish();
+}
+
+// A DELETE behind an ADD of its own tenant whose route does not nest with
+// its own: ADD Q with its bucket read taking 2,000 cycles, then DELETE P.
+// The DELETE waits only for commands of nesting routes, so it must make its
+// first write before Q's read returns. Lookups under P and Q run throughout.
+void test_update_delete_past_add(Bench& b) {
+  Updates u(b);
+  u.start(swl::random_config(b.build, u.rng(), update_options(b, 6)));
+  add_initial_routes(b, 4, u.rng);
+  std::vector<Route> victims = routes_apart(u, 0, 4);
+  u.take_tables();
+  b.memory.options.latency_min = 20;
+  b.memory.options.latency_max = 60;
+  u.writes.options.latency_min = 20;
+  u.writes.options.latency_max = 60;
+  b.env.watchdog = 40000;
+  if (victims.size() < 4) return;
+
+  for (unsigned round = 0; round < 4; round++) {
+    const Route p = victims[round];
+    std::vector<Route> others = victims;
+    const Route q = route_apart_from(u, 0, others);
+    const uint64_t slow_address = u.primary(q) << 6;
+    FirstWrite first;
+    first.addresses = buckets_of(u, p);
+    uint64_t slow_return = 0;
+    b.memory.latency_override[slow_address] = 2000;
+    b.memory.on_beat = [&](unsigned, uint64_t address, bool last, uint64_t cycle) {
+      if (address == slow_address && last && !slow_return) slow_return = cycle;
+    };
+    u.writes.on_write = [&, window_check = u.writes.on_write](const WriteRecord& record) {
+      window_check(record);
+      if (first.addresses.count(record.address) && !first.cycle) first.cycle = record.cycle;
+    };
+    look_under(u, {p, q});
+    size_t before = u.received.size();
+    u.send(u.add(q));
+    u.send(u.remove(p));
+    u.wait_responses(100000);
+    u.on_tick = nullptr;
+    b.memory.latency_override.clear();
+    u.drain();
+    b.checks.check(first.cycle && slow_return && first.cycle < slow_return,
+                   "DELETE P wrote at cycle %llu, after the read of the earlier ADD Q returned at %llu",
+                   static_cast<unsigned long long>(first.cycle), static_cast<unsigned long long>(slow_return));
+    if (u.received.size() >= before + 2) {
+      u.expect(u.received[before], UpdateStatus::Ok, UpdateStep::None, "slow ADD Q");
+      u.expect(u.received[before + 1], UpdateStatus::Ok, UpdateStep::None, "DELETE P");
+    }
+    u.lookup(0, p.family, swl::random_key_under(p, u.rng), "deleted route");
+    u.run(u.add(p));
+    u.run(u.remove(q));
+  }
+  b.memory.on_beat = nullptr;
+  u.finish();
+}
+
+// A DELETE group with an ADD between two of its members. First form: DELETE
+// P, ADD Q and DELETE R, where Q nests with neither and its read takes 2,000
+// cycles. P and R must share a flip, so both make their first writes before
+// Q's read returns and within 64 cycles of each other. Second form: W (/8)
+// and R (/16 of K) in the table, DELETE P with its read taking 2,000 cycles,
+// ADD X (/24 of K) and DELETE R. R covers X, so it must make its first write
+// after X's last write response, and no lookup under X may get W, the
+// default or a miss.
+void test_update_delete_group_split(Bench& b) {
+  Updates u(b);
+  swl::Config config = lengths_config(b, u.rng, {24, 16, 8}, {64, 48, 32}, 3, 6);
+  config.tenant[0].bank[0].family[0].default_valid = true;
+  config.tenant[0].bank[0].family[0].default_nexthop = 0xDEF;
+  config.tenant[0].bank[1] = config.tenant[0].bank[0];
+  u.start(config);
+  add_initial_routes(b, 4, u.rng, 1);
+  std::vector<Route> apart = routes_apart(u, 0, 2);
+  u.take_tables();
+  measure_memory(b);
+  b.env.watchdog = 40000;
+  if (apart.size() < 2) return;
+
+  uint32_t w_nexthop = 0;
+  unsigned wrong = 0;
+  u.on_result = [&](uint64_t word, uint64_t) {
+    swl::Result result = swl::Result::unpack(word);
+    if (!w_nexthop || result.tenant != 0 || result.family != 0) return;
+    if (result.status != swl::Status::Hit || result.nexthop == w_nexthop) wrong++;
+  };
+  const auto window_check = u.writes.on_write;
+  for (unsigned round = 0; round < 4; round++) {
+    // DELETE P, ADD Q, DELETE R on routes that do not nest
+    {
+      const Route p = apart[0];
+      const Route r = apart[1];
+      const Route q = route_apart_from(u, 0, apart);
+      const uint64_t slow_address = u.primary(q) << 6;
+      FirstWrite first_p;
+      FirstWrite first_r;
+      first_p.addresses = buckets_of(u, p);
+      first_r.addresses = buckets_of(u, r);
+      uint64_t slow_return = 0;
+      b.memory.latency_override[slow_address] = 2000;
+      b.memory.on_beat = [&](unsigned, uint64_t address, bool last, uint64_t cycle) {
+        if (address == slow_address && last && !slow_return) slow_return = cycle;
+      };
+      u.writes.on_write = [&](const WriteRecord& record) {
+        window_check(record);
+        if (first_p.addresses.count(record.address) && !first_p.cycle) first_p.cycle = record.cycle;
+        if (first_r.addresses.count(record.address) && !first_r.cycle) first_r.cycle = record.cycle;
+      };
+      look_under(u, {p, r});
+      size_t before = u.received.size();
+      u.send(u.remove(p));
+      u.send(u.add(q));
+      u.send(u.remove(r));
+      u.wait_responses(100000);
+      u.on_tick = nullptr;
+      b.memory.latency_override.clear();
+      b.memory.on_beat = nullptr;
+      u.writes.on_write = window_check;
+      u.drain();
+      const uint64_t spread = first_p.cycle > first_r.cycle ? first_p.cycle - first_r.cycle : first_r.cycle - first_p.cycle;
+      b.checks.check(first_p.cycle && first_r.cycle && slow_return && first_r.cycle < slow_return && spread <= 64,
+                     "round %u: first writes of P at %llu and R at %llu, Q's read returned at %llu; expected both "
+                     "before it and in one flip", round, static_cast<unsigned long long>(first_p.cycle),
+                     static_cast<unsigned long long>(first_r.cycle), static_cast<unsigned long long>(slow_return));
+      for (size_t i = before; i < u.received.size(); i++) {
+        u.expect(u.received[i], UpdateStatus::Ok, UpdateStep::None, "DELETE P, ADD Q, DELETE R");
+      }
+      u.run(u.add(p));
+      u.run(u.add(r));
+      u.run(u.remove(q));
+    }
+
+    // DELETE P, ADD X, DELETE R with R covering X
+    {
+      Key key = swl::random_key(0, u.rng);
+      Route w{0, 0, key.masked(8), 8, static_cast<uint32_t>(0x300000 + round)};
+      Route r{0, 0, key.masked(16), 16, static_cast<uint32_t>(0x100000 + round)};
+      Route x{0, 0, key.masked(24), 24, static_cast<uint32_t>(0x200000 + round)};
+      // R's writes must not be taken for X's
+      if (u.model->route(0, 0, 8, w.prefix) || u.model->route(0, 0, 16, r.prefix) ||
+          u.model->route(0, 0, 24, x.prefix) || u.primary(r) == u.primary(x)) {
+        continue;
+      }
+      const Route p = route_apart_from(u, 0, {w, r, x});
+      for (const Route& route : {w, r, p}) u.run(u.add(route));
+      const uint64_t slow_address = u.primary(p) << 6;
+      FirstWrite first_r;
+      first_r.addresses = buckets_of(u, r);
+      const std::set<uint64_t> x_buckets = buckets_of(u, x);
+      uint64_t x_last_response = 0;
+      u.writes.on_write = [&](const WriteRecord& record) {
+        window_check(record);
+        if (first_r.addresses.count(record.address) && !first_r.cycle) first_r.cycle = record.cycle;
+      };
+      u.writes.on_response = [&](const WriteRecord& record) {
+        if (x_buckets.count(record.address)) x_last_response = b.env.cycle();
+      };
+      b.memory.latency_override[slow_address] = 2000;
+      w_nexthop = w.nexthop;
+      look_under(u, {x});
+      b.env.run(300);
+      size_t before = u.received.size();
+      u.send(u.remove(p));
+      u.send(u.add(x));
+      u.send(u.remove(r));
+      u.wait_responses(100000);
+      b.env.run(600);
+      u.on_tick = nullptr;
+      b.memory.latency_override.clear();
+      u.writes.on_write = window_check;
+      u.writes.on_response = nullptr;
+      u.drain();
+      w_nexthop = 0;
+      b.checks.check(first_r.cycle && x_last_response && first_r.cycle > x_last_response,
+                     "round %u: DELETE R wrote at %llu, before ADD X's last write response at %llu", round,
+                     static_cast<unsigned long long>(first_r.cycle), static_cast<unsigned long long>(x_last_response));
+      for (size_t i = before; i < u.received.size(); i++) {
+        u.expect(u.received[i], UpdateStatus::Ok, UpdateStep::None, "DELETE P, ADD X, DELETE R");
+      }
+      u.run(u.remove(x));
+      u.run(u.remove(w));
+    }
+  }
+  b.checks.check(wrong == 0, "%u lookups under X got W, the default or no route", wrong);
+  u.finish();
+}
+
+// An EPOCH_SWITCH in the middle of a DELETE group: DELETE P, ADD Q with its
+// bucket read taking 2,000 cycles, EPOCH_SWITCH and DELETE R, none of the
+// routes nesting. The switch waits for Q to retire and R for the switch's
+// answer, so R's first write must follow Q's response, although R nests
+// with nothing. Lookups under P and R run throughout, and the switch goes
+// both ways over the rounds.
+void test_update_epoch_mid_group(Bench& b) {
+  Updates u(b);
+  swl::Config config = lengths_config(b, u.rng, {24, 16, 8}, {64, 48, 32}, 3, 6);
+  u.start(config);
+  add_initial_routes(b, 4, u.rng, 1);
+  std::vector<Route> routes = routes_apart(u, 0, 2);
+  u.take_tables();
+  measure_memory(b);
+  b.env.watchdog = 40000;
+  if (routes.size() < 2) return;
+
+  const auto window_check = u.writes.on_write;
+  for (unsigned round = 0; round < 4; round++) {
+    const Route p = routes[0];
+    const Route r = routes[1];
+    const Route q = route_apart_from(u, 0, routes);
+    FirstWrite first_r;
+    first_r.addresses = buckets_of(u, r);
+    u.writes.on_write = [&](const WriteRecord& record) {
+      window_check(record);
+      if (first_r.addresses.count(record.address) && !first_r.cycle) first_r.cycle = record.cycle;
+    };
+    UpdateCommand add_q = u.add(q);
+    uint64_t q_response = 0;
+    u.on_response = [&](const UpdateResponse& response, const UpdateCommand&) {
+      if (response.tag == add_q.tag) q_response = b.env.cycle();
+    };
+    b.memory.latency_override[u.primary(q) << 6] = 2000;
+    look_under(u, routes);
+    b.env.run(400);
+    size_t before = u.received.size();
+    u.send(u.remove(p));
+    u.send(add_q);
+    u.send(u.software->epoch_switch(0));
+    u.send(u.remove(r));
+    u.wait_responses(100000);
+    b.env.run(600);
+    u.on_tick = nullptr;
+    u.on_response = nullptr;
+    u.writes.on_write = window_check;
+    b.memory.latency_override.clear();
+    u.drain();
+    b.checks.check(first_r.cycle && q_response && first_r.cycle > q_response,
+                   "round %u: DELETE R wrote at %llu, before the ADD ahead of the switch responded at %llu", round,
+                   static_cast<unsigned long long>(first_r.cycle), static_cast<unsigned long long>(q_response));
+    const char* names[] = {"DELETE P", "ADD Q", "EPOCH_SWITCH", "DELETE R"};
+    for (size_t i = 0; i < 4 && before + i < u.received.size(); i++) {
+      u.expect(u.received[before + i], UpdateStatus::Ok, std::nullopt, names[i]);
+    }
+    u.run(u.remove(q));
+    for (const Route& route : routes) u.run(u.add(route));
+  }
+  u.finish();
+}
+
+// Route replacements at twice the target's rate, measured without a target
+// of their own
+void test_perf_update_replace_one_tenant_double(Bench& b) { run_perf_update(b, 32, UpdateMix::ReplaceOne, false); }
+void test_perf_update_replace_spread_double(Bench& b) { run_perf_update(b, 32, UpdateMix::ReplaceSpread, false); }
