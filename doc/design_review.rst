@@ -21,6 +21,15 @@ Cases 39 to 43 come from a review of the shared DELETE flips, which worked
 concrete cases through the interface specification, the design description
 and the Murphi models before the engine was changed.
 
+Cases 44 and 45 come from a review of the DELETE wait limited to nesting
+routes and of the spare refusal after a failed command. It worked through
+the interface specification and the Murphi models a route replaced by a
+covering and by a covered route, a DELETE behind ADDs of both, a DELETE
+group with an ADD between its members, a spare after a failed DELETE and an
+EPOCH_SWITCH in the middle of a group. Only the spare refusal gave failing
+cases. Each of the other cases has a top-level test of its own, listed in
+the test plan under Updates.
+
 Each row gives the failing case, its severity, the fix now in the design, and
 the test or run that covers it. A fix that is not in the design yet is marked
 "not landed", and one that is in only in part "partly landed". A covering test that still fails is named, with its reason, in
@@ -531,7 +540,7 @@ calls it a listed known failure.
        round at ARVALID in three cycles, eight early reads back to back in
        the small build).
    * - 39
-     - Nested pair of one tenant. Y = 10.0.0.0/16 and X = 10.1.0.0/24 are
+     - Nested pair of one tenant. Y = 10.1.0.0/16 and X = 10.1.2.0/24 are
        in the table on different buckets with their filter bits set. DELETE
        Y starts and its bucket read is slow. DELETE X has its turn at once,
        because no command between them is other than a DELETE, flips alone
@@ -606,6 +615,39 @@ calls it a listed known failure.
      - The table and the text were recomputed for the engine as built
        (about 33,000 and 17,000 bits).
      - None, a document correction.
+   * - 44
+     - Spare after a DELETE that failed before its writes. Primary A is
+       full and links overflow X, which holds only V, and primary B is
+       full. DELETE V and then ADD W on B naming X as its spare go in back
+       to back. The read of X for the DELETE returns SLVERR, so V fails with
+       ``UpdErrReadResp`` and writes nothing. The refusal counts only
+       earlier commands that failed a write, so W writes X whole and links
+       it under B. V is gone although its DELETE failed, and X sits in two
+       chains as in case 40. A DELETE refused at its check (a filter word
+       outside the regions, for example) leaves X linked in the same way.
+     - medium
+     - Not landed. The refusal should count every failed command of the
+       tenant that had not responded, whatever its status. The engine's
+       count of failed commands at the filter pick sees every failure
+       already. Raised for the interface specification.
+     - Top-level test ``update_spare_after_failed_read``, a listed known
+       failure in both builds.
+   * - 45
+     - Spare ADD presented before a failure's response and taken after it.
+       DELETE V fails its length write while update responses are held, and
+       the engine fills up and drops command TREADY with ADD W, naming the
+       bucket X that V was to empty, presented at the port. When responses
+       are released, V responds first and W is taken a few cycles later.
+       The failure responded before W was accepted, so the rule lets W link
+       X under a second primary. Software could not have seen the failure
+       when it presented W, and AXI4-Stream does not let it take a transfer
+       back.
+     - medium
+     - Not landed. The count of failed responses should be sampled in the
+       first cycle in which the ADD is presented (TVALID high), not at its
+       handshake. Raised for the interface specification.
+     - Top-level test ``update_spare_failed_before_accept``, a listed known
+       failure in both builds.
 
 Flow table
 ----------
