@@ -985,10 +985,11 @@ flight. Once a command is done, its filter word goes to the Bloom unit as
 soon as every earlier command of the same tenant has passed its own filter
 step, and commands of other tenants do not hold it. Responses leave the
 queue in global command order, each after its filter word. A DELETE writes
-once the earlier commands of its own tenant that are not DELETEs have passed
-their filter step and the drain of the flip that it shares with the other
-DELETEs of its tenant has ended. A DELETE whose route lies under the route
-of an earlier DELETE in flight reads only after that DELETE's last write
+once the earlier FILTER_WRITEs and EPOCH_SWITCHes of its tenant, and the
+earlier ADDs of its tenant whose route nests with its own, have passed their
+filter step, and the drain of the flip that it shares with the other DELETEs
+of its tenant has ended. A DELETE whose route nests with the route of an
+earlier command in flight reads only after that command's last write
 response. FILTER_WRITE, EPOCH_SWITCH and a command that fails a check take
 no context.
 
@@ -1081,6 +1082,12 @@ reach ``4U + 3`` (the retirement queue, the start stage and both skid
 entries). The bit rises in the cycle after the command handshake and falls
 in the cycle after the response handshake. A command naming a tenant of
 ``T`` or above is not counted.
+
+A second count per tenant holds the responses with ``UpdErrWriteResp``
+that have left, and each command enters the skid buffer with its tenant's
+count, a response leaving in the cycle of the command handshake included.
+The count rides with the command into its context, where a spare ADD
+compares it at its turn (see below).
 
 FILTER_WRITE writes its filter word whatever
 ``filter_valid`` says, EPOCH_SWITCH ignores the filter fields, and a DELETE
@@ -1255,19 +1262,47 @@ DELETE may still be emptying the same bucket under another primary, and it
 is always of the same tenant, since the spare and every overflow bucket a
 command may touch lie in its tenant's window.
 
-A DELETE only needs the earlier commands of its tenant that are not
-DELETEs past their filter step, because only those can bring a route, a
-filter bit or a bank that its fence must wait for. The queue therefore
-keeps a second count per tenant, the barrier count, of the commands that
-are not DELETEs and have passed their filter step. A DELETE's context
-keeps its tenant's count of such commands pushed before it in place of the
-push count, and offers that number. The DELETE has its turn when the
-number equals the barrier count, the filter register is empty and
-admission has had an empty cycle since the last filter write. The Bloom
-unit writes a filter word only in a cycle without a lookup at its RAM
-stage, which admission's bubble provides, so a lookup admitted between the
-filter handshake and the empty admission cycle can still test the old word
-and must be counted.
+A spare ADD is refused instead when an earlier command of its tenant failed
+a write and had not responded when the ADD was taken, because a failed
+DELETE can leave the bucket that was to be emptied linked under its old
+primary. The queue counts, per tenant, the commands with ``UpdErrWriteResp``
+that have passed their filter step. Once the ADD is in order, every earlier
+command of its tenant is in that count and no later one can be, so the ADD
+compares it with the count of failed responses that it took at intake. If
+they differ, the context goes to a refused state, and refused contexts
+leave one per cycle, lowest first, through a third completion port with
+``UpdErrSpare`` at ``UpdStepSpareWrite``. Both counts wrap at ``FailW``
+bits (8 large, 7 small), enough for the ``4U + 3`` commands that can lie
+between the two samples.
+
+A DELETE only needs the earlier commands of its tenant past their filter
+step that can bring a route, a filter bit or a bank that its fence must wait
+for. Those are the FILTER_WRITEs and EPOCH_SWITCHes, which carry no route,
+and the ADDs whose route nests with its own. A lookup's result depends only
+on routes that contain its key, and any two of those nest, so an ADD of a
+route apart commutes with the DELETE for every lookup. The queue finds the
+entries while the DELETE is in the check stage. Every entry keeps its
+family and the top 16 bits of its prefix and of its length mask, and each
+entry of the DELETE's tenant not yet past its filter step is marked when it
+is a FILTER_WRITE or an EPOCH_SWITCH, or an ADD of the same family whose top
+bits agree with the DELETE's under both masks. The entry being pushed in
+that cycle is compared from the push inputs. The vector is registered with
+the command into the start stage and then into its context, and both drop
+an entry in the cycle it is picked for its filter step. The DELETE is in
+order once its vector is empty. This is registered like the spare ADD's
+compare, and the turn also needs an empty filter register and an empty
+admission cycle since the last filter write. The Bloom unit writes a filter
+word only in a cycle without a lookup at its RAM stage, which admission's
+bubble provides, so a lookup admitted between the filter handshake and the
+empty admission cycle can still test the old word and must be counted.
+
+The compare on 16 bits marks every nesting ADD and a few more, such as two
+IPv6 routes that agree on their first 16 bits. A marked ADD that does not
+nest only makes the DELETE wait for one more filter step, and the full
+128-bit compare against ``4U`` entries would cost about 17,000 flops of
+prefixes in the large build. The queue is used rather than the contexts
+because an ADD leaves its context at its last write response, while its
+filter word may still wait behind slower commands of its tenant.
 
 ``swl_update_turn`` ORs the DELETEs that have their turn and have not yet
 flipped into one request per tenant. When the tenant's fence is free, the
@@ -1284,25 +1319,31 @@ never blocks it for long.
 
 For example, take DELETE P, DELETE R, ADD Q and DELETE S of one tenant, all
 on different buckets. P and R have their turn at once and share a flip and
-its drain. Q's filter word follows theirs, which follow their writes, and S
-flips once Q's word has landed and the drain of P and R has ended. A
-DELETE right behind an ADD of the same key waits on the bucket lock, and
-its turn follows the ADD's filter step in any case.
+its drain. When Q's route does not nest with S's, S has its turn as soon as
+its own read is in, and shares the flip of P and R or takes the next one.
+When Q's route nests with S's, S waits for Q's filter word, which follows
+those of P and R and so their writes, and S flips once Q's word has landed
+and the drain of P and R has ended. A DELETE right behind an ADD of the
+same key waits on the bucket lock, and its turn follows the ADD's filter
+step in any case.
 
 The DELETEs of a group write after one drain, so a lookup can see them in
 either order. That is harmless unless their routes nest, because only
 nested routes can both match one lookup, and a lookup reads its candidate
-buckets in one round. With DELETE Y = 10.0.0.0/16 ahead of DELETE X =
-10.1.0.0/24, a lookup of 10.1.2.3 could find X gone and Y still there. We
+buckets in one round. With DELETE Y = 10.1.0.0/16 ahead of DELETE X =
+10.1.2.0/24, a lookup of 10.1.2.3 could find X gone and Y still there. We
 keep such a pair in order at the start stage. When a DELETE starts, each
-context also compares its own record against it: a live DELETE of the same
-tenant and family with a shorter length whose prefix matches on that
-length. The hits join the bucket lock vector, so the later DELETE reads
-only after the earlier one's last write response and then flips on its
-own. The compare masks the 128-bit prefixes with the shorter length, once
-per context, between the start stage and the context's lock register.
-Nested DELETEs in flight together are rare in practice, and the cost is a
-read that comes later.
+context also compares its own record against it: a live command of the
+same tenant and family whose prefix agrees with the DELETE's on the shorter
+of the two lengths. The hits join the bucket lock vector, so the later
+DELETE reads only after the earlier command's last write response and then
+flips on its own. The compare masks the 128-bit prefixes with both length
+masks, once per context, between the start stage and the context's lock
+register. Only the covering DELETE needs this wait. A covered DELETE ahead
+(the longer route first) and a nesting ADD are caught too, because the
+compare does not tell directions and kinds apart, and for the ADD the turn
+waits longer anyway. Nesting commands in flight together are rare in
+practice, and the cost is a read that comes later.
 
 The fence keeps a record of tenant and generation for every lookup context
 (a ``swl_ram_1r1w``, written at admission and read at the decision) and two
@@ -1388,30 +1429,33 @@ one more.
    * - storage
      - large
      - small
-   * - context records (command, progress, lock wait), flops
-     - 32 x 349
-     - 16 x 331
+   * - context records (command, progress, lock wait, retirement entries
+       a DELETE waits for), flops
+     - 32 x 485
+     - 16 x 402
    * - retirement queue, flops
-     - 128 x 126
-     - 64 x 125
+     - 128 x 159
+     - 64 x 158
    * - fence records, ``swl_ram_1r1w``
      - 512 x 5
      - 256 x 3
-   * - fence counters and generations, per-tenant counts and fences, flops
-     - 880
-     - 196
+   * - fence counters and generations, per-tenant counts and fences, failed
+       counts, flops
+     - 912
+     - 212
    * - skid buffer, start stage, filter register, write and response
        queues, flops
-     - about 2,700
-     - about 2,700
+     - about 2,850
+     - about 2,800
 
-That is about 33,000 bits in the large build and 17,000 in the small build.
-The 128-bit prefix of each context is the largest single item. The fence
-records are below the size at which the RAM wrapper maps to macros, so they
-become flops too.
+That is about 42,000 bits in the large build and 20,000 in the small build.
+The 128-bit prefix of each context and the vector of ``4U`` retirement
+entries that each context keeps for a DELETE are the largest items. The
+fence records are below the size at which the RAM wrapper maps to macros,
+so they become flops too.
 
-The figures below are of the engine with a queue of ``2U`` entries and one
-flip per cycle. It has been synthesized on its own at the ASAP7 slow corner
+The figures below are of an earlier engine with a queue of ``2U`` entries,
+one flip per cycle and no nesting compares. It has been synthesized on its own at the ASAP7 slow corner
 with the block's constraints, which give every input 900 ps of delay. The large
 build has 105,877 cells with 24,706 registers in 14,514 um2 and meets
 3,125 ps with 176 ps to spare, its worst path running from the decision

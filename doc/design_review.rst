@@ -571,14 +571,16 @@ calls it a listed known failure.
        header from its own read, which can clear W's valid bit. W responds
        ``UpdOk`` and is not in the table. This predates the shared flips.
      - medium
-     - Not landed. The interface specification now refuses such an ADD with
+     - The interface specification refuses such an ADD with
        ``UpdErrSpare`` at step ``UpdStepSpareWrite`` when an earlier command
        of its tenant failed a write and had not responded when the ADD was
-       accepted. The engine needs, per tenant, the count of failed commands
-       at the filter pick and the count of failed responses sampled at the
-       ADD's command handshake, carried to its context.
-     - Top-level test ``update_spare_after_failed_delete``, a listed known
-       failure in both builds.
+       accepted. The engine counts, per tenant, the commands that failed a
+       write at the filter pick, and the failed responses, sampled at each
+       command's handshake and carried to its context. A spare ADD whose
+       sample differs from the count at its turn is refused.
+     - Top-level tests ``update_spare_after_failed_delete``,
+       ``update_spare_failed_tenants`` and ``update_spare_failure_responded``,
+       the update unit testbench's spare checks.
    * - 41
      - Route replacements at the target rate, one ADD of a new route and
        then a DELETE of an old one. A DELETE behind an ADD of its tenant
@@ -591,13 +593,18 @@ calls it a listed known failure.
        and the small build answered 824 of 1,008 with its retirement queue
        full for most of the window.
      - medium
-     - Not landed. Writing a DELETE's filter word ahead of its bucket
-       writes (the pipelined variant that ``make model`` checks) takes the
-       DELETE's writes out of the chain, and more fence generations would
-       let a flip start before the previous drain ends.
-     - Top-level tests ``perf_update_replace_one_tenant`` and
-       ``perf_update_replace_spread``, listed known failures (see the
-       figures in the test plan).
+     - A DELETE now keeps its order only with earlier commands of its tenant
+       whose routes nest with its own, besides the FILTER_WRITEs and
+       EPOCH_SWITCHes. The retirement queue marks, for each starting DELETE,
+       the entries whose filter step its turn needs, and the start stage
+       compares it with the live contexts for the lock wait. A replacement
+       whose routes do not nest then lets the DELETE take its turn as soon as
+       its read is in. The filter words keep their order per tenant and the
+       responses their global order.
+     - Top-level tests ``perf_update_replace_one_tenant``,
+       ``perf_update_replace_spread`` and ``perf_update`` in both builds,
+       ``update_replace_covering``, ``update_delete_behind_adds`` and
+       ``update_delete_past_add``.
    * - 42
      - A command whose tenant is ``T`` or above between two DELETEs of one
        tenant (small build). The specification did not say whose order such
