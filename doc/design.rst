@@ -1078,8 +1078,8 @@ enters the start stage, for the hit bits as for the status.
 The engine also counts, per tenant, the commands between their handshake
 on ``s_update`` and their response handshake, and sends the register file
 one registered "command in flight" bit per tenant. A tenant's count can
-reach ``4U + 3`` (the retirement queue, the start stage and both skid
-entries). The bit rises in the cycle after the command handshake and falls
+reach ``4U + 5`` (the retirement queue, both entries of the response
+queue, the start stage and both skid entries). The bit rises in the cycle after the command handshake and falls
 in the cycle after the response handshake. A command naming a tenant of
 ``T`` or above is not counted.
 
@@ -1272,7 +1272,7 @@ compares it with the count of failed responses that it took at intake. If
 they differ, the context goes to a refused state, and refused contexts
 leave one per cycle, lowest first, through a third completion port with
 ``UpdErrSpare`` at ``UpdStepSpareWrite``. Both counts wrap at ``FailW``
-bits (8 large, 7 small), enough for the ``4U + 3`` commands that can lie
+bits (8 large, 7 small), enough for the ``4U + 5`` commands that can lie
 between the two samples.
 
 A DELETE only needs the earlier commands of its tenant past their filter

@@ -83,7 +83,9 @@ module swl_update
   localparam int unsigned RingW = $clog2(RingDepth);
   localparam int unsigned SeqW = RingW + 1;
   localparam int unsigned CmdW = $bits(update_cmd_t);
-  localparam int unsigned InFlightMax = RingDepth + 3;
+  // The retirement queue, the response queue, the start stage and both skid
+  // entries
+  localparam int unsigned InFlightMax = RingDepth + 5;
   localparam int unsigned InFlightW = $clog2(InFlightMax + 1);
   localparam int unsigned FailW = InFlightW;
   localparam int unsigned NestW = 16;
@@ -343,7 +345,8 @@ module swl_update
   swl_update_retire #(
       .Cfg  (Cfg),
       .Depth(RingDepth),
-      .NestW(NestW)
+      .NestW(NestW),
+      .FailW(FailW)
   ) u_retire (
       .clk_i(clk_i),
       .rst_ni(rst_ni),

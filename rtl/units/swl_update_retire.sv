@@ -13,10 +13,10 @@ module swl_update_retire
     parameter  cfg_t        Cfg   = CfgLarge,
     parameter  int unsigned Depth = 64,
     parameter  int unsigned NestW = 16,
+    parameter  int unsigned FailW = 8,
     localparam int unsigned T     = Cfg.num_tenants,
     localparam int unsigned IdxW  = $clog2(Depth),
-    localparam int unsigned SeqW  = IdxW + 1,
-    localparam int unsigned FailW = $clog2(Depth + 4)
+    localparam int unsigned SeqW  = IdxW + 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -403,7 +403,7 @@ module swl_update_retire
 
   // Commands pushed and past their filter word per tenant, and those past it
   // that failed a write. The failed count wraps and is only compared for
-  // equality with a sample taken less than Depth + 4 commands earlier.
+  // equality with a sample taken fewer than 2 ** FailW commands earlier.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pushed_seq_q   <= '0;
