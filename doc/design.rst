@@ -1360,27 +1360,63 @@ entries cover about 5,200 cycles, and in the large build every 72 cycles,
 so 64 entries cover about 4,600 cycles. The small build's queue still
 filled, and the large build's was full in up to 20% of the cycles, because
 a DELETE at the head lived for its read, the wait for its first write
-(about 2,600 cycles in the small build) and its writes. With shared flips a DELETE waits for at most two drains, but a
-drain under load lasts about as long as a lookup context's life, and a
-DELETE behind an ADD of its tenant also waits for the writes of the
-DELETEs ahead of that ADD. The life of a DELETE therefore stays close to
-the queue's cover, so we double the queue to ``4U`` entries (128 large, 64
-small), which costs about 8,100 flops in the large build and 4,000 in the
-small one. The per-tenant push, filtered and barrier counts grow by one
-bit, and the per-tenant count of commands in flight can reach ``4U + 3``.
-Responses stay in global command order, which the interface fixes.
+(about 2,600 cycles in the small build) and its writes. A DELETE behind an
+ADD of its tenant also waited for the writes of the DELETEs ahead of that
+ADD, so we doubled the queue to ``4U`` entries (128 large, 64 small), which
+costs about 8,100 flops in the large build and 4,000 in the small one. The
+per-tenant push and filtered counts grew by one bit. Responses stay in
+global command order, which the interface fixes.
 
-In ``perf_update`` both builds kept pace on the fixed seed and on seeds 1
-to 4. The most commands held between acceptance and response were 42 to 71
-in the large build, about half its queue, and 26 to 67 in the small build,
-where only seed 1 reached the queue's size, in 2,489 of 150,000 cycles. A
-DELETE's wait for its first write on the fixed seed fell from about 2,600
-cycles to about 1,800 in the small build, and is about 1,100 in the large
-one. The engine does not keep
-pace at twice that rate, nor when one tenant replaces routes (ADD of the
-new route, then DELETE of the old one), because a DELETE behind an ADD
-cannot share the flip of the DELETE ahead of that ADD. The design review
-lists that case as open.
+Now that a DELETE waits only for the ADDs of nesting routes, the DELETE of
+a replacement has its turn once its own read is in, and the queue no longer
+fills. The runs below are at one update per 64 lookups on the fixed seed
+(``make test-one``), with the most commands held between acceptance and
+response and the mean wait of a DELETE from acceptance to its first write:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - build
+     - offered, answered
+     - most held
+     - DELETE to first write, cycles
+   * - ``perf_update``
+     - large
+     - 2,106, 2,105
+     - 49
+     - 1,021
+   * - ``perf_update``
+     - small
+     - 932, 931
+     - 25
+     - 1,205
+   * - ``perf_update_replace_one_tenant``
+     - large
+     - 2,249, 2,250
+     - 90
+     - 1,012
+   * - ``perf_update_replace_one_tenant``
+     - small
+     - 887, 886
+     - 23
+     - 1,385
+   * - ``perf_update_replace_spread``
+     - large
+     - 2,308, 2,310
+     - 43
+     - 767
+   * - ``perf_update_replace_spread``
+     - small
+     - 1,017, 1,016
+     - 26
+     - 963
+
+No run held ``4U`` commands in any cycle. We keep the queue at ``4U``,
+because with every command in one tenant the large build held 90, more
+than a queue of ``2U`` entries. There the responses wait behind the slowest
+command of the tenant, since each ADD's filter word still follows the writes
+of the DELETE ahead of it.
 
 EPOCH_SWITCH at the head raises ``epoch_req_valid_o`` with its tenant one
 cycle later and holds it until ``epoch_rsp_valid_i``. The response status
