@@ -3892,7 +3892,7 @@ void test_update_delete_behind_adds(Bench& b) {
 // A DELETE behind an ADD of its own tenant whose route does not nest with
 // its own: ADD Q with its bucket read taking 2,000 cycles, then DELETE P.
 // The DELETE waits only for commands of nesting routes, so it must make its
-// first write before Q's read returns. Lookups under P and Q run throughout.
+// first write before Q's read returns. Lookups under P run throughout.
 void test_update_delete_past_add(Bench& b) {
   Updates u(b);
   u.start(swl::random_config(b.build, u.rng(), update_options(b, 6)));
@@ -3908,8 +3908,7 @@ void test_update_delete_past_add(Bench& b) {
 
   for (unsigned round = 0; round < 4; round++) {
     const Route p = victims[round];
-    std::vector<Route> others = victims;
-    const Route q = route_apart_from(u, 0, others);
+    const Route q = route_apart_from(u, 0, victims);
     const uint64_t slow_address = u.primary(q) << 6;
     FirstWrite first;
     first.addresses = buckets_of(u, p);
@@ -3922,7 +3921,8 @@ void test_update_delete_past_add(Bench& b) {
       window_check(record);
       if (first.addresses.count(record.address) && !first.cycle) first.cycle = record.cycle;
     };
-    look_under(u, {p, q});
+    // Lookups under Q would be slow too, and the DELETE's drain waits for them
+    look_under(u, {p});
     size_t before = u.received.size();
     u.send(u.add(q));
     u.send(u.remove(p));
