@@ -266,16 +266,20 @@ between acceptance and response, and for ADD and DELETE the mean time to
 the first write, to the last write response and to the response. Each
 write is matched to its command by AWID and bucket.
 
-Three more runs use the same windows. ``perf_update_double`` offers one
+Five more runs use the same windows. ``perf_update_double`` offers one
 command per 32 lookups, twice the target's rate, and only reports its
 figures. ``perf_update_replace_one_tenant`` and
 ``perf_update_replace_spread`` replace routes at the target's rate: each
 ADD of a new route is followed by a DELETE of the oldest churn route of the
 same tenant, all in tenant 0 in the first run and with the tenants in turn
-in the second. They are held to the same two checks as ``perf_update``. A
-DELETE behind an ADD of its tenant cannot share a flip with the DELETE
-ahead of that ADD, so these runs show the rate at which one tenant's
-DELETEs are served one at a time.
+in the second. They are held to the same two checks as ``perf_update``.
+``perf_update_replace_one_tenant_double`` and
+``perf_update_replace_spread_double`` offer the same mixes at twice the
+rate and, like ``perf_update_double``, only report their figures. The
+replaced and the new route rarely nest, so a DELETE that waits only for
+earlier commands of nesting routes can share a flip with the DELETE ahead
+of the ADD between them. A DELETE that waits for every earlier ADD of its
+tenant cannot, and then one tenant's DELETEs are served one at a time.
 
 Figures
 ~~~~~~~
@@ -484,9 +488,11 @@ response and its result leaves after the command was accepted. A lookup
 that overlaps nothing must give exactly the transaction model's result and
 read count. Otherwise the result must be the longest match over some set of
 the overlapping commands that cover its key, where a DELETE in the set
-brings every earlier command of its tenant with it, since a DELETE writes
-only after those have passed their filter step and the tenant's lookups
-admitted before then have been decided. When an EPOCH_SWITCH of the tenant
+brings every earlier command of its tenant with it. Every command in the
+set covers the key, so its route nests with the DELETE's, and a DELETE
+writes only after the earlier ADDs of nesting routes have passed their
+filter step and the tenant's lookups admitted before then have been
+decided. When an EPOCH_SWITCH of the tenant
 overlaps, either bank is allowed, unless the test has seen the lookup take
 a context before the switch. Read counts of
 overlapping lookups cannot be exact, so each tenant's reads are checked
@@ -578,6 +584,43 @@ Every counterexample of the update ordering models has a test of its own:
    * - ``update_fence_liveness``
      - ADD and DELETE pairs while the tenant's lookups stop at random; every
        command answers within 2,000 cycles of the last result
+   * - ``update_replace_covering``
+     - ADD of a /16 and DELETE of the /24 under it, the covered route
+       replaced by the covering one, with the ADD's filter step held behind
+       a slow ADD of a route that nests with neither in half the rounds; no
+       lookup under the /24 gets the default route or a miss
+   * - ``update_delete_behind_adds``
+     - ADD of a /24 and of a /8 and DELETE of the /16 between them, with and
+       without a slow ADD ahead; no lookup under the /16 gets the default
+       route or a miss, and the scoreboard allows the /8 only outside the
+       /24
+   * - ``update_delete_past_add``
+     - a DELETE behind an ADD of its tenant whose route does not nest with
+       its own and whose bucket read takes 2,000 cycles writes before that
+       read returns
+   * - ``update_delete_group_split``
+     - DELETE P, ADD Q and DELETE R on routes that do not nest, with Q's read
+       taking 2,000 cycles: P and R write in one flip before Q's read
+       returns. Then a slow DELETE P, ADD X (/24) and DELETE R (/16 above
+       it): R writes after X's last write response, and no lookup under X
+       gets the /8 route, the default route or a miss
+   * - ``update_epoch_mid_group``
+     - DELETE P, a slow ADD Q, an EPOCH_SWITCH and DELETE R, none nesting;
+       R writes only after Q has responded
+   * - ``update_spare_failed_tenants``
+     - failed DELETEs of tenants 1 and 2 in flight together: an ADD of
+       tenant 3 needing a spare succeeds, ADDs of tenants 1 and 2 needing a
+       spare are refused at the spare write
+   * - ``update_spare_failure_responded``
+     - a failed DELETE that has responded before the ADD is sent: the ADD
+       takes a fresh spare and succeeds
+   * - ``update_spare_after_failed_read``
+     - a DELETE that fails its overflow read, then an ADD naming that
+       overflow bucket as its spare; the ADD is refused and the route stays
+   * - ``update_spare_failed_before_accept``
+     - an ADD naming the bucket of a failing DELETE, presented while
+       responses are held and the engine is full, and taken after the
+       DELETE's response; the ADD is refused
    * - ``update_delete_other_tenant``
      - a DELETE behind another tenant's ADD whose bucket read takes 2,000
        cycles writes before that read returns; responses stay in order

@@ -3434,6 +3434,7 @@ const std::vector<TestCase> kTests = {
     {"update_delete_past_add", test_update_delete_past_add},
     {"update_delete_group_split", test_update_delete_group_split},
     {"update_epoch_mid_group", test_update_epoch_mid_group},
+    {"update_held_one_tenant", test_update_held_one_tenant},
     {"update_reset", test_update_reset},
     {"update_epoch_renumber", test_update_epoch_renumber},
     {"update_epoch_credits", test_update_epoch_credits},

@@ -3638,9 +3638,8 @@ void test_update_spare_after_failed_read(Bench& b) {
 // and when responses are released V responds first and W is taken after it.
 // Software could not see the failure when it presented W and may not take a
 // transfer back, so the test expects W to be refused with UpdErrSpare at the
-// spare write and X to stay under A only. The fillers are bad opcodes of
-// tenant 0, and a first pass counts how many commands the engine takes
-// before it stops.
+// spare write and X to stay under A only. The fillers are bad opcodes, and a
+// first pass counts how many commands the engine takes before it stops.
 void test_update_spare_failed_before_accept(Bench& b) {
   Updates u(b);
   u.start(swl::random_config(b.build, u.rng(), update_options(b, 4)));
@@ -3650,8 +3649,15 @@ void test_update_spare_failed_before_accept(Bench& b) {
   u.writes.options.latency_max = 200;
   b.env.watchdog = 40000;
 
-  auto filler = [&u] {
-    UpdateCommand bad = u.software->epoch_switch(0);
+  // Fillers rotate over the tenants other than the scene's, because more
+  // commands of one tenant than the retirement queue holds trip the engine's
+  // in-flight bound (see update_held_one_tenant)
+  const unsigned scene_tenant = 2 % b.tenants();
+  unsigned next_filler = 0;
+  auto filler = [&] {
+    unsigned tenant = next_filler++ % b.tenants();
+    if (tenant == scene_tenant) tenant = next_filler++ % b.tenants();
+    UpdateCommand bad = u.software->epoch_switch(tenant);
     bad.op = 7;
     return bad;
   };
@@ -3682,10 +3688,9 @@ void test_update_spare_failed_before_accept(Bench& b) {
   b.checks.note("the engine takes %llu commands with responses held", static_cast<unsigned long long>(capacity));
   if (!b.checks.check(capacity > 2 && capacity < 8 * b.params.update_contexts, "command TREADY dropped")) return;
 
-  const unsigned tenant = 2 % b.tenants();
   const unsigned family = 1;
   for (unsigned run = 0; run < 2; run++) {
-    SpareScene scene = spare_scene(u, tenant, family, run);
+    SpareScene scene = spare_scene(u, scene_tenant, family, run);
     if (!scene.ready) break;
     uint64_t failing = u.writes.writes + 1;
     u.writes.fail = [&failing](const WriteRecord& record) { return record.number == failing; };
@@ -4140,3 +4145,44 @@ void test_update_epoch_mid_group(Bench& b) {
 // of their own
 void test_perf_update_replace_one_tenant_double(Bench& b) { run_perf_update(b, 32, UpdateMix::ReplaceOne, false); }
 void test_perf_update_replace_spread_double(Bench& b) { run_perf_update(b, 32, UpdateMix::ReplaceSpread, false); }
+
+// Update responses held while every command is of one tenant: more commands
+// of tenant 0 are taken than the retirement queue holds, counting the
+// response queue and the stages ahead of the queue. Bad opcodes first, then
+// FILTER_WRITEs that rewrite the tenant's words with their values. Once
+// responses are released every command must answer with the model's status,
+// and the design's assertions must hold throughout.
+void test_update_held_one_tenant(Bench& b) {
+  Updates u(b);
+  u.start(swl::random_config(b.build, u.rng(), update_options(b, 4)));
+  add_initial_routes(b, 4, u.rng, 1);
+  u.take_tables();
+  std::vector<Route> live = b.tables->routes();
+  b.env.watchdog = 40000;
+
+  for (unsigned round = 0; round < 2; round++) {
+    u.responses.hold_low = true;
+    const uint64_t first = u.driver.accepted;
+    for (unsigned i = 0; i < 6 * b.params.update_contexts; i++) {
+      if (round == 0) {
+        UpdateCommand bad = u.software->epoch_switch(0);
+        bad.op = 7;
+        u.send(bad);
+        continue;
+      }
+      const Route& route = live[u.rng() % live.size()];
+      unsigned slot = 0;
+      unsigned word = 0;
+      uint64_t mask = 0;
+      if (route.tenant == 0 && u.software->filter_position(route, 0, slot, word, mask)) {
+        u.send(u.software->filter_write(0, route.family, slot, word, u.model->filters().word(slot, word)));
+      }
+    }
+    b.env.run(2000);
+    b.checks.note("round %u: %llu commands of tenant 0 taken with responses held", round,
+                  static_cast<unsigned long long>(u.driver.accepted - first));
+    u.responses.hold_low = false;
+    u.wait_responses();
+  }
+  u.finish();
+}

@@ -48,6 +48,7 @@ void test_update_delete_behind_adds(Bench& b);
 void test_update_delete_past_add(Bench& b);
 void test_update_delete_group_split(Bench& b);
 void test_update_epoch_mid_group(Bench& b);
+void test_update_held_one_tenant(Bench& b);
 void test_isolation_switch(Bench& b);
 void test_isolation_filter_words(Bench& b);
 void test_isolation_neighbours(Bench& b);
