@@ -621,6 +621,11 @@ Every counterexample of the update ordering models has a test of its own:
      - an ADD naming the bucket of a failing DELETE, presented while
        responses are held and the engine is full, and taken after the
        DELETE's response; the ADD is refused
+   * - ``update_held_one_tenant``
+     - update responses held while every command is of one tenant, more
+       of them than the retirement queue holds; every command answers with
+       the model's status once responses are released, and no assertion of
+       the design fails
    * - ``update_delete_other_tenant``
      - a DELETE behind another tenant's ADD whose bucket read takes 2,000
        cycles writes before that read returns; responses stay in order
