@@ -1747,8 +1747,8 @@ void test_perf_update(Bench& b) { run_perf_update(b, 64, UpdateMix::Churn, true)
 void test_perf_update_double(Bench& b) { run_perf_update(b, 32, UpdateMix::Churn, false); }
 
 // Route replacements at the target's rate, all of one tenant or spread over
-// the tenants. A DELETE behind an ADD of its tenant waits for that ADD's
-// filter step, which follows the writes of the DELETE ahead of it.
+// the tenants. The new and the replaced route rarely nest, so the DELETE
+// need not wait for the ADD ahead of it.
 void test_perf_update_replace_one_tenant(Bench& b) { run_perf_update(b, 64, UpdateMix::ReplaceOne, true); }
 void test_perf_update_replace_spread(Bench& b) { run_perf_update(b, 64, UpdateMix::ReplaceSpread, true); }
 
