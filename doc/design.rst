@@ -1079,8 +1079,9 @@ The engine also counts, per tenant, the commands between their handshake
 on ``s_update`` and their response handshake, and sends the register file
 one registered "command in flight" bit per tenant. A tenant's count can
 reach ``4U + 5`` (the retirement queue, both entries of the response
-queue, the start stage and both skid entries). The bit rises in the cycle after the command handshake and falls
-in the cycle after the response handshake. A command naming a tenant of
+queue, the start stage and both skid entries). The bit rises in the cycle
+after the command handshake and falls in the cycle after the response
+handshake. A command naming a tenant of
 ``T`` or above is not counted.
 
 A second count per tenant holds the responses with ``UpdErrWriteResp``
@@ -1298,9 +1299,9 @@ empty admission cycle can still test the old word and must be counted.
 
 The compare on 16 bits marks every nesting ADD and a few more, such as two
 IPv6 routes that agree on their first 16 bits. A marked ADD that does not
-nest only makes the DELETE wait for one more filter step, and the full
-128-bit compare against ``4U`` entries would cost about 17,000 flops of
-prefixes in the large build. The queue is used rather than the contexts
+nest only makes the DELETE wait for one more filter step, while the full
+128-bit compare against ``4U`` entries would hold about 14,000 more prefix
+bits in the queue of the large build. The queue is used rather than the contexts
 because an ADD leaves its context at its last write response, while its
 filter word may still wait behind slower commands of its tenant.
 
