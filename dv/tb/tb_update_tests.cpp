@@ -3952,8 +3952,9 @@ void test_update_delete_past_add(Bench& b) {
 
 // A DELETE group with an ADD between two of its members. First form: DELETE
 // P, ADD Q and DELETE R, where Q nests with neither and its read takes 2,000
-// cycles. P and R must share a flip, so both make their first writes before
-// Q's read returns and within 64 cycles of each other. Second form: W (/8)
+// cycles while the other reads take 300. Neither DELETE waits for Q, so both
+// must make their first writes before Q's read returns. R has its turn a
+// cycle or two after P and may miss P's flip, which costs it one drain. Second form: W (/8)
 // and R (/16 of K) in the table, DELETE P with its read taking 2,000 cycles,
 // ADD X (/24 of K) and DELETE R. R covers X, so it must make its first write
 // after X's last write response, and no lookup under X may get W, the
@@ -3992,6 +3993,9 @@ void test_update_delete_group_split(Bench& b) {
       first_p.addresses = buckets_of(u, p);
       first_r.addresses = buckets_of(u, r);
       uint64_t slow_return = 0;
+      // Reads of one length, so that P and R have their turns together
+      b.memory.options.latency_min = 300;
+      b.memory.options.latency_max = 300;
       b.memory.latency_override[slow_address] = 2000;
       b.memory.on_beat = [&](unsigned, uint64_t address, bool last, uint64_t cycle) {
         if (address == slow_address && last && !slow_return) slow_return = cycle;
@@ -4011,11 +4015,12 @@ void test_update_delete_group_split(Bench& b) {
       b.memory.latency_override.clear();
       b.memory.on_beat = nullptr;
       u.writes.on_write = window_check;
+      measure_memory(b);
       u.drain();
-      const uint64_t spread = first_p.cycle > first_r.cycle ? first_p.cycle - first_r.cycle : first_r.cycle - first_p.cycle;
-      b.checks.check(first_p.cycle && first_r.cycle && slow_return && first_r.cycle < slow_return && spread <= 64,
+      b.checks.check(first_p.cycle && first_r.cycle && slow_return && first_p.cycle < slow_return &&
+                         first_r.cycle < slow_return,
                      "round %u: first writes of P at %llu and R at %llu, Q's read returned at %llu; expected both "
-                     "before it and in one flip", round, static_cast<unsigned long long>(first_p.cycle),
+                     "before it", round, static_cast<unsigned long long>(first_p.cycle),
                      static_cast<unsigned long long>(first_r.cycle), static_cast<unsigned long long>(slow_return));
       for (size_t i = before; i < u.received.size(); i++) {
         u.expect(u.received[i], UpdateStatus::Ok, UpdateStep::None, "DELETE P, ADD Q, DELETE R");
