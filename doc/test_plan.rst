@@ -287,9 +287,12 @@ Figures
 The figures below come from the first simulator on the design with grants
 at 15/16 of the R channel's beats, for the fixed seed of each test and for
 seeds 1 to 4. The ``perf_latency`` rows were measured on the fixed path of
-10 and 7 cycles, the others on the design before it. The fall is that of
-the lookup rate over its memory bound, and the pace is the commands
-answered over those offered in the window.
+10 and 7 cycles. The update rows were measured on the engine in which a
+DELETE waits only for earlier commands of nesting routes, with the harness
+of ``make test-one TEST=<test> BUILD=<build>``, run directly and given
+``+seed=N`` for seeds 1 to 4. The fall is that of the lookup rate over its
+memory bound, and the pace is the commands answered over those offered in
+the window.
 
 .. list-table::
    :header-rows: 1
@@ -308,51 +311,67 @@ answered over those offered in the window.
      - 24, 24, 24, 22
    * - ``perf_update`` fall (target 5.88%)
      - large
-     - 1.54%
-     - 1.39%, 1.20%, 1.54%, 1.57%
+     - 1.60%
+     - 1.39%, 1.29%, 1.56%, 1.72%
    * - ``perf_update`` fall (target 20%)
      - small
-     - 1.19%
-     - 1.70%, 0.87%, 0.81%, 1.23%
+     - 1.25%
+     - 1.46%, 0.64%, 0.89%, 1.51%
    * - ``perf_update`` pace
      - large
-     - 2,084 of 2,094
-     - 2,310 of 2,308, 2,289 of 2,307, 2,088 of 2,083, 2,183 of 2,178
+     - 2,105 of 2,106
+     - 2,306 of 2,308, 2,292 of 2,308, 2,111 of 2,112, 2,201 of 2,196
    * - ``perf_update`` pace
      - small
-     - 923 of 927
-     - 1,206 of 1,203, 872 of 874, 765 of 769, 1,045 of 1,040
+     - 931 of 932
+     - 1,200 of 1,210, 878 of 878, 770 of 768, 1,053 of 1,047
    * - ``perf_update`` most commands held (queue of 128)
      - large
-     - 59
-     - 42, 54, 52, 71
+     - 49
+     - 40, 48, 56, 48
    * - ``perf_update`` most commands held (queue of 64)
      - small
-     - 47
-     - 67, 30, 26, 46
+     - 25
+     - 29, 31, 20, 34
    * - ``perf_update_double`` pace and fall, no target
      - large
-     - 3,908 of 4,566, 2.33%
+     - 4,346 of 4,552, 2.59%
      -
    * - ``perf_update_double`` pace and fall, no target
      - small
-     - 1,229 of 1,758, 1.45%
+     - 1,761 of 1,754, 2.07%
      -
-   * - ``perf_update_replace_one_tenant`` pace
+   * - ``perf_update_replace_one_tenant`` pace and fall
      - large
-     - 290 of 2,268
+     - 2,250 of 2,249, 0.99%
      -
-   * - ``perf_update_replace_one_tenant`` pace
+   * - ``perf_update_replace_one_tenant`` pace and fall
      - small
-     - 220 of 891
+     - 886 of 887, 0.96%
      -
-   * - ``perf_update_replace_spread`` pace
+   * - ``perf_update_replace_spread`` pace and fall
      - large
-     - 2,310 of 2,308
+     - 2,310 of 2,308, 1.35%
      -
-   * - ``perf_update_replace_spread`` pace
+   * - ``perf_update_replace_spread`` pace and fall
      - small
-     - 824 of 1,008
+     - 1,016 of 1,017, 1.64%
+     -
+   * - ``perf_update_replace_one_tenant_double`` pace and fall, no target
+     - large
+     - 3,810 of 4,569, 2.25%
+     -
+   * - ``perf_update_replace_one_tenant_double`` pace and fall, no target
+     - small
+     - 1,388 of 1,840, 1.78%
+     -
+   * - ``perf_update_replace_spread_double`` pace and fall, no target
+     - large
+     - 3,952 of 4,477, 2.75%
+     -
+   * - ``perf_update_replace_spread_double`` pace and fall, no target
+     - small
+     - 1,872 of 2,272, 3.07%
      -
 
 No lookup exceeds the latency target. Lookups of eight reads, the most
@@ -360,16 +379,17 @@ these tests make, spend up to 24 cycles in the block, and lookups of one to
 five reads at most 20. In the ``perf_latency`` runs the backlogged tenants
 reached 93% of their memory bound and the ARs asked for at most 258 beats in
 256 cycles (248 in the large build), within the limit of 256 plus one burst.
-With shared DELETE flips and a retirement queue of ``4U`` both builds keep
-pace on the seeds of the update engine's own runs. The commands held are
-those between acceptance and response, so they include the skid buffer, the
-start stage and the response queue besides the retirement queue. Only on the
-small build's seed 1 did they reach the queue's size, in 2,489 of the
-150,000 cycles. Before the flips were shared, the small build answered 831 of
-924 commands on the fixed seed. At twice the rate neither build keeps pace,
-and replacements in one tenant fall far behind, because that tenant's
-DELETEs are served one at a time. With the fixed path of 12 and 8 cycles the
-worst latency was 25 to 27 cycles (large) and 26 to 28 (small).
+Both builds keep pace on every seed of ``perf_update``, and the
+replacement runs keep pace in both builds now that a DELETE no longer waits
+for the ADD of a route that does not nest with its own. Before that change
+one tenant's replacements were answered at 290 of 2,268 commands (large)
+and 220 of 891 (small). The commands held are those between acceptance and
+response, so they include the skid buffer, the start stage and the response
+queue besides the retirement queue. At twice the rate ``perf_update_double``
+keeps pace in the small build and trails by 206 commands in the large one,
+and the replacement mixes trail by 400 to 760 commands in both builds.
+With the fixed path of 12 and 8 cycles the worst latency was 25 to 27
+cycles (large) and 26 to 28 (small).
 
 On the same design ``perf_throughput`` reached 0.427 lookups per cycle
 against a target of 0.409 in the large build, and ``perf_fairness`` passed
@@ -391,23 +411,26 @@ run is listed, and these top-level tests are:
    * - test
      - builds
      - reason
-   * - ``update_spare_after_failed_delete``
+   * - ``update_spare_after_failed_read``
      - both
-     - An ADD whose spare is a bucket that an earlier DELETE failed to
-       unlink is not refused. The engine writes the spare, links it under a
-       second primary and responds ``UpdOk``, where the interface
-       specification asks for ``UpdErrSpare`` at the spare write
-   * - ``perf_update_replace_one_tenant``
+     - A DELETE that fails its overflow read leaves that bucket linked, and
+       an ADD naming it as its spare is not refused. The ADD overwrites the
+       route whose DELETE failed and links the bucket under a second
+       primary. The interface specification counts only failed writes
+       (design review case 44)
+   * - ``update_spare_failed_before_accept``
      - both
-     - A DELETE behind an ADD of its tenant waits for that ADD's filter
-       step, which follows the writes of the DELETE ahead of it, so the
-       tenant's DELETEs are served one at a time, and the engine answers
-       290 of 2,268 commands (large) and 220 of 891 (small)
-   * - ``perf_update_replace_spread``
-     - small
-     - For the same reason, with four tenants the engine answers 824 of
-       1,008 commands and the retirement queue is full in most of the
-       window
+     - An ADD naming the bucket of a failing DELETE, presented before that
+       DELETE's response and taken after it, is not refused and links the
+       bucket under a second primary. The interface specification samples
+       the failures at the ADD's handshake (design review case 45)
+
+The engine with the nesting DELETE waits passes
+``update_spare_after_failed_delete``, ``perf_update_replace_one_tenant``
+and ``perf_update_replace_spread``, which were listed before, and the new
+tests ``update_spare_failed_tenants``, ``update_delete_past_add``,
+``update_delete_group_split`` and ``update_held_one_tenant``, which failed
+on the engine before it.
 
 The lookup rate of ``perf_update`` falls by less than the update share in
 both builds, and both builds keep pace on every seed.
