@@ -138,6 +138,9 @@ module swl_regs
   logic [DataW-1:0] wdata_q;
   logic access_first;
   logic commit;
+  logic global_write;
+  logic tenant_write;
+  logic guarantee_write;
   logic window_write;
   logic bank_write;
   logic matrix_write;
@@ -172,6 +175,9 @@ module swl_regs
       .wdata_o(wdata_q),
       .access_first_o(access_first),
       .commit_o(commit),
+      .global_write_o(global_write),
+      .tenant_write_o(tenant_write),
+      .guarantee_write_o(guarantee_write),
       .window_write_o(window_write),
       .bank_write_o(bank_write),
       .matrix_write_o(matrix_write),
@@ -195,7 +201,6 @@ module swl_regs
   global_offset_t global_offset;
   tenant_offset_t tenant_reg;
   tenant_idx_t tenant;
-  logic is_global;
   logic is_bank;
   logic is_matrix;
   logic is_stats;
@@ -203,7 +208,6 @@ module swl_regs
   assign global_offset = dec_q.addr[GlobalShift-1:0];
   assign tenant_reg = dec_q.addr[TenantShift-1:0];
   assign tenant = tenant_idx_t'(dec_q.tenant);
-  assign is_global = (dec_q.area == AreaGlobal);
   assign is_bank = (dec_q.area == AreaBank);
   assign is_matrix = (dec_q.area == AreaMatrix);
   assign is_stats = (dec_q.area == AreaStats);
@@ -217,7 +221,8 @@ module swl_regs
       .rst_ni(rst_ni),
       .dec_i(dec_q),
       .wdata_i(wdata_q),
-      .commit_i(commit),
+      .tenant_write_i(tenant_write),
+      .guarantee_write_i(guarantee_write),
       .window_write_i(window_write),
       .bank_write_i(bank_write),
       .enable_request_i(enable_request),
@@ -315,14 +320,11 @@ module swl_regs
 
   // Global registers and matrix
 
-  logic global_write;
   logic [NumErr-1:0] err_set;
   logic [NumErr-1:0] err_clear;
   logic [NumErr-1:0] err_status_d;
   logic [NumErr-1:0] irq_mask_d;
   tenant_t err_tenant_d;
-
-  assign global_write = commit && is_global;
 
   always_comb begin
     err_set = '0;

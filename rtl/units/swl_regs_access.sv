@@ -39,6 +39,9 @@ module swl_regs_access
 
     // Writes that land
     output logic commit_o,
+    output logic global_write_o,
+    output logic tenant_write_o,
+    output logic guarantee_write_o,
     output logic window_write_o,
     output logic bank_write_o,
     output logic matrix_write_o,
@@ -171,6 +174,7 @@ module swl_regs_access
   logic write_q;
   logic strobe_full_q;
   logic [DataW-1:0] wdata_q;
+  logic [T-1:0] tenant_select_q;
 
   // The request is captured in its setup cycle, or in the first cycle after
   // reset when its setup cycle fell into reset, so such an access still ends
@@ -188,6 +192,7 @@ module swl_regs_access
       write_q <= 1'b0;
       strobe_full_q <= 1'b0;
       wdata_q <= '0;
+      tenant_select_q <= '0;
       decoded_q <= 1'b0;
     end else begin
       if (capture) begin
@@ -195,6 +200,9 @@ module swl_regs_access
         write_q <= pwrite_i;
         strobe_full_q <= (pstrb_i == 4'b1111);
         wdata_q <= pwdata_i;
+        for (int unsigned t = 0; t < T; t++) begin
+          tenant_select_q[t] <= (dec_d.tenant == tenant_t'(t));
+        end
       end
       decoded_q <= capture || (decoded_q && !access_first);
     end
@@ -204,35 +212,43 @@ module swl_regs_access
 
   tenant_offset_t tenant_reg;
   tenant_idx_t tenant;
+  logic is_global;
   logic is_matrix;
   logic is_tenant;
   logic is_bank;
 
   assign tenant_reg = dec_q.addr[TenantShift-1:0];
   assign tenant = tenant_idx_t'(dec_q.tenant);
+  assign is_global = (dec_q.area == AreaGlobal);
   assign is_matrix = (dec_q.area == AreaMatrix);
   assign is_tenant = (dec_q.area == AreaTenant);
   assign is_bank = (dec_q.area == AreaBank);
 
-  // Guarantee raise: the sum of max(guarantee, charged) with the new value
+  // Guarantee raise: the sum of max(guarantee, charged) with the new value.
+  // The tenant comes from a one-hot select registered with the decode, so the
+  // sum starts from flops and not from a decoder of the tenant field, which
+  // fans out over the whole register file.
 
   quota_t new_quota;
   quota_t [T-1:0] granted;
   quota_t [T-1:0] held;
   logic [SumW-1:0] quota_sum;
+  logic [T-1:0] raise;
   logic guarantee_raise;
 
   assign new_quota = wdata_q[QuotaW-1:0];
-  assign guarantee_raise = (new_quota > guarantee_i[tenant]);
 
   always_comb begin
     quota_sum = SumW'(shared_in_use_i);
     for (int unsigned t = 0; t < T; t++) begin
-      granted[t] = (tenant == tenant_idx_t'(t)) ? new_quota : guarantee_i[t];
+      raise[t] = tenant_select_q[t] && (new_quota > guarantee_i[t]);
+      granted[t] = tenant_select_q[t] ? new_quota : guarantee_i[t];
       held[t] = (granted[t] > guarantee_charged_i[t]) ? granted[t] : guarantee_charged_i[t];
       quota_sum += SumW'(held[t]);
     end
   end
+
+  assign guarantee_raise = |raise;
 
   // Write refusals
 
@@ -240,6 +256,8 @@ module swl_regs_access
   logic new_bank;
   logic ctrl_refused;
   logic window_refused;
+  logic guarantee_refused;
+  logic other_refused;
   logic tenant_refused;
   logic bank_refused;
   logic matrix_refused;
@@ -252,14 +270,18 @@ module swl_regs_access
   assign window_refused = tenant_enable_i[tenant] || (|bank_busy_i[tenant]) ||
                           cmd_in_flight_i[tenant];
 
+  assign guarantee_refused = guarantee_raise && (32'(quota_sum) > Cfg.num_ctx);
+
+  // The refusals of every tenant register but GUARANTEE
   always_comb begin
     unique case (tenant_reg)
-      OffTenantCtrl: tenant_refused = ctrl_refused;
-      OffGuarantee: tenant_refused = guarantee_raise && (32'(quota_sum) > Cfg.num_ctx);
-      OffWindowLo, OffWindowHi, OffWindowLog2: tenant_refused = window_refused;
-      default: tenant_refused = 1'b0;
+      OffTenantCtrl: other_refused = ctrl_refused;
+      OffWindowLo, OffWindowHi, OffWindowLog2: other_refused = window_refused;
+      default: other_refused = 1'b0;
     endcase
   end
+
+  assign tenant_refused = other_refused || ((tenant_reg == OffGuarantee) && guarantee_refused);
 
   assign bank_refused = bank_busy_i[tenant][dec_q.bank] || drain_busy_i[tenant] ||
                         (tenant_enable_i[tenant] && (active_bank_i[tenant] == dec_q.bank));
@@ -277,14 +299,21 @@ module swl_regs_access
   end
 
   // A write lands in the cycle in which it was checked, so nothing can change
-  // between the two. Writes into the windows, the banks and the matrix take
-  // enables of their own, without the guarantee sum that commit carries.
-  // Each equals commit for its area.
+  // between the two. Each area takes a write enable of its own, and only the
+  // GUARANTEE write carries the guarantee sum. Each equals commit for its
+  // area and registers.
+  logic write_full;
+
   assign access_first = psel_i && penable_i && decoded_q;
+  assign write_full = access_first && write_q && strobe_full_q;
   assign commit_o = access_first && write_q && !access_error;
-  assign window_write_o = access_first && write_q && strobe_full_q && is_tenant && !window_refused;
-  assign bank_write_o = access_first && write_q && strobe_full_q && is_bank && !bank_refused;
-  assign matrix_write_o = access_first && write_q && strobe_full_q && is_matrix && !matrix_refused;
+  assign global_write_o = write_full && is_global && !dec_q.read_only;
+  assign tenant_write_o = write_full && is_tenant && !dec_q.read_only && !other_refused;
+  assign guarantee_write_o = write_full && is_tenant && (tenant_reg == OffGuarantee) &&
+                             !guarantee_refused;
+  assign window_write_o = write_full && is_tenant && !window_refused;
+  assign bank_write_o = write_full && is_bank && !bank_refused;
+  assign matrix_write_o = write_full && is_matrix && !matrix_refused;
 
   // Handshake: an enabling write is answered in its decision cycle instead
 
@@ -303,7 +332,7 @@ module swl_regs_access
       pready_q <= answer;
       pslverr_q <= (access_first && !enable_request_i && access_error) ||
                    (enable_decide_i && enable_refused_i);
-      prdata_q <= (access_first && !write_q && !access_error) ? read_word_i : '0;
+      prdata_q <= (access_first && !write_q && (dec_q.area != AreaNone)) ? read_word_i : '0;
     end
   end
 
@@ -334,6 +363,13 @@ module swl_regs_access
   `SWL_ASSERT(SecondAccessReady, access_first && !enable_request_i |=> pready_o)
   `SWL_ASSERT(ReadDataOnlyWithReady, !pready_o |-> prdata_o == '0)
   `SWL_ASSERT(DecodedTenantInRange, dec_q.tenant == tenant_t'(tenant))
+  `SWL_ASSERT(TenantSelectMatches, decoded_q |-> tenant_select_q == (T'(1) << tenant))
+
+  // The enables without the guarantee sum agree with the full check
+  `SWL_ASSERT(GlobalWriteIsCommitted, global_write_o == (commit_o && is_global))
+  `SWL_ASSERT(TenantWriteIsCommitted, tenant_write_o && (tenant_reg != OffGuarantee) |-> commit_o)
+  `SWL_ASSERT(GuaranteeWriteIsCommitted,
+              guarantee_write_o == (commit_o && is_tenant && (tenant_reg == OffGuarantee)))
   `SWL_ASSERT_KNOWN(ReadyKnown, pready_o)
   `SWL_ASSERT_KNOWN(ResponseKnown, pready_o ? {pslverr_o, prdata_o} : '0)
 

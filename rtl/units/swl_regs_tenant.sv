@@ -20,7 +20,8 @@ module swl_regs_tenant
     input reg_decode_t dec_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [DataW-1:0] wdata_i,
-    input logic commit_i,
+    input logic tenant_write_i,
+    input logic guarantee_write_i,
     input logic window_write_i,
     input logic bank_write_i,
     input logic enable_request_i,
@@ -62,7 +63,6 @@ module swl_regs_tenant
 
   localparam tenant_offset_t OffTenantCtrl = tenant_offset_t'(TenantCtrlOffset);
   localparam tenant_offset_t OffWeight = tenant_offset_t'(TenantWeightOffset);
-  localparam tenant_offset_t OffGuarantee = tenant_offset_t'(TenantGuaranteeOffset);
   localparam tenant_offset_t OffSharedMax = tenant_offset_t'(TenantSharedMaxOffset);
   localparam tenant_offset_t OffWindowLo = tenant_offset_t'(TenantWindowLoOffset);
   localparam tenant_offset_t OffWindowHi = tenant_offset_t'(TenantWindowHiOffset);
@@ -96,11 +96,9 @@ module swl_regs_tenant
 
   tenant_offset_t tenant_reg;
   tenant_idx_t tenant;
-  logic is_tenant;
 
   assign tenant_reg = dec_i.addr[TenantShift-1:0];
   assign tenant = tenant_idx_t'(dec_i.tenant);
-  assign is_tenant = (dec_i.area == AreaTenant);
 
   // Live tenant registers
 
@@ -115,7 +113,7 @@ module swl_regs_tenant
       window_log2_q <= '0;
       window_mask_q <= '0;
     end else begin
-      if (commit_i && is_tenant) begin
+      if (tenant_write_i) begin
         unique case (tenant_reg)
           OffTenantCtrl: begin
             if (!enable_request_i) begin
@@ -124,10 +122,12 @@ module swl_regs_tenant
             end
           end
           OffWeight: weight_q[tenant] <= wdata_i[WeightW-1:0];
-          OffGuarantee: guarantee_q[tenant] <= wdata_i[QuotaW-1:0];
           OffSharedMax: shared_max_q[tenant] <= wdata_i[QuotaW-1:0];
           default: ;
         endcase
+      end
+      if (guarantee_write_i) begin
+        guarantee_q[tenant] <= wdata_i[QuotaW-1:0];
       end
       if (window_write_i) begin
         unique case (tenant_reg)
