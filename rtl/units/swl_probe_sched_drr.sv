@@ -216,24 +216,22 @@ module swl_probe_sched_drr
 
   always_comb begin
     for (int p = 0; p < N; p++) begin
-      deficit_wide_t sum;
+      deficit_wide_t base;
+      deficit_wide_t gained;
+      deficit_t [1:0][1:0] next;
       deficit_wide_t repaid;
 
-      sum = deficit_wide_t'(deficit_q[p]);
-      if (fresh_req[p] && (deficit_q[p] > 0)) begin
-        sum = '0;
-      end
-      if (gain[p]) begin
-        sum = sum + deficit_wide_t'(quantum_q[p]);
-      end
-      if (grant_o[p]) begin
-        sum = sum - deficit_wide_t'(Cost);
-      end
-      if (sum > deficit_wide_t'(DeficitMax)) begin
-        deficit_d[p] = deficit_t'(DeficitMax);
-      end else begin
-        deficit_d[p] = deficit_t'(sum);
-      end
+      // The four outcomes of gain and grant are formed ahead of both, which
+      // arrive late from the pointer move and the grant, and then only select
+      base = (fresh_req[p] && (deficit_q[p] > 0)) ? '0 : deficit_wide_t'(deficit_q[p]);
+      gained = base + deficit_wide_t'(quantum_q[p]);
+      next[0][0] = deficit_t'(base);
+      next[0][1] = deficit_t'(base - deficit_wide_t'(Cost));
+      next[1][0] = (gained > deficit_wide_t'(DeficitMax)) ? deficit_t'(DeficitMax) :
+          deficit_t'(gained);
+      next[1][1] = (gained - deficit_wide_t'(Cost) > deficit_wide_t'(DeficitMax)) ?
+          deficit_t'(DeficitMax) : deficit_t'(gained - deficit_wide_t'(Cost));
+      deficit_d[p] = next[gain[p]][grant_o[p]];
 
       // Idle participants drop credit and repay debt as the pointer wraps
       repaid = deficit_wide_t'(deficit_q[p]) + deficit_wide_t'(quantum_q[p]);

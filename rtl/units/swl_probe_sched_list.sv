@@ -74,64 +74,63 @@ module swl_probe_sched_list #(
     assign append_here[l] = append_valid_i && (append_list_i == ListW'(l));
   end
 
-  // Next state of each list
+  // Next state of each list, formed both for a pop and for no pop, so that
+  // the pop, which comes late from the grant, only selects. Element data is
+  // left as it is where its valid bit is clear.
   always_comb begin
     ram_raddr = '0;
     for (int l = 0; l < NumLists; l++) begin
       entry_t promote;
       logic   promote_valid;
-
-      head_valid_d[l] = head_valid_q[l];
-      head_d[l] = head_q[l];
-      next_valid_d[l] = next_valid_q[l];
-      next_d[l] = next_q[l];
-      refill[l] = 1'b0;
-      to_ram[l] = 1'b0;
+      logic   more;
+      entry_t kept_head;
+      logic   kept_next_valid;
+      entry_t kept_next;
+      logic   kept_to_ram;
+      logic   popped_head_valid;
+      entry_t popped_head;
+      logic   popped_next_valid;
+      logic   popped_refill;
 
       promote_valid = next_valid_q[l] || land_q[l];
       promote = next_valid_q[l] ? next_q[l] : land_entry;
+      more = (pending_q[l] != '0);
 
-      if (pop_i[l]) begin
-        if (promote_valid) begin
-          head_valid_d[l] = 1'b1;
-          head_d[l] = promote;
-          if (pending_q[l] != '0) begin
-            // The new head's successor is in the RAM, and so is the new tail
-            refill[l] = 1'b1;
-            next_valid_d[l] = 1'b0;
-            to_ram[l] = append_here[l];
-            ram_raddr = ram_raddr | promote.id;
-          end else begin
-            next_valid_d[l] = append_here[l];
-            next_d[l] = append_entry;
-          end
-        end else begin
-          head_valid_d[l] = append_here[l];
-          head_d[l] = append_entry;
-          next_valid_d[l] = 1'b0;
-        end
-      end else begin
-        if (edit_i[l]) begin
-          head_d[l].payload = edit_payload_i[l];
-        end
-        if (land_q[l]) begin
-          next_valid_d[l] = 1'b1;
-          next_d[l] = land_entry;
-        end
-        if (append_here[l]) begin
-          if (!head_valid_q[l]) begin
-            head_valid_d[l] = 1'b1;
-            head_d[l] = append_entry;
-          end else if (!promote_valid) begin
-            next_valid_d[l] = 1'b1;
-            next_d[l] = append_entry;
-          end else begin
-            to_ram[l] = 1'b1;
-          end
-        end
+      // No pop: an edit, a landing successor or an append
+      kept_head = head_q[l];
+      if (!head_valid_q[l]) begin
+        kept_head = append_entry;
+      end else if (edit_i[l]) begin
+        kept_head.payload = edit_payload_i[l];
       end
+      kept_next_valid = promote_valid || (append_here[l] && head_valid_q[l]);
+      if (land_q[l]) begin
+        kept_next = land_entry;
+      end else if (next_valid_q[l]) begin
+        kept_next = next_q[l];
+      end else begin
+        kept_next = append_entry;
+      end
+      kept_to_ram = append_here[l] && head_valid_q[l] && promote_valid;
 
-      pending_d[l] = pending_q[l] - CountW'(refill[l]) + CountW'(to_ram[l]);
+      // Pop: the successor moves up, and the one behind it is read from the
+      // RAM, where an append then goes too
+      popped_head_valid = promote_valid || append_here[l];
+      popped_head = promote_valid ? promote : append_entry;
+      popped_refill = promote_valid && more;
+      popped_next_valid = promote_valid && !more && append_here[l];
+
+      head_valid_d[l] = pop_i[l] ? popped_head_valid : (head_valid_q[l] || append_here[l]);
+      head_d[l] = pop_i[l] ? popped_head : kept_head;
+      next_valid_d[l] = pop_i[l] ? popped_next_valid : kept_next_valid;
+      next_d[l] = pop_i[l] ? append_entry : kept_next;
+      refill[l] = pop_i[l] && popped_refill;
+      to_ram[l] = pop_i[l] ? (popped_refill && append_here[l]) : kept_to_ram;
+      pending_d[l] = pop_i[l] ? (pending_q[l] - CountW'(popped_refill && !append_here[l])) :
+          (pending_q[l] + CountW'(kept_to_ram));
+      if (refill[l]) begin
+        ram_raddr = ram_raddr | promote.id;
+      end
       tail_d[l] = append_here[l] ? append_id_i : tail_q[l];
     end
   end
