@@ -1472,12 +1472,17 @@ also registers the overlap of its two families (``FAMILY_OVERLAP``) after
 that, two cycles after its fields, so no overlap sits behind the tenant mux
 of a check. The flag is settled before any check reads it, because the next
 APB access has its first access cycle three cycles after a write at the
-soonest, and a switch of the written tenant restarts its scan. Writes into the windows, the banks and the matrix
-take enables of their own that leave out the guarantee sum, as the
-statistics clear already did.
+soonest, and a switch of the written tenant restarts its scan.
+
 The guarantee check sums, over all tenants, the larger of the guarantee (the
 new value for the written tenant) and the charged count, plus the shared
-contexts in use.
+contexts in use. Only the ``GUARANTEE`` write and PSLVERR wait for that sum.
+The global registers, the other tenant registers, the windows, the banks, the
+matrix and the statistics clear each take a write enable of their own that
+leaves it out. The sum itself starts from a one-hot tenant select registered
+with the decode rather than from the tenant field, whose decoder drives most
+of the register file. When every write still waited for the sum, that path
+set the large build's synthesis estimate, with 12 ps to spare.
 
 Error causes arrive as one-cycle pulses, ``update_err`` from the update
 engine and the drain ends from the switch logic among them. Each sets its
@@ -1718,6 +1723,25 @@ because that report takes ideal clocks and wires by fan-out before any
 buffering. A wide net there shows a delay that layout never leaves, so the
 unbuffered figure can be far below the estimate.
 
+Every build meets the clock by both figures. Three paths of the large build
+were restructured for this, each by forming its result ahead of a late
+select rather than behind it:
+
+- The guarantee check of the register file gates only the ``GUARANTEE``
+  write and PSLVERR (see Register file). It had set the estimate, with 12 ps
+  to spare.
+- The probe scheduler's lists form their next state once for a pop and once
+  without, and the pop from the grant only selects. Their second element
+  was the worst unbuffered path, 184 ps short.
+- The deficit round robin forms the four deficits of gain and grant, and
+  the pointer move and the grant only select.
+
+Margins move between runs with RTL changes elsewhere. With these changes
+the small build's estimate fell from 292 ps to 89 ps to spare, on a path
+from admission into the hash unit that they do not touch, and the
+unbuffered slack of one admission path moved between -54 ps and +113 ps over
+three runs of the large build.
+
 The reduced build
 ~~~~~~~~~~~~~~~~~
 
@@ -1746,7 +1770,7 @@ kinds of memory macro, at the smallest sizes that the RTL takes:
      - ``fakeregfile_128x64``
      - 11
 
-It synthesizes to about 204,000 cells with 44,091 registers, which is far
+It synthesizes to about 230,000 cells with 49,505 registers, which is far
 above the 40,000 cells we aimed for. Much of the block does not shrink with
 the build: the H3 matrix alone is 8,768 flops, and keys are 128 bits wide in
 every unit. In a synthesis run that kept the units apart, the register file
