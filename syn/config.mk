@@ -32,10 +32,14 @@ export PLACE_DENSITY = 0.60
 export MACRO_PLACE_HALO = 2 2
 export PRE_FLOORPLAN_TCL = $(SWL_ROOT)/syn/floorplan.tcl
 
-# Hold is repaired with 12 ps to spare. Without a margin the routed wires
-# left the macros' write data 6 ps short at the fast corner, and with 20 ps
-# the repair reached its buffer limit with endpoints still short.
-export HOLD_SLACK_MARGIN = 12
+# Hold is repaired on global route wires with a margin, because the routed
+# wires take some picoseconds off the macros' write data at the fast corner.
+# In the LPM engine they took 6 ps, so 12 ps suffice there, and with 20 ps its
+# repair reached its buffer limit with endpoints still short. In the flow
+# table they took 22 ps and left -10.3 ps with a margin of 12 ps.
+HOLD_MARGIN_swl_lpm = 12
+HOLD_MARGIN_swl_flow = 30
+export HOLD_SLACK_MARGIN = $(HOLD_MARGIN_$(SWL_DESIGN))
 
 # Slack at each corner for the report script
 export POST_FINAL_REPORT_TCL = $(SWL_ROOT)/syn/final_report.tcl
