@@ -911,3 +911,91 @@ that never fills, and for hot_key and the spread runs at most one empty slot
 per ``max(SWEEP_INTERVAL, 4)`` cycles. In hot_key at most two drain slots
 are allowed, and none is requested. All 20 runs (ten per build) pass with
 ``make flow-unit-test``.
+
+Timing and layout
+-----------------
+
+Every build is synthesized at the ASAP7 slow corner with a clock of
+3,125 ps (``make flow-synth``), and the reduced build is also laid out
+(``make flow-pnr``). As for the LPM engine, synthesis gives two figures. The
+first is its own timing with its estimate of the layout. The second is the
+worst slack of its path report, labelled unbuffered, because that report
+takes ideal clocks and wires by fan-out before any buffering.
+
+The reduced build
+~~~~~~~~~~~~~~~~~
+
+The reduced build (``FlowReduced``) is the one that is laid out. It keeps
+every unit at two tenants, 256 slots per way and a result buffer of 32
+entries. A way then takes one row of six RAM macros. The search RAMs do not
+shrink with the build, and they keep the register file macros in the layout.
+The age RAMs (256 x 11 bits per way) and the result RAM (32 x 66 bits) stay
+under 4,096 bits, so they are flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - arrays
+     - macro
+     - count
+   * - way RAMs
+     - ``fakeram_256x64``
+     - 24
+   * - search group RAM (36) and parent RAM (12)
+     - ``fakeregfile_128x64``
+     - 48
+
+It synthesizes to 265,413 cells with 65,025 registers, a little more than
+the small build, because its age and result RAMs are flops. Most of the
+block does not shrink with the build: keys are 320 bits wide everywhere, and
+the search RAMs and their registers are the same in every build.
+
+Layout uses the LPM engine's settings and constraints with the flow table's
+top, build and netlist. The hold margin differs. Repair on global route
+wires with 12 ps to spare left the macros' write data and addresses 10.3 ps
+short at the BC corner once routed, so the flow table is repaired with
+30 ps to spare.
+
+Timing changes
+~~~~~~~~~~~~~~
+
+Three paths of the large build were changed to meet the clock in both
+figures. The search's node count and state took the child count of a pass
+result through an adder, the credit flags of completion took the credit
+port through the counter's mux and adder, and the age unit's write port
+selection drove the address and data nets of all 32 macro rows of a way.
+The search and the credit flags now avoid the adders (see Cuckoo search and
+Output and credits), and the age RAMs write from flops (see Age RAMs). No
+latency was added at any port. The latest paths of the large build are now
+the search's group count, from its node FIFO's read pointer, by the estimate,
+and the sweeper's removal decision, from the age write flops, in the
+unbuffered report. In the small build both figures end at the command
+engine's slot register.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - result
+     - measured by
+   * - large build, synthesis estimate and unbuffered worst slack
+     - met with 70 ps to spare (391,389 cells, 90,773 registers), unbuffered +88.1 ps
+     - ``make flow-synth``
+   * - small build, synthesis estimate and unbuffered worst slack
+     - met with 112 ps to spare (252,571 cells, 59,130 registers), unbuffered +118.6 ps
+     - ``make flow-synth``
+   * - reduced build, synthesis estimate and unbuffered worst slack
+     - met with 14 ps to spare (265,413 cells), unbuffered +344.2 ps
+     - ``make flow-synth``
+   * - reduced build, synthesized netlist against the RTL
+     - equivalent, whole design, macros at their pins
+     - ``make flow-equivalence``
+   * - reduced build, synthesized netlist, ``random_traffic`` on its own seed
+     - pass, 144,906 checks
+     - ``make flow-gls``
+   * - reduced build, synthesized netlist from unknown state
+     - the eight control outputs known for 32 cycles after reset
+     - ``make flow-gls``
