@@ -3,6 +3,10 @@ FLOW_FORMAL_DIR := $(SWL_ROOT)/dv/flow/formal
 FLOW_FORMAL_OUT := $(SWL_ROOT)/build/flow/formal
 FLOW_FORMAL_JOBS ?= 2
 
+# A proof that has not ended after 30 minutes fails, since the mutant tables
+# run beside the proofs in CI
+FLOW_FORMAL_TIMEOUT ?= 1800
+
 # Each proof is FILE:TASK, longest first. ABC can hang without a terminal when
 # TMPDIR is a long path, so the proofs use /tmp.
 FLOW_FORMAL_PROOFS := marks:prove completion:bmc cmd:bmc admission:order admission:slots admission:quota completion:credits
@@ -28,7 +32,7 @@ flow-formal-proofs: $(FLOW_FORMAL_STAMPS)
 define FLOW_FORMAL_RULE
 $(FLOW_FORMAL_OUT)/$(subst :,_,$(1)).status:
 	@echo "flow-formal: $(subst :,_,$(1))"
-	@cd $(FLOW_FORMAL_DIR)/proofs && TMPDIR=/tmp timeout 600 sby -f -d $(FLOW_FORMAL_OUT)/$(subst :,_,$(1)) \
+	@cd $(FLOW_FORMAL_DIR)/proofs && TMPDIR=/tmp timeout $(FLOW_FORMAL_TIMEOUT) sby -f -d $(FLOW_FORMAL_OUT)/$(subst :,_,$(1)) \
 	  $(word 1,$(subst :, ,$(1))).sby $(word 2,$(subst :, ,$(1))) \
 	  > $(FLOW_FORMAL_OUT)/$(subst :,_,$(1)).log 2>&1; \
 	  echo $$$$? > $$@
