@@ -441,7 +441,7 @@ The statistics checks of ``random``, ``false_positive``, ``registers`` and
 are paced to the R channel.
 
 Second simulator
-^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~
 
 ``make test-sim`` builds the same harness in the second simulator and runs
 the whole list. We ran it on the released tree (a21d8c0) in the large and
