@@ -1251,9 +1251,12 @@ ordering checks follow the update ordering rules:
 
 * Two commands in flight never hold one bucket, and a spare is written only
   after the last write response of every earlier command of its tenant.
-* A DELETE makes its first write only after every earlier command of its
-  tenant has had its last write response and its filter word, and after
-  every lookup of its tenant admitted before that turn has been decided.
+* A DELETE makes its first write only after every earlier FILTER_WRITE
+  and EPOCH_SWITCH of its tenant and every earlier ADD of its tenant whose
+  route nests with its own has had its last write response and its filter
+  word, after every earlier DELETE of its tenant whose route nests with its
+  own has had its last write response, and after every lookup of its tenant
+  admitted before that turn has been decided.
 * Filter words of one tenant are written in command order, each after the
   write responses of its own command and of every earlier command of the
   tenant.
