@@ -524,7 +524,7 @@ buffer never overflows, holds at most one entry per slot, and lets a mark go
 only by a drain write with the mark's slot and tenant, the sweeper's visit,
 a copy or a write age operation to its slot. A mark leaves by the 16th
 cycle in which its way's write port is free after the last entry of that
-way was added, which is the bound the design document derives. A helper
+way was added, which is the bound the design document derives. An auxiliary
 property, that the entries of the same way below the mark and those free
 cycles add up to fewer than 16, makes the bound inductive.
 
