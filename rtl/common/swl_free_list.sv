@@ -36,8 +36,9 @@ module swl_free_list #(
   logic take;
 
   // Lowest free identifier, found in groups of 16 so that the search is two
-  // short priority encoders instead of one ripple chain over Depth bits
-  localparam int unsigned GroupW = 16;
+  // short priority encoders instead of one ripple chain over Depth bits. Below
+  // 32 entries (proof harnesses) we split the bitmap into two halves instead.
+  localparam int unsigned GroupW = (Depth >= 32) ? 16 : Depth / 2;
   localparam int unsigned Groups = Depth / GroupW;
   localparam int unsigned GroupIdxW = $clog2(Groups);
   localparam int unsigned BitIdxW = $clog2(GroupW);
@@ -132,8 +133,11 @@ module swl_free_list #(
   `SWL_ASSERT(ReleasesDiffer, &release_valid_i |-> release_id_i[0] != release_id_i[1])
   `SWL_ASSERT(CountInRange, count_q <= CountW'(Depth))
 
-  if (Depth % GroupW != 0 || Groups < 2) begin : gen_depth_check
-    $error("swl_free_list: Depth must be a multiple of 16 and at least 32");
+  localparam bit DepthValid = (Depth >= 4) && ((GroupW & (GroupW - 1)) == 0) &&
+      (Depth % GroupW == 0) && (Groups >= 2);
+
+  if (!DepthValid) begin : gen_depth_check
+    $error("swl_free_list: Depth must be 4, 8, 16, or a multiple of 16 from 32");
   end
 
 endmodule
