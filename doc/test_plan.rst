@@ -266,16 +266,20 @@ between acceptance and response, and for ADD and DELETE the mean time to
 the first write, to the last write response and to the response. Each
 write is matched to its command by AWID and bucket.
 
-Three more runs use the same windows. ``perf_update_double`` offers one
+Five more runs use the same windows. ``perf_update_double`` offers one
 command per 32 lookups, twice the target's rate, and only reports its
 figures. ``perf_update_replace_one_tenant`` and
 ``perf_update_replace_spread`` replace routes at the target's rate: each
 ADD of a new route is followed by a DELETE of the oldest churn route of the
 same tenant, all in tenant 0 in the first run and with the tenants in turn
-in the second. They are held to the same two checks as ``perf_update``. A
-DELETE behind an ADD of its tenant cannot share a flip with the DELETE
-ahead of that ADD, so these runs show the rate at which one tenant's
-DELETEs are served one at a time.
+in the second. They are held to the same two checks as ``perf_update``.
+``perf_update_replace_one_tenant_double`` and
+``perf_update_replace_spread_double`` offer the same mixes at twice the
+rate and, like ``perf_update_double``, only report their figures. The
+replaced and the new route rarely nest, so a DELETE that waits only for
+earlier commands of nesting routes can share a flip with the DELETE ahead
+of the ADD between them. A DELETE that waits for every earlier ADD of its
+tenant cannot, and then one tenant's DELETEs are served one at a time.
 
 Figures
 ~~~~~~~
@@ -283,9 +287,12 @@ Figures
 The figures below come from the first simulator on the design with grants
 at 15/16 of the R channel's beats, for the fixed seed of each test and for
 seeds 1 to 4. The ``perf_latency`` rows were measured on the fixed path of
-10 and 7 cycles, the others on the design before it. The fall is that of
-the lookup rate over its memory bound, and the pace is the commands
-answered over those offered in the window.
+10 and 7 cycles. The update rows were measured on the engine in which a
+DELETE waits only for earlier commands of nesting routes, with the harness
+of ``make test-one TEST=<test> BUILD=<build>``, run directly and given
+``+seed=N`` for seeds 1 to 4. The fall is that of the lookup rate over its
+memory bound, and the pace is the commands answered over those offered in
+the window.
 
 .. list-table::
    :header-rows: 1
@@ -304,51 +311,67 @@ answered over those offered in the window.
      - 24, 24, 24, 22
    * - ``perf_update`` fall (target 5.88%)
      - large
-     - 1.54%
-     - 1.39%, 1.20%, 1.54%, 1.57%
+     - 1.60%
+     - 1.39%, 1.29%, 1.56%, 1.72%
    * - ``perf_update`` fall (target 20%)
      - small
-     - 1.19%
-     - 1.70%, 0.87%, 0.81%, 1.23%
+     - 1.25%
+     - 1.46%, 0.64%, 0.89%, 1.51%
    * - ``perf_update`` pace
      - large
-     - 2,084 of 2,094
-     - 2,310 of 2,308, 2,289 of 2,307, 2,088 of 2,083, 2,183 of 2,178
+     - 2,105 of 2,106
+     - 2,306 of 2,308, 2,292 of 2,308, 2,111 of 2,112, 2,201 of 2,196
    * - ``perf_update`` pace
      - small
-     - 923 of 927
-     - 1,206 of 1,203, 872 of 874, 765 of 769, 1,045 of 1,040
+     - 931 of 932
+     - 1,200 of 1,210, 878 of 878, 770 of 768, 1,053 of 1,047
    * - ``perf_update`` most commands held (queue of 128)
      - large
-     - 59
-     - 42, 54, 52, 71
+     - 49
+     - 40, 48, 56, 48
    * - ``perf_update`` most commands held (queue of 64)
      - small
-     - 47
-     - 67, 30, 26, 46
+     - 25
+     - 29, 31, 20, 34
    * - ``perf_update_double`` pace and fall, no target
      - large
-     - 3,908 of 4,566, 2.33%
+     - 4,346 of 4,552, 2.59%
      -
    * - ``perf_update_double`` pace and fall, no target
      - small
-     - 1,229 of 1,758, 1.45%
+     - 1,761 of 1,754, 2.07%
      -
-   * - ``perf_update_replace_one_tenant`` pace
+   * - ``perf_update_replace_one_tenant`` pace and fall
      - large
-     - 290 of 2,268
+     - 2,250 of 2,249, 0.99%
      -
-   * - ``perf_update_replace_one_tenant`` pace
+   * - ``perf_update_replace_one_tenant`` pace and fall
      - small
-     - 220 of 891
+     - 886 of 887, 0.96%
      -
-   * - ``perf_update_replace_spread`` pace
+   * - ``perf_update_replace_spread`` pace and fall
      - large
-     - 2,310 of 2,308
+     - 2,310 of 2,308, 1.35%
      -
-   * - ``perf_update_replace_spread`` pace
+   * - ``perf_update_replace_spread`` pace and fall
      - small
-     - 824 of 1,008
+     - 1,016 of 1,017, 1.64%
+     -
+   * - ``perf_update_replace_one_tenant_double`` pace and fall, no target
+     - large
+     - 3,810 of 4,569, 2.25%
+     -
+   * - ``perf_update_replace_one_tenant_double`` pace and fall, no target
+     - small
+     - 1,388 of 1,840, 1.78%
+     -
+   * - ``perf_update_replace_spread_double`` pace and fall, no target
+     - large
+     - 3,952 of 4,477, 2.75%
+     -
+   * - ``perf_update_replace_spread_double`` pace and fall, no target
+     - small
+     - 1,872 of 2,272, 3.07%
      -
 
 No lookup exceeds the latency target. Lookups of eight reads, the most
@@ -356,16 +379,17 @@ these tests make, spend up to 24 cycles in the block, and lookups of one to
 five reads at most 20. In the ``perf_latency`` runs the backlogged tenants
 reached 93% of their memory bound and the ARs asked for at most 258 beats in
 256 cycles (248 in the large build), within the limit of 256 plus one burst.
-With shared DELETE flips and a retirement queue of ``4U`` both builds keep
-pace on the seeds of the update engine's own runs. The commands held are
-those between acceptance and response, so they include the skid buffer, the
-start stage and the response queue besides the retirement queue. Only on the
-small build's seed 1 did they reach the queue's size, in 2,489 of the
-150,000 cycles. Before the flips were shared, the small build answered 831 of
-924 commands on the fixed seed. At twice the rate neither build keeps pace,
-and replacements in one tenant fall far behind, because that tenant's
-DELETEs are served one at a time. With the fixed path of 12 and 8 cycles the
-worst latency was 25 to 27 cycles (large) and 26 to 28 (small).
+Both builds keep pace on every seed of ``perf_update``, and the
+replacement runs keep pace in both builds now that a DELETE no longer waits
+for the ADD of a route that does not nest with its own. Before that change
+one tenant's replacements were answered at 290 of 2,268 commands (large)
+and 220 of 891 (small). The commands held are those between acceptance and
+response, so they include the skid buffer, the start stage and the response
+queue besides the retirement queue. At twice the rate ``perf_update_double``
+keeps pace in the small build and trails by 206 commands in the large one,
+and the replacement mixes trail by 400 to 760 commands in both builds.
+With the fixed path of 12 and 8 cycles the worst latency was 25 to 27
+cycles (large) and 26 to 28 (small).
 
 On the same design ``perf_throughput`` reached 0.427 lookups per cycle
 against a target of 0.409 in the large build, and ``perf_fairness`` passed
@@ -387,23 +411,26 @@ run is listed, and these top-level tests are:
    * - test
      - builds
      - reason
-   * - ``update_spare_after_failed_delete``
+   * - ``update_spare_after_failed_read``
      - both
-     - An ADD whose spare is a bucket that an earlier DELETE failed to
-       unlink is not refused. The engine writes the spare, links it under a
-       second primary and responds ``UpdOk``, where the interface
-       specification asks for ``UpdErrSpare`` at the spare write
-   * - ``perf_update_replace_one_tenant``
+     - A DELETE that fails its overflow read leaves that bucket linked, and
+       an ADD naming it as its spare is not refused. The ADD overwrites the
+       route whose DELETE failed and links the bucket under a second
+       primary. The interface specification counts only failed writes
+       (design review case 44)
+   * - ``update_spare_failed_before_accept``
      - both
-     - A DELETE behind an ADD of its tenant waits for that ADD's filter
-       step, which follows the writes of the DELETE ahead of it, so the
-       tenant's DELETEs are served one at a time, and the engine answers
-       290 of 2,268 commands (large) and 220 of 891 (small)
-   * - ``perf_update_replace_spread``
-     - small
-     - For the same reason, with four tenants the engine answers 824 of
-       1,008 commands and the retirement queue is full in most of the
-       window
+     - An ADD naming the bucket of a failing DELETE, presented before that
+       DELETE's response and taken after it, is not refused and links the
+       bucket under a second primary. The interface specification samples
+       the failures at the ADD's handshake (design review case 45)
+
+The engine with the nesting DELETE waits passes
+``update_spare_after_failed_delete``, ``perf_update_replace_one_tenant``
+and ``perf_update_replace_spread``, which were listed before, and the new
+tests ``update_spare_failed_tenants``, ``update_delete_past_add``,
+``update_delete_group_split`` and ``update_held_one_tenant``, which failed
+on the engine before it.
 
 The lookup rate of ``perf_update`` falls by less than the update share in
 both builds, and both builds keep pace on every seed.
@@ -484,9 +511,11 @@ response and its result leaves after the command was accepted. A lookup
 that overlaps nothing must give exactly the transaction model's result and
 read count. Otherwise the result must be the longest match over some set of
 the overlapping commands that cover its key, where a DELETE in the set
-brings every earlier command of its tenant with it, since a DELETE writes
-only after those have passed their filter step and the tenant's lookups
-admitted before then have been decided. When an EPOCH_SWITCH of the tenant
+brings every earlier command of its tenant with it. Every command in the
+set covers the key, so its route nests with the DELETE's, and a DELETE
+writes only after the earlier ADDs of nesting routes have passed their
+filter step and the tenant's lookups admitted before then have been
+decided. When an EPOCH_SWITCH of the tenant
 overlaps, either bank is allowed, unless the test has seen the lookup take
 a context before the switch. Read counts of
 overlapping lookups cannot be exact, so each tenant's reads are checked
@@ -578,6 +607,48 @@ Every counterexample of the update ordering models has a test of its own:
    * - ``update_fence_liveness``
      - ADD and DELETE pairs while the tenant's lookups stop at random; every
        command answers within 2,000 cycles of the last result
+   * - ``update_replace_covering``
+     - ADD of a /16 and DELETE of the /24 under it, the covered route
+       replaced by the covering one, with the ADD's filter step held behind
+       a slow ADD of a route that nests with neither in half the rounds; no
+       lookup under the /24 gets the default route or a miss
+   * - ``update_delete_behind_adds``
+     - ADD of a /24 and of a /8 and DELETE of the /16 between them, with and
+       without a slow ADD ahead; no lookup under the /16 gets the default
+       route or a miss, and the scoreboard allows the /8 only outside the
+       /24
+   * - ``update_delete_past_add``
+     - a DELETE behind an ADD of its tenant whose route does not nest with
+       its own and whose bucket read takes 2,000 cycles writes before that
+       read returns
+   * - ``update_delete_group_split``
+     - DELETE P, ADD Q and DELETE R on routes that do not nest, with Q's read
+       taking 2,000 cycles: P and R write in one flip before Q's read
+       returns. Then a slow DELETE P, ADD X (/24) and DELETE R (/16 above
+       it): R writes after X's last write response, and no lookup under X
+       gets the /8 route, the default route or a miss
+   * - ``update_epoch_mid_group``
+     - DELETE P, a slow ADD Q, an EPOCH_SWITCH and DELETE R, none nesting;
+       R writes only after Q has responded
+   * - ``update_spare_failed_tenants``
+     - failed DELETEs of tenants 1 and 2 in flight together: an ADD of
+       tenant 3 needing a spare succeeds, ADDs of tenants 1 and 2 needing a
+       spare are refused at the spare write
+   * - ``update_spare_failure_responded``
+     - a failed DELETE that has responded before the ADD is sent: the ADD
+       takes a fresh spare and succeeds
+   * - ``update_spare_after_failed_read``
+     - a DELETE that fails its overflow read, then an ADD naming that
+       overflow bucket as its spare; the ADD is refused and the route stays
+   * - ``update_spare_failed_before_accept``
+     - an ADD naming the bucket of a failing DELETE, presented while
+       responses are held and the engine is full, and taken after the
+       DELETE's response; the ADD is refused
+   * - ``update_held_one_tenant``
+     - update responses held while every command is of one tenant, more
+       of them than the retirement queue holds; every command answers with
+       the model's status once responses are released, and no assertion of
+       the design fails
    * - ``update_delete_other_tenant``
      - a DELETE behind another tenant's ADD whose bucket read takes 2,000
        cycles writes before that read returns; responses stay in order
