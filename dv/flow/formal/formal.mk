@@ -7,9 +7,10 @@ FLOW_FORMAL_JOBS ?= 2
 # run beside the proofs in CI
 FLOW_FORMAL_TIMEOUT ?= 1800
 
-# Each proof is FILE:TASK, longest first. ABC can hang without a terminal when
+# Each proof or cover is FILE:TASK, longest first. ABC can hang without a terminal when
 # TMPDIR is a long path, so the proofs use /tmp.
-FLOW_FORMAL_PROOFS := marks:prove completion:bmc cmd:bmc admission:order admission:slots admission:quota completion:credits
+FLOW_FORMAL_PROOFS := marks:prove completion:bmc cmd:bmc completion:order admission:order admission:slots \
+  admission:quota completion:credits completion:fill
 FLOW_FORMAL_STAMPS := $(foreach p,$(FLOW_FORMAL_PROOFS),$(FLOW_FORMAL_OUT)/$(subst :,_,$(p)).status)
 
 .PHONY: flow-formal flow-formal-proofs flow-formal-sim
