@@ -481,13 +481,13 @@ Formal proofs
 unit's hit-mark buffer and the command engine with SymbiYosys at small
 sizes, then runs the same properties as concurrent assertions on random
 traffic in Verilator and in the second simulator (``dv/flow/formal/sim``,
-seed 11, 100,000 cycles). The make fails unless every proof ends in PASS
-and both simulations pass. The proofs run completion with two tenants and
-32 result entries, the smallest size of its free list, admission with two
+seed 11, 100,000 cycles). The make fails unless every proof ends in PASS and
+both simulations pass. The proofs run completion with two tenants and 32
+result entries, and with 8 for its unbounded order proof, admission with two
 tenants and 8 entries, the age unit with two tenants, 16 slots per way and
-its 16-entry mark buffer, and the command engine with two tenants. The
-bench runs completion at that size and in the small build, admission in the
-small build, and the age unit and the command engine at the proof sizes.
+its 16-entry mark buffer, and the command engine with two tenants. The bench
+runs completion at that size and in the small build, admission in the small
+build, and the age unit and the command engine at the proof sizes.
 
 Completion is checked by tracking one result, chosen freely by the prover,
 together with the number of results of its tenant still ahead of it. The
@@ -499,6 +499,56 @@ credits, the credit counters follow the rule of the interface
 specification, each release pulse is a handshake, and a tenant with a
 result, a credit and TREADY high sends within ``2T + 4`` cycles (a refill
 round, two cycles for the result RAM, an output round and the skid).
+
+The order properties are also proved unbounded, by k-induction, with 8
+result entries. That is small enough for the proof and still lets a tenant's
+list hold up to five results behind its full front. At that size the buffer
+is full 10 cycles after reset and full again, after a send from a full
+buffer, at cycle 12 (the ``fill`` cover of the same model). Two reductions
+keep the proof small, and neither hides a fault in order:
+
+* The properties see only the lowest tag bit of each result, which the
+  prover chooses freely. Completion moves tag, status and action without
+  looking at them, so a result that leaves out of turn shows up when the
+  tracked one carries a 1 and the others a 0. The other payload bits are
+  checked by the bounded proof at 32 entries.
+* The credit check that lets a tenant's front head go out is cut to a free
+  input, so any tenant can be let through or held back in any cycle. This
+  covers every credit state, and the credit properties have their own
+  unbounded proof.
+
+The induction holds with these invariants of the proof harness, each
+asserted and so also proved:
+
+.. list-table::
+   :header-rows: 1
+
+   * - invariant
+     - meaning
+   * - ``EntryOnePlace``
+     - every result entry is in exactly one place: free in the free list's
+       bitmap, in its output queue, or at one position of one tenant's
+       list, counted by walking the links from the head
+   * - ``ListTail``
+     - a list of ``n`` results reaches its tail after ``n - 1`` links
+   * - ``FrontShape``
+     - each front holds its results from the read pointer on, the write
+       pointer follows them, and a refill still landing is the last of them
+   * - ``SkidShape``
+     - the skid's spare is used only behind a valid output, and both carry
+       a tenant in range
+   * - ``HeldCounted``
+     - a tenant's results inside the unit are those in its list, its front
+       and the skid
+   * - ``EntryReady``
+     - the free list's output queue is empty only after reset, with no
+       entry free, or with the one free entry just released by a refill
+       whose result is still landing, so an arrival that needs an entry
+       finds one
+   * - ``TrackedPlace``
+     - the tracked result sits at the place that the count of results ahead
+       of it gives (skid, front, landing refill or list position), with its
+       tag bit
 
 Admission tracks one accepted lookup in the same way, so lookups of a
 tenant leave for the pipeline in the order they were accepted. The quota
@@ -557,37 +607,55 @@ FIFO of four entries is filled only by the engine. The properties are:
      - properties
      - kind
      - time
+     - planted faults
    * - ``marks_prove``
      - mark buffer: size, slots, how a mark leaves and its bound
-     - unbounded (k-induction)
-     - 120 s
+     - unbounded (k-induction, depth 4)
+     - 53 s
+     - pf01, pf02
    * - ``cmd_bmc``
      - all of the command engine
      - bounded, 10 cycles
-     - 157 s
+     - 108 s
+     - pf08, pf09, pf10, pf13
    * - ``completion_credits``
      - stream hold, credits, releases
      - unbounded (PDR)
-     - 9 s
+     - 12 s
+     - pf07
    * - ``completion_bmc``
-     - all of completion, order and progress included
+     - all of completion, order and progress included, 32 entries
      - bounded, 11 cycles
-     - 159 s
+     - 137 s
+     - pf06
+   * - ``completion_order``
+     - order, loss and duplication, 8 entries, one tag bit, credits free
+     - unbounded (k-induction, depth 2)
+     - 54 s
+     - pf14, pf15
+   * - ``completion_fill``
+     - cover of the order model: full buffer, then refilled
+     - cover, reached at cycles 10 and 12
+     - 3 s
+     - none (a cover)
    * - ``admission_slots``
      - slot split and drain cycles, weights up to 3
      - unbounded (PDR)
      - 14 s
+     - pf04
    * - ``admission_quota``
      - quotas, slot split and drain cycles, any weight
      - bounded, 16 cycles
-     - 25 s
+     - 27 s
+     - pf03
    * - ``admission_order``
      - all of admission, lookup order included, keys of 4 bits
      - bounded, 12 cycles
-     - 63 s
+     - 90 s
+     - pf05
 
-The times are from a run of the whole target that took 5 minutes with two
-proofs at a time, the two simulations included. An earlier run on a busier
+The times are from one run of ``make flow-formal`` that took 5 minutes with
+two proofs at a time, the two simulations included. An earlier run on a busier
 machine took 10 minutes, with 235 s for ``marks_prove`` and 307 s for
 ``completion_bmc``. The quota properties with changing quotas are also
 proved unbounded by PDR with weights up to 3 (task ``quotapdr`` of the
@@ -595,28 +663,32 @@ admission proof), which took 717 s once by hand and is not part of the
 target. With the quotas changing, the quota bound fell from 20 to 16 cycles
 to keep the target's time.
 
-Several properties remain bounded. PDR did not finish the order and progress
-properties of completion within 10 minutes, and completion's order proof is
-still bounded at 11 cycles, which does not fill its 32 entries (that takes
-34 cycles). We tried a deeper bound with tags and actions cut to one or two
-bits. ABC's BMC needed 20 to 30 s for the ninth cycle and more for each
-further one, the SMT engine (Yices) 2 minutes for the tenth, and PDR on the
-order properties alone made no progress in 5 minutes, so neither a filled
-buffer nor an unbounded proof was reached. The command engine is bounded at
-10 cycles because each further cycle costs minutes with Boolector and
-Yices. Ten cycles carry a command or a removal from its arrival to its
+Several properties remain bounded. At 32 entries, completion's order with
+every payload bit and its progress bound are proved to 11 cycles only, which
+does not fill the buffer (that takes 34 cycles), and PDR did not finish them
+within 10 minutes. The unbounded order proof holds at 8 entries, with one
+tag bit and free credit checks. A fault that corrupts the other payload
+bits, or one that needs more than 8 entries, is therefore left to the
+bounded proof and the benches, and the stream, release and progress
+properties are not proved at 8 entries. Without the invariants, ABC's BMC on
+the order model reaches 13 cycles in 158 s (task ``orderbmc``), the
+thirteenth alone taking 123 s, and PDR did not finish in 6 minutes, with or
+without them. With them, the induction closes with the SMT engine on
+Bitwuzla, while Yices did not finish it in 10 minutes. The command engine is
+bounded at 10 cycles because each further cycle costs minutes with Boolector
+and Yices. Ten cycles carry a command or a removal from its arrival to its
 response or event, and a second command whose pass the first one's write
-makes stale, as the planted faults below show. A cuckoo search with moves takes longer, so the search and its
-commit are not covered by the proof, and the bench, which keeps no table,
-ends every search with FULL. Admission moves a key without looking at it,
-so the lookup order proof limits keys to 4 bits, which is enough to tell the
-lookups apart.
+makes stale, as the planted faults below show. A cuckoo search with moves
+takes longer, so the search and its commit are not covered by the proof, and
+the bench, which keeps no table, ends every search with FULL. Admission
+moves a key without looking at it, so the lookup order proof limits keys to
+4 bits, which is enough to tell the lookups apart.
 
 Each proof fails on a deliberate test bug. ``make flow-formal-faults``
 applies each row of ``dv/flow/formal/faults.tsv`` to a copy of the tree,
 never to the product, and expects its proof to fail, with a counterexample
 or, for k-induction, with an induction step that no longer holds. Every
-row fails its proof:
+row fails its proof, in a run of 4 minutes with two faults at a time:
 
 .. list-table::
    :header-rows: 1
@@ -658,6 +730,20 @@ row fails its proof:
      - an arrival goes straight to the front while its list holds results
      - ``completion_bmc``
      - ``TrackedInOrder`` fails at cycle 10
+   * - pf14
+     - the free list takes the bit to hand out from its lowest group
+       whatever the group, so it hands out an entry of the upper half twice
+     - ``completion_order``
+     - induction fails on ``EntryOnePlace``, no trace
+   * - pf15
+     - an arrival that meets the refill of its list's only entry does not
+       become the head
+     - ``completion_order``
+     - induction fails on ``EntryOnePlace`` and ``ListTail``, no trace
+   * - pf16
+     - as pf15
+     - ``completion_orderbmc``
+     - ``TrackedInOrder`` fails at cycle 10
    * - pf07
      - a credit transfer and a send in one cycle keep the credit
      - ``completion_credits``
@@ -684,6 +770,18 @@ the age RAMs' initialization, so a fault there fails the induction step
 without a trace. Task ``bmc4`` of the mark buffer proof runs the age unit
 with 4 slots per way for 30 cycles and gives the traces. It passes on the
 unchanged design in 33 s and is not part of ``make flow-formal``.
+
+The base case of completion's order proof covers two cycles, so its faults
+also fail the induction step without a trace. Task ``orderbmc`` of the
+completion proof checks the same model without the invariants to 13 cycles
+and gives the trace for pf15 (row pf16). It passes on the unchanged design
+in 158 s, run by hand with ``sby completion.sby orderbmc``, and is not part
+of ``make flow-formal``. pf14 lies in the upper half of the free list's
+bitmap, which the bounded proof at 32 entries cannot reach, because the free
+list loads one entry a cycle and 11 cycles use fewer than 16. A bounded run
+of the order model by hand found no trace for pf14 within 12 cycles, since
+the sixth entry handed out repeats the fifth, and the result it overwrote
+must then reach the output.
 
 The proofs found one weakness, which is not a fault against the interface
 specification. A ``QUOTA`` change blocks lookups for two cycles and they keep
