@@ -667,9 +667,10 @@ Several properties remain bounded. At 32 entries, completion's order with
 every payload bit and its progress bound are proved to 11 cycles only, which
 does not fill the buffer (that takes 34 cycles), and PDR did not finish them
 within 10 minutes. The unbounded order proof holds at 8 entries, with one
-tag bit and free credit checks. A fault that corrupts the other payload
-bits, or one that needs more than 8 entries, is therefore left to the
-bounded proof and the benches, and the stream, release and progress
+tag bit and free credit checks. At 16 entries the same induction did not
+finish within 15 minutes, run by hand. A fault that corrupts the other
+payload bits, or one that needs more than 8 entries, is therefore left to
+the bounded proof and the benches, and the stream, release and progress
 properties are not proved at 8 entries. Without the invariants, ABC's BMC on
 the order model reaches 13 cycles in 158 s (task ``orderbmc``), the
 thirteenth alone taking 123 s, and PDR did not finish in 6 minutes, with or
