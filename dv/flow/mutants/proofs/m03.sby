@@ -17,6 +17,7 @@ smtbmc bitwuzla
 [script]
 read_slang -D SYNTHESIS -I @ROOT@/rtl/common @ROOT@/rtl/flow/swl_flow_pkg.sv @ROOT@/rtl/common/swl_fifo.sv @ROOT@/rtl/common/swl_ingress_queues.sv @ROOT@/rtl/common/swl_rr_arb.sv gold.sv gate.sv m03_miter.sv --top m03_miter
 prep -top m03_miter
+check -assert
 
 [files]
 gold.sv

@@ -19,6 +19,7 @@ smtbmc bitwuzla
 [script]
 read_slang -D SYNTHESIS -I @ROOT@/rtl/common @ROOT@/rtl/flow/swl_flow_pkg.sv @ROOT@/rtl/flow/swl_flow_cmd_pkg.sv m13_fifo.sv m13_ram.sv gold.sv gate.sv m13_miter.sv --top m13_miter
 prep -top m13_miter
+check -assert
 
 [files]
 gold.sv
