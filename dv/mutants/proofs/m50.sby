@@ -14,6 +14,7 @@ smtbmc bitwuzla
 [script]
 read_slang -D SYNTHESIS -I @ROOT@/rtl/common @ROOT@/rtl/common/swl_lpm_pkg.sv @ROOT@/rtl/common/swl_fifo.sv @ROOT@/rtl/common/swl_ram_1r1w.sv gold.sv gate.sv m50_miter.sv --top m50_miter
 prep -top m50_miter
+check -assert
 
 [files]
 gold.sv

@@ -14,6 +14,7 @@ smtbmc yices
 [script]
 read_slang -D SYNTHESIS -I @ROOT@/rtl/common @ROOT@/rtl/common/swl_lpm_pkg.sv @ROOT@/rtl/units/swl_regs_overlap.sv gold.sv gate.sv m65_miter.sv --top m65_miter
 prep -top m65_miter
+check -assert
 
 [files]
 gold.sv
