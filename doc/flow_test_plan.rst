@@ -699,65 +699,185 @@ Mutation testing
 ``make flow-mutants`` applies each row of ``dv/flow/mutants/mutants.tsv``,
 a deliberate one-line fault, to a copy of the tree and runs the top-level
 test or unit run named in the row. A row is killed when that test fails,
-and a build error or a wall-clock time-out is not a kill. A row that
-survives its test and has a proof in ``dv/flow/mutants/proofs`` is then
-checked with SymbiYosys. The miter runs the unit against its mutated copy
-from a common reset, with the flops without reset equal at the start, and
-asserts equal outputs in every cycle together with enough equal state for
-k-induction to close. A proof that does not pass leaves the row a survivor.
-m01 and m30 are waived in ``dv/flow/mutants/waivers.tsv``, each with its
-reason, and ``dv/flow/mutants/known.tsv`` lists no survivor.
+and a build error or a wall-clock time-out is not a kill. A test that gives
+up on its own cycle limit (``timed out after N cycles``) does fail, so it
+kills. A row that survives its test and has a proof in
+``dv/flow/mutants/proofs`` is then checked with SymbiYosys. The miter runs
+the unit against its mutated copy from a common reset, with the flops
+without reset equal at the start, and asserts equal outputs in every cycle
+together with enough equal state for k-induction to close. Every input of
+the unit must be an input of the miter, because an open port is free in
+each copy on its own. Each proof runs ``check -assert`` after elaboration,
+so an open port stops it with an error. A proof that does not pass leaves
+the row a survivor. m01 and m30 are waived in
+``dv/flow/mutants/waivers.tsv``, each with its reason, and
+``dv/flow/mutants/known.tsv`` lists no survivor.
 
-Five rows survived the first run of the 30. Each now has a test or a proof,
-and ``make flow-mutants MUTANTS="m02 m03 m05 m10 m13" MUTANTS_JOBS=2`` gives
-2 killed and 3 proved equivalent in 509 s. The other 25 rows were not run
-again with these changes.
+The table was last run whole on the RTL of commit 68dc8ed, after its lines
+had been set to that RTL. m05, m12 to m15 and m18 have texts that occur
+more than once in their files, so the run placed them only at the exact
+line. Their lines were traced back through the file history to the lines
+they were drawn from, and all six ran. ``make flow-mutants MUTANTS_JOBS=2``
+took 1871 s (31 minutes) with a load average of 14 to 31 on the eight
+cores, because other builds shared the machine. It gave 25 killed, 2 proved
+equivalent, 2 waived and 1 survivor.
+
+The survivor was m05. Its proof had passed before the age RAM write timing
+change, which gave the sweeper three more input ports for the older write
+(``older_we_i``, ``older_index_i`` and ``older_data_i``). The miter left
+them open, so each copy saw its own free values, and the base case failed
+at step 3 for that reason alone. With the ports driven by the miter the
+proof passes, and it still fails on a copy with the m06 fault, which the
+tests catch. ``make flow-mutants MUTANTS=m05 MUTANTS_JOBS=2`` then proved
+m05 equivalent in 128 s at a load average of 17. The table therefore
+stands at 25 killed, 3 proved equivalent and 2 waived, with no survivor
+and no row removed.
 
 .. list-table::
    :header-rows: 1
 
    * - row
-     - fault
-     - settled by
+     - test
      - result
+     - run
+   * - m01
+     - ``reg_counters``
+     - waived
+     - 2.6 s
    * - m02
-     - the sum of guarantees starts at all ones, so the shared pool is one
-       entry larger
      - ``tenant_quota_edge``
      - killed, 41 lookups enter where 40 may
+     - 0.8 s
+   * - m03
+     - ``perf_lookup_share``
+     - proved equivalent, proof ``m03``
+     - 13.8 s, proof 136 s
+   * - m04
+     - ``f1_hot_key_aging``
+     - killed, ``PendingBounded`` of the marks fails
+     - 2.8 s
+   * - m05
+     - ``aging_bounds``
+     - proved equivalent, proof ``m05``
+     - 3.2 s, proof 2 s
+   * - m06
+     - ``aging_bounds``
+     - killed, an entry hit within the interval is removed
+     - 6.5 s
+   * - m07
+     - ``random_traffic``
+     - killed, ``TenantInRange`` of the hash fails
+     - 31.5 s
+   * - m08
+     - ``random_traffic``
+     - killed, a response with no command outstanding
+     - 22.5 s
+   * - m09
+     - ``f3_matrix_write_refused``
+     - killed, PSLVERR on a write that the test expects to be taken
+     - 12.1 s
    * - m10
-     - the search compares one more ancestor entry than the node has, which
-       holds zero and names slot (0,0)
      - ``move_zero_slot``
      - killed, the level-1 INSERT answers FULL
-   * - m03
-     - the slots left of the pipeline turn reset to 0 instead of 1
-     - proof ``m03``: admission of the small build, k-induction at depth 1
-     - proved equivalent in 209 s
-   * - m05
-     - the sweeper's cancel flag resets to 1
-     - proof ``m05``: the sweeper of the small build, depth 6
-     - proved equivalent in 3 s
+     - 0.3 s
+   * - m11
+     - ``move_chains_random``
+     - killed, the table never fills within the test's cycle limit
+     - 65.4 s
+   * - m12
+     - ``move_chains_random``
+     - killed, ``ResponseRoom`` of the command engine fails
+     - 56.2 s
    * - m13
-     - the search's group count resets to all ones
-     - proof ``m13``: the search with its RAMs and meta FIFO as shells,
-       depth 2
-     - proved equivalent in 19 s
+     - ``move_chains_random``
+     - proved equivalent, proof ``m13``
+     - 6.9 s, proof 36 s
+   * - m14
+     - ``move_chains_random``
+     - killed, the table never fills within the test's cycle limit
+     - 102.6 s
+   * - m15
+     - ``move_chains_random``
+     - killed, an INSERT is placed at the wrong way and index
+     - 4.6 s
+   * - m16
+     - ``move_chains_random``
+     - killed, a lookup misses a key that is held
+     - 6.9 s
+   * - m17
+     - ``f4_moved_idle_aging``
+     - killed, a moved idle entry is not removed
+     - 32.0 s
+   * - m18
+     - ``move_chains_random``
+     - killed, an INSERT answers FULL where one move would place it
+     - 7.1 s
+   * - m19
+     - ``tenant_no_credits``
+     - killed, a result is offered without a credit
+     - 1.7 s
+   * - m20
+     - completion unit run
+     - killed, the overflow tenant differs from the model
+     - 1.7 s
+   * - m21
+     - ``reg_access``
+     - killed, PSLVERR on an allowed write
+     - 0.3 s
+   * - m22
+     - ``reg_access``
+     - killed, PSLVERR on an allowed write
+     - 0.2 s
+   * - m23
+     - ``reg_access``
+     - killed, ``CommitMatchesAnswer`` of the registers fails
+     - 0.4 s
+   * - m24
+     - ``reg_access``
+     - killed, ``CommitMatchesAnswer`` of the registers fails
+     - 0.2 s
+   * - m25
+     - ``reg_reset_values``
+     - killed, a tenant register reads 0x00000010 after reset, not
+       0x00400010
+     - 0.3 s
+   * - m26
+     - ``reg_counters``
+     - killed, a counter reads one too high
+     - 1.4 s
+   * - m27
+     - ``reg_counters``
+     - killed, a counter's HI half is wrong
+     - 3.2 s
+   * - m28
+     - ``reg_reset_values``
+     - killed, a counter's HI word reads 0x0000ffff after reset
+     - 0.3 s
+   * - m29
+     - ``random_traffic``
+     - killed, ``MarkOnlyForHit`` of the table fails
+     - 7.1 s
+   * - m30
+     - ``random_traffic``
+     - waived
+     - 2.9 s
+
+The run column gives the wall-clock time of the row's test and, where the
+row survived it, of its proof, both on the loaded machine. m05 is given
+from its second run. Every mutant build took 51 to 115 s.
 
 m03 holds because a turn with no slot left and a turn with one slot left
 both end at their next slot, and a cycle without a slot loads the quantum,
-so 0 acts as 1 wherever it is read. The cancel flag is cleared in the data
-cycle of every visit and read only in its commit cycle. The group count is
-cleared by every search start and moves only while a search runs, the only
-time it is read. In the m13 proof the group RAM, the parent RAM and the meta
-FIFO return data that is free but the same in both copies, which is what two
-copies with the same contents return for the same inputs, and the miter
-asserts that every write, read and push of the two copies agrees. The
-admission proof took 61 s alone and 209 s beside other runs, and deeper
-k-induction steps did not finish in ten minutes. Each proof
-was also run on a copy with a fault that can be seen (a slots-left reset
-value of 2, a sweeper that always cancels, a search that starts with a full
-group count), and each of those fails.
+so 0 acts as 1 wherever it is read. The cancel flag of m05 is cleared in the
+data cycle of every visit before the commit can read it. The group count of
+m13 is cleared by every search start and moves only while a search runs,
+the only time it is read. In the m13 proof the group RAM, the parent RAM and
+the meta FIFO return data that is free but the same in both copies, which is
+what two copies with the same contents return for the same inputs, and the
+miter asserts that every write, read and push of the two copies agrees.
+Each proof was also run on a copy with a fault that can be seen (a
+slots-left reset value of 2, the m06 fault in the sweeper, a search that
+starts with a full group count), and each of those fails.
 
 Known failures
 --------------
