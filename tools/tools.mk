@@ -66,8 +66,9 @@ endef
 # netlist above. PNR_BUILD picks the build, the reduced one unless given.
 # Results, reports and logs go under build/pnr (build/pnr-BUILD for another
 # build), and each run starts afresh, since the flow cannot tell a new netlist
-# by its date.
+# by its date. PNR_CORES may be raised to 4 when the machine has cores to spare.
 LAYPNR ?= $(shell command -v laypnr)
+PNR_CORES ?= 2
 PNR_BUILD ?= reduced
 PNR_SUFFIX := $(if $(filter reduced,$(PNR_BUILD)),,-$(PNR_BUILD))
 PNR_DIR := $(BUILD_DIR)/pnr$(PNR_SUFFIX)
@@ -79,7 +80,7 @@ define PNR_RUN
 	@echo "$(1): layout of the $(PNR_BUILD) build of $(3), log in $(2)/flow.log"
 	@start=$$(date +%s); \
 	$(MAKE) --no-print-directory -C $(2) -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(SWL_ROOT)/syn/config.mk WORK_HOME=$(2) OPENROAD_EXE=$(LAYPNR) NUM_CORES=2 \
+	  DESIGN_CONFIG=$(SWL_ROOT)/syn/config.mk WORK_HOME=$(2) OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) \
 	  SWL_DESIGN=$(3) SWL_BUILD=$(PNR_BUILD) SWL_NETLIST=$(4) > $(2)/flow.log 2>&1 || \
 	  { tail -n 30 $(2)/flow.log; echo "$(1): stopped after $$(( $$(date +%s) - start )) s"; exit 1; }; \
 	echo "$(1): finished in $$(( $$(date +%s) - start )) s"
