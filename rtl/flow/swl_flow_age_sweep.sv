@@ -120,10 +120,11 @@ module swl_flow_age_sweep
   age_entry_t seen;
   age_entry_t current;
   age_entry_t next;
-  age_t limit;
+  logic bypassed;
   logic remove;
 
-  assign seen = bypass(entry_q, prev_we_i, prev_index_i, prev_data_i, pos_way_q, pos_index_q);
+  assign bypassed = prev_we_i[pos_way_q] && (prev_index_i[pos_way_q] == pos_index_q);
+  assign seen = bypassed ? prev_data_i[pos_way_q] : entry_q;
 
   // A mark still waiting in the buffer arrived before our read point, so we
   // take the entry as marked and drop the buffered mark when we commit
@@ -134,25 +135,40 @@ module swl_flow_age_sweep
     end
   end
 
-  always_comb begin
-    limit = '0;
-    if (int'(current.tenant) < T) begin
-      limit = tenant_cfg_i[TenantIdxW'(current.tenant)].age_limit;
+  function automatic age_t aged(logic hit, logic entry_parity, age_t age, logic parity);
+    if (hit) begin
+      return '0;
     end
-  end
+    if (entry_parity != parity && age != '1) begin
+      return age + age_t'(1);
+    end
+    return age;
+  endfunction
+
+  function automatic logic expired(age_entry_t entry, logic parity,
+                                   flow_tenant_cfg_t [T-1:0] tenant_cfg);
+    age_t limit;
+    limit = '0;
+    if (int'(entry.tenant) < T) begin
+      limit = tenant_cfg[TenantIdxW'(entry.tenant)].age_limit;
+    end
+    return entry.valid && !entry.hit && (limit != '0) && (aged(entry.hit, entry.parity, entry.age, parity) >= limit);
+  endfunction
 
   always_comb begin
     next = current;
-    if (current.hit) begin
+    next.age = aged(current.hit, current.parity, current.age, parity_q);
+    if (current.hit || current.parity != parity_q) begin
       next.hit = 1'b0;
-      next.age = '0;
-      next.parity = parity_q;
-    end else if (current.parity != parity_q) begin
-      next.age = (current.age == '1) ? current.age : current.age + age_t'(1);
       next.parity = parity_q;
     end
-    remove = current.valid && !current.hit && (limit != '0) && (next.age >= limit);
   end
+
+  // The bypass match arrives late from the write flops, whose index nets are
+  // heavily loaded, so we decide the removal for both entries and let the
+  // match select. A buffered mark counts as a hit and never removes.
+  assign remove = !marked_i && (bypassed ? expired(prev_data_i[pos_way_q], parity_q, tenant_cfg_i)
+                                         : expired(entry_q, parity_q, tenant_cfg_i));
 
   // Commit
   //
