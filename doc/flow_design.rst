@@ -1006,11 +1006,22 @@ port through the counter's mux and adder, and the age unit's write port
 selection drove the address and data nets of all 32 macro rows of a way.
 The search and the credit flags now avoid the adders (see Cuckoo search and
 Output and credits), and the age RAMs write from flops (see Age RAMs). No
-latency was added at any port. The latest paths of the large build are now
-the search's group count, from its node FIFO's read pointer, by the estimate,
-and the sweeper's removal decision, from the age write flops, in the
-unbuffered report. In the small build both figures end at the command
-engine's slot register.
+latency was added at any port.
+
+A later run put the sweeper's removal decision 18.3 ps short in the
+unbuffered report of the large build. The bypass match of the visited slot
+starts at the age write flops, whose index bits also drive the macros and
+every other bypass compare, and it sat in series with the tenant's age limit
+and the age compare. The decide step now forms the removal twice, once for
+the entry read and once for the entry written on the edge before, and the
+match only selects between them. The logic is unchanged. The latest path of
+the large build by the estimate now ends at the command engine's slot
+register, from the head pointer of its command queue, and the unbuffered
+report ends at completion's credit counters, from the credit port. In the
+small build the estimate ends at the response stream's TVALID and the
+unbuffered report at the search's parent count. Note that the margins move
+between runs. The estimate of the large build fell from 114 ps to 40 ps to
+spare with this change, on the command engine path, which it does not touch.
 
 Results
 ~~~~~~~
