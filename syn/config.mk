@@ -36,9 +36,10 @@ export PRE_FLOORPLAN_TCL = $(SWL_ROOT)/syn/floorplan.tcl
 # wires take some picoseconds off the macros' write data at the fast corner.
 # In the LPM engine they took 6 ps, so 12 ps suffice there, and with 20 ps its
 # repair reached its buffer limit with endpoints still short. In the flow
-# table they took 22 ps and left -10.3 ps with a margin of 12 ps, and with
-# 30 ps both repairs reached their buffer limits and left -15.6 ps. The flow
-# table's margin sits just above the macros' loss.
+# table they take about 22 ps, but nearly every register there needs hold
+# buffers too, and with 25 or 30 ps both repairs reach their buffer limits.
+# Hold at BC stays short by about 10 ps with 12 or 25 ps and by 15.6 ps
+# with 30 ps, so the flow table keeps 25 ps.
 HOLD_MARGIN_swl_lpm = 12
 HOLD_MARGIN_swl_flow = 25
 export HOLD_SLACK_MARGIN = $(HOLD_MARGIN_$(SWL_DESIGN))
