@@ -956,8 +956,8 @@ Timing and layout
 -----------------
 
 Every build is synthesized at the ASAP7 slow corner with a clock of
-3,125 ps (``make flow-synth``), and the reduced build is also laid out
-(``make flow-pnr``). As for the LPM engine, synthesis gives two figures. The
+3,125 ps (``make flow-synth``). The reduced build is also laid out
+(``make flow-pnr``), and the small build has been laid out once. As for the LPM engine, synthesis gives two figures. The
 first is its own timing with its estimate of the layout. The second is the
 worst slack of its path report, labelled unbuffered, because that report
 takes ideal clocks and wires by fan-out before any buffering.
@@ -985,16 +985,10 @@ under 4,096 bits, so they are flops.
      - ``fakeregfile_128x64``
      - 48
 
-It synthesizes to 265,413 cells with 65,025 registers, a little more than
+It synthesizes to 265,126 cells with 65,025 registers, a little more than
 the small build, because its age and result RAMs are flops. Most of the
 block does not shrink with the build: keys are 320 bits wide everywhere, and
 the search RAMs and their registers are the same in every build.
-
-Layout uses the LPM engine's settings and constraints with the flow table's
-top, build and netlist. The hold margin differs. Repair on global route
-wires with 12 ps to spare left the macros' write data and addresses 10.3 ps
-short at the BC corner once routed, so the flow table is repaired with
-30 ps to spare.
 
 Timing changes
 ~~~~~~~~~~~~~~
@@ -1008,11 +1002,11 @@ The search and the credit flags now avoid the adders (see Cuckoo search and
 Output and credits), and the age RAMs write from flops (see Age RAMs). No
 latency was added at any port.
 
-A later run put the sweeper's removal decision 18.3 ps short in the
-unbuffered report of the large build. The bypass match of the visited slot
-starts at the age write flops, whose index bits also drive the macros and
-every other bypass compare, and it sat in series with the tenant's age limit
-and the age compare. The decide step now forms the removal twice, once for
+A later run put the sweeper's removal decision short of the clock in the
+unbuffered report of the large build (see Results). The bypass match of the
+visited slot starts at the age write flops, whose index bits also drive the
+macros and every other bypass compare, and it sat in series with the
+tenant's age limit and the age compare. The decide step now forms the removal twice, once for
 the entry read and once for the entry written on the edge before, and the
 match only selects between them. The logic is unchanged. The latest path of
 the large build by the estimate now ends at the command engine's slot
@@ -1020,8 +1014,70 @@ register, from the head pointer of its command queue, and the unbuffered
 report ends at completion's credit counters, from the credit port. In the
 small build the estimate ends at the response stream's TVALID and the
 unbuffered report at the search's parent count. Note that the margins move
-between runs. The estimate of the large build fell from 114 ps to 40 ps to
-spare with this change, on the command engine path, which it does not touch.
+between runs. With this change the large build's estimate lost 74 ps on the
+command engine path, which the change does not touch.
+
+Layout
+~~~~~~
+
+Layout uses the LPM engine's settings and constraints with the flow table's
+top, build and netlist. Only the hold margin of the repair is the flow
+table's own. ``make flow-pnr`` lays out the reduced build, and
+``make flow-pnr PNR_BUILD=small`` the small one.
+
+In the reduced build setup closes with room to spare at both corners, but
+hold at the BC corner does not. The clock uncertainty of 50 ps applies to hold as well, and at the
+BC corner a flop's clock-to-output delay is only about 45 ps, so nearly
+every register needs hold buffers. After clock tree synthesis the repair
+finds about 65,300 endpoints short with a margin of 25 ps and 65,600 with
+30 ps. Both of its passes, after clock tree synthesis and on global route
+wires, stop at their buffer limit of 20 % of the instances (about 60,600
+and 72,700 buffers) with endpoints still short. The macros' write data
+lose another 21 ps once routed, because the global route estimate puts
+about 25 ps more delay on these long nets than the routed wires have.
+
+We tried three margins at the BC corner:
+
+.. list-table::
+   :header-rows: 1
+
+   * - hold margin
+     - worst routed hold slack, BC
+     - what was short
+   * - 12 ps (an earlier run, before the sweeper change)
+     - -10.3 ps
+     - the macros' write data and addresses
+   * - 30 ps
+     - -15.6 ps
+     - the macros' write data and many registers, both passes at their
+       buffer limit
+   * - 25 ps
+     - -9.8 ps
+     - 7,754 endpoints (-17.7 ns in total), almost all register to
+       register, such as the register file's H3 matrix and the command
+       engine's occupant flops, and 15 macro pins, both passes at their
+       buffer limit
+
+The margin stays at 25 ps, the best of the three. Hold at the BC corner
+is therefore an open item of the reduced build.
+
+The small build was laid out once, with the same settings. It has 178
+macros: 96 way RAM macros, and 82 register file macros for the age RAMs
+(32), the search (48) and the result RAM (2). Its core is nearly twice the
+reduced build's, and the router takes it whole without a DRC violation.
+Setup closes at both corners, with 25.3 ps to spare at the WC corner. Hold
+at the BC corner fails in the same way as in the reduced build. Both repair
+passes stop at their buffer limit, and 4,968 endpoints stay short (-7.4 ns
+in total). The worst is -19.6 ps on a way RAM macro's write data, and 83 of
+them are macro pins. The rest are registers, most of them the register
+file's H3 matrix. A second attempt was not made, because the margins tried
+on the reduced build show no setting that would close it.
+
+In both builds, closing hold needs more hold buffers than the repair's
+limit allows, which the flow's settings do not reach, or a hold uncertainty
+below 50 ps in the constraints. Both would depart from the LPM engine's
+settings and constraints, which the flow table uses as they are, and
+neither was tried.
 
 Results
 ~~~~~~~
@@ -1033,20 +1089,58 @@ Results
      - result
      - measured by
    * - large build, synthesis estimate and unbuffered worst slack
-     - met with 70 ps to spare (391,389 cells, 90,773 registers), unbuffered +88.1 ps
-     - ``make flow-synth``
+     - met with 40 ps to spare (389,923 cells, 90,773 registers),
+       unbuffered +85.1 ps
+     - ``make flow-synth`` on 7ec997c
    * - small build, synthesis estimate and unbuffered worst slack
-     - met with 112 ps to spare (252,571 cells, 59,130 registers), unbuffered +118.6 ps
-     - ``make flow-synth``
+     - met with 75 ps to spare (250,338 cells, 59,130 registers),
+       unbuffered +412.4 ps
+     - ``make flow-synth`` on 7ec997c
    * - reduced build, synthesis estimate and unbuffered worst slack
-     - met with 14 ps to spare (265,413 cells), unbuffered +344.2 ps
-     - ``make flow-synth``
+     - met with 98 ps to spare (265,126 cells, 65,025 registers),
+       unbuffered +237.4 ps
+     - ``make flow-synth`` on 7ec997c
+   * - reduced build, routed worst setup and hold slack, WC
+     - +498.2 ps setup, +23.5 ps hold
+     - ``make flow-pnr`` on 0b9248c
+   * - reduced build, routed worst setup and hold slack, BC
+     - +940.3 ps setup, -9.8 ps hold, missed (see Layout)
+     - ``make flow-pnr`` on 0b9248c
+   * - reduced build, routing
+     - every net routed (432,391), no DRC violation
+     - ``make flow-pnr`` on 0b9248c
+   * - reduced build, area
+     - 84,553 um2 of cells (30,337 um2 of macros, 436,272 cells) in a core
+       of 139,496 um2, 60.6 %
+     - ``make flow-pnr`` on 0b9248c
+   * - reduced build, layout with a hold margin of 30 ps
+     - WC +136.1 ps setup, +28.1 ps hold, BC +830.3 ps setup, -15.6 ps
+       hold, every net routed (432,383), no DRC violation, 59.9 %
+     - ``make flow-pnr`` on 7ec997c
+   * - small build, routed worst setup and hold slack, WC
+     - +25.3 ps setup, +12.5 ps hold
+     - ``make flow-pnr PNR_BUILD=small`` on 0b9248c
+   * - small build, routed worst setup and hold slack, BC
+     - +801.3 ps setup, -19.6 ps hold, missed (see Layout)
+     - ``make flow-pnr PNR_BUILD=small`` on 0b9248c
+   * - small build, routing and area
+     - every net routed (448,086), no DRC violation, 144,032 um2 of cells
+       (90,448 um2 of macros, 452,565 cells) in a core of 255,852 um2,
+       56.3 %
+     - ``make flow-pnr PNR_BUILD=small`` on 0b9248c
    * - reduced build, synthesized netlist against the RTL
-     - equivalent, whole design, macros at their pins
-     - ``make flow-equivalence``
+     - equivalent, whole design, macros at their pins, 388 s
+     - ``make flow-equivalence-synth`` on 7ec997c
+   * - reduced build, routed netlist against the RTL
+     - equivalent, whole design, macros at their pins, 376 s
+     - ``make flow-equivalence-routed`` on 0b9248c
    * - reduced build, synthesized netlist, ``random_traffic`` on its own seed
      - pass, 144,906 checks
-     - ``make flow-gls``
+     - ``make flow-gls`` on 0b9248c
    * - reduced build, synthesized netlist from unknown state
      - the eight control outputs known for 32 cycles after reset
-     - ``make flow-gls``
+     - ``make flow-gls`` on 0b9248c
+
+Before the sweeper change, ``make flow-synth`` on b9caa9b gave the large
+build 114 ps to spare by the estimate and -18.3 ps unbuffered, the small
+build 144 ps and +382.1 ps, and the reduced build 182 ps and +196.6 ps.

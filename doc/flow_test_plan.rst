@@ -474,6 +474,13 @@ came after that run. It passes in both builds with ``make flow-test-one``
 large), and ``make flow-coverage-gate`` over its data and that of the 74
 runs gives the figures above.
 
+After the sweeper's removal decision was restructured for timing (commit
+7ec997c, see Timing changes in the flow table microarchitecture document),
+``make flow-unit-test`` with the age unit's 22 runs and ``make flow-tb-test
+FLOW_JOBS=2`` with all 79 runs (38 in each product build and three in the
+reduced build) passed on that commit. The other unit testbenches were not
+run again, since the change is inside the age unit.
+
 Formal proofs
 -------------
 
@@ -758,6 +765,94 @@ k-induction steps did not finish in ten minutes. Each proof
 was also run on a copy with a fault that can be seen (a slots-left reset
 value of 2, a sweeper that always cancels, a search that starts with a full
 group count), and each of those fails.
+
+Sign-off
+--------
+
+The reduced build is signed off on its layout and netlists. These steps are
+outside continuous integration. ``make flow-equivalence`` runs both
+equivalence checks and ``make flow-gls`` both simulations.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - target
+     - passes when
+   * - layout (``make flow-pnr``)
+     - setup and hold of the routed layout at the WC and BC corners
+     - every slack is zero or above, every net is routed and the router's
+       DRC finds no violation
+   * - synthesized netlist against the RTL (``make flow-equivalence-synth``)
+     - whole design, the RAM macros compared at their pins
+     - the equivalence checker proves it equivalent within 30 minutes, and
+       every clear and preset pin reaches the reset port, a tie cell or the
+       reset synchronizer through buffers and inverters alone
+   * - routed netlist against the RTL (``make flow-equivalence-routed``)
+     - as above, with the routed netlist
+     - as above
+   * - ``random_traffic`` on the synthesized netlist (``make flow-gls``)
+     - the C++ harness and reference model on the netlist, on the test's
+       own seed
+     - no check fails
+   * - start from unknown state (``make flow-gls``)
+     - every register and RAM unknown, eight reset cycles with every input
+       idle, then 32 cycles sampled mid-cycle
+     - the eight control outputs (the TREADY and TVALID of each stream,
+       ``credit_ready_o``, ``pready_o`` and ``irq_o``) are never unknown
+
+A time-out or a crash of a step is a failure. The results are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - result
+     - measured by
+   * - layout of the reduced build, WC corner
+     - setup +498.2 ps, hold +23.5 ps
+     - ``make flow-pnr`` on 0b9248c
+   * - layout of the reduced build, BC corner
+     - setup +940.3 ps, hold -9.8 ps, missed at 7,754 endpoints (see Layout
+       in the flow table microarchitecture document)
+     - ``make flow-pnr`` on 0b9248c
+   * - layout of the reduced build, routing
+     - every net routed (432,391), no DRC violation
+     - ``make flow-pnr`` on 0b9248c
+   * - layout of the reduced build with a hold margin of 30 ps, the first
+       attempt
+     - WC setup +136.1 ps, hold +28.1 ps, BC setup +830.3 ps, hold
+       -15.6 ps, every net routed (432,383), no DRC violation
+     - ``make flow-pnr`` on 7ec997c
+   * - layout of the small build, once
+     - WC setup +25.3 ps, hold +12.5 ps, BC setup +801.3 ps, hold -19.6 ps
+       (4,968 endpoints short), every net routed (448,086), no DRC
+       violation
+     - ``make flow-pnr PNR_BUILD=small`` on 0b9248c
+   * - synthesized netlist against the RTL
+     - equivalent, 388 s, 265,126 cells, 72 macros at their pins, clears and
+       presets all from the reset port (2), the synchronizer (12,938) or a
+       tie cell (12,940)
+     - ``make flow-equivalence-synth`` on 7ec997c
+   * - routed netlist against the RTL
+     - equivalent, 376 s, 424,456 cells without the tap, filler and decap
+       cells, clears and presets as above
+     - ``make flow-equivalence-routed`` on 0b9248c, after ``make flow-pnr``
+       on the same commit
+   * - ``random_traffic`` on the synthesized netlist
+     - pass, 144,906 checks, 23 s after a build of 51 s
+     - ``make flow-gls`` on 0b9248c
+   * - start from unknown state
+     - pass, no control output unknown in 32 cycles
+     - ``make flow-gls`` on 0b9248c
+
+Hold at the BC corner is the one check that fails, in both layouts, and it
+stays open. The cause and the margins tried are given under Layout in the
+flow table microarchitecture document. The routed netlist was proved
+although its hold is short, because equivalence does not depend on timing.
+Both netlists come from the RTL of 7ec997c, and 0b9248c changes only the
+layout settings. Equivalence and the gate-level runs were not done on the
+small build.
 
 Known failures
 --------------
