@@ -1006,16 +1006,18 @@ A later run put the sweeper's removal decision short of the clock in the
 unbuffered report of the large build (see Results). The bypass match of the
 visited slot starts at the age write flops, whose index bits also drive the
 macros and every other bypass compare, and it sat in series with the
-tenant's age limit and the age compare. The decide step now forms the removal twice, once for
-the entry read and once for the entry written on the edge before, and the
-match only selects between them. The logic is unchanged. The latest path of
-the large build by the estimate now ends at the command engine's slot
-register, from the head pointer of its command queue, and the unbuffered
-report ends at completion's credit counters, from the credit port. In the
-small build the estimate ends at the response stream's TVALID and the
-unbuffered report at the search's parent count. Note that the margins move
-between runs. With this change the large build's estimate lost 74 ps on the
-command engine path, which the change does not touch.
+tenant's age limit and the age compare. The decide step now forms the
+removal twice, once for the entry read and once for the entry written on the
+edge before, and the match only selects between them. The logic is
+unchanged, and the old and new sweeper were proved equivalent (see the flow
+table test plan). The latest path of the large build by the estimate now
+ends at the command engine's slot register, from the head pointer of its
+command queue, and the unbuffered report ends at completion's credit
+counters, from the credit port. In the small build the estimate ends at the
+response stream's TVALID and the unbuffered report at the search's parent
+count. Note that the margins move between runs. With this change the large
+build's estimate lost 74 ps on the command engine path, which the change
+does not touch.
 
 Layout
 ~~~~~~

@@ -476,10 +476,15 @@ runs gives the figures above.
 
 After the sweeper's removal decision was restructured for timing (commit
 7ec997c, see Timing changes in the flow table microarchitecture document),
-``make flow-unit-test`` with the age unit's 22 runs and ``make flow-tb-test
-FLOW_JOBS=2`` with all 79 runs (38 in each product build and three in the
-reduced build) passed on that commit. The other unit testbenches were not
-run again, since the change is inside the age unit.
+``make flow-unit-test FLOW_UNIT_BENCHES=age FLOW_JOBS=2`` with the age
+unit's 22 runs and ``make flow-tb-test FLOW_JOBS=2`` with all 79 runs (38 in
+each product build and three in the reduced build) passed on that commit.
+The mark buffer proof, which holds the whole age unit, passed in 29 s on the
+same RTL, run alone through its own rule of ``make flow-formal``. The old
+and new sweeper were also proved equivalent in Yosys (``equiv_make``,
+``equiv_simple`` and ``equiv_induct``) in all three builds, by hand and not
+by a make target. The other unit testbenches and proofs were not run again,
+since the change is inside the age unit.
 
 Formal proofs
 -------------
