@@ -479,9 +479,9 @@ tree with the split register file and the registered overlap compare, the
 register, isolation and epoch tests and ``completion_bound`` pass in both
 builds in the second simulator too, with the check counts of the first.
 
-No mutant survives as a known issue. m47 is killed by ``completion_bound``,
-and m50 and m65 are proved equivalent, as described under Coverage and
-mutants.
+No mutant survives as a known issue. On the RTL of commit 68dc8ed every
+counting row is killed, proved equivalent or waived, as described under
+Coverage and mutants.
 
 Updates
 -------
@@ -1343,8 +1343,10 @@ equivalence proof in ``dv/mutants/proofs/`` holds or when it is one of the
 two waivers of ``dv/mutants/waivers.tsv``, each with its reason. A proof is
 an EQY run of the original file against the mutated one, or a SymbiYosys
 miter of the two copies of the module, whose module names the run gives
-``_gold`` and ``_gate`` suffixes. A survivor
-that is settled neither way is listed with its reason in
+``_gold`` and ``_gate`` suffixes. The SymbiYosys proofs run ``check
+-assert`` after elaboration, so a port that the miter leaves open stops the
+proof with an error instead of giving each copy its own free input. A
+survivor that is settled neither way is listed with its reason in
 ``dv/mutants/known.tsv`` and stays a known issue.
 
 The table holds 77 one-line faults from seven draws. The first 30 were
@@ -1354,10 +1356,23 @@ modules of the register file. Once the isolation checks, the grant pacing
 and the hash timing had changed the RTL, three more draws added 32 rows,
 half of them in control logic. They were weighted toward the units whose
 rows had been lost, toward the isolation scan, the update checks and the
-pacing, and toward the hash unit and the RAM wrappers. Eight rows (m04,
-m06, m09, m18, m33, m34, m35 and m40) no longer count, because their line
-is gone or their text occurs twice in its file, which leaves 69. The text
-of m28 is unique again, so m28 counts again.
+pacing, and toward the hash unit and the RAM wrappers.
+
+A row is found at its line, or anywhere in its file when its text occurs
+there exactly once. Seven rows (m04, m06, m09, m18, m61, m63 and m64) no
+longer count, because their text is gone from their files, which leaves 70.
+The texts of m33 to m35 and m40 occur twice in their files, so the run
+could not place them and they had been set aside. The file history shows
+that the lines they were drawn from are, unchanged, lines 184, 201 and 206
+of the update contexts and line 117 of the statistics module, so these four
+rows now name those lines and count again. On the same RTL 48 more rows
+had moved with their text unique in the file. The run found each of them,
+and the table now names their current lines.
+
+On the RTL of commit 68dc8ed, ``make mutants MUTANTS_JOBS=2`` ran the whole
+table in 4756 s (79 minutes) and passed. Other builds shared the eight
+cores, and the load average stayed between 12 and 26 during the run. Each
+mutant build took 10 to 193 s.
 
 .. list-table::
    :header-rows: 1
@@ -1365,48 +1380,97 @@ of m28 is unique again, so m28 counts again.
    * - outcome
      - rows
    * - killed
-     - 63
+     - 65
    * - proved equivalent
-     - 4 (m03 and m61 by EQY, m50 and m65 by SymbiYosys)
+     - 3 (m03 by EQY in 742 s, m50 by SymbiYosys in 72 s, m65 by
+       SymbiYosys in 6 s)
    * - waived
      - 2 (m12, m23)
    * - known survivors
      - none
    * - no longer counted
-     - 8
+     - 7
 
-The first run of the whole table on the RTL of f6b767d, with three jobs
-(``MUTANTS_JOBS=3``), took 29 minutes 25 seconds and left eight survivors.
-Other existing tests catch m43 (``isolation_switch``), m46
-(``update_random``) and m69 (``isolation_filter_words``), and the RAM
-testbench was written for m72 and m73, whose lines sit in the macro branch
-that only synthesis builds. The table names these tests now. The figures
-above come from the second run of the whole table, which took 19 minutes 4
-seconds with three jobs and passed. Within ``make ci`` on the released
-tree, with one mutant per core on eight cores, the table ran in 13.5
-minutes with the same result, with m47, m50 and m65 still listed as known
-survivors.
+The rows are settled by these tests:
 
-Those three are settled now. In m47 the completion arbiter's round-robin
-pointer also moves on early picks, so the unmarked tenant it points at
-loses its turn. ``completion_bound`` was written for it and kills it in the
-small build: tenant 1 waits for 12 results of others against the bound of
-7, and gets 74 of 400 results where tenant 0 gets 154. Without the mutant
-both wait for at most 3 and get 114 each. In the large build both wait for
-31 results of others at most, exactly the bound. m50 and m65 are equivalent from
-reset, and each is proved by a SymbiYosys miter of the original and the
-mutated module, reset together in the first cycle, with basecase and
-k-induction at a stated depth. The miter of m65 (``swl_regs_isolation``,
-small build) asserts equal outputs and equal flops but for the subject's
-window register and the window ends registered from it, at depth 12. The
-miter of m50 (``swl_prio_select_rounds`` with four contexts, an arrival
-queue of four and full-width rounds) asserts equal outputs, the same rounds
-waiting in the same order across buffer, RAM read and RAM, and the pointer
-invariants of each copy, at depth 2. Neither proof passes on a mutant that
-does change the result (m66 in the scan, a bypass that ignores a non-empty
-RAM in the rounds). ``dv/mutants/known.tsv`` holds no row, and ``make
-mutants MUTANTS="m47 m50 m65"`` passed on the tree with the registered
-overlap compare. The rest of the table was not run again on that tree.
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - rows killed
+     - other rows
+   * - ``random``
+     - m01, m05, m07, m20, m21, m24, m25, m48, m49, m74, m75
+     - m03 proved, m23 waived
+   * - ``quota_changes``
+     - m02
+     -
+   * - ``registers``
+     - m26 to m30, m53 to m56
+     -
+   * - ``statistics``
+     - m40
+     -
+   * - ``update_random``
+     - m31, m33 to m39, m46, m57 to m59, m77
+     -
+   * - ``update_errors``
+     - m32, m70, m71
+     -
+   * - ``update_epoch_random``
+     - m44, m45
+     -
+   * - ``isolation_switch``
+     - m43
+     -
+   * - ``isolation_random``
+     - m66 to m68
+     - m65 proved
+   * - ``isolation_filter_words``
+     - m69
+     -
+   * - ``completion_bound``
+     - m47
+     -
+   * - ``reset_mid_traffic`` (large build)
+     - m22
+     -
+   * - prio_select unit testbench
+     - m08
+     - m50 proved
+   * - probe_sched unit testbench
+     - m10, m11, m13 to m17, m19, m51, m52, m60, m62, m76
+     - m12 waived
+   * - regs_stats unit testbench
+     - m41, m42
+     -
+   * - RAM unit testbench
+     - m72 (small build), m73 (large build)
+     -
+
+Every test runs in the small build unless named otherwise. Most tests
+fail within a few seconds, and the longest besides m59 were m74 (73 s),
+m20 (66 s) and m01 (62 s). m59 is caught only by the cycle limit of
+``update_random``, 4,000,000 cycles, which took 301 s of wall-clock time
+under this load. That is close to the runner's limit of 300 processor
+seconds a test, so on a slower machine m59 could end as a time-out and
+fail the table.
+
+In m47 the completion arbiter's round-robin pointer also moves on early
+picks, so the unmarked tenant it points at loses its turn.
+``completion_bound`` was written for it and kills it in the small build:
+tenant 1 waits for 12 results of others against the bound of 7. m50 and
+m65 are equivalent from reset, and each is proved by a SymbiYosys miter of
+the original and the mutated module, reset together in the first cycle,
+with basecase and k-induction at a stated depth. The miter of m65
+(``swl_regs_isolation``, small build) asserts equal outputs and equal flops
+but for the subject's window register and the window ends registered from
+it, at depth 12. The miter of m50 (``swl_prio_select_rounds`` with four
+contexts, an arrival queue of four and full-width rounds) asserts equal
+outputs, the same rounds waiting in the same order across buffer, RAM read
+and RAM, and the pointer invariants of each copy, at depth 2. Neither proof
+passes on a mutant that does change the result (m66 in the scan, a bypass
+that ignores a non-empty RAM in the rounds).
 
 What continuous integration runs
 --------------------------------
