@@ -402,12 +402,16 @@ def main():
         result = run_mutant(row, baseline, slots, args)
         if result["result"] == "survived" and proof_template(row["id"]):
             result = prove(row, result, args)
+
+        # A waived or known row keeps the note of a moved line before its reason
+        moved = re.search(r"line moved to \d+; ", result["detail"])
+        moved = moved.group(0) if moved else ""
         if result["result"] == "survived" and row["id"] in waivers:
             result["result"] = "waived"
-            result["detail"] = waivers[row["id"]]
+            result["detail"] = moved + waivers[row["id"]]
         elif result["result"] == "survived" and row["id"] in known:
             result["result"] = "known survivor"
-            result["detail"] = known[row["id"]]
+            result["detail"] = moved + known[row["id"]]
         print(f"{row['id']} {row['file']}:{row['line']} {result['result']} "
               f"(build {result['build_s']:.0f} s, run {result['run_s']:.1f} s)", flush=True)
         return result
