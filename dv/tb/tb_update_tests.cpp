@@ -4191,3 +4191,345 @@ void test_update_held_one_tenant(Bench& b) {
   }
   u.finish();
 }
+
+// A DELETE behind a FILTER_WRITE that sets the bit of a route under its own:
+// IPv4 lengths /24 and /16, Y (/16 of K) in the table. A slow ADD P of tenant
+// 1 holds every response back, and then tenant 0 sends ADD X (/24 of K)
+// without its filter word, a slow ADD Q of a route that nests with neither,
+// the FILTER_WRITE that sets X's bit, and DELETE Y, back to back while
+// lookups under X run every cycle. The reads of P and Q take 3,000 and 2,000
+// cycles. X passes its filter step at once, so only the FILTER_WRITE, whose
+// step follows Q's, holds Y's turn. Y must make its first write after Q's
+// read has returned, and no lookup may get the default or a miss. P keeps
+// X's response back so that every lookup of the window overlaps X, because
+// the scoreboard takes a route in the table to be found.
+void test_update_delete_behind_filter_write(Bench& b) {
+  Updates u(b);
+  swl::Config config = lengths_config(b, u.rng, {24, 16}, {64, 48}, 2, 4);
+  config.tenant[0].bank[0].family[0].default_valid = true;
+  config.tenant[0].bank[0].family[0].default_nexthop = 0xDEF;
+  config.tenant[0].bank[1] = config.tenant[0].bank[0];
+  u.start(config);
+  add_initial_routes(b, 4, u.rng, 1);
+  u.take_tables();
+  measure_memory(b);
+  b.env.watchdog = 40000;
+
+  unsigned wrong = 0;
+  u.on_result = [&](uint64_t word, uint64_t) {
+    swl::Result result = swl::Result::unpack(word);
+    if (result.tenant == 0 && result.family == 0 && result.status != swl::Status::Hit) wrong++;
+  };
+  const auto window_check = u.writes.on_write;
+  unsigned rounds_run = 0;
+  for (unsigned round = 0; round < 6; round++) {
+    Key key = swl::random_key(0, u.rng);
+    Route x{0, 0, key.masked(24), 24, static_cast<uint32_t>(0x200000 + round)};
+    Route y{0, 0, key.masked(16), 16, static_cast<uint32_t>(0x100000 + round)};
+    if (u.model->route(0, 0, 16, y.prefix) || u.model->route(0, 0, 24, x.prefix) || u.primary(x) == u.primary(y)) {
+      continue;
+    }
+
+    // X's bit must still be clear, so that only the FILTER_WRITE sets it
+    unsigned slot = 0;
+    unsigned word = 0;
+    uint64_t mask = 0;
+    if (!u.software->filter_position(x, 0, slot, word, mask)) continue;
+    if ((u.model->filters().word(slot, word) & mask) == mask) continue;
+    rounds_run++;
+    auto response = u.run(u.add(y));
+    if (response) u.expect(*response, UpdateStatus::Ok, UpdateStep::None, "ADD Y");
+
+    const Route p = swl::random_route(b.config, 1, 0, u.rng);
+    const Route q = route_apart_from(u, 0, {x, y});
+    const uint64_t held_address = u.primary(p) << 6;
+    const uint64_t slow_address = u.primary(q) << 6;
+    FirstWrite first_y;
+    first_y.addresses = buckets_of(u, y);
+    uint64_t slow_return = 0;
+    b.memory.latency_override[held_address] = 3000;
+    b.memory.latency_override[slow_address] = 2000;
+    b.memory.on_beat = [&](unsigned, uint64_t address, bool last, uint64_t cycle) {
+      if (address == slow_address && last && !slow_return) slow_return = cycle;
+    };
+    u.writes.on_write = [&](const WriteRecord& record) {
+      window_check(record);
+      if (first_y.addresses.count(record.address) && !first_y.cycle) first_y.cycle = record.cycle;
+    };
+
+    look_under(u, {x});
+    b.env.run(300);
+    size_t before = u.received.size();
+    UpdateCommand add_x = u.add(x);
+    add_x.filter_valid = false;
+    u.send(u.add(p));
+    u.send(add_x);
+    u.send(u.add(q));
+    u.send(u.software->filter_write(0, 0, slot, word, u.software->word(slot, word)));
+    u.send(u.remove(y));
+    u.wait_responses(100000);
+    b.env.run(600);
+    u.on_tick = nullptr;
+    b.memory.latency_override.clear();
+    b.memory.on_beat = nullptr;
+    u.writes.on_write = window_check;
+    u.drain();
+
+    b.checks.check(first_y.cycle && slow_return && first_y.cycle > slow_return,
+                   "round %u: DELETE Y wrote at %llu, before the FILTER_WRITE ahead of it could pass the slow ADD "
+                   "(read returned at %llu)", round, static_cast<unsigned long long>(first_y.cycle),
+                   static_cast<unsigned long long>(slow_return));
+    b.checks.note("round %u: DELETE Y wrote %lld cycles after the slow ADD's read returned", round,
+                  static_cast<long long>(first_y.cycle) - static_cast<long long>(slow_return));
+    const char* names[] = {"held ADD P of tenant 1", "ADD X without its filter word", "slow ADD Q",
+                           "FILTER_WRITE of X's word", "DELETE Y"};
+    for (size_t i = 0; i < 5 && before + i < u.received.size(); i++) {
+      u.expect(u.received[before + i], UpdateStatus::Ok, UpdateStep::None, names[i]);
+    }
+    u.lookup(0, 0, swl::random_key_under(x, u.rng), "X once its bit is set");
+    u.run(u.remove(x));
+    u.run(u.remove(q));
+    u.run(u.remove(p));
+  }
+  b.checks.check(rounds_run >= 3, "only %u rounds found X's filter bit clear", rounds_run);
+  b.checks.check(wrong == 0, "%u lookups under X got no route while X or Y was present", wrong);
+  u.finish();
+}
+
+// A DELETE that starts after the nesting ADD ahead of it has freed its
+// context, while that ADD's filter word still waits behind a slow command:
+// IPv4 lengths /24 and /16, Y (/16 of K) in the table. ADD Q of a route that
+// nests with neither, whose bucket read takes 3,000 cycles, ADD X (/24 of K),
+// U - 1 next-hop changes of tenant 1 whose reads take 1,000 cycles, and
+// DELETE Y, back to back while lookups under X run every cycle. Q, X and the
+// changes ask for one context more than there are, so the last change reads
+// only after X has freed its context, and Y starts after it. X's filter step
+// follows Q's, so Y must make its first write after Q's read has returned and
+// no lookup may get the default or a miss.
+void test_update_delete_freed_add(Bench& b) {
+  Updates u(b);
+  swl::Config config = lengths_config(b, u.rng, {24, 16}, {64, 48}, 2, 6);
+  config.tenant[0].bank[0].family[0].default_valid = true;
+  config.tenant[0].bank[0].family[0].default_nexthop = 0xDEF;
+  config.tenant[0].bank[1] = config.tenant[0].bank[0];
+  u.start(config);
+  add_initial_routes(b, 4, u.rng, 1);
+  const unsigned count = b.params.update_contexts - 1;
+  std::vector<Route> changes = routes_apart(u, 1, count);
+  u.take_tables();
+  measure_memory(b);
+  b.env.watchdog = 40000;
+  if (changes.size() < count) return;
+
+  unsigned wrong = 0;
+  u.on_result = [&](uint64_t word, uint64_t) {
+    swl::Result result = swl::Result::unpack(word);
+    if (result.tenant == 0 && result.family == 0 && result.status != swl::Status::Hit) wrong++;
+  };
+
+  // First read of the last change, and the last write response on X's buckets
+  uint64_t last_change_address = 0;
+  uint64_t last_change_read = 0;
+  std::set<uint64_t> x_buckets;
+  uint64_t x_last_response = 0;
+  b.memory.on_ar = [&, saved = b.memory.on_ar](const ArRecord& record) {
+    saved(record);
+    if (record.address == last_change_address && !last_change_read) last_change_read = record.cycle;
+  };
+  u.writes.on_response = [&](const WriteRecord& record) {
+    if (x_buckets.count(record.address)) x_last_response = b.env.cycle();
+  };
+  const auto window_check = u.writes.on_write;
+
+  unsigned rounds_run = 0;
+  for (unsigned round = 0; round < 4; round++) {
+    Key key = swl::random_key(0, u.rng);
+    Route x{0, 0, key.masked(24), 24, static_cast<uint32_t>(0x200000 + round)};
+    Route y{0, 0, key.masked(16), 16, static_cast<uint32_t>(0x100000 + round)};
+    if (u.model->route(0, 0, 16, y.prefix) || u.model->route(0, 0, 24, x.prefix) || u.primary(x) == u.primary(y)) {
+      continue;
+    }
+    rounds_run++;
+    auto response = u.run(u.add(y));
+    if (response) u.expect(*response, UpdateStatus::Ok, UpdateStep::None, "ADD Y");
+    const Route q = route_apart_from(u, 0, {x, y});
+
+    const uint64_t slow_address = u.primary(q) << 6;
+    uint64_t slow_return = 0;
+    FirstWrite first_y;
+    first_y.addresses = buckets_of(u, y);
+    x_buckets = buckets_of(u, x);
+    x_last_response = 0;
+    last_change_address = u.primary(changes.back()) << 6;
+    last_change_read = 0;
+    b.memory.latency_override[slow_address] = 3000;
+    for (const Route& change : changes) b.memory.latency_override[u.primary(change) << 6] = 1000;
+    b.memory.on_beat = [&](unsigned, uint64_t address, bool last, uint64_t cycle) {
+      if (address == slow_address && last && !slow_return) slow_return = cycle;
+    };
+    u.writes.on_write = [&](const WriteRecord& record) {
+      window_check(record);
+      if (first_y.addresses.count(record.address) && !first_y.cycle) first_y.cycle = record.cycle;
+    };
+
+    look_under(u, {x});
+    b.env.run(300);
+    size_t before = u.received.size();
+    u.send(u.add(q));
+    u.send(u.add(x));
+    for (Route& change : changes) {
+      change.nexthop = (change.nexthop + 1) & 0xFFFFFF;
+      u.send(u.add(change));
+    }
+    u.send(u.remove(y));
+    u.wait_responses(100000);
+    b.env.run(600);
+    u.on_tick = nullptr;
+    b.memory.latency_override.clear();
+    b.memory.on_beat = nullptr;
+    u.writes.on_write = window_check;
+    last_change_address = 0;
+    u.drain();
+
+    b.checks.check(last_change_read && x_last_response && last_change_read > x_last_response,
+                   "round %u: the last next-hop change read at %llu, X's last write response came at %llu; the "
+                   "DELETE did not start after X had freed its context", round,
+                   static_cast<unsigned long long>(last_change_read),
+                   static_cast<unsigned long long>(x_last_response));
+    b.checks.check(first_y.cycle && slow_return && first_y.cycle > slow_return,
+                   "round %u: DELETE Y wrote at %llu, before X's filter step could pass the slow ADD (read "
+                   "returned at %llu)", round, static_cast<unsigned long long>(first_y.cycle),
+                   static_cast<unsigned long long>(slow_return));
+    b.checks.note("round %u: the last change read %lld cycles after X's last write response, and DELETE Y wrote "
+                  "%lld cycles after the slow ADD's read returned", round,
+                  static_cast<long long>(last_change_read) - static_cast<long long>(x_last_response),
+                  static_cast<long long>(first_y.cycle) - static_cast<long long>(slow_return));
+    for (size_t i = before; i < u.received.size(); i++) {
+      u.expect(u.received[i], UpdateStatus::Ok, UpdateStep::None, "slow ADD, ADD X, next-hop changes and DELETE Y");
+    }
+    u.lookup(0, 0, swl::random_key_under(x, u.rng), "X after DELETE Y");
+    u.run(u.remove(x));
+    u.run(u.remove(q));
+  }
+  u.writes.on_response = nullptr;
+  b.checks.check(rounds_run >= 2, "only %u rounds found K free", rounds_run);
+  b.checks.check(wrong == 0, "%u lookups under X got no route while X or Y was present", wrong);
+  u.finish();
+}
+
+// The nested pair taken in consecutive cycles: Y (/16 or /48 of K) and X
+// (/24 or /64 of K) on different primaries, DELETE Y and then DELETE X with
+// every read of Y's primary taking 2,000 cycles. X's covering compare is made
+// in the cycle in which Y starts, so it must see Y through the bypass, and X
+// may read its bucket only after Y's last write response. Rounds go through
+// both families, with no lookups, where every read of X's primary is the
+// engine's and is timed, and with lookups under X every cycle, none of which
+// may return Y.
+void test_update_delete_nested_consecutive(Bench& b) {
+  Updates u(b);
+  swl::Config config = lengths_config(b, u.rng, {24, 16}, {64, 48}, 2, 4);
+  for (unsigned f = 0; f < 2; f++) {
+    config.tenant[0].bank[0].family[f].default_valid = true;
+    config.tenant[0].bank[0].family[f].default_nexthop = 0xDE0 + f;
+  }
+  config.tenant[0].bank[1] = config.tenant[0].bank[0];
+  u.start(config);
+  add_initial_routes(b, 4, u.rng, 1);
+  u.take_tables();
+  measure_memory(b);
+  b.env.watchdog = 40000;
+
+  unsigned y_results = 0;
+  uint32_t y_nexthop = 0;
+  u.on_result = [&](uint64_t word, uint64_t) {
+    swl::Result result = swl::Result::unpack(word);
+    if (result.tenant != 0 || result.status != swl::Status::Hit) return;
+    if (y_nexthop && result.nexthop == y_nexthop) y_results++;
+  };
+
+  // Handshake cycles by tag, reads of X's primary and write responses on Y's
+  // buckets
+  std::map<uint16_t, uint64_t> taken;
+  u.driver.on_accept = [&, saved = u.driver.on_accept](const UpdateCommand& command, uint64_t cycle) {
+    saved(command, cycle);
+    taken[command.tag] = cycle;
+  };
+  uint64_t x_address = 0;
+  uint64_t x_read = 0;
+  b.memory.on_ar = [&, saved = b.memory.on_ar](const ArRecord& record) {
+    saved(record);
+    if (record.address == x_address && !x_read) x_read = record.cycle;
+  };
+  std::set<uint64_t> y_buckets;
+  uint64_t y_last_response = 0;
+  u.writes.on_response = [&](const WriteRecord& record) {
+    if (y_buckets.count(record.address)) y_last_response = std::max(y_last_response, b.env.cycle());
+  };
+
+  unsigned timed = 0;
+  unsigned watched = 0;
+  for (unsigned round = 0; round < 8; round++) {
+    const unsigned family = round % 2;
+    const bool lookups = (round / 2) % 2 == 1;
+    const unsigned longer = family == swl::kFamilyV4 ? 24 : 64;
+    const unsigned shorter = family == swl::kFamilyV4 ? 16 : 48;
+    Key key = swl::random_key(family, u.rng);
+    Route y{0, family, key.masked(shorter), shorter, static_cast<uint32_t>(0x100000 + round)};
+    Route x{0, family, key.masked(longer), longer, static_cast<uint32_t>(0x200000 + round)};
+    if (u.model->route(0, family, shorter, y.prefix) || u.model->route(0, family, longer, x.prefix) ||
+        u.primary(x) == u.primary(y)) {
+      continue;
+    }
+    for (const Route& route : {y, x}) {
+      auto response = u.run(u.add(route));
+      if (response) u.expect(*response, UpdateStatus::Ok, UpdateStep::None, "initial route");
+    }
+
+    b.memory.latency_override[u.primary(y) << 6] = 2000;
+    y_buckets = buckets_of(u, y);
+    y_last_response = 0;
+    x_read = 0;
+    if (lookups) {
+      y_nexthop = y.nexthop;
+      look_under(u, {x});
+      b.env.run(300);
+    } else {
+      x_address = u.primary(x) << 6;
+    }
+    size_t before = u.received.size();
+    const UpdateCommand delete_y = u.remove(y);
+    const UpdateCommand delete_x = u.remove(x);
+    u.send(delete_y);
+    u.send(delete_x);
+    u.wait_responses(100000);
+    b.env.run(600);
+    u.on_tick = nullptr;
+    u.drain();
+    b.memory.latency_override.clear();
+    y_nexthop = 0;
+    x_address = 0;
+
+    const bool consecutive = taken.count(delete_y.tag) && taken.count(delete_x.tag) &&
+                             taken[delete_x.tag] == taken[delete_y.tag] + 1;
+    b.checks.check(consecutive, "round %u: DELETE Y taken at %llu and DELETE X at %llu, not in consecutive cycles",
+                   round, static_cast<unsigned long long>(taken[delete_y.tag]),
+                   static_cast<unsigned long long>(taken[delete_x.tag]));
+    if (lookups) {
+      watched++;
+    } else {
+      timed++;
+      b.checks.check(x_read && y_last_response && x_read > y_last_response,
+                     "round %u: DELETE X read its bucket at %llu, DELETE Y's last write response came at %llu", round,
+                     static_cast<unsigned long long>(x_read), static_cast<unsigned long long>(y_last_response));
+      b.checks.note("round %u: DELETE X read its bucket %lld cycles after DELETE Y's last write response", round,
+                    static_cast<long long>(x_read) - static_cast<long long>(y_last_response));
+    }
+    for (size_t i = before; i < u.received.size(); i++) {
+      u.expect(u.received[i], UpdateStatus::Ok, UpdateStep::None, "DELETE of the nested pair");
+    }
+  }
+  u.writes.on_response = nullptr;
+  b.checks.check(timed >= 2 && watched >= 2, "%u timed rounds and %u rounds with lookups", timed, watched);
+  b.checks.check(y_results == 0, "%u lookups under X returned Y after DELETE Y and DELETE X", y_results);
+  u.finish();
+}
