@@ -526,11 +526,9 @@ its result, widened by three reads for every overlapping command of its
 tenant. The update tests use budgets of ``B_MAX``, so one round covers every
 candidate and the widening holds.
 
-Every counterexample of the update ordering models has a test of its own:
-``update_delete_fence``, ``update_spare_unused``, ``update_unwritten_entry``,
-``update_length_write_error``, ``update_spare_reuse``, ``update_torn_slot``,
-``update_same_bucket``, ``update_slow_head``, ``update_fence_liveness`` and
-``update_delete_nested_pair``.
+Every counterexample of the update ordering models has a top-level test
+that drives the same case through the block's ports. The test is named
+beside each run under Model runs.
 
 .. list-table::
    :header-rows: 1
@@ -627,9 +625,31 @@ Every counterexample of the update ordering models has a test of its own:
        returns. Then a slow DELETE P, ADD X (/24) and DELETE R (/16 above
        it): R writes after X's last write response, and no lookup under X
        gets the /8 route, the default route or a miss
+   * - ``update_delete_behind_filter_write``
+     - Y (/16) in the table, then ADD X (/24 under it) without its filter
+       word, a slow ADD Q that nests with neither, the FILTER_WRITE that
+       sets X's bit and DELETE Y, all behind a slow ADD of tenant 1 that
+       holds the responses back. Y writes only after Q's read has returned,
+       and no lookup under X gets the default route or a miss
+   * - ``update_delete_freed_add``
+     - a slow ADD Q, ADD X (/24), ``U`` - 1 next-hop changes of tenant 1 and
+       DELETE Y (/16 above X), so that Y starts after X has freed its
+       context while X's filter word waits behind Q. Y writes only after Q's
+       read has returned, and no lookup under X gets the default route or a
+       miss
+   * - ``update_delete_nested_consecutive``
+     - DELETE of a /16 (or /48) and of the /24 (or /64) under it, taken in
+       consecutive cycles with the /16 bucket's reads held for 2,000
+       cycles. The second DELETE reads its bucket only after the first's
+       last write response, and no lookup under the /24 gets the /16 route
    * - ``update_epoch_mid_group``
      - DELETE P, a slow ADD Q, an EPOCH_SWITCH and DELETE R, none nesting;
        R writes only after Q has responded
+   * - ``update_spare_after_failed_delete``
+     - a DELETE of the last route of an overflow bucket that fails its
+       header write (first run) or its length write (second run), then an
+       ADD naming that bucket as its spare. The ADD is refused at the spare
+       write, and the bucket stays linked under its first primary only
    * - ``update_spare_failed_tenants``
      - failed DELETEs of tenants 1 and 2 in flight together: an ADD of
        tenant 3 needing a spare succeeds, ADDs of tenants 1 and 2 needing a
@@ -713,12 +733,14 @@ are those explored up to it.
      - expected
      - states
      - seconds
+     - top-level test
    * - ``messages``
      - all 14 scripts of the one-tenant message model with the waits of
        the rule
      - pass
      - 44,807
      - 4
+     -
    * - ``messages_symmetric_compare``
      - the same with the start compare also holding a DELETE for an
        earlier DELETE of a longer route and for an earlier ADD of a
@@ -726,295 +748,350 @@ are those explored up to it.
      - pass
      - 38,431
      - 4
+     -
    * - ``messages_pipelined_fence``
      - filter words in command order ahead of the responses, a DELETE's
        own word before its bucket writes (not used by the engine)
      - pass
      - 25,123
      - 2
+     -
    * - ``pipeline``
      - one-tenant pipeline, every script of four commands, every route of
        the key
      - pass
      - 336,998
      - 126
+     -
    * - ``pipeline_other_routes``
      - one-tenant pipeline, every script of three commands, each route of
        the key or nesting with none
      - pass
      - 243,545
      - 70
+     -
    * - ``tenants_replacement``
      - two-tenant message model, interleaved replacements by longer
        routes (script 1)
      - pass
      - 3,527,105
      - 217
+     -
    * - ``tenants_spare``
      - overflow buckets emptied and reused as spares in both tenants
        (script 2)
      - pass
      - 1,440,410
      - 108
+     -
    * - ``tenants_one_word``
      - ADD, DELETE and ADD of one key on one word beside an ADD of the
        other tenant (script 3)
      - pass
      - 1,416,666
      - 106
+     -
    * - ``tenants_delete_pair``
      - nested DELETE pair of one tenant around a replacement of the other
        (script 4)
      - pass
      - 2,759,589
      - 181
+     -
    * - ``tenants_short_replacement``
      - replacement by a shorter route in one tenant and by a longer one
        in the other (script 5)
      - pass
      - 3,471,706
      - 201
+     -
    * - ``tenants_other_route``
      - a DELETE that overtakes an ADD of a route that does not nest,
        beside a replacement of the other tenant (script 6)
      - pass
      - 1,220,779
      - 80
+     -
    * - ``tenants_pipeline_aab_one_bucket``
      - two-tenant pipeline, tenant order AAB, A's commands on one bucket
      - pass
      - 100,927
      - 105
+     -
    * - ``tenants_pipeline_aab_nested``
      - order AAB, A's commands on two buckets with nesting routes
      - pass
      - 115,797
      - 126
+     -
    * - ``tenants_pipeline_aab_apart``
      - order AAB, A's commands on two buckets with routes that do not
        nest
      - pass
      - 138,658
      - 142
+     -
    * - ``tenants_pipeline_aba_one_bucket``
      - order ABA, A's commands on one bucket
      - pass
      - 130,071
      - 137
+     -
    * - ``tenants_pipeline_aba_nested``
      - order ABA, nesting routes
      - pass
      - 138,319
      - 155
+     -
    * - ``tenants_pipeline_aba_apart``
      - order ABA, routes that do not nest
      - pass
      - 147,413
      - 156
+     -
    * - ``tenants_pipeline_abb_one_bucket``
      - order ABB, B's commands on one bucket
      - pass
      - 105,007
      - 92
+     -
    * - ``tenants_pipeline_abb_nested``
      - order ABB, nesting routes
      - pass
      - 117,828
      - 125
+     -
    * - ``tenants_pipeline_abb_apart``
      - order ABB, routes that do not nest
      - pass
      - 133,973
      - 130
+     -
    * - ``messages_no_bucket_lock``
      - without the bucket lock (script 3)
      - counterexample
      - 283
      - 0
+     - ``update_same_bucket``, ``update_delete_readd``
    * - ``messages_no_fence``
      - without the DELETE fence (script 1)
      - counterexample
      - 251
      - 0
+     - ``update_delete_fence``
    * - ``messages_turn_no_longer_add``
      - turn without the wait for an earlier ADD of a longer route under
        the DELETE's (script 1)
      - counterexample
      - 599
      - 0
+     - ``update_delete_fence``, ``update_delete_behind_adds``
    * - ``messages_turn_no_shorter_add``
      - turn without the wait for an earlier ADD of a shorter route above
        the DELETE's (script 10)
      - counterexample
      - 448
      - 0
+     - ``update_replace_covering``
    * - ``messages_turn_no_filter_write``
      - turn without the wait for an earlier FILTER_WRITE (script 13)
      - counterexample
      - 863
      - 0
+     - ``update_delete_behind_filter_write``
    * - ``messages_turn_live_adds``
      - turn that counts a nesting ADD only while it holds a context
        (script 8)
      - counterexample
      - 2,908
      - 1
+     - ``update_delete_freed_add``
    * - ``messages_no_cover_wait``
      - without the start wait for an earlier covering DELETE (script 9)
      - counterexample
      - 2,739
      - 0
+     - ``update_delete_nested_pair``
    * - ``messages_no_spare_wait``
      - spare written without waiting for earlier write responses (script
        5)
      - counterexample
      - 350
      - 0
+     - ``update_spare_reuse``
    * - ``messages_no_spare_refusal``
      - spare used after an earlier failed write (script 14)
      - counterexample
      - 795
      - 0
+     - ``update_spare_after_failed_delete``
    * - ``messages_spare_rest_zero``
      - spare written with its unused entries zero (script 5)
      - counterexample
      - 14,120
      - 0
+     - ``update_spare_unused``
    * - ``messages_free_any_length``
      - any entry with a clear valid bit taken as free (script 7)
      - counterexample
      - 1,508
      - 0
+     - ``update_length_write_error``
    * - ``messages_table_zero``
      - a new table filled with zeros (script 6)
      - counterexample
      - 96
      - 0
+     - ``update_unwritten_entry``
    * - ``messages_pipelined_no_fence``
      - the pipelined variant without the fence (script 8)
      - counterexample
      - 1,723
      - 1
+     - ``update_delete_fence`` (the fence alone)
    * - ``pipeline_queue_at_free``
      - retirement queue entry taken when the context is freed
      - counterexample
      - 355,446
      - 100
+     - ``update_slow_head``
    * - ``pipeline_no_lock_bypass``
      - registered lock compare that misses the command started in its
        cycle
      - counterexample
      - 3,430
      - 1
+     - ``update_same_bucket``
    * - ``pipeline_fence_drops_decision``
      - fence snapshot that keeps a lookup decided in the snapshot cycle
      - counterexample
      - 17,859
      - 1
+     - ``update_fence_liveness``
    * - ``pipeline_no_cover_wait``
      - without the start wait for an earlier covering DELETE
      - counterexample
      - 8,436
      - 1
+     - ``update_delete_nested_pair``
    * - ``pipeline_cover_no_bypass``
      - covering compare that misses the DELETE started in its cycle
      - counterexample
      - 7,731
      - 1
+     - ``update_delete_nested_consecutive``
    * - ``pipeline_turn_no_nested_add``
      - turn without the wait for earlier ADDs of nesting routes
      - counterexample
      - 50,194
      - 7
+     - ``update_delete_fence``, ``update_replace_covering``
    * - ``pipeline_turn_no_write_less``
      - turn without the wait for earlier commands without writes
      - counterexample
      - 63,042
      - 9
+     - ``update_delete_behind_filter_write``, ``update_epoch_mid_group``
    * - ``pipeline_turn_live_adds``
      - turn that counts a nesting ADD only while it holds a context
      - counterexample
      - 146,842
      - 19
+     - ``update_delete_freed_add``
    * - ``tenants_shared_word``
      - the tenants' bits of one length in one filter word (script 1)
      - counterexample
      - 180,255
      - 6
+     - ``isolation_filter_words`` (refused)
    * - ``tenants_shared_spare``
      - each tenant's spare the other tenant's overflow bucket (script 2)
      - counterexample
      - 45,393
      - 2
+     - ``update_errors`` (refused)
    * - ``tenants_turn_other``
      - turn waiting for the other tenant's ADDs instead of its own
        (script 1)
      - counterexample
      - 54,571
      - 1
+     - ``update_delete_other_tenant``, ``update_delete_group_tenants``
    * - ``tenants_fence_other``
      - fence waiting for the other tenant's lookup instead of its own
        (script 1)
      - counterexample
      - 44,420
      - 2
+     - ``update_delete_fence``, ``update_delete_group_tenants``
    * - ``tenants_spare_other``
      - spare waiting for the other tenant's write responses (script 2)
      - counterexample
      - 23,731
      - 0
+     - ``update_spare_reuse``
    * - ``tenants_filter_other``
      - filter step ordered by the other tenant's commands (script 3)
      - counterexample
      - 1,180,803
      - 43
+     - ``update_delete_readd``
    * - ``tenants_no_cover_wait``
      - without the start wait for an earlier covering DELETE (script 4)
      - counterexample
      - 111,988
      - 1
+     - ``update_delete_nested_pair``
    * - ``tenants_pipeline_turn_any``
      - turn compare that ignores the tenant's order (AAB)
      - counterexample
      - 11,366
      - 1
+     - ``update_delete_fence``, ``update_spare_reuse``
    * - ``tenants_pipeline_filter_any``
      - filter pick that ignores the tenant's order (AAB)
      - counterexample
      - 4,007
      - 1
+     - ``update_delete_readd``
    * - ``tenants_pipeline_flip_in_drain``
      - flip during the tenant's previous drain (AAB, routes that do not
        nest)
      - counterexample
      - 15,768
      - 4
+     - ``update_delete_burst``, ``update_delete_group_split``
    * - ``tenants_pipeline_not_landed``
      - turn without the empty admission cycle after the last filter write
        (AAB)
      - counterexample
      - 25,348
      - 4
+     - ``update_delete_fence``, ``update_delete_group``
    * - ``tenants_pipeline_other_fence``
      - fence counting the other tenant's lookups (ABA)
      - counterexample
      - 18,417
      - 4
+     - ``update_delete_group_tenants``, ``update_longer_add``
    * - ``tenants_pipeline_no_lock_bypass``
      - lock compare that misses the command started in its cycle (AAB)
      - counterexample
      - 560
      - 0
+     - ``update_same_bucket``
    * - ``tenants_pipeline_no_cover_wait``
      - without the covering DELETE wait (AAB)
      - counterexample
      - 762
      - 0
+     - ``update_delete_nested_pair``
    * - ``tenants_pipeline_cover_no_bypass``
      - covering compare that misses the DELETE started in its cycle (AAB)
      - counterexample
      - 786
      - 0
+     - ``update_delete_nested_consecutive``
 
 Every run ended as expected. The longest, ``tenants_replacement``, took
 217 seconds, so a machine under heavier load can push it past the limit,
@@ -1023,16 +1100,38 @@ target makes, are described in the flow table's interface specification
 under "Model checking", and in this run they also ended as expected, the
 longest in 124 seconds.
 
-The counterexamples of ``messages_turn_no_shorter_add``,
-``messages_turn_no_filter_write``, ``messages_turn_live_adds`` (also
-``pipeline_turn_live_adds``) and ``pipeline_cover_no_bypass`` came with the
-narrowed DELETE turn and have no top-level test yet. The cases are a
-shorter route replacing a longer one, an ADD whose bit a later FILTER_WRITE
-sets ahead of a DELETE of the route above it, a DELETE whose nesting ADD
-has freed its context while its filter word waits behind a slow command of
-the tenant, and two nested DELETEs started in consecutive cycles. The
-counterexample of ``messages_no_spare_refusal`` is the case of
-``update_spare_after_failed_delete``.
+The last column names the top-level test that reaches the case of each
+counterexample. The runs that came with the narrowed DELETE turn are
+covered as follows. A shorter route replacing a longer one
+(``messages_turn_no_shorter_add``) is the even round of
+``update_replace_covering``. Three tests were written for the other cases:
+
+* ``update_delete_behind_filter_write`` sets a route's bit with a
+  FILTER_WRITE that waits behind a slow ADD, ahead of a DELETE of the route
+  above it (script 13). The ADD of the route itself carries no word and
+  passes its filter step at once, and the slow ADD nests with neither, so
+  only the wait for the FILTER_WRITE holds the DELETE back. The scoreboard
+  takes a route in the table to be found whatever its filter bit, so a
+  slow ADD of another tenant holds the ADD's response back until the
+  FILTER_WRITE has set the bit.
+* ``update_delete_freed_add`` starts the DELETE after its nesting ADD has
+  freed its context, while the ADD's filter word waits behind a slow
+  command (script 8). Next-hop changes of another tenant hold every other
+  context, and the test checks at the ports that the last of them reads
+  only after the ADD's last write response. In ``update_replace_covering``
+  the DELETE starts while the ADD still holds its context.
+* ``update_delete_nested_consecutive`` has the two nested DELETEs taken in
+  consecutive cycles, checks that the handshakes are one cycle apart, and
+  times the longer route's bucket read against the shorter one's last write
+  response. ``update_delete_nested_pair`` sends the pair back to back as
+  well but checks neither.
+
+Two variants remove isolation, which the block enforces by refusing the
+command or the configuration, so their tests show the refusal. The
+pipelined fence of ``messages_pipelined_no_fence`` is not used by the
+engine, and its test is the one of the fence. A named test drives the
+case, but only ``update_delete_nested_pair`` was also run on RTL with the
+wait removed (see the design review, row 39).
 
 Isolation
 ---------
