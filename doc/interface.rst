@@ -1023,9 +1023,9 @@ of the first failing row. Errors never stall later commands.
        spare would be used or not
      - ``UpdStepCheck``
    * - ``UpdErrSpare``
-     - ADD that needs its spare while an earlier command of its tenant that
-       had not responded when the ADD was accepted has failed a write (see
-       "Update ordering rules")
+     - ADD that needs its spare when an earlier command of its tenant
+       failed and had not responded before the ADD was first presented (the
+       spare refusal, see "Update ordering rules")
      - ``UpdStepSpareWrite``
    * - ``UpdErrFilterRegion``
      - FILTER_WRITE, or ADD or DELETE with ``filter_valid``, whose
@@ -1181,13 +1181,28 @@ The engine keeps these rules:
   bucket under another primary, and its header write would clear the new
   entry. Such a DELETE is always of the same tenant, since the spare lies
   in the tenant's window.
-* An ADD that needs its spare is refused with ``UpdErrSpare`` at step
-  ``UpdStepSpareWrite``, and writes nothing, when an earlier command of its
-  tenant failed a write and had not responded by the time the ADD was
-  accepted. A failed DELETE can leave the emptied bucket linked under its
-  old primary, and the spare would then sit in two chains. A failure of
-  another tenant, or one that responded before the ADD was accepted, does
-  not count, since software has then seen it and named its spares after.
+* The spare refusal. An ADD that needs its spare is refused with
+  ``UpdErrSpare`` at step ``UpdStepSpareWrite``, and writes nothing, when
+  an earlier command of its tenant failed (its response has any status
+  other than ``UpdOk``, at any step) and had not responded before the
+  first cycle in which the ADD was presented on ``s_update`` (TVALID high
+  with the ADD's data). The cycles from there to the ADD's handshake do not
+  matter, and a response whose handshake falls in that first cycle counts
+  as not yet responded.
+
+  The reason: a DELETE that failed, whether at its check, at a read or at
+  a write, can leave the bucket it was to empty linked under its old
+  primary, and a spare written whole and linked under a second primary
+  would then sit in two chains. Software can only name its spares from the
+  responses it has seen when it presents the ADD, and AXI4-Stream does not
+  let it take a presented transfer back, so every failure it could not
+  have seen by then counts. The engine cannot tell which bucket a failed
+  command left linked, so any failure of the tenant counts, whatever its
+  status, and a refused ADD is itself a failure for the ADDs presented
+  before its response. A failure of another tenant, or one that responded
+  before the ADD was presented, does not count, since software has seen it
+  and names its spares after it. A command of tenant ``T`` or above
+  belongs to no tenant and counts for none.
 * A DELETE clears the valid bit, overwrites the length with 255 after that
   write's response, and unlinks an emptied overflow bucket after that.
 * A command's filter word is written once its last write response is in
@@ -1343,12 +1358,9 @@ they carry length 255.
    * - an ADD and then a DELETE of one tenant whose routes nest
      - the DELETE has its turn after the ADD's filter step
    * - an ADD's spare is the overflow bucket that an earlier DELETE empties
-     - the spare write follows the DELETE's unlink write response. When an
-       earlier command of the tenant failed a write and had not responded
-       by the time the ADD was accepted, the ADD is refused with
-       ``UpdErrSpare`` at step ``UpdStepSpareWrite`` and writes nothing,
-       because a failed DELETE can leave the bucket linked under its old
-       primary
+     - the spare write follows the DELETE's unlink write response. If the
+       DELETE fails and had not responded before the ADD was first
+       presented, the spare refusal above refuses the ADD
    * - commands of two tenants
      - each tenant's filter words and DELETE turns keep their own order;
        neither waits for the other except for the order of responses
@@ -1387,7 +1399,7 @@ Two models have one tenant:
   longer one, a DELETE overtaking an ADD of a route that does not nest, an
   ADD whose filter bit a later FILTER_WRITE sets (the route counts as added
   by the FILTER_WRITE), and a spare named after a DELETE of its last route
-  that fails its header write. Every command of a script is accepted at
+  that fails its header write. Every command of a script is presented at
   its start, so a failed write always counts for the spare refusal. The
   model checks every result against the property above with the set closed
   over every earlier command of a held DELETE, which is stricter than the
