@@ -152,9 +152,13 @@ module swl_update
   logic [U-1:0] turn_go;
   logic [U-1:0] turn_refuse;
 
-  // Failed responses per tenant, sampled with each command at its handshake
+  // Failed responses per tenant, sampled with each command in the first
+  // cycle it is presented and held until its handshake
   logic [T-1:0][FailW-1:0] rsp_failed_q;
   logic [FailW-1:0] in_failed;
+  logic [FailW-1:0] in_failed_now;
+  logic [FailW-1:0] held_failed_q;
+  logic presented_q;
 
   // Intake: the command stream opens one edge after reset, like BREADY
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -465,30 +469,48 @@ module swl_update
 
   assign cmd_in_flight_o = in_flight_any_q;
 
-  // Failed responses per tenant. A command counts those that left up to and
-  // including the cycle of its own handshake.
+  // Failed responses per tenant, of any status. A command takes the count of
+  // those that left before the first cycle in which it is presented (TVALID
+  // high), and holds it until its handshake: software cannot have seen a
+  // later response when it presented the command, and cannot take a
+  // presented transfer back. A response leaving in that first cycle is not
+  // in the sample. The count is a register, so the sample needs no path
+  // from the response handshake.
   logic rsp_failed;
-  logic [T-1:0][FailW-1:0] rsp_failed_next;
 
-  assign rsp_failed = rsp_leave && (m_update_tdata_o.status == UpdErrWriteResp);
+  assign rsp_failed = rsp_leave && (m_update_tdata_o.status != UpdOk);
 
   for (genvar t = 0; t < T; t++) begin : gen_rsp_failed
-    assign rsp_failed_next[t] = rsp_failed_q[t] +
-        FailW'(rsp_failed && (m_update_tdata_o.tenant == tenant_t'(t)));
-
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         rsp_failed_q[t] <= '0;
-      end else begin
-        rsp_failed_q[t] <= rsp_failed_next[t];
+      end else if (rsp_failed && (m_update_tdata_o.tenant == tenant_t'(t))) begin
+        rsp_failed_q[t] <= rsp_failed_q[t] + FailW'(1);
       end
     end
   end
 
-  assign in_failed = (32'(s_update_tdata_i.tenant) < T) ?
-      rsp_failed_next[s_update_tdata_i.tenant[$clog2(
+  assign in_failed_now = (32'(s_update_tdata_i.tenant) < T) ?
+      rsp_failed_q[s_update_tdata_i.tenant[$clog2(
       T
   )-1:0]] : '0;
+  assign in_failed = presented_q ? held_failed_q : in_failed_now;
+
+  // A command presented and not taken keeps its sample. TVALID low or a
+  // handshake ends the presentation.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      presented_q <= 1'b0;
+    end else begin
+      presented_q <= s_update_tvalid_i && !s_update_tready_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s_update_tvalid_i && !presented_q) begin
+      held_failed_q <= in_failed_now;
+    end
+  end
 
   `SWL_ASSERT(OtherHitOnlyWithFilter, s_valid_q && (s_status == UpdErrFilterRegion) |-> s_filter_q)
   `SWL_ASSERT(BresponseIdInRange, m_axi_bvalid_i && bready_q |-> 32'(m_axi_bid_i) < U)

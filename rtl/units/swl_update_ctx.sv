@@ -132,7 +132,8 @@ module swl_update_ctx
     logic spare_valid;
     bucket_idx_t spare_bucket;
     ring_idx_t ring;
-    // Push count and failed responses seen at intake, for a spare ADD's turn
+    // Push count, and failed responses seen at first presentation, for a spare
+    // ADD's turn
     logic [SeqW-1:0] seq;
     logic [FailW-1:0] failed;
   } cmd_rec_t;

@@ -54,7 +54,7 @@ module swl_update_retire
     input update_step_e [2:0] done_step_i,
 
     // For the turns: commands per tenant past their filter word, those of
-    // them that failed a write, the filter output empty and an empty
+    // them that failed (any status), the filter output empty and an empty
     // admission cycle since the last filter write
     output logic [T-1:0][SeqW-1:0] filtered_seq_o,
     output logic [T-1:0][FailW-1:0] failed_o,
@@ -146,7 +146,7 @@ module swl_update_retire
 
   logic [Depth-1:0] pick_gnt;
   logic [Depth-1:0][T-1:0] tenant_hot;
-  logic [Depth-1:0] write_failed;
+  logic [Depth-1:0] any_failed;
   logic [T-1:0] pick_tenant;
   logic [T-1:0] pick_failed;
   filter_write_t pick_word;
@@ -172,7 +172,7 @@ module swl_update_retire
     assign in_order[i] = (32'(entry_q[i].tenant) >= T) || (entry_q[i].seq == filtered_seq_q[tenant]);
     assign needs_fw[i] = entry_q[i].filter && (status_q[i] == UpdOk);
     assign tenant_hot[i] = (32'(entry_q[i].tenant) < T) ? (T'(1) << tenant) : '0;
-    assign write_failed[i] = (status_q[i] == UpdErrWriteResp);
+    assign any_failed[i] = (status_q[i] != UpdOk);
   end
 
   // Entries a DELETE's turn waits for. Routes are compared on their top NestW
@@ -237,7 +237,7 @@ module swl_update_retire
     for (int i = 0; i < Depth; i++) begin
       if (pick_gnt[i]) begin
         pick_tenant = pick_tenant | tenant_hot[i];
-        pick_failed = pick_failed | (write_failed[i] ? tenant_hot[i] : '0);
+        pick_failed = pick_failed | (any_failed[i] ? tenant_hot[i] : '0);
         pick_word   = pick_word | entry_q[i].fw;
       end
     end
@@ -402,8 +402,10 @@ module swl_update_retire
   assign update_err_o = err_q;
 
   // Commands pushed and past their filter word per tenant, and those past it
-  // that failed a write. The failed count wraps and is only compared for
-  // equality with a sample taken fewer than 2 ** FailW commands earlier.
+  // that failed, whatever the status. An entry's status is final once it is
+  // done, so the failed responses count the same commands. The failed count
+  // wraps and is only compared for equality with a sample that lags it by
+  // fewer than 2 ** FailW commands.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pushed_seq_q   <= '0;

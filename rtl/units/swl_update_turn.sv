@@ -1,7 +1,7 @@
 // Turns of the commands that wait in their context before their first write,
 // and one DELETE fence per tenant. A spare-bucket ADD writes once every
 // earlier command of its tenant is past its filter word, and is refused when
-// one of them failed a write and had not responded when the ADD was taken. A
+// one of them failed and had not responded when the ADD was first presented. A
 // DELETE waits only for the entries its context marked at start, the empty
 // filter output and an empty admission cycle since the last filter write.
 // The DELETEs of a tenant that have their turn share one flip of the tenant's
@@ -19,7 +19,7 @@ module swl_update_turn
     input logic rst_ni,
 
     // Contexts waiting for their turn, with the push count and failed
-    // responses seen at intake of a spare ADD, or whether every entry that a
+    // responses seen at first presentation of a spare ADD, or whether every entry that a
     // DELETE waits for is past its filter step
     input logic [U-1:0] waiting_i,
     input logic [U-1:0] delete_i,

@@ -235,6 +235,7 @@ module tb_swl_update #(
   class Cmd;
     int id;
     update_cmd_t c;
+    int present_cycle = -1;
     int send_cycle;
     bit accepted;
     bit known;
@@ -269,6 +270,7 @@ module tb_swl_update #(
     bit read_error_overflow;
     bit fence_checked;
     bit spare_back;
+    bit refused_early;
   endclass
 
   // A write seen on AW and W, matched by order
@@ -932,16 +934,37 @@ module tb_swl_update #(
     return 1'b1;
   endfunction
 
-  // A spare ADD is refused when an earlier command of its tenant failed a
-  // write and had not responded by the cycle the ADD was taken
+  // A spare ADD is refused when an earlier command of its tenant failed,
+  // whatever the status, and had not responded before the first cycle in
+  // which the ADD was presented. A response in that cycle has not.
+  function automatic bit open_at_presentation(Cmd e, Cmd k);
+    return !(e.responded && e.rsp_cycle < k.present_cycle);
+  endfunction
+
+  // An earlier spare ADD that has not responded and has written nothing fails
+  // when the rule refuses it, so the earlier commands of the tenant are
+  // walked in order, each marked failed by its status or by the rule.
   function automatic bit spare_refused(Cmd k, ref string which);
+    Cmd prior[$];
+    bit failed[$];
     foreach (sent[i]) begin
       Cmd e = sent[i];
+      bit f;
       if (e.id >= k.id) break;
-      if (e.c.tenant != k.c.tenant || e.status != UpdErrWriteResp) continue;
-      if (e.responded && e.rsp_cycle <= k.send_cycle) continue;
-      which = $sformatf("command %0d", e.id);
-      return 1'b1;
+      if (e.c.tenant != k.c.tenant) continue;
+      f = (e.status != UpdOk);
+      if (!f && !e.responded && e.known && e.writes.size() > 0 && e.writes[0].kind == WriteSpare &&
+          e.done_writes.size() == 0 && !e.write_open) begin
+        foreach (prior[j]) if (failed[j] && open_at_presentation(prior[j], e)) f = 1'b1;
+      end
+      prior.push_back(e);
+      failed.push_back(f);
+    end
+    foreach (prior[j]) begin
+      if (failed[j] && open_at_presentation(prior[j], k)) begin
+        which = $sformatf("command %0d (%s)", prior[j].id, prior[j].status.name());
+        return 1'b1;
+      end
     end
     return 1'b0;
   endfunction
@@ -1003,8 +1026,8 @@ module tb_swl_update #(
       check(earlier_mem_done(k, 1'b1, which), "spare written after every earlier write response of its tenant",
             $sformatf("command %0d writes spare %h while %s has writes to come", k.id,
                       k.c.spare_bucket, which));
-      check(!spare_refused(k, which), "no spare written after a failed write of its tenant",
-            $sformatf("command %0d writes spare %h after %s failed a write and had not responded at its intake",
+      check(!spare_refused(k, which), "no spare written after a failure of its tenant",
+            $sformatf("command %0d writes spare %h after %s failed and had not responded when it was first presented",
                       k.id, k.c.spare_bucket, which));
     end
     if (k.writes[0].kind == WriteClear && !k.fence_checked) begin
@@ -1267,6 +1290,30 @@ module tb_swl_update #(
                     k.c.bucket, found, model_nexthop[k.c.bucket]));
   endfunction
 
+  // A spare ADD that the spare refusal will refuse, known once every earlier
+  // command of its tenant has had its last write response: it writes
+  // nothing and leaves its context before its response, which then checks
+  // the status. Commands are taken in order, so an earlier refusal counts.
+  function automatic void predict_refusals();
+    string which;
+    foreach (unanswered[i]) begin
+      Cmd k = unanswered[i];
+      if (!k.known || k.status != UpdOk || k.writes.size() == 0 || k.writes[0].kind != WriteSpare ||
+          k.done_writes.size() > 0 || k.write_open) begin
+        continue;
+      end
+      if (!earlier_mem_done(k, 1'b1, which) || !spare_refused(k, which)) continue;
+      k.status = UpdErrSpare;
+      k.step = UpdStepSpareWrite;
+      k.writes.delete();
+      k.mem_done = 1'b1;
+      k.fw_expected = 1'b0;
+      k.spare_back = k.c.spare_valid;
+      k.refused_early = 1'b1;
+      release_uctx(k);
+    end
+  endfunction
+
   // Response handshake
   function automatic void response(update_rsp_t r);
     Cmd k;
@@ -1282,8 +1329,8 @@ module tb_swl_update #(
     if (r.status == UpdErrSpare && r.step == UpdStepSpareWrite && k.known && k.status == UpdOk &&
         k.writes.size() > 0 && k.writes[0].kind == WriteSpare && k.done_writes.size() == 0) begin
       string which;
-      check(spare_refused(k, which), "spare ADD refused only after a failed write of its tenant",
-            $sformatf("command %0d refused with no failed write of tenant %0d open at its intake",
+      check(spare_refused(k, which), "spare ADD refused only after a failure of its tenant",
+            $sformatf("command %0d refused with no failure of tenant %0d open when it was first presented",
                       k.id, k.c.tenant));
       k.status = UpdErrSpare;
       k.step = UpdStepSpareWrite;
@@ -1291,6 +1338,11 @@ module tb_swl_update #(
       k.mem_done = 1'b1;
       k.fw_expected = 1'b0;
       k.spare_back = k.c.spare_valid;
+    end
+    if (k.refused_early) begin
+      check(r.status == UpdErrSpare && r.step == UpdStepSpareWrite, "spare ADD refused after a failure of its tenant",
+            $sformatf("command %0d: response %s %s, expected UpdErrSpare at the spare write", k.id,
+                      r.status.name(), r.step.name()));
     end
     check(k.known && k.mem_done, "response after the command's last write response",
           $sformatf("command %0d answered before it finished (known %0b, writes done %0b)", k.id,
@@ -1323,6 +1375,7 @@ module tb_swl_update #(
       if (pending_send.size() > 0 && chance(ph.cmd_pct)) begin
         cmd_valid = 1'b1;
         cmd_data = pending_send[0].c;
+        if (pending_send[0].present_cycle < 0) pending_send[0].present_cycle = cycle;
       end
     end
 
@@ -1439,6 +1492,8 @@ module tb_swl_update #(
   // Sample: handshakes of this cycle
   task automatic sample();
     string which;
+
+    predict_refusals();
 
     if (trace) begin
       $display("[%0d] cmd %0b/%0b rsp %0b/%0b rd %0b/%0b uctx %0d bucket %h data %0b uctx %0d | aw %0b/%0b id %0d %h w %0b/%0b b %0b id %0d | fw %0b/%0b epoch %0b",
