@@ -1088,10 +1088,16 @@ after the command handshake and falls in the cycle after the response
 handshake. A command naming a tenant of
 ``T`` or above is not counted.
 
-A second count per tenant holds the responses with ``UpdErrWriteResp``
-that have left, and each command enters the skid buffer with its tenant's
-count, a response leaving in the cycle of the command handshake included.
-The count rides with the command into its context, where a spare ADD
+A second count per tenant holds the failed responses that have left,
+those with any status other than ``UpdOk``. Each command takes its
+tenant's count in the first cycle in which it is presented (TVALID high),
+and a register holds that sample while TVALID stays high without TREADY,
+so the command enters the skid buffer with the count as it stood when it
+was first presented, however long it then waited. The sample is read from
+the count register, so a response leaving in that first cycle is not in it,
+and the intake has no path from the response handshake. A register marks
+a command presented and not taken, and a handshake or TVALID low clears
+it. The count rides with the command into its context, where a spare ADD
 compares it at its turn (see below).
 
 FILTER_WRITE writes its filter word whatever
@@ -1267,18 +1273,27 @@ DELETE may still be emptying the same bucket under another primary, and it
 is always of the same tenant, since the spare and every overflow bucket a
 command may touch lie in its tenant's window.
 
-A spare ADD is refused instead when an earlier command of its tenant failed
-a write and had not responded when the ADD was taken, because a failed
-DELETE can leave the bucket that was to be emptied linked under its old
-primary. The queue counts, per tenant, the commands with ``UpdErrWriteResp``
-that have passed their filter step. Once the ADD is in order, every earlier
-command of its tenant is in that count and no later one can be, so the ADD
-compares it with the count of failed responses that it took at intake. If
-they differ, the context goes to a refused state, and refused contexts
-leave one per cycle, lowest first, through a third completion port with
-``UpdErrSpare`` at ``UpdStepSpareWrite``. Both counts wrap at ``FailW``
-bits (8 large, 7 small), enough for the ``4U + 5`` commands that can lie
-between the two samples.
+A spare ADD is refused instead by the spare refusal of the interface
+specification: an earlier command of its tenant failed, whatever its
+status, and had not responded before the ADD was first presented. A
+DELETE that failed at its check, at a read or at a write can leave the
+bucket that was to be emptied linked under its old primary. Every command
+passes the filter pick with its final status, a check failure as it is
+pushed and every other failure when its context finishes, so the queue
+counts, per tenant, the commands past their filter step whose status is
+not ``UpdOk``, a refused spare ADD among them. The response count counts
+the same commands as they leave. Once the ADD is in order, every earlier
+command of its tenant is in the pick count and no later one can be, so the
+ADD compares it with the response count that it took at first
+presentation. If they differ, the context goes to a refused state, and
+refused contexts leave one per cycle, lowest first, through a third
+completion port with ``UpdErrSpare`` at ``UpdStepSpareWrite``. The
+compare, a ``T``-way select and a ``FailW``-bit inequality per context,
+is registered with the order compare. Both counts wrap at ``FailW`` bits
+(8 large, 7 small). The difference is the number of earlier failed
+commands that were in flight when the ADD was first presented, no more
+than the ``4U + 5`` that a tenant can have in flight, since no command
+behind the ADD can be taken before it.
 
 A DELETE only needs the earlier commands of its tenant past their filter
 step that can bring a route, a filter bit or a bank that its fence must wait
@@ -1484,8 +1499,8 @@ one more.
        counts, flops
      - 912
      - 212
-   * - skid buffer, start stage, filter register, write and response
-       queues, flops
+   * - skid buffer, presentation sample, start stage, filter register,
+       write and response queues, flops
      - about 2,850
      - about 2,800
 

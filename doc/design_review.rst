@@ -633,12 +633,19 @@ calls it a listed known failure.
        chains as in case 40. A DELETE refused at its check (a filter word
        outside the regions, for example) leaves X linked in the same way.
      - medium
-     - Not landed. The refusal should count every failed command of the
-       tenant that had not responded, whatever its status. The engine's
-       count of failed commands at the filter pick sees every failure
-       already. Raised for the interface specification.
-     - Top-level test ``update_spare_after_failed_read``, a listed known
-       failure in both builds.
+     - The interface specification's spare refusal counts every earlier
+       command of the tenant that failed, whatever its status or step, and
+       had not responded before the ADD was first presented. Every command
+       passes the retirement queue's filter pick with its final status, a
+       check failure as it is pushed, so the engine's count of failed
+       commands at the pick saw every failure but counted only
+       ``UpdErrWriteResp``. It and the count of failed responses now count
+       every status other than ``UpdOk``, a refused spare ADD among them.
+     - Top-level tests ``update_spare_after_failed_read``,
+       ``update_spare_after_failed_delete``,
+       ``update_spare_failed_tenants`` and ``update_spare_failure_responded``
+       in both builds, the update unit testbench's spare checks (any
+       status).
    * - 45
      - Spare ADD presented before a failure's response and taken after it.
        DELETE V fails its length write while update responses are held, and
@@ -650,11 +657,16 @@ calls it a listed known failure.
        when it presented W, and AXI4-Stream does not let it take a transfer
        back.
      - medium
-     - Not landed. The count of failed responses should be sampled in the
-       first cycle in which the ADD is presented (TVALID high), not at its
-       handshake. Raised for the interface specification.
-     - Top-level test ``update_spare_failed_before_accept``, a listed known
-       failure in both builds.
+     - The count of failed responses is sampled in the first cycle in which
+       the ADD is presented (TVALID high) and held in a register until its
+       handshake, and the command enters the skid buffer with the held
+       sample. The sample is read from the count register, so a response
+       leaving in that first cycle counts as not yet responded, as the
+       interface specification states, and the intake lost its path from
+       the response handshake.
+     - Top-level test ``update_spare_failed_before_accept`` in both builds,
+       the update unit testbench's spare checks (first cycle of
+       presentation).
 
 Flow table
 ----------
