@@ -870,6 +870,9 @@ class UpdateScoreboard {
   void lookup_accepted(const LookupRequest& request);
   // Returns an empty string when the result is allowed
   std::string result(uint64_t word);
+  // Responses counted before the first cycle in which the next command was
+  // presented. A command taken without this counts from its handshake.
+  void update_presented(uint64_t responses_before) { presented_.push_back(responses_before); }
   void update_accepted(const UpdateCommand& command);
   // Applies the oldest outstanding command with the context and compares
   // the response with the plan. Returns the messages of every mismatch.
@@ -882,6 +885,8 @@ class UpdateScoreboard {
   size_t pending_lookups(unsigned tenant) const { return lookups_.at(tenant).size(); }
   size_t pending_updates() const { return updates_.size() - responded_; }
   uint64_t responses() const { return responded_; }
+  size_t accepted() const { return updates_.size(); }
+  size_t presented() const { return presented_.size(); }
 
   // Reads per tenant: lookups that overlap nothing and update commands
   // exactly, overlapping lookups between the bounds
@@ -906,12 +911,13 @@ class UpdateScoreboard {
   };
   struct UpdateRecord {
     UpdateCommand command;
-    uint64_t responded_at_accept = 0;
+    uint64_t responded_at_present = 0;
   };
 
   UpdateModel& model_;
   std::vector<std::deque<LookupState>> lookups_;
   std::vector<UpdateRecord> updates_;
+  std::vector<uint64_t> presented_;
   uint64_t responded_ = 0;
   std::vector<UpdatePlan> plans_;
   std::vector<uint64_t> exact_reads_;

@@ -702,7 +702,10 @@ std::string UpdateScoreboard::result(uint64_t word) {
   return message;
 }
 
-void UpdateScoreboard::update_accepted(const UpdateCommand& command) { updates_.push_back({command, responded_}); }
+void UpdateScoreboard::update_accepted(const UpdateCommand& command) {
+  const size_t sequence = updates_.size();
+  updates_.push_back({command, sequence < presented_.size() ? presented_[sequence] : responded_});
+}
 
 std::vector<std::string> UpdateScoreboard::update_response(uint32_t word, const UpdateContext& given) {
   std::vector<std::string> messages;
@@ -715,12 +718,12 @@ std::vector<std::string> UpdateScoreboard::update_response(uint32_t word, const 
   const UpdateCommand& command = updates_[sequence].command;
   UpdateContext context = sequence < contexts.size() ? contexts[sequence] : given;
 
-  // A write failure of the tenant that had not responded at the ADD's
-  // acceptance refuses its spare
+  // Any failure of the tenant, a refused spare included, that had not
+  // responded before the ADD was first presented refuses its spare
   if (context.spare_refused < 0) {
     context.spare_refused = 0;
-    for (uint64_t earlier = updates_[sequence].responded_at_accept; earlier < sequence; earlier++) {
-      if (updates_[earlier].command.tenant == command.tenant && plans_[earlier].status == UpdateStatus::WriteResp) {
+    for (uint64_t earlier = updates_[sequence].responded_at_present; earlier < sequence; earlier++) {
+      if (updates_[earlier].command.tenant == command.tenant && plans_[earlier].status != UpdateStatus::Ok) {
         context.spare_refused = 1;
       }
     }

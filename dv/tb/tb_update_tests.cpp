@@ -78,6 +78,10 @@ class Updates {
   std::function<void(const LookupRequest&, uint64_t cycle)> on_accept;
 
  private:
+  // Spare refusal sampling: responses before this cycle, and whether the
+  // last cycle took a command
+  uint64_t responses_before_cycle_ = 0;
+  bool taken_last_cycle_ = false;
   std::function<void(const LookupRequest&, uint64_t)> saved_accept_;
   std::function<void(uint64_t, uint64_t)> saved_result_;
   std::function<void(const ArRecord&)> saved_ar_;
@@ -121,7 +125,11 @@ Updates::Updates(Bench& bench)
     }
   };
   driver.on_accept = [this](const UpdateCommand& command, uint64_t) {
-    if (board) board->update_accepted(command);
+    if (board) {
+      if (board->presented() == board->accepted()) board->update_presented(responses_before_cycle_);
+      board->update_accepted(command);
+    }
+    taken_last_cycle_ = true;
     if (command.op == static_cast<unsigned>(UpdateOp::EpochSwitch)) switches_in_flight++;
   };
   b.apb.switch_in_flight = [this] { return switches_in_flight > 0; };
@@ -185,7 +193,17 @@ void Updates::take_tables() {
   for (unsigned t = 0; t < b.tenants(); t++) {
     if (!starved[t]) b.credits.grant(t, 4000);
   }
+  responses_before_cycle_ = 0;
+  taken_last_cycle_ = false;
   b.env.tick = [this] {
+    // A command presented in the last cycle and not taken was first
+    // presented then, unless an earlier cycle presented it already
+    if (b.env.pins().update_valid && !taken_last_cycle_ && board->presented() == board->accepted()) {
+      board->update_presented(responses_before_cycle_);
+    }
+    taken_last_cycle_ = false;
+    responses_before_cycle_ = board->responses();
+
     if (b.credits.idle()) {
       for (unsigned t = 0; t < b.tenants(); t++) {
         if (!starved[t] && b.credits.counter(t) < 2000) b.credits.grant(t, 4000);
