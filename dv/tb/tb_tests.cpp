@@ -3429,6 +3429,7 @@ const std::vector<TestCase> kTests = {
     {"update_spare_failure_responded", test_update_spare_failure_responded},
     {"update_spare_after_failed_read", test_update_spare_after_failed_read},
     {"update_spare_failed_before_accept", test_update_spare_failed_before_accept},
+    {"update_spare_after_failed_check", test_update_spare_after_failed_check},
     {"update_replace_covering", test_update_replace_covering},
     {"update_delete_behind_adds", test_update_delete_behind_adds},
     {"update_delete_past_add", test_update_delete_past_add},

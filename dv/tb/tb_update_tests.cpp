@@ -4551,3 +4551,62 @@ void test_update_delete_nested_consecutive(Bench& b) {
   b.checks.check(y_results == 0, "%u lookups under X returned Y after DELETE Y and DELETE X", y_results);
   u.finish();
 }
+
+// Spare ADDs behind failures that write nothing. In the first run DELETE V
+// of the scene above carries a filter word outside the tenant's regions, so
+// it is refused at its check and leaves X linked under A, and ADD W on B
+// naming X follows right behind. In the second run a DELETE of an absent
+// route of the tenant fails with UpdErrNotFound, and ADD W on B with a fresh
+// spare follows right behind. Any failure of the tenant that had not
+// responded when the ADD was first presented refuses its spare, so both ADDs
+// must be refused with UpdErrSpare at the spare write, and X must stay
+// linked under A only.
+void test_update_spare_after_failed_check(Bench& b) {
+  Updates u(b);
+  u.start(swl::random_config(b.build, u.rng(), update_options(b, 4)));
+  add_initial_routes(b, 2, u.rng, 1);
+  u.take_tables();
+  u.writes.options.latency_min = 100;
+  u.writes.options.latency_max = 200;
+
+  const unsigned tenant = 2 % b.tenants();
+  const unsigned family = 1;
+  const swl::TenantConfig& tc = b.config.tenant[tenant];
+  const swl::FamilyConfig& fc = tc.bank[tc.active_bank & 1].family[family];
+  UpdateContext refused;
+  refused.spare_refused = 1;
+  for (unsigned run = 0; run < 2; run++) {
+    SpareScene scene = spare_scene(u, tenant, family, run);
+    if (!scene.ready) break;
+    size_t before = u.received.size();
+    if (run == 0) {
+      UpdateCommand remove = u.remove(scene.v);
+      remove.filter_word = (fc.region_base + (1u << fc.region_log2)) % b.params.bank_words;
+      u.send(remove);
+      u.send(with_spare(u.add(scene.w), scene.spare), refused);
+    } else {
+      std::vector<Route> absent = u.routes_for_bucket(tenant, family, scene.bucket_b, 1);
+      if (absent.empty()) break;
+      UpdateCommand remove = u.remove(absent[0]);
+      UpdateCommand take = u.add(scene.w);
+      b.checks.check(take.spare_valid && take.spare_bucket != scene.spare, "ADD W carries a fresh spare");
+      u.send(remove);
+      u.send(take, refused);
+    }
+    u.wait_responses();
+    u.drain();
+    if (u.received.size() >= before + 2) {
+      if (run == 0) {
+        u.expect(u.received[before], UpdateStatus::FilterRegion, UpdateStep::Check, "DELETE V refused at its check");
+      } else {
+        u.expect(u.received[before], UpdateStatus::NotFound, std::nullopt, "DELETE of an absent route");
+      }
+      u.expect(u.received[before + 1], UpdateStatus::Spare, UpdateStep::SpareWrite, "ADD W behind the failure");
+    }
+    check_single_link(u, scene, run == 0 ? "after a DELETE refused at its check" : "after a DELETE that found nothing");
+    u.lookup(tenant, family, swl::random_key_under(scene.v, u.rng), "V after the round");
+    auto response = u.run(u.add(scene.z));
+    if (response) u.expect(*response, UpdateStatus::Ok, UpdateStep::None, "ADD Z on A");
+  }
+  u.finish();
+}

@@ -43,6 +43,7 @@ void test_update_spare_failed_tenants(Bench& b);
 void test_update_spare_failure_responded(Bench& b);
 void test_update_spare_after_failed_read(Bench& b);
 void test_update_spare_failed_before_accept(Bench& b);
+void test_update_spare_after_failed_check(Bench& b);
 void test_update_replace_covering(Bench& b);
 void test_update_delete_behind_adds(Bench& b);
 void test_update_delete_past_add(Bench& b);
