@@ -198,11 +198,11 @@ void Updates::take_tables() {
   b.env.tick = [this] {
     // A command presented in the last cycle and not taken was first
     // presented then, unless an earlier cycle presented it already
-    if (b.env.pins().update_valid && !taken_last_cycle_ && board->presented() == board->accepted()) {
+    if (board && b.env.pins().update_valid && !taken_last_cycle_ && board->presented() == board->accepted()) {
       board->update_presented(responses_before_cycle_);
     }
     taken_last_cycle_ = false;
-    responses_before_cycle_ = board->responses();
+    responses_before_cycle_ = board ? board->responses() : 0;
 
     if (b.credits.idle()) {
       for (unsigned t = 0; t < b.tenants(); t++) {
