@@ -1836,11 +1836,55 @@ select rather than behind it:
 - The deficit round robin forms the four deficits of gain and grant, and
   the pointer move and the grant only select.
 
-Margins move between runs with RTL changes elsewhere. With these changes
-the small build's estimate fell from 292 ps to 89 ps to spare, on a path
-from admission into the hash unit that they do not touch, and the
-unbuffered slack of one admission path moved between -54 ps and +113 ps over
-three runs of the large build.
+Margins move between runs with RTL changes elsewhere, because synthesis
+restructures the whole block each time. The decision stage of the update
+contexts, for example, selects the state of the context that a returned
+bucket belongs to out of 32 and writes its decision back. At commit b9caa9b
+it was the worst unbuffered path of the large build, 7 ps short. The next
+change to the update engine left that stage as it was, and at f39e4b0 the
+same path had more than 280 ps to spare. In the same way, the small build's
+estimate has had between 7 ps and 292 ps to spare on a path from admission
+into the hash unit, and the unbuffered slack of one admission path moved
+between -54 ps and +113 ps over three runs of the large build.
+
+The figures below are from ``make synth`` at commit f39e4b0. The later
+commit 01bc340, on which part of the checks below ran, changes only tests
+and has the same RTL. The area includes the memory macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - cells
+     - registers
+     - area (um2)
+     - estimate
+     - unbuffered
+   * - large
+     - 737,381
+     - 133,009
+     - 479,100
+     - +180 ps
+     - +30 ps
+   * - small
+     - 310,708
+     - 60,309
+     - 97,809
+     - +7 ps
+     - +451 ps
+   * - reduced
+     - 245,565
+     - 52,870
+     - 45,225
+     - +182 ps
+     - +522 ps
+
+In the large and reduced builds the latest path by the estimate starts at
+the probe scheduler's configuration flag and ends in its primary list (the
+pending vector in the large build, the link memory in the reduced one). The
+worst unbuffered paths of these builds run from the deficit round robin into
+the same lists. In the small build both figures are set by the path from
+admission into the hash unit, whose estimate is only 7 ps inside the clock.
 
 The reduced build
 ~~~~~~~~~~~~~~~~~
@@ -1870,8 +1914,8 @@ kinds of memory macro, at the smallest sizes that the RTL takes:
      - ``fakeregfile_128x64``
      - 11
 
-It synthesizes to about 230,000 cells with 49,505 registers, which is far
-above the 40,000 cells we aimed for. Much of the block does not shrink with
+It synthesizes to 245,565 cells with 52,870 registers (``make synth`` at
+f39e4b0), which is far above the 40,000 cells we aimed for. Much of the block does not shrink with
 the build: the H3 matrix alone is 8,768 flops, and keys are 128 bits wide in
 every unit. In a synthesis run that kept the units apart, the register file
 (about 52,000 cells), the update engine (43,000) and the hash unit (41,000)
@@ -1895,52 +1939,126 @@ care:
   drew pin wires into that strip and left about 1,170 spacing violations
   there, so we generate a view whose M4 obstruction covers the whole macro,
   as the RAM macro's view does.
-- Hold is repaired on global route wires with 20 ps to spare, because the
+- Hold is repaired on global route wires with 12 ps to spare, because the
   routed wires take a few picoseconds off the macros' write data at the BC
-  corner.
+  corner. They took about 6 ps in the reduced build, and with 20 ps the
+  repair reached its buffer limit with endpoints still short.
+
+The 50 ps of clock uncertainty apply to hold as well as to setup. Most
+register-to-register paths of the block are a gate or two long, so the hold
+repair of the reduced build inserts about 50,000 buffers after the clock
+tree and again after global route.
 
 Results
 ~~~~~~~
+
+The reduced build was laid out by ``make pnr`` at commit f39e4b0.
 
 .. list-table::
    :header-rows: 1
 
    * - figure
      - result
+   * - worst setup and hold slack, WC
+     - +463.9 ps setup, +30.5 ps hold
+   * - worst setup and hold slack, BC
+     - +916.2 ps setup, +2.7 ps hold
+   * - routing
+     - every net routed (383,224), no DRC violation
+   * - cells
+     - 387,521 standard cells
+   * - area
+     - 56,473 um2 of cells (8,708 um2 of macros) in a core of 90,696 um2,
+       62.3 %
+   * - run time
+     - 1,503 s on two cores, with other jobs on the machine
+
+The estimate of synthesis is 282 ps short of the routed setup slack at the
+WC corner, because synthesis trades any spare time for area and the
+router's repair then buys some of it back. Hold at the BC corner is met with
+only 2.7 ps to spare, and the margin has been between 2 ps and 5 ps in the
+last three layouts.
+
+The small build was laid out once, by ``make pnr PNR_BUILD=small`` at commit
+b9caa9b with the settings of the reduced build. The router took it whole:
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - result
+   * - worst setup and hold slack, WC
+     - +181.7 ps setup, +33.0 ps hold
+   * - worst setup and hold slack, BC
+     - +794.5 ps setup, -5.9 ps hold (about 20 endpoints short, -38.5 ps in all)
+   * - routing
+     - every net routed (523,980), no DRC violation
+   * - cells
+     - 526,724 standard cells
+   * - area
+     - 116,886 um2 of cells (52,808 um2 of macros) in a core of 197,605 um2,
+       59.2 %
+   * - run time
+     - 1,500 s on two cores, with other jobs on the machine
+
+Hold at the BC corner is missed. The short endpoints are registers of the
+Bloom unit fed by one or two gates from the hash unit, the write data of its
+RAM macros, and a few registers of the hash unit, probe scheduler, admission
+and update engine. The hold repair reached its buffer limit both after the
+clock tree and after global route, with about 73,000 buffers inserted in the
+second step, so these endpoints never got their margin. The limit is a
+share of the design's instances and is not among the flow's settings. A
+smaller hold uncertainty or a higher buffer limit would be the next things
+to try, and neither has been run. This build's netlist is from before the
+last change to the update engine.
+
+The large build has not been laid out, so its timing rests on the synthesis
+estimate. The only DRC is the router's own check, since the PDK has no
+sign-off deck for ASAP7 beyond the flow's. Power and IR drop were not looked
+at.
+
+Equivalence and gate-level simulation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The equivalence checker compares the reduced build's netlists with a
+reference that synthesis builds from the RTL, using the inner stages of the
+synthesis run as hints. Registers need not pair one to one. The checker's
+control rule is off, since it finds no partner for the last stage of the
+reset synchronizer, and a script checks instead that every clear and preset
+pin reaches the reset port, a tie cell or the synchronizer through buffers
+and inverters alone. Tap, filler and decap cells are left out of the routed
+netlist.
+
+Gate-level simulation runs the top-level ``random`` test on the synthesized
+netlist with the ASAP7 cell models. A second run starts with every register
+unknown, holds reset for eight cycles and checks that the 12 control outputs
+are known in each of the 32 cycles after it. Both run without cell timing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - result
      - measured by
-   * - reduced build, synthesis estimate
-     - met with 26 ps to spare, 203,815 cells, 44,091 registers, 39,062 um2
-     - ``make synth``
-   * - reduced build, unbuffered worst slack
-     - +161 ps
-     - ``make synth``
-   * - reduced build, routed worst setup and hold slack, WC
-     - +348 ps setup, +41 ps hold
-     - ``make pnr``
-   * - reduced build, routed worst setup and hold slack, BC
-     - +1,036 ps setup, +2 ps hold
-     - ``make pnr``
-   * - reduced build, routing
-     - every net routed (331,833), no DRC violation
-     - ``make pnr``
-   * - reduced build, area
-     - 49,842 um2 of cells (8,708 um2 of macros) in a core of 78,425 um2, 63.6 %
-     - ``make pnr``
-   * - large build, synthesis estimate and unbuffered worst slack
-     - met with 13 ps to spare (616,445 cells), unbuffered -291 ps
-     - ``make synth``
-   * - small build, synthesis estimate and unbuffered worst slack
-     - met with 78 ps to spare (264,393 cells), unbuffered +146 ps
-     - ``make synth``
+   * - synthesized netlist (245,565 cells) against the RTL
+     - equivalent, 897 s
+     - ``make equivalence``
+   * - routed netlist (377,764 cells) against the RTL
+     - equivalent, 383 s
+     - ``make equivalence``
+   * - clear and preset pins of each netlist
+     - 37,482 pins, 2 from ``rst_ni``, 18,739 from the synchronizer and
+       18,741 tied, none through logic
+     - ``make equivalence``
+   * - ``random`` on the synthesized netlist
+     - 63,738 checks passed, none failed, 35 s
+     - ``make gls``
+   * - start from X
+     - 12 controls known over 32 cycles after reset, none unknown, 2 s
+     - ``make gls``
 
-The estimate of synthesis is 322 ps short of the routed setup slack at the
-WC corner in the reduced build, because synthesis trades any spare time for
-area and the router's repair then buys some of it back. In the reduced
-build, an estimate that just met closed in layout with room to spare. The
-unbuffered slack of the large build is set by the probe scheduler's pending
-list, whose paths the estimate puts within the clock.
-
-The large and small builds have not been laid out, so their timing rests on
-the synthesis estimate. The only DRC is the router's own check, since the
-PDK has no sign-off deck for ASAP7 beyond the flow's. Power and IR drop were
-not looked at.
+The synthesized netlist was proved at commit f39e4b0. The routed netlist
+(the layout above) and the gate-level runs were checked at 01bc340, which
+has the same RTL and the latest tests. At the earlier commit b9caa9b the
+same checks passed as well, with the synthesized netlist proved in 1,129 s
+and the routed one in 538 s.
