@@ -72,6 +72,8 @@ runs=(
   "messages_no_cover_wait:update_messages.m:fail:$(only 9);s/CoverWait: true/CoverWait: false/"
   "messages_no_spare_wait:update_messages.m:fail:$(only 5);s/SpareWait: true/SpareWait: false/"
   "messages_no_spare_refusal:update_messages.m:fail:$(only 14);s/SpareRefusal: true/SpareRefusal: false/"
+  "messages_spare_write_failures_only:update_messages.m:fail:$(only 15);s/RefuseAnyFailure: true/RefuseAnyFailure: false/"
+  "messages_spare_sample_at_handshake:update_messages.m:fail:$(only 17);s/SampleAtPresent: true/SampleAtPresent: false/"
   "messages_spare_rest_zero:update_messages.m:fail:$(only 5);s/SpareRest: Dead/SpareRest: Zero/;s/FreeNeedsDead: true/FreeNeedsDead: false/"
   "messages_free_any_length:update_messages.m:fail:$(only 7);s/FreeNeedsDead: true/FreeNeedsDead: false/"
   "messages_table_zero:update_messages.m:fail:$(only 6);s/TableFill: Dead/TableFill: Zero/;s/FreeNeedsDead: true/FreeNeedsDead: false/"

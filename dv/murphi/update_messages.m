@@ -2,9 +2,9 @@
 
 const
   NumCmds: 3;
-  NumScenarios: 14;
+  NumScenarios: 17;
   FirstScenario: 1;
-  LastScenario: 14;
+  LastScenario: 17;
 
   -- Entry contents: a deleted entry (length 255), never written bytes (all
   -- zero, which reads as tenant 0, length 0) and routes
@@ -62,10 +62,13 @@ const
   CoveredWait: false;
   NestAddWait: false;
 
-  -- An ADD that needs its spare is refused when an earlier command failed a
-  -- write and had not responded when the ADD was accepted, which here is at
-  -- the start of the script
+  -- An ADD that needs its spare is refused when an earlier command failed
+  -- and had not responded in the first cycle in which the ADD was presented.
+  -- Every failure counts, not only a failed write, and the sample is not
+  -- taken again at the handshake.
   SpareRefusal: true;
+  RefuseAnyFailure: true;
+  SampleAtPresent: true;
 
   -- An ADD takes a free entry only when its length is already 255
   FreeNeedsDead: true;
@@ -103,7 +106,7 @@ type
                  StepClear, StepLength, StepUnlink };
   op_t: enum { OpNone, OpAdd, OpDelete, OpFilter };
   status_t: enum { StatusOk, StatusFull, StatusNotFound, StatusWriteResp,
-                   StatusSpare };
+                   StatusSpare, StatusReadResp, StatusFilterRegion };
 
   spec_t: record
     op: op_t;
@@ -117,6 +120,9 @@ type
     expect: status_t;
     fail_step: boolean;
     fail_at: step_t;
+    fail_read: boolean;
+    fail_check: boolean;
+    accept_after: 0..NumCmds;
   end;
 
   phase_t: enum { PhaseWait, PhaseReadPrimary, PhaseReadOverflow, PhaseWrite,
@@ -135,6 +141,9 @@ type
     filter_done: boolean;
     snapped: boolean;
     live_add: array [cmd_t] of boolean;
+    presented: boolean;
+    accepted: boolean;
+    unanswered: array [cmd_t] of boolean;
   end;
 
   write_t: record
@@ -376,10 +385,56 @@ begin
   return false;
 end;
 
+-- Command port. Only an ADD with a spare is presented and taken at a time
+-- of its own. The other commands count as accepted at the start of the
+-- script, which matters only for the spare refusal.
+function accepted(j: cmd_t): boolean;
+begin
+  return !spec[j].spare_valid | ctx[j].accepted;
+end;
+
+function earlier_accepted(i: cmd_t): boolean;
+begin
+  for j: cmd_t do
+    if j < i & !accepted(j) then return false; end;
+  end;
+  return true;
+end;
+
+function hold_released(i: cmd_t): boolean;
+begin
+  for j: cmd_t do
+    if j = spec[i].accept_after & ctx[j].phase != PhaseRetired then return false; end;
+  end;
+  return true;
+end;
+
+-- Software names a spare from the responses it has seen, so in these
+-- scripts a failure responds only after every later spare ADD is presented
+function later_spares_presented(i: cmd_t): boolean;
+begin
+  for j: cmd_t do
+    if j > i & spec[j].spare_valid & !ctx[j].presented then return false; end;
+  end;
+  return true;
+end;
+
+procedure sample_answers(i: cmd_t);
+begin
+  for j: cmd_t do
+    ctx[i].unanswered[j] := j < i & spec[j].op != OpNone & ctx[j].phase != PhaseRetired;
+  end;
+end;
+
+-- Spare refusal: an earlier command that failed and had not responded at
+-- the sample
 function earlier_failed(i: cmd_t): boolean;
 begin
   for j: cmd_t do
-    if j < i & spec[j].op != OpNone & ctx[j].status = StatusWriteResp then return true; end;
+    if ctx[i].unanswered[j] & ctx[j].status != StatusOk
+       & (RefuseAnyFailure | ctx[j].status = StatusWriteResp) then
+      return true;
+    end;
   end;
   return false;
 end;
@@ -543,6 +598,9 @@ begin
   undefine s.expect;
   s.fail_step := false;
   undefine s.fail_at;
+  s.fail_read := false;
+  s.fail_check := false;
+  s.accept_after := 0;
 end;
 
 procedure cmd(var s: spec_t; op: op_t; route: content_t; b: bucket_t;
@@ -559,6 +617,9 @@ begin
   s.expect := ex;
   s.fail_step := false;
   undefine s.fail_at;
+  s.fail_read := false;
+  s.fail_check := false;
+  s.accept_after := 0;
 end;
 
 ruleset sc: FirstScenario..LastScenario do
@@ -739,6 +800,40 @@ startstate "scenario"
     else
       cmd(spec[2], OpAdd, RouteW, ShortBucket, true, false, 0, false, StatusOk);
     end;
+  case 15, 16, 17:
+    -- The bucket of script 14 named as a spare after a DELETE that fails
+    -- its overflow read, is refused at its check, or fails its length write
+    -- with the ADD presented before that response and taken after it
+    initial[LongBucket].header.valid[0] := true;
+    initial[LongBucket].header.valid[1] := true;
+    initial[LongBucket].header.overflow := true;
+    initial[LongBucket].header.pointer := SpareBucket;
+    initial[LongBucket].entry[0] := RouteO1;
+    initial[LongBucket].entry[1] := RouteO2;
+    initial[SpareBucket].header.valid[0] := true;
+    initial[SpareBucket].entry[0] := RouteX;
+    initial[ShortBucket].header.valid[0] := true;
+    initial[ShortBucket].header.valid[1] := true;
+    initial[ShortBucket].entry[0] := RouteO3;
+    initial[ShortBucket].entry[1] := RouteV;
+    initial_filter[0] := true;
+    if sc = 15 then
+      cmd(spec[1], OpDelete, RouteX, LongBucket, false, false, 0, false, StatusReadResp);
+      spec[1].fail_read := true;
+    elsif sc = 16 then
+      cmd(spec[1], OpDelete, RouteX, LongBucket, false, true, 0, false, StatusFilterRegion);
+      spec[1].fail_check := true;
+    else
+      cmd(spec[1], OpDelete, RouteX, LongBucket, false, false, 0, false, StatusWriteResp);
+      spec[1].fail_step := true;
+      spec[1].fail_at := StepLength;
+    end;
+    if SpareRefusal & (sc = 17 ? SampleAtPresent : RefuseAnyFailure) then
+      cmd(spec[2], OpAdd, RouteW, ShortBucket, true, false, 0, false, StatusSpare);
+    else
+      cmd(spec[2], OpAdd, RouteW, ShortBucket, true, false, 0, false, StatusOk);
+    end;
+    if sc = 17 then spec[2].accept_after := 1; end;
   end;
 
   mem := initial;
@@ -756,6 +851,9 @@ startstate "scenario"
     ctx[i].filter_done := false;
     ctx[i].snapped := false;
     for j: cmd_t do ctx[i].live_add[j] := false; end;
+    ctx[i].presented := false;
+    ctx[i].accepted := false;
+    for j: cmd_t do ctx[i].unanswered[j] := false; end;
     clear_write(i);
     bresp[i] := false;
     berror[i] := false;
@@ -770,15 +868,38 @@ end;
 
 ruleset i: cmd_t do
 
+  -- TVALID of a spare ADD, with the sample of the unanswered commands
+  rule "present"
+    spec[i].spare_valid & !ctx[i].presented & earlier_accepted(i)
+  ==>
+  begin
+    ctx[i].presented := true;
+    sample_answers(i);
+  end;
+
+  -- Handshake, held while the script keeps TREADY low
+  rule "accept"
+    ctx[i].presented & !ctx[i].accepted & hold_released(i)
+  ==>
+  begin
+    ctx[i].accepted := true;
+    if !SampleAtPresent then sample_answers(i); end;
+  end;
+
   -- Start in command order; wait while an earlier command holds the bucket
   rule "start"
-    spec[i].op != OpNone & ctx[i].phase = PhaseWait
+    spec[i].op != OpNone & ctx[i].phase = PhaseWait & accepted(i)
     & (i = 1 | ctx[i-1].phase != PhaseWait)
   ==>
   var locked: boolean;
   begin
-    -- A FILTER_WRITE takes no context
+    -- A FILTER_WRITE takes no context, and a refused check none either
     if spec[i].op = OpFilter then
+      free_ctx(i);
+      return;
+    end;
+    if spec[i].fail_check then
+      ctx[i].status := StatusFilterRegion;
       free_ctx(i);
       return;
     end;
@@ -818,6 +939,11 @@ ruleset i: cmd_t do
     ctx[i].phase = PhaseReadOverflow
   ==>
   begin
+    if spec[i].fail_read then
+      ctx[i].status := StatusReadResp;
+      free_ctx(i);
+      return;
+    end;
     ctx[i].overflow := mem[ctx[i].primary.header.pointer];
     decide(i);
   end;
@@ -978,6 +1104,7 @@ ruleset i: cmd_t do
   -- In-order retirement with the filter word and the response
   rule "retire"
     ctx[i].phase = PhaseFree & earlier_retired(i) & (!PipelinedFence | ctx[i].filter_done)
+    & (ctx[i].status = StatusOk | later_spares_presented(i))
   ==>
   begin
     assert ctx[i].status = spec[i].expect "unexpected command status";
