@@ -699,8 +699,8 @@ reads an undefined value or reaches the limit fails whatever it was
 expected to do. ``make model MURPHI_JOBS=2`` runs two models at a time.
 
 The figures below come from one run of ``make model MURPHI_JOBS=2`` on
-commit d518a32, which took 43 minutes. The machine was shared with
-other jobs (load average about 25 to 40 on 8 cores), so the times are
+commit 57c3dac, which took 41 minutes. The machine was shared with
+other jobs (load average about 23 to 27 on 8 cores), so the times are
 wall-clock times under that load and roughly twice those of an idle
 machine. A variant run stops at its first counterexample, so its states
 are those explored up to it.
@@ -714,36 +714,36 @@ are those explored up to it.
      - states
      - seconds
    * - ``messages``
-     - all 14 scripts of the one-tenant message model with the waits of
+     - all 17 scripts of the one-tenant message model with the waits of
        the rule
      - pass
-     - 44,807
-     - 4
+     - 67,226
+     - 7
    * - ``messages_symmetric_compare``
      - the same with the start compare also holding a DELETE for an
        earlier DELETE of a longer route and for an earlier ADD of a
        nesting route, as the engine may
      - pass
-     - 38,431
-     - 4
+     - 60,850
+     - 6
    * - ``messages_pipelined_fence``
      - filter words in command order ahead of the responses, a DELETE's
        own word before its bucket writes (not used by the engine)
      - pass
-     - 25,123
-     - 2
+     - 38,492
+     - 6
    * - ``pipeline``
      - one-tenant pipeline, every script of four commands, every route of
        the key
      - pass
      - 336,998
-     - 126
+     - 119
    * - ``pipeline_other_routes``
      - one-tenant pipeline, every script of three commands, each route of
        the key or nesting with none
      - pass
      - 243,545
-     - 70
+     - 75
    * - ``tenants_replacement``
      - two-tenant message model, interleaved replacements by longer
        routes (script 1)
@@ -755,57 +755,57 @@ are those explored up to it.
        (script 2)
      - pass
      - 1,440,410
-     - 108
+     - 99
    * - ``tenants_one_word``
      - ADD, DELETE and ADD of one key on one word beside an ADD of the
        other tenant (script 3)
      - pass
      - 1,416,666
-     - 106
+     - 99
    * - ``tenants_delete_pair``
      - nested DELETE pair of one tenant around a replacement of the other
        (script 4)
      - pass
      - 2,759,589
-     - 181
+     - 169
    * - ``tenants_short_replacement``
      - replacement by a shorter route in one tenant and by a longer one
        in the other (script 5)
      - pass
      - 3,471,706
-     - 201
+     - 213
    * - ``tenants_other_route``
      - a DELETE that overtakes an ADD of a route that does not nest,
        beside a replacement of the other tenant (script 6)
      - pass
      - 1,220,779
-     - 80
+     - 85
    * - ``tenants_pipeline_aab_one_bucket``
      - two-tenant pipeline, tenant order AAB, A's commands on one bucket
      - pass
      - 100,927
-     - 105
+     - 106
    * - ``tenants_pipeline_aab_nested``
      - order AAB, A's commands on two buckets with nesting routes
      - pass
      - 115,797
-     - 126
+     - 141
    * - ``tenants_pipeline_aab_apart``
      - order AAB, A's commands on two buckets with routes that do not
        nest
      - pass
      - 138,658
-     - 142
+     - 146
    * - ``tenants_pipeline_aba_one_bucket``
      - order ABA, A's commands on one bucket
      - pass
      - 130,071
-     - 137
+     - 132
    * - ``tenants_pipeline_aba_nested``
      - order ABA, nesting routes
      - pass
      - 138,319
-     - 155
+     - 142
    * - ``tenants_pipeline_aba_apart``
      - order ABA, routes that do not nest
      - pass
@@ -820,16 +820,16 @@ are those explored up to it.
      - order ABB, nesting routes
      - pass
      - 117,828
-     - 125
+     - 119
    * - ``tenants_pipeline_abb_apart``
      - order ABB, routes that do not nest
      - pass
      - 133,973
-     - 130
+     - 123
    * - ``messages_no_bucket_lock``
      - without the bucket lock (script 3)
      - counterexample
-     - 283
+     - 189
      - 0
    * - ``messages_no_fence``
      - without the DELETE fence (script 1)
@@ -840,50 +840,63 @@ are those explored up to it.
      - turn without the wait for an earlier ADD of a longer route under
        the DELETE's (script 1)
      - counterexample
-     - 599
+     - 296
      - 0
    * - ``messages_turn_no_shorter_add``
      - turn without the wait for an earlier ADD of a shorter route above
        the DELETE's (script 10)
      - counterexample
-     - 448
+     - 212
      - 0
    * - ``messages_turn_no_filter_write``
      - turn without the wait for an earlier FILTER_WRITE (script 13)
      - counterexample
-     - 863
+     - 615
      - 0
    * - ``messages_turn_live_adds``
      - turn that counts a nesting ADD only while it holds a context
        (script 8)
      - counterexample
-     - 2,908
-     - 1
+     - 2,457
+     - 0
    * - ``messages_no_cover_wait``
      - without the start wait for an earlier covering DELETE (script 9)
      - counterexample
-     - 2,739
+     - 1,648
      - 0
    * - ``messages_no_spare_wait``
      - spare written without waiting for earlier write responses (script
        5)
      - counterexample
-     - 350
+     - 397
      - 0
    * - ``messages_no_spare_refusal``
      - spare used after an earlier failed write (script 14)
      - counterexample
-     - 795
+     - 1,888
+     - 0
+   * - ``messages_spare_write_failures_only``
+     - spare refusal that counts only failed writes, after a DELETE whose
+       overflow read fails (script 15)
+     - counterexample
+     - 739
+     - 0
+   * - ``messages_spare_sample_at_handshake``
+     - spare refusal sampled at the ADD's handshake instead of its first
+       presented cycle, with the ADD taken after the failed DELETE's
+       response (script 17)
+     - counterexample
+     - 987
      - 0
    * - ``messages_spare_rest_zero``
      - spare written with its unused entries zero (script 5)
      - counterexample
-     - 14,120
+     - 22,691
      - 0
    * - ``messages_free_any_length``
      - any entry with a clear valid bit taken as free (script 7)
      - counterexample
-     - 1,508
+     - 1,349
      - 0
    * - ``messages_table_zero``
      - a new table filled with zeros (script 6)
@@ -893,127 +906,127 @@ are those explored up to it.
    * - ``messages_pipelined_no_fence``
      - the pipelined variant without the fence (script 8)
      - counterexample
-     - 1,723
-     - 1
+     - 1,367
+     - 0
    * - ``pipeline_queue_at_free``
      - retirement queue entry taken when the context is freed
      - counterexample
      - 355,446
-     - 100
+     - 111
    * - ``pipeline_no_lock_bypass``
      - registered lock compare that misses the command started in its
        cycle
      - counterexample
-     - 3,430
+     - 5,197
      - 1
    * - ``pipeline_fence_drops_decision``
      - fence snapshot that keeps a lookup decided in the snapshot cycle
      - counterexample
-     - 17,859
+     - 17,735
      - 1
    * - ``pipeline_no_cover_wait``
      - without the start wait for an earlier covering DELETE
      - counterexample
-     - 8,436
+     - 8,389
      - 1
    * - ``pipeline_cover_no_bypass``
      - covering compare that misses the DELETE started in its cycle
      - counterexample
-     - 7,731
+     - 7,822
      - 1
    * - ``pipeline_turn_no_nested_add``
      - turn without the wait for earlier ADDs of nesting routes
      - counterexample
-     - 50,194
-     - 7
+     - 50,202
+     - 5
    * - ``pipeline_turn_no_write_less``
      - turn without the wait for earlier commands without writes
      - counterexample
-     - 63,042
-     - 9
+     - 61,034
+     - 6
    * - ``pipeline_turn_live_adds``
      - turn that counts a nesting ADD only while it holds a context
      - counterexample
-     - 146,842
-     - 19
+     - 143,378
+     - 15
    * - ``tenants_shared_word``
      - the tenants' bits of one length in one filter word (script 1)
      - counterexample
-     - 180,255
-     - 6
+     - 174,884
+     - 3
    * - ``tenants_shared_spare``
      - each tenant's spare the other tenant's overflow bucket (script 2)
      - counterexample
-     - 45,393
-     - 2
+     - 29,812
+     - 1
    * - ``tenants_turn_other``
      - turn waiting for the other tenant's ADDs instead of its own
        (script 1)
      - counterexample
-     - 54,571
+     - 35,424
      - 1
    * - ``tenants_fence_other``
      - fence waiting for the other tenant's lookup instead of its own
        (script 1)
      - counterexample
-     - 44,420
+     - 48,302
      - 2
    * - ``tenants_spare_other``
      - spare waiting for the other tenant's write responses (script 2)
      - counterexample
-     - 23,731
-     - 0
+     - 81,135
+     - 1
    * - ``tenants_filter_other``
      - filter step ordered by the other tenant's commands (script 3)
      - counterexample
-     - 1,180,803
-     - 43
+     - 7,906
+     - 0
    * - ``tenants_no_cover_wait``
      - without the start wait for an earlier covering DELETE (script 4)
      - counterexample
-     - 111,988
+     - 103,526
      - 1
    * - ``tenants_pipeline_turn_any``
      - turn compare that ignores the tenant's order (AAB)
      - counterexample
-     - 11,366
-     - 1
+     - 12,120
+     - 2
    * - ``tenants_pipeline_filter_any``
      - filter pick that ignores the tenant's order (AAB)
      - counterexample
-     - 4,007
-     - 1
+     - 4,152
+     - 0
    * - ``tenants_pipeline_flip_in_drain``
      - flip during the tenant's previous drain (AAB, routes that do not
        nest)
      - counterexample
-     - 15,768
+     - 15,872
      - 4
    * - ``tenants_pipeline_not_landed``
      - turn without the empty admission cycle after the last filter write
        (AAB)
      - counterexample
-     - 25,348
-     - 4
+     - 27,329
+     - 5
    * - ``tenants_pipeline_other_fence``
      - fence counting the other tenant's lookups (ABA)
      - counterexample
-     - 18,417
+     - 20,651
      - 4
    * - ``tenants_pipeline_no_lock_bypass``
      - lock compare that misses the command started in its cycle (AAB)
      - counterexample
-     - 560
+     - 542
      - 0
    * - ``tenants_pipeline_no_cover_wait``
      - without the covering DELETE wait (AAB)
      - counterexample
-     - 762
+     - 1,034
      - 0
    * - ``tenants_pipeline_cover_no_bypass``
      - covering compare that misses the DELETE started in its cycle (AAB)
      - counterexample
-     - 786
+     - 956
      - 0
 
 Every run ended as expected. The longest, ``tenants_replacement``, took
@@ -1021,7 +1034,7 @@ Every run ended as expected. The longest, ``tenants_replacement``, took
 which then fails the run. The flow table's eight runs, which the same
 target makes, are described in the flow table's interface specification
 under "Model checking", and in this run they also ended as expected, the
-longest in 124 seconds.
+longest in 118 seconds.
 
 The counterexamples of ``messages_turn_no_shorter_add``,
 ``messages_turn_no_filter_write``, ``messages_turn_live_adds`` (also
@@ -1030,9 +1043,21 @@ narrowed DELETE turn and have no top-level test yet. The cases are a
 shorter route replacing a longer one, an ADD whose bit a later FILTER_WRITE
 sets ahead of a DELETE of the route above it, a DELETE whose nesting ADD
 has freed its context while its filter word waits behind a slow command of
-the tenant, and two nested DELETEs started in consecutive cycles. The
-counterexample of ``messages_no_spare_refusal`` is the case of
-``update_spare_after_failed_delete``.
+the tenant, and two nested DELETEs started in consecutive cycles.
+
+The spare refusal is checked in scripts 14 to 17 of the message model. In
+each, DELETE V empties an overflow bucket and a later ADD names that
+bucket as its spare, and V fails its header write (14), its overflow read
+(15), its check (16) or its length write (17). The ADD is presented on the
+command port at any time before V has responded, because software would
+name another spare once it had seen the failure, and it is taken at any
+time after that. In script 17 the port holds it until V has responded, as
+when the engine is full. The other commands count as accepted at the start
+of the script. The counterexample of ``messages_no_spare_refusal`` is the
+case of ``update_spare_after_failed_delete``, and those of
+``messages_spare_write_failures_only`` and
+``messages_spare_sample_at_handshake`` are the cases of
+``update_spare_after_failed_read`` and ``update_spare_failed_before_accept``.
 
 Isolation
 ---------
