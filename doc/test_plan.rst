@@ -719,11 +719,11 @@ reads an undefined value or reaches the limit fails whatever it was
 expected to do. ``make model MURPHI_JOBS=2`` runs two models at a time.
 
 The figures below come from one run of ``make model MURPHI_JOBS=2`` on
-commit f43ce2e, which took 30 minutes. The machine was shared with
-other jobs (load average about 16 to 22 on 8 cores), so the times are
-wall-clock times under that load and roughly twice those of an idle
-machine. A variant run stops at its first counterexample, so its states
-are those explored up to it.
+commit 68998be, which took 20 minutes. The machine was shared with
+other jobs (load average about 10 to 18 on 8 cores), so the times are
+wall-clock times under that load and longer than on an idle machine. A
+variant run stops at its first counterexample, so its states are those
+explored up to it.
 
 .. list-table::
    :header-rows: 1
@@ -761,111 +761,111 @@ are those explored up to it.
        the key
      - pass
      - 336,998
-     - 65
+     - 41
      -
    * - ``pipeline_other_routes``
      - one-tenant pipeline, every script of three commands, each route of
        the key or nesting with none
      - pass
      - 243,545
-     - 45
+     - 29
      -
    * - ``tenants_replacement``
      - two-tenant message model, interleaved replacements by longer
        routes (script 1)
      - pass
      - 3,527,105
-     - 139
+     - 99
      -
    * - ``tenants_spare``
      - overflow buckets emptied and reused as spares in both tenants
        (script 2)
      - pass
      - 1,440,410
-     - 56
+     - 40
      -
    * - ``tenants_one_word``
      - ADD, DELETE and ADD of one key on one word beside an ADD of the
        other tenant (script 3)
      - pass
      - 1,416,666
-     - 61
+     - 42
      -
    * - ``tenants_delete_pair``
      - nested DELETE pair of one tenant around a replacement of the other
        (script 4)
      - pass
      - 2,759,589
-     - 107
+     - 85
      -
    * - ``tenants_short_replacement``
      - replacement by a shorter route in one tenant and by a longer one
        in the other (script 5)
      - pass
      - 3,471,706
-     - 154
+     - 121
      -
    * - ``tenants_other_route``
      - a DELETE that overtakes an ADD of a route that does not nest,
        beside a replacement of the other tenant (script 6)
      - pass
      - 1,220,779
-     - 54
+     - 46
      -
    * - ``tenants_pipeline_aab_one_bucket``
      - two-tenant pipeline, tenant order AAB, A's commands on one bucket
      - pass
      - 100,927
-     - 78
+     - 53
      -
    * - ``tenants_pipeline_aab_nested``
      - order AAB, A's commands on two buckets with nesting routes
      - pass
      - 115,797
-     - 121
+     - 86
      -
    * - ``tenants_pipeline_aab_apart``
      - order AAB, A's commands on two buckets with routes that do not
        nest
      - pass
      - 138,658
-     - 110
+     - 81
      -
    * - ``tenants_pipeline_aba_one_bucket``
      - order ABA, A's commands on one bucket
      - pass
      - 130,071
-     - 98
+     - 71
      -
    * - ``tenants_pipeline_aba_nested``
      - order ABA, nesting routes
      - pass
      - 138,319
-     - 118
+     - 84
      -
    * - ``tenants_pipeline_aba_apart``
      - order ABA, routes that do not nest
      - pass
      - 147,413
-     - 131
+     - 94
      -
    * - ``tenants_pipeline_abb_one_bucket``
      - order ABB, B's commands on one bucket
      - pass
      - 105,007
-     - 70
+     - 48
      -
    * - ``tenants_pipeline_abb_nested``
      - order ABB, nesting routes
      - pass
      - 117,828
-     - 87
+     - 61
      -
    * - ``tenants_pipeline_abb_apart``
      - order ABB, routes that do not nest
      - pass
      - 133,973
-     - 87
+     - 64
      -
    * - ``messages_no_bucket_lock``
      - without the bucket lock (script 3)
@@ -890,46 +890,46 @@ are those explored up to it.
      - turn without the wait for an earlier ADD of a shorter route above
        the DELETE's (script 10)
      - counterexample
-     - 328
+     - 198
      - 0
      - ``update_replace_covering``
    * - ``messages_turn_no_filter_write``
      - turn without the wait for an earlier FILTER_WRITE (script 13)
      - counterexample
-     - 551
+     - 419
      - 0
      - ``update_delete_behind_filter_write``
    * - ``messages_turn_live_adds``
      - turn that counts a nesting ADD only while it holds a context
        (script 8)
      - counterexample
-     - 2,473
+     - 2,547
      - 0
      - ``update_delete_freed_add``
    * - ``messages_no_cover_wait``
      - without the start wait for an earlier covering DELETE (script 9)
      - counterexample
-     - 4,170
+     - 893
      - 0
      - ``update_delete_nested_pair``
    * - ``messages_no_spare_wait``
      - spare written without waiting for earlier write responses (script
        5)
      - counterexample
-     - 769
+     - 460
      - 0
      - ``update_spare_reuse``
    * - ``messages_no_spare_refusal``
      - spare used after an earlier failed write (script 14)
      - counterexample
-     - 1,164
+     - 1,022
      - 0
      - ``update_spare_after_failed_delete``
    * - ``messages_spare_write_failures_only``
      - spare refusal that counts only failed writes, after a DELETE whose
        overflow read fails (script 15)
      - counterexample
-     - 905
+     - 1,803
      - 0
      - ``update_spare_after_failed_read``
    * - ``messages_spare_sample_at_handshake``
@@ -937,19 +937,19 @@ are those explored up to it.
        presented cycle, with the ADD taken after the failed DELETE's
        response (script 17)
      - counterexample
-     - 1,352
+     - 435
      - 0
      - ``update_spare_failed_before_accept``
    * - ``messages_spare_rest_zero``
      - spare written with its unused entries zero (script 5)
      - counterexample
-     - 11,980
+     - 13,008
      - 0
      - ``update_spare_unused``
    * - ``messages_free_any_length``
      - any entry with a clear valid bit taken as free (script 7)
      - counterexample
-     - 762
+     - 1,634
      - 0
      - ``update_length_write_error``
    * - ``messages_table_zero``
@@ -961,160 +961,160 @@ are those explored up to it.
    * - ``messages_pipelined_no_fence``
      - the pipelined variant without the fence (script 8)
      - counterexample
-     - 2,219
+     - 2,752
      - 0
      - ``update_delete_fence`` (the fence alone)
    * - ``pipeline_queue_at_free``
      - retirement queue entry taken when the context is freed
      - counterexample
      - 355,446
-     - 73
+     - 44
      - ``update_slow_head``
    * - ``pipeline_no_lock_bypass``
      - registered lock compare that misses the command started in its
        cycle
      - counterexample
-     - 5,440
-     - 0
+     - 4,255
+     - 1
      - ``update_same_bucket``
    * - ``pipeline_fence_drops_decision``
      - fence snapshot that keeps a lookup decided in the snapshot cycle
      - counterexample
-     - 17,742
+     - 17,519
      - 1
      - ``update_fence_liveness``
    * - ``pipeline_no_cover_wait``
      - without the start wait for an earlier covering DELETE
      - counterexample
-     - 7,911
+     - 7,367
      - 1
      - ``update_delete_nested_pair``
    * - ``pipeline_cover_no_bypass``
      - covering compare that misses the DELETE started in its cycle
      - counterexample
-     - 7,822
+     - 8,264
      - 0
      - ``update_delete_nested_consecutive``
    * - ``pipeline_turn_no_nested_add``
      - turn without the wait for earlier ADDs of nesting routes
      - counterexample
-     - 50,466
-     - 4
+     - 49,478
+     - 2
      - ``update_delete_fence``, ``update_replace_covering``
    * - ``pipeline_turn_no_write_less``
      - turn without the wait for earlier commands without writes
      - counterexample
-     - 63,418
-     - 3
+     - 62,342
+     - 2
      - ``update_delete_behind_filter_write``, ``update_epoch_mid_group``
    * - ``pipeline_turn_live_adds``
      - turn that counts a nesting ADD only while it holds a context
      - counterexample
-     - 146,066
-     - 15
+     - 144,830
+     - 6
      - ``update_delete_freed_add``
    * - ``tenants_shared_word``
      - the tenants' bits of one length in one filter word (script 1)
      - counterexample
-     - 66,750
+     - 141,645
      - 1
      - ``isolation_filter_words`` (refused)
    * - ``tenants_shared_spare``
      - each tenant's spare the other tenant's overflow bucket (script 2)
      - counterexample
-     - 24,024
-     - 0
+     - 55,671
+     - 1
      - ``update_errors`` (refused)
    * - ``tenants_turn_other``
      - turn waiting for the other tenant's ADDs instead of its own
        (script 1)
      - counterexample
-     - 57,594
+     - 46,608
      - 1
      - ``update_delete_other_tenant``, ``update_delete_group_tenants``
    * - ``tenants_fence_other``
      - fence waiting for the other tenant's lookup instead of its own
        (script 1)
      - counterexample
-     - 44,435
+     - 33,881
      - 1
      - ``update_delete_fence``, ``update_delete_group_tenants``
    * - ``tenants_spare_other``
      - spare waiting for the other tenant's write responses (script 2)
      - counterexample
-     - 39,209
-     - 0
+     - 33,160
+     - 1
      - ``update_spare_reuse``
    * - ``tenants_filter_other``
      - filter step ordered by the other tenant's commands (script 3)
      - counterexample
-     - 194,343
-     - 6
+     - 35,152
+     - 1
      - ``update_delete_readd``
    * - ``tenants_no_cover_wait``
      - without the start wait for an earlier covering DELETE (script 4)
      - counterexample
-     - 103,531
-     - 2
+     - 81,038
+     - 1
      - ``update_delete_nested_pair``
    * - ``tenants_pipeline_turn_any``
      - turn compare that ignores the tenant's order (AAB)
      - counterexample
-     - 11,346
-     - 2
+     - 10,822
+     - 1
      - ``update_delete_fence``, ``update_spare_reuse``
    * - ``tenants_pipeline_filter_any``
      - filter pick that ignores the tenant's order (AAB)
      - counterexample
-     - 4,704
+     - 3,671
      - 0
      - ``update_delete_readd``
    * - ``tenants_pipeline_flip_in_drain``
      - flip during the tenant's previous drain (AAB, routes that do not
        nest)
      - counterexample
-     - 16,443
-     - 5
+     - 15,229
+     - 1
      - ``update_delete_burst``, ``update_delete_group_split``
    * - ``tenants_pipeline_not_landed``
      - turn without the empty admission cycle after the last filter write
        (AAB)
      - counterexample
-     - 25,148
+     - 23,830
      - 3
      - ``update_delete_fence``, ``update_delete_group``
    * - ``tenants_pipeline_other_fence``
      - fence counting the other tenant's lookups (ABA)
      - counterexample
-     - 19,573
-     - 4
+     - 18,805
+     - 1
      - ``update_delete_group_tenants``, ``update_longer_add``
    * - ``tenants_pipeline_no_lock_bypass``
      - lock compare that misses the command started in its cycle (AAB)
      - counterexample
-     - 437
+     - 522
      - 0
      - ``update_same_bucket``
    * - ``tenants_pipeline_no_cover_wait``
      - without the covering DELETE wait (AAB)
      - counterexample
-     - 896
+     - 954
      - 0
      - ``update_delete_nested_pair``
    * - ``tenants_pipeline_cover_no_bypass``
      - covering compare that misses the DELETE started in its cycle (AAB)
      - counterexample
-     - 980
+     - 920
      - 0
      - ``update_delete_nested_consecutive``
 
 Every run ended as expected. The longest, ``tenants_short_replacement``,
-took 154 seconds. Under a load average of about 25, ``tenants_replacement``
+took 121 seconds. Under a load average of about 25, ``tenants_replacement``
 took 217 seconds (commit 57c3dac), so a busier machine can push a run past
 the limit, which then fails it. The flow table's eight runs, which the
 same target makes, are described in the flow table's interface
 specification under "Model checking", and in this run they also ended as
-expected, the longest in 128 seconds.
+expected, the longest in 92 seconds.
 
 The last column names the top-level test that reaches the case of each
 counterexample. The runs that came with the narrowed DELETE turn are
