@@ -719,11 +719,11 @@ reads an undefined value or reaches the limit fails whatever it was
 expected to do. ``make model MURPHI_JOBS=2`` runs two models at a time.
 
 The figures below come from one run of ``make model MURPHI_JOBS=2`` on
-commit d518a32, which took 43 minutes. The machine was shared with
-other jobs (load average about 25 to 40 on 8 cores), so the times are
-wall-clock times under that load and roughly twice those of an idle
-machine. A variant run stops at its first counterexample, so its states
-are those explored up to it.
+commit 68998be, which took 20 minutes. The machine was shared with
+other jobs (load average about 10 to 18 on 8 cores), so the times are
+wall-clock times under that load and longer than on an idle machine. A
+variant run stops at its first counterexample, so its states are those
+explored up to it.
 
 .. list-table::
    :header-rows: 1
@@ -735,25 +735,25 @@ are those explored up to it.
      - seconds
      - top-level test
    * - ``messages``
-     - all 14 scripts of the one-tenant message model with the waits of
+     - all 17 scripts of the one-tenant message model with the waits of
        the rule
      - pass
-     - 44,807
-     - 4
+     - 67,226
+     - 3
      -
    * - ``messages_symmetric_compare``
      - the same with the start compare also holding a DELETE for an
        earlier DELETE of a longer route and for an earlier ADD of a
        nesting route, as the engine may
      - pass
-     - 38,431
-     - 4
+     - 60,850
+     - 3
      -
    * - ``messages_pipelined_fence``
      - filter words in command order ahead of the responses, a DELETE's
        own word before its bucket writes (not used by the engine)
      - pass
-     - 25,123
+     - 38,492
      - 2
      -
    * - ``pipeline``
@@ -761,116 +761,116 @@ are those explored up to it.
        the key
      - pass
      - 336,998
-     - 126
+     - 41
      -
    * - ``pipeline_other_routes``
      - one-tenant pipeline, every script of three commands, each route of
        the key or nesting with none
      - pass
      - 243,545
-     - 70
+     - 29
      -
    * - ``tenants_replacement``
      - two-tenant message model, interleaved replacements by longer
        routes (script 1)
      - pass
      - 3,527,105
-     - 217
+     - 99
      -
    * - ``tenants_spare``
      - overflow buckets emptied and reused as spares in both tenants
        (script 2)
      - pass
      - 1,440,410
-     - 108
+     - 40
      -
    * - ``tenants_one_word``
      - ADD, DELETE and ADD of one key on one word beside an ADD of the
        other tenant (script 3)
      - pass
      - 1,416,666
-     - 106
+     - 42
      -
    * - ``tenants_delete_pair``
      - nested DELETE pair of one tenant around a replacement of the other
        (script 4)
      - pass
      - 2,759,589
-     - 181
+     - 85
      -
    * - ``tenants_short_replacement``
      - replacement by a shorter route in one tenant and by a longer one
        in the other (script 5)
      - pass
      - 3,471,706
-     - 201
+     - 121
      -
    * - ``tenants_other_route``
      - a DELETE that overtakes an ADD of a route that does not nest,
        beside a replacement of the other tenant (script 6)
      - pass
      - 1,220,779
-     - 80
+     - 46
      -
    * - ``tenants_pipeline_aab_one_bucket``
      - two-tenant pipeline, tenant order AAB, A's commands on one bucket
      - pass
      - 100,927
-     - 105
+     - 53
      -
    * - ``tenants_pipeline_aab_nested``
      - order AAB, A's commands on two buckets with nesting routes
      - pass
      - 115,797
-     - 126
+     - 86
      -
    * - ``tenants_pipeline_aab_apart``
      - order AAB, A's commands on two buckets with routes that do not
        nest
      - pass
      - 138,658
-     - 142
+     - 81
      -
    * - ``tenants_pipeline_aba_one_bucket``
      - order ABA, A's commands on one bucket
      - pass
      - 130,071
-     - 137
+     - 71
      -
    * - ``tenants_pipeline_aba_nested``
      - order ABA, nesting routes
      - pass
      - 138,319
-     - 155
+     - 84
      -
    * - ``tenants_pipeline_aba_apart``
      - order ABA, routes that do not nest
      - pass
      - 147,413
-     - 156
+     - 94
      -
    * - ``tenants_pipeline_abb_one_bucket``
      - order ABB, B's commands on one bucket
      - pass
      - 105,007
-     - 92
+     - 48
      -
    * - ``tenants_pipeline_abb_nested``
      - order ABB, nesting routes
      - pass
      - 117,828
-     - 125
+     - 61
      -
    * - ``tenants_pipeline_abb_apart``
      - order ABB, routes that do not nest
      - pass
      - 133,973
-     - 130
+     - 64
      -
    * - ``messages_no_bucket_lock``
      - without the bucket lock (script 3)
      - counterexample
-     - 283
+     - 189
      - 0
      - ``update_same_bucket``, ``update_delete_readd``
    * - ``messages_no_fence``
@@ -883,58 +883,73 @@ are those explored up to it.
      - turn without the wait for an earlier ADD of a longer route under
        the DELETE's (script 1)
      - counterexample
-     - 599
+     - 339
      - 0
      - ``update_delete_fence``, ``update_delete_behind_adds``
    * - ``messages_turn_no_shorter_add``
      - turn without the wait for an earlier ADD of a shorter route above
        the DELETE's (script 10)
      - counterexample
-     - 448
+     - 198
      - 0
      - ``update_replace_covering``
    * - ``messages_turn_no_filter_write``
      - turn without the wait for an earlier FILTER_WRITE (script 13)
      - counterexample
-     - 863
+     - 419
      - 0
      - ``update_delete_behind_filter_write``
    * - ``messages_turn_live_adds``
      - turn that counts a nesting ADD only while it holds a context
        (script 8)
      - counterexample
-     - 2,908
-     - 1
+     - 2,547
+     - 0
      - ``update_delete_freed_add``
    * - ``messages_no_cover_wait``
      - without the start wait for an earlier covering DELETE (script 9)
      - counterexample
-     - 2,739
+     - 893
      - 0
      - ``update_delete_nested_pair``
    * - ``messages_no_spare_wait``
      - spare written without waiting for earlier write responses (script
        5)
      - counterexample
-     - 350
+     - 460
      - 0
      - ``update_spare_reuse``
    * - ``messages_no_spare_refusal``
      - spare used after an earlier failed write (script 14)
      - counterexample
-     - 795
+     - 1,022
      - 0
      - ``update_spare_after_failed_delete``
+   * - ``messages_spare_write_failures_only``
+     - spare refusal that counts only failed writes, after a DELETE whose
+       overflow read fails (script 15)
+     - counterexample
+     - 1,803
+     - 0
+     - ``update_spare_after_failed_read``
+   * - ``messages_spare_sample_at_handshake``
+     - spare refusal sampled at the ADD's handshake instead of its first
+       presented cycle, with the ADD taken after the failed DELETE's
+       response (script 17)
+     - counterexample
+     - 435
+     - 0
+     - ``update_spare_failed_before_accept``
    * - ``messages_spare_rest_zero``
      - spare written with its unused entries zero (script 5)
      - counterexample
-     - 14,120
+     - 13,008
      - 0
      - ``update_spare_unused``
    * - ``messages_free_any_length``
      - any entry with a clear valid bit taken as free (script 7)
      - counterexample
-     - 1,508
+     - 1,634
      - 0
      - ``update_length_write_error``
    * - ``messages_table_zero``
@@ -946,159 +961,160 @@ are those explored up to it.
    * - ``messages_pipelined_no_fence``
      - the pipelined variant without the fence (script 8)
      - counterexample
-     - 1,723
-     - 1
+     - 2,752
+     - 0
      - ``update_delete_fence`` (the fence alone)
    * - ``pipeline_queue_at_free``
      - retirement queue entry taken when the context is freed
      - counterexample
      - 355,446
-     - 100
+     - 44
      - ``update_slow_head``
    * - ``pipeline_no_lock_bypass``
      - registered lock compare that misses the command started in its
        cycle
      - counterexample
-     - 3,430
+     - 4,255
      - 1
      - ``update_same_bucket``
    * - ``pipeline_fence_drops_decision``
      - fence snapshot that keeps a lookup decided in the snapshot cycle
      - counterexample
-     - 17,859
+     - 17,519
      - 1
      - ``update_fence_liveness``
    * - ``pipeline_no_cover_wait``
      - without the start wait for an earlier covering DELETE
      - counterexample
-     - 8,436
+     - 7,367
      - 1
      - ``update_delete_nested_pair``
    * - ``pipeline_cover_no_bypass``
      - covering compare that misses the DELETE started in its cycle
      - counterexample
-     - 7,731
-     - 1
+     - 8,264
+     - 0
      - ``update_delete_nested_consecutive``
    * - ``pipeline_turn_no_nested_add``
      - turn without the wait for earlier ADDs of nesting routes
      - counterexample
-     - 50,194
-     - 7
+     - 49,478
+     - 2
      - ``update_delete_fence``, ``update_replace_covering``
    * - ``pipeline_turn_no_write_less``
      - turn without the wait for earlier commands without writes
      - counterexample
-     - 63,042
-     - 9
+     - 62,342
+     - 2
      - ``update_delete_behind_filter_write``, ``update_epoch_mid_group``
    * - ``pipeline_turn_live_adds``
      - turn that counts a nesting ADD only while it holds a context
      - counterexample
-     - 146,842
-     - 19
+     - 144,830
+     - 6
      - ``update_delete_freed_add``
    * - ``tenants_shared_word``
      - the tenants' bits of one length in one filter word (script 1)
      - counterexample
-     - 180,255
-     - 6
+     - 141,645
+     - 1
      - ``isolation_filter_words`` (refused)
    * - ``tenants_shared_spare``
      - each tenant's spare the other tenant's overflow bucket (script 2)
      - counterexample
-     - 45,393
-     - 2
+     - 55,671
+     - 1
      - ``update_errors`` (refused)
    * - ``tenants_turn_other``
      - turn waiting for the other tenant's ADDs instead of its own
        (script 1)
      - counterexample
-     - 54,571
+     - 46,608
      - 1
      - ``update_delete_other_tenant``, ``update_delete_group_tenants``
    * - ``tenants_fence_other``
      - fence waiting for the other tenant's lookup instead of its own
        (script 1)
      - counterexample
-     - 44,420
-     - 2
+     - 33,881
+     - 1
      - ``update_delete_fence``, ``update_delete_group_tenants``
    * - ``tenants_spare_other``
      - spare waiting for the other tenant's write responses (script 2)
      - counterexample
-     - 23,731
-     - 0
+     - 33,160
+     - 1
      - ``update_spare_reuse``
    * - ``tenants_filter_other``
      - filter step ordered by the other tenant's commands (script 3)
      - counterexample
-     - 1,180,803
-     - 43
+     - 35,152
+     - 1
      - ``update_delete_readd``
    * - ``tenants_no_cover_wait``
      - without the start wait for an earlier covering DELETE (script 4)
      - counterexample
-     - 111,988
+     - 81,038
      - 1
      - ``update_delete_nested_pair``
    * - ``tenants_pipeline_turn_any``
      - turn compare that ignores the tenant's order (AAB)
      - counterexample
-     - 11,366
+     - 10,822
      - 1
      - ``update_delete_fence``, ``update_spare_reuse``
    * - ``tenants_pipeline_filter_any``
      - filter pick that ignores the tenant's order (AAB)
      - counterexample
-     - 4,007
-     - 1
+     - 3,671
+     - 0
      - ``update_delete_readd``
    * - ``tenants_pipeline_flip_in_drain``
      - flip during the tenant's previous drain (AAB, routes that do not
        nest)
      - counterexample
-     - 15,768
-     - 4
+     - 15,229
+     - 1
      - ``update_delete_burst``, ``update_delete_group_split``
    * - ``tenants_pipeline_not_landed``
      - turn without the empty admission cycle after the last filter write
        (AAB)
      - counterexample
-     - 25,348
-     - 4
+     - 23,830
+     - 3
      - ``update_delete_fence``, ``update_delete_group``
    * - ``tenants_pipeline_other_fence``
      - fence counting the other tenant's lookups (ABA)
      - counterexample
-     - 18,417
-     - 4
+     - 18,805
+     - 1
      - ``update_delete_group_tenants``, ``update_longer_add``
    * - ``tenants_pipeline_no_lock_bypass``
      - lock compare that misses the command started in its cycle (AAB)
      - counterexample
-     - 560
+     - 522
      - 0
      - ``update_same_bucket``
    * - ``tenants_pipeline_no_cover_wait``
      - without the covering DELETE wait (AAB)
      - counterexample
-     - 762
+     - 954
      - 0
      - ``update_delete_nested_pair``
    * - ``tenants_pipeline_cover_no_bypass``
      - covering compare that misses the DELETE started in its cycle (AAB)
      - counterexample
-     - 786
+     - 920
      - 0
      - ``update_delete_nested_consecutive``
 
-Every run ended as expected. The longest, ``tenants_replacement``, took
-217 seconds, so a machine under heavier load can push it past the limit,
-which then fails the run. The flow table's eight runs, which the same
-target makes, are described in the flow table's interface specification
-under "Model checking", and in this run they also ended as expected, the
-longest in 124 seconds.
+Every run ended as expected. The longest, ``tenants_short_replacement``,
+took 121 seconds. Under a load average of about 25, ``tenants_replacement``
+took 217 seconds (commit 57c3dac), so a busier machine can push a run past
+the limit, which then fails it. The flow table's eight runs, which the
+same target makes, are described in the flow table's interface
+specification under "Model checking", and in this run they also ended as
+expected, the longest in 92 seconds.
 
 The last column names the top-level test that reaches the case of each
 counterexample. The runs that came with the narrowed DELETE turn are
@@ -1125,6 +1141,17 @@ covered as follows. A shorter route replacing a longer one
   times the longer route's bucket read against the shorter one's last write
   response. ``update_delete_nested_pair`` sends the pair back to back as
   well but checks neither.
+
+The spare refusal is checked in scripts 14 to 17 of the message model. In
+each, DELETE V empties an overflow bucket and a later ADD names that
+bucket as its spare, and V fails its header write (14), its overflow read
+(15), its check (16) or its length write (17). The ADD is presented on the
+command port at any time before V has responded, because software would
+name another spare once it had seen the failure, and it is taken at any
+time after that. In script 17 the port holds it until V has responded, as
+when the engine is full. The other commands count as accepted at the start
+of the script. Script 16 has no variant of its own, and its case is
+``update_spare_after_failed_check``.
 
 Two variants remove isolation, which the block enforces by refusing the
 command or the configuration, so their tests show the refusal. The
