@@ -1389,7 +1389,7 @@ Two models have one tenant:
 
 * ``dv/murphi/update_messages.m`` holds the engine, one lookup with two
   candidate lengths and a memory that writes and serves each 32-byte half
-  at its own time, with reads and writes unordered. Fourteen command
+  at its own time, with reads and writes unordered. Seventeen command
   scripts cover the longer route replacing a shorter one (also behind a
   DELETE in another bucket), DELETE then ADD on one entry, ADD, DELETE and
   ADD on one entry, an overflow bucket linked by a spare, emptied and
@@ -1398,9 +1398,13 @@ Two models have one tenant:
   fails, the nested DELETE pair in both orders, a shorter route replacing a
   longer one, a DELETE overtaking an ADD of a route that does not nest, an
   ADD whose filter bit a later FILTER_WRITE sets (the route counts as added
-  by the FILTER_WRITE), and a spare named after a DELETE of its last route
-  that fails its header write. Every command of a script is presented at
-  its start, so a failed write always counts for the spare refusal. The
+  by the FILTER_WRITE), a spare named after a DELETE of its last route
+  that fails its header write, and spares named after a DELETE that fails
+  its overflow read, one refused at its check and one that fails its
+  length write while the port holds the spare ADD until the DELETE has
+  responded. A spare ADD is presented and accepted in two steps, and the
+  refusal takes its sample at the first. Every other command of a script
+  is presented at its start. The
   model checks every result against the property above with the set closed
   over every earlier command of a held DELETE, which is stricter than the
   engine's order, the final buckets, and that every command retires and
@@ -1548,7 +1552,8 @@ word that is written for a DELETE that may still fail.
 
 The message models take admission and the filter test as one step, which
 the turn's empty admission cycle makes exact. The models leave out the
-epoch switch, read errors, overflow pointers outside the window, more than
+epoch switch, read errors other than the one-tenant message model's,
+overflow pointers outside the window, more than
 two tenants, IPv4 buckets (entries 2 and 3 behave like IPv6 entry 1),
 overflow reads in the pipeline models, and engine reads torn in halves (no
 other command writes a bucket the engine reads). A DELETE's wait for an
