@@ -287,12 +287,14 @@ Figures
 The figures below come from the first simulator on the design with grants
 at 15/16 of the R channel's beats, for the fixed seed of each test and for
 seeds 1 to 4. The ``perf_latency`` rows were measured on the fixed path of
-10 and 7 cycles. The update rows were measured on the engine in which a
-DELETE waits only for earlier commands of nesting routes, with the harness
-of ``make test-one TEST=<test> BUILD=<build>``, run directly and given
-``+seed=N`` for seeds 1 to 4. The fall is that of the lookup rate over its
-memory bound, and the pace is the commands answered over those offered in
-the window.
+10 and 7 cycles. The update rows were measured on commit 01bc340, whose
+engine refuses a spare after any failure of the tenant that had not
+responded when the ADD was first presented. The runs used the harness of
+``make test-one TEST=<test> BUILD=<build>``, run directly and given
+``+seed=N`` for seeds 1 to 4. Every figure is the same as on the engine
+before, which counted only failed writes. The fall is that of the lookup
+rate over its memory bound, and the pace is the commands answered over
+those offered in the window.
 
 .. list-table::
    :header-rows: 1
@@ -402,35 +404,17 @@ Known failures
 
 A failing top-level test stays in the suite and is named, with its reason,
 in ``dv/tb/known_failures.txt``, and a failing unit testbench run in
-``dv/unit/known_failures.txt``. At the time of writing no unit testbench
-run is listed, and these top-level tests are:
+``dv/unit/known_failures.txt``. At the time of writing neither list names
+a test.
 
-.. list-table::
-   :header-rows: 1
-
-   * - test
-     - builds
-     - reason
-   * - ``update_spare_after_failed_read``
-     - both
-     - A DELETE that fails its overflow read leaves that bucket linked, and
-       an ADD naming it as its spare is not refused. The ADD overwrites the
-       route whose DELETE failed and links the bucket under a second
-       primary. The interface specification counts only failed writes
-       (design review case 44)
-   * - ``update_spare_failed_before_accept``
-     - both
-     - An ADD naming the bucket of a failing DELETE, presented before that
-       DELETE's response and taken after it, is not refused and links the
-       bucket under a second primary. The interface specification samples
-       the failures at the ADD's handshake (design review case 45)
-
-The engine with the nesting DELETE waits passes
-``update_spare_after_failed_delete``, ``perf_update_replace_one_tenant``
-and ``perf_update_replace_spread``, which were listed before, and the new
-tests ``update_spare_failed_tenants``, ``update_delete_past_add``,
-``update_delete_group_split`` and ``update_held_one_tenant``, which failed
-on the engine before it.
+The engine whose spare refusal counts every failure of the tenant, sampled
+in the first cycle in which the ADD is presented, passes
+``update_spare_after_failed_read`` and
+``update_spare_failed_before_accept`` in both builds, which were listed
+before (design review cases 44 and 45), and the new test
+``update_spare_after_failed_check``. ``update_random`` now sees 27 ADDs
+(large) and 76 (small) refused at the spare write behind failures that
+wrote nothing, and the scoreboard expects each of them.
 
 The lookup rate of ``perf_update`` falls by less than the update share in
 both builds, and both builds keep pace on every seed.
@@ -501,10 +485,12 @@ which then changes nothing.
 The update model (``dv/model/swl_model_update.cpp``) applies each command
 when its response arrives, in command order, to its own memory image, the
 filter words, the trie and the active bank. It gives the expected status
-and step of every command. After a test the memory must match the model in
-every header bit and every valid entry. An entry with length 255 must
-match byte for byte, so a spare's free entries are zero apart from that
-length.
+and step of every command. An ADD's spare is refused when a command of its
+tenant that failed, with any status, had not responded before the first
+cycle in which the testbench presented the ADD. After a test the memory
+must match the model in every header bit and every valid entry. An entry
+with length 255 must match byte for byte, so a spare's free entries are
+zero apart from that length.
 
 A lookup *overlaps* a command when it is accepted before the command's
 response and its result leaves after the command was accepted. A lookup
@@ -664,6 +650,11 @@ beside each run under Model runs.
      - an ADD naming the bucket of a failing DELETE, presented while
        responses are held and the engine is full, and taken after the
        DELETE's response; the ADD is refused
+   * - ``update_spare_after_failed_check``
+     - a DELETE refused at its check for a filter word outside the regions,
+       and a DELETE of an absent route, each followed at once by an ADD that
+       needs its spare. Both ADDs are refused at the spare write, and the
+       overflow bucket stays linked under its first primary only
    * - ``update_held_one_tenant``
      - update responses held while every command is of one tenant, more
        of them than the retirement queue holds; every command answers with
