@@ -44,5 +44,11 @@ HOLD_MARGIN_swl_lpm = 12
 HOLD_MARGIN_swl_flow = 25
 export HOLD_SLACK_MARGIN = $(HOLD_MARGIN_$(SWL_DESIGN))
 
+# The flow table repairs hold a second time after global route, with a
+# buffer limit of 50 % (see the script), because the flow's own passes stop
+# at 20 % with registers still short.
+POST_GLOBAL_ROUTE_TCL_swl_flow = $(SWL_ROOT)/syn/flow_hold_repair.tcl
+export POST_GLOBAL_ROUTE_TCL = $(POST_GLOBAL_ROUTE_TCL_$(SWL_DESIGN))
+
 # Slack at each corner for the report script
 export POST_FINAL_REPORT_TCL = $(SWL_ROOT)/syn/final_report.tcl
