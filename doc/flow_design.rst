@@ -957,10 +957,11 @@ Timing and layout
 
 Every build is synthesized at the ASAP7 slow corner with a clock of
 3,125 ps (``make flow-synth``). The reduced build is also laid out
-(``make flow-pnr``), and the small build has been laid out once. As for the LPM engine, synthesis gives two figures. The
-first is its own timing with its estimate of the layout. The second is the
-worst slack of its path report, labelled unbuffered, because that report
-takes ideal clocks and wires by fan-out before any buffering.
+(``make flow-pnr``), and the small build has been laid out twice. As for
+the LPM engine, synthesis gives two figures. The first is its own timing
+with its estimate of the layout. The second is the worst slack of its path
+report, labelled unbuffered, because that report takes ideal clocks and
+wires by fan-out before any buffering.
 
 The reduced build
 ~~~~~~~~~~~~~~~~~
@@ -1023,63 +1024,93 @@ Layout
 ~~~~~~
 
 Layout uses the LPM engine's settings and constraints with the flow table's
-top, build and netlist. Only the hold margin of the repair is the flow
-table's own. ``make flow-pnr`` lays out the reduced build, and
-``make flow-pnr PNR_BUILD=small`` the small one.
+top, build and netlist. Two layout settings are the flow table's own: the
+hold margin of the repair (25 ps), and a second hold repair after global
+route with a higher buffer limit. ``make flow-pnr`` lays out the reduced
+build, and ``make flow-pnr PNR_BUILD=small`` the small one.
 
 In the reduced build setup closes with room to spare at both corners, but
-hold at the BC corner does not. The clock uncertainty of 50 ps applies to hold as well, and at the
-BC corner a flop's clock-to-output delay is only about 45 ps, so nearly
-every register needs hold buffers. After clock tree synthesis the repair
-finds about 65,300 endpoints short with a margin of 25 ps and 65,600 with
-30 ps. Both of its passes, after clock tree synthesis and on global route
-wires, stop at their buffer limit of 20 % of the instances (about 60,600
-and 72,700 buffers) with endpoints still short. The macros' write data
-lose another 21 ps once routed, because the global route estimate puts
-about 25 ps more delay on these long nets than the routed wires have.
+hold at the BC corner is hard to close. The clock uncertainty of 50 ps
+applies to hold as well, and at the BC corner a flop's clock-to-output
+delay is only about 45 ps, so nearly every register needs hold buffers.
+After clock tree synthesis the repair finds about 65,300 endpoints short
+with a margin of 25 ps and 65,600 with 30 ps. Both of the flow's own
+passes, after clock tree synthesis and on global route wires, stop at their
+buffer limit of 20 % of the instances (about 60,600 and 72,700 buffers)
+with endpoints still short. The macros' write data lose another 21 to
+27 ps once routed, because the global route estimate puts more delay on
+these long nets than the routed wires have.
 
-We tried three margins at the BC corner:
+We made four runs at the BC corner:
 
 .. list-table::
    :header-rows: 1
 
-   * - hold margin
+   * - hold repair
      - worst routed hold slack, BC
      - what was short
-   * - 12 ps (an earlier run, before the sweeper change)
+   * - margin 12 ps (an earlier run, before the sweeper change)
      - -10.3 ps
      - the macros' write data and addresses
-   * - 30 ps
+   * - margin 30 ps
      - -15.6 ps
      - the macros' write data and many registers, both passes at their
        buffer limit
-   * - 25 ps
+   * - margin 25 ps
      - -9.8 ps
      - 7,754 endpoints (-17.7 ns in total), almost all register to
        register, such as the register file's H3 matrix and the command
        engine's occupant flops, and 15 macro pins, both passes at their
        buffer limit
+   * - margin 25 ps, and a second repair after global route with a limit
+       of 50 %
+     - -1.9 ps
+     - one write data pin of a way RAM macro
 
-The margin stays at 25 ps, the best of the three. Hold at the BC corner
-is therefore an open item of the reduced build.
+The second repair is the one in use. It runs after the flow's own repair
+on global route wires, with the same margin. In the reduced build it found
+20,438 endpoints short, added 40,125 buffers and brought every endpoint up
+to the margin by the global route estimate, while the utilization rose from
+60.9 % to 63.2 %. The new buffers are then legalized and their nets routed,
+as the flow does after its own repair. Once routed, every register meets
+hold at the BC corner, and only six endpoints are under 5 ps, all of them
+write data pins of way RAM macros. The worst is bit 12 of the first macro
+of way 0 at -1.9 ps. Its write data flop drives a hold buffer and an
+inverter with four macro pins on its net, and the path lost about 27 ps
+between the global route estimate and the routed wires, more than the
+margin. Hold at the BC corner is therefore still missed in the reduced
+build, by 1.9 ps at one pin, and stays an open item. A larger margin
+together with the higher buffer limit was not tried.
 
-The small build was laid out once, with the same settings. It has 178
-macros: 96 way RAM macros, and 82 register file macros for the age RAMs
-(32), the search (48) and the result RAM (2). Its core is nearly twice the
-reduced build's, and the router takes it whole without a DRC violation.
-Setup closes at both corners, with 25.3 ps to spare at the WC corner. Hold
-at the BC corner fails in the same way as in the reduced build. Both repair
-passes stop at their buffer limit, and 4,968 endpoints stay short (-7.4 ns
-in total). The worst is -19.6 ps on a way RAM macro's write data, and 83 of
-them are macro pins. The rest are registers, most of them the register
-file's H3 matrix. A second attempt was not made, because the margins tried
-on the reduced build show no setting that would close it.
+The small build was laid out twice. It has 178 macros: 96 way RAM macros,
+and 82 register file macros for the age RAMs (32), the search (48) and the
+result RAM (2). Its core is nearly twice the reduced build's, and the
+router takes it whole without a DRC violation. With the flow's own repairs
+alone, setup closed at both corners, with 25.3 ps to spare at the WC
+corner, and hold at the BC corner failed in the same way as in the reduced
+build. Both passes stopped at their buffer limit, and 4,968 endpoints
+stayed short (-7.4 ns in total). The worst was -19.6 ps on a way RAM
+macro's write data, and 83 of them were macro pins. The rest were
+registers, most of them the register file's H3 matrix.
 
-In both builds, closing hold needs more hold buffers than the repair's
-limit allows, which the flow's settings do not reach, or a hold uncertainty
-below 50 ps in the constraints. Both would depart from the LPM engine's
-settings and constraints, which the flow table uses as they are, and
-neither was tried.
+With the second repair, which found 24,314 endpoints short and added 39,622
+buffers, hold at the BC corner misses by 1.8 ps at three endpoints (a
+pass register of the table and two register file macro pins). Setup at the
+WC corner now misses as well, by 51.2 ps at 22 endpoints, all of them
+completion's credit counters fed from the credit port. Inputs have a
+minimum delay of only 50 ps, far below the clock tree's delay to these
+flops (about 460 ps at the WC corner), so hold from the port needs a long
+chain of hold buffers (48 on the worst path). At the WC corner the same
+buffers push the credit adder's path past the clock. The synthesized
+netlist has the same figures as in the earlier run, so the loss most likely
+comes from the buffers of the second repair.
+
+In both builds hold at the BC corner is now short by about 2 ps at a few
+endpoints, most of them macro write data pins. The small build in addition
+loses setup on its credit paths. A larger hold margin with the higher buffer
+limit, a setup margin for the second repair and a hold uncertainty below
+50 ps in the constraints were not tried. The last would depart from the
+LPM engine's constraints, which the flow table uses as they are.
 
 Results
 ~~~~~~~
@@ -1103,37 +1134,50 @@ Results
        unbuffered +237.4 ps
      - ``make flow-synth`` on 7ec997c
    * - reduced build, routed worst setup and hold slack, WC
-     - +498.2 ps setup, +23.5 ps hold
-     - ``make flow-pnr`` on 0b9248c
+     - +485.0 ps setup, +69.8 ps hold
+     - ``make flow-pnr`` on f35ae10
    * - reduced build, routed worst setup and hold slack, BC
-     - +940.3 ps setup, -9.8 ps hold, missed (see Layout)
-     - ``make flow-pnr`` on 0b9248c
+     - +942.1 ps setup, -1.9 ps hold at one macro pin, missed (see
+       Layout)
+     - ``make flow-pnr`` on f35ae10
    * - reduced build, routing
-     - every net routed (432,391), no DRC violation
-     - ``make flow-pnr`` on 0b9248c
+     - every net routed (472,516), no DRC violation
+     - ``make flow-pnr`` on f35ae10
    * - reduced build, area
-     - 84,553 um2 of cells (30,337 um2 of macros, 436,272 cells) in a core
-       of 139,496 um2, 60.6 %
+     - 87,842 um2 of cells (30,337 um2 of macros, 476,397 cells) in a core
+       of 139,496 um2, 63.0 %
+     - ``make flow-pnr`` on f35ae10
+   * - reduced build, layout with a hold margin of 25 ps and the flow's
+       own repairs alone
+     - WC +498.2 ps setup, +23.5 ps hold, BC +940.3 ps setup, -9.8 ps
+       hold, every net routed (432,391), no DRC violation, 60.6 %
      - ``make flow-pnr`` on 0b9248c
-   * - reduced build, layout with a hold margin of 30 ps
+   * - reduced build, layout with a hold margin of 30 ps and the flow's
+       own repairs alone
      - WC +136.1 ps setup, +28.1 ps hold, BC +830.3 ps setup, -15.6 ps
        hold, every net routed (432,383), no DRC violation, 59.9 %
      - ``make flow-pnr`` on 7ec997c
    * - small build, routed worst setup and hold slack, WC
-     - +25.3 ps setup, +12.5 ps hold
-     - ``make flow-pnr PNR_BUILD=small`` on 0b9248c
+     - -51.2 ps setup at 22 endpoints, missed (see Layout), +52.4 ps hold
+     - ``make flow-pnr PNR_BUILD=small`` on f35ae10
    * - small build, routed worst setup and hold slack, BC
-     - +801.3 ps setup, -19.6 ps hold, missed (see Layout)
-     - ``make flow-pnr PNR_BUILD=small`` on 0b9248c
+     - +798.6 ps setup, -1.8 ps hold at three endpoints, missed (see
+       Layout)
+     - ``make flow-pnr PNR_BUILD=small`` on f35ae10
    * - small build, routing and area
-     - every net routed (448,086), no DRC violation, 144,032 um2 of cells
-       (90,448 um2 of macros, 452,565 cells) in a core of 255,852 um2,
-       56.3 %
+     - every net routed (487,708), no DRC violation, 147,190 um2 of cells
+       (90,448 um2 of macros, 492,187 cells) in a core of 255,852 um2,
+       57.5 %
+     - ``make flow-pnr PNR_BUILD=small`` on f35ae10
+   * - small build, layout with the flow's own repairs alone
+     - WC +25.3 ps setup, +12.5 ps hold, BC +801.3 ps setup, -19.6 ps
+       hold, every net routed (448,086), no DRC violation, 56.3 %
      - ``make flow-pnr PNR_BUILD=small`` on 0b9248c
    * - reduced build, synthesized netlist against the RTL
      - equivalent, whole design, macros at their pins, 388 s
      - ``make flow-equivalence-synth`` on 7ec997c
-   * - reduced build, routed netlist against the RTL
+   * - reduced build, routed netlist of the flow's own repairs against the
+       RTL
      - equivalent, whole design, macros at their pins, 376 s
      - ``make flow-equivalence-routed`` on 0b9248c
    * - reduced build, synthesized netlist, ``random_traffic`` on its own seed
@@ -1142,6 +1186,11 @@ Results
    * - reduced build, synthesized netlist from unknown state
      - the eight control outputs known for 32 cycles after reset
      - ``make flow-gls`` on 0b9248c
+
+The layout runs on f35ae10 synthesized the reduced and small builds again
+from the RTL of that commit, with the same cells, registers and margins as
+above. The routed netlist of the second hold repair was not checked for
+equivalence.
 
 Before the sweeper change, ``make flow-synth`` on b9caa9b gave the large
 build 114 ps to spare by the estimate and -18.3 ps unbuffered, the small

@@ -1034,21 +1034,32 @@ A time-out or a crash of a step is a failure. The results are:
      - result
      - measured by
    * - layout of the reduced build, WC corner
-     - setup +498.2 ps, hold +23.5 ps
-     - ``make flow-pnr`` on 0b9248c
+     - setup +485.0 ps, hold +69.8 ps
+     - ``make flow-pnr`` on f35ae10
    * - layout of the reduced build, BC corner
-     - setup +940.3 ps, hold -9.8 ps, missed at 7,754 endpoints (see Layout
-       in the flow table microarchitecture document)
-     - ``make flow-pnr`` on 0b9248c
+     - setup +942.1 ps, hold -1.9 ps, missed at one way RAM macro pin (see
+       Layout in the flow table microarchitecture document)
+     - ``make flow-pnr`` on f35ae10
    * - layout of the reduced build, routing
-     - every net routed (432,391), no DRC violation
-     - ``make flow-pnr`` on 0b9248c
-   * - layout of the reduced build with a hold margin of 30 ps, the first
-       attempt
+     - every net routed (472,516), no DRC violation
+     - ``make flow-pnr`` on f35ae10
+   * - layout of the reduced build with a hold margin of 30 ps and the
+       flow's own repairs alone, the first attempt
      - WC setup +136.1 ps, hold +28.1 ps, BC setup +830.3 ps, hold
        -15.6 ps, every net routed (432,383), no DRC violation
      - ``make flow-pnr`` on 7ec997c
-   * - layout of the small build, once
+   * - layout of the reduced build with a hold margin of 25 ps and the
+       flow's own repairs alone, the second attempt
+     - WC setup +498.2 ps, hold +23.5 ps, BC setup +940.3 ps, hold -9.8 ps
+       (7,754 endpoints short), every net routed (432,391), no DRC
+       violation
+     - ``make flow-pnr`` on 0b9248c
+   * - layout of the small build
+     - WC setup -51.2 ps (22 endpoints short), hold +52.4 ps, BC setup
+       +798.6 ps, hold -1.8 ps (three endpoints short), every net routed
+       (487,708), no DRC violation
+     - ``make flow-pnr PNR_BUILD=small`` on f35ae10
+   * - layout of the small build with the flow's own repairs alone
      - WC setup +25.3 ps, hold +12.5 ps, BC setup +801.3 ps, hold -19.6 ps
        (4,968 endpoints short), every net routed (448,086), no DRC
        violation
@@ -1058,7 +1069,7 @@ A time-out or a crash of a step is a failure. The results are:
        presets all from the reset port (2), the synchronizer (12,938) or a
        tie cell (12,940)
      - ``make flow-equivalence-synth`` on 7ec997c
-   * - routed netlist against the RTL
+   * - routed netlist of the second attempt against the RTL
      - equivalent, 376 s, 424,456 cells without the tap, filler and decap
        cells, clears and presets as above
      - ``make flow-equivalence-routed`` on 0b9248c, after ``make flow-pnr``
@@ -1070,13 +1081,22 @@ A time-out or a crash of a step is a failure. The results are:
      - pass, no control output unknown in 32 cycles
      - ``make flow-gls`` on 0b9248c
 
-Hold at the BC corner is the one check that fails, in both layouts, and it
-stays open. The cause and the margins tried are given under Layout in the
-flow table microarchitecture document. The routed netlist was proved
-although its hold is short, because equivalence does not depend on timing.
-Both netlists come from the RTL of 7ec997c, and 0b9248c changes only the
-layout settings. Equivalence and the gate-level runs were not done on the
-small build.
+Hold at the BC corner is the one check that fails in the reduced build,
+and it stays open. The third attempt, a second hold repair after global
+route with a buffer limit of 50 %, brought it from -9.8 ps at 7,754
+endpoints to -1.9 ps at one macro pin. In the small build the same repair
+left hold short by 1.8 ps and made setup at the WC corner fail on the
+credit paths. The cause and the runs are given under Layout in the flow
+table microarchitecture document.
+
+The routed netlist that was proved is that of the second attempt (0b9248c).
+It was proved although its hold is short, because equivalence does not
+depend on timing. The routed netlist of the third attempt, with the buffers
+of the second repair, was not checked. The proved netlists come from the
+RTL of 7ec997c, and 0b9248c changes only the layout settings. The layout
+runs on f35ae10 synthesized the reduced and small builds again from the
+RTL of that commit, with the same cell and register counts. Equivalence and the
+gate-level runs were not done on the small build.
 
 Known failures
 --------------
