@@ -1176,6 +1176,10 @@ Results
    * - reduced build, synthesized netlist against the RTL
      - equivalent, whole design, macros at their pins, 388 s
      - ``make flow-equivalence-synth`` on 7ec997c
+   * - reduced build, routed netlist against the RTL
+     - equivalent, whole design, macros at their pins, 115 s
+     - ``make flow-equivalence-routed`` on 2a51064, after ``make flow-pnr``
+       on f35ae10
    * - reduced build, routed netlist of the flow's own repairs against the
        RTL
      - equivalent, whole design, macros at their pins, 376 s
@@ -1189,8 +1193,7 @@ Results
 
 The layout runs on f35ae10 synthesized the reduced and small builds again
 from the RTL of that commit, with the same cells, registers and margins as
-above. The routed netlist of the second hold repair was not checked for
-equivalence.
+above.
 
 Before the sweeper change, ``make flow-synth`` on b9caa9b gave the large
 build 114 ps to spare by the estimate and -18.3 ps unbuffered, the small

@@ -1069,6 +1069,11 @@ A time-out or a crash of a step is a failure. The results are:
        presets all from the reset port (2), the synchronizer (12,938) or a
        tie cell (12,940)
      - ``make flow-equivalence-synth`` on 7ec997c
+   * - routed netlist against the RTL
+     - equivalent, 115 s, 464,581 cells without the tap, filler and decap
+       cells, clears and presets as above
+     - ``make flow-equivalence-routed`` on 2a51064, after ``make flow-pnr``
+       on f35ae10
    * - routed netlist of the second attempt against the RTL
      - equivalent, 376 s, 424,456 cells without the tap, filler and decap
        cells, clears and presets as above
@@ -1089,14 +1094,15 @@ left hold short by 1.8 ps and made setup at the WC corner fail on the
 credit paths. The cause and the runs are given under Layout in the flow
 table microarchitecture document.
 
-The routed netlist that was proved is that of the second attempt (0b9248c).
-It was proved although its hold is short, because equivalence does not
-depend on timing. The routed netlist of the third attempt, with the buffers
-of the second repair, was not checked. The proved netlists come from the
-RTL of 7ec997c, and 0b9248c changes only the layout settings. The layout
-runs on f35ae10 synthesized the reduced and small builds again from the
-RTL of that commit, with the same cell and register counts. Equivalence and the
-gate-level runs were not done on the small build.
+The routed netlists of the second and third attempts were proved although
+their hold is short, because equivalence does not depend on timing. The
+synthesized netlist that was proved and the routed netlist of the second
+attempt come from the RTL of 7ec997c, and 0b9248c changes only the layout
+settings. The layout runs on f35ae10 synthesized the reduced and small
+builds again from the RTL of that commit, with the same cell and register
+counts, and the routed netlist of the third attempt comes from that
+synthesis. Equivalence and the gate-level runs were not done on the small
+build.
 
 Known failures
 --------------
