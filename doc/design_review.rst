@@ -572,12 +572,15 @@ calls it a listed known failure.
        ``UpdOk`` and is not in the table. This predates the shared flips.
      - medium
      - The interface specification refuses such an ADD with
-       ``UpdErrSpare`` at step ``UpdStepSpareWrite`` when an earlier command
-       of its tenant failed a write and had not responded when the ADD was
-       accepted. The engine counts, per tenant, the commands that failed a
-       write at the filter pick, and the failed responses, sampled at each
-       command's handshake and carried to its context. A spare ADD whose
-       sample differs from the count at its turn is refused.
+       ``UpdErrSpare`` at step ``UpdStepSpareWrite``. The rule is now the
+       one of cases 44 and 45: an earlier command of its tenant failed,
+       whatever its status, and had not responded before the first cycle in
+       which the ADD was presented. It first counted only write failures
+       and sampled at the handshake. The engine counts, per tenant, the
+       commands that failed at the filter pick, and the failed responses,
+       sampled in the first cycle of presentation and carried to the
+       command's context. A spare ADD whose sample differs from the count at
+       its turn is refused.
      - Top-level tests ``update_spare_after_failed_delete``,
        ``update_spare_failed_tenants`` and ``update_spare_failure_responded``,
        the update unit testbench's spare checks.
