@@ -269,8 +269,8 @@ module tb_swl_update #(
     bit read_error_primary;
     bit read_error_overflow;
     bit fence_checked;
-    bit spare_back;
     bit refused_early;
+    bit pooled;
   endclass
 
   // A write seen on AW and W, matched by order
@@ -765,13 +765,10 @@ module tb_swl_update #(
     end
 
     k = make_cmd(c);
+    k.pooled = 1'b1;
     if (intake_status(k.c) == UpdOk && (c.op == OpAdd || c.op == OpDelete)) begin
       predict(k, used, unlinked, freed);
-      if (unlinked) spare_pool[t][f].push_back(freed);
-    end else begin
-      used = 1'b0;
     end
-    k.spare_back = c.spare_valid && !used;
     queue_cmd(k);
   endfunction
 
@@ -1308,10 +1305,43 @@ module tb_swl_update #(
       k.writes.delete();
       k.mem_done = 1'b1;
       k.fw_expected = 1'b0;
-      k.spare_back = k.c.spare_valid;
       k.refused_early = 1'b1;
       release_uctx(k);
     end
+  endfunction
+
+  // Buckets go back to the spare pool at the response, as software frees
+  // them, for the random commands that draw on the pool. A spare that was
+  // never written goes back whatever the status. One that was written by a
+  // command that failed is left out, because its state is not known. An
+  // overflow bucket goes back only when the DELETE that unlinked it responded
+  // UpdOk, so a failed or refused command never frees a bucket that is still
+  // linked.
+  function automatic bit wrote(Cmd k, write_kind_e kind);
+    foreach (k.done_writes[i]) if (k.done_writes[i].kind == kind) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // The bench's own check that a bucket is free: not in the pool already
+  // and linked under no hot primary
+  function automatic void free_bucket(int t, int f, bucket_idx_t b);
+    bit linked = 1'b0;
+    for (int h = 0; h < HotBuckets; h++) begin
+      bucket_header_t hd = header_of(read_image(mem, hot[t][f][h]));
+      if (hd.overflow_valid && hd.overflow_ptr == b) linked = 1'b1;
+    end
+    check(!linked && !(b inside {spare_pool[t][f]}), "spare pool takes back only free buckets",
+          $sformatf("bucket %h back to the pool of tenant %0d family %0d, linked %0b, in pool %0b", b, t,
+                    f, linked, b inside {spare_pool[t][f]}));
+    spare_pool[t][f].push_back(b);
+  endfunction
+
+  function automatic void return_buckets(Cmd k);
+    int t = int'(k.c.tenant);
+    int f = int'(k.c.family);
+    if (!k.pooled || t >= T) return;
+    if (k.c.op == OpAdd && k.c.spare_valid && !wrote(k, WriteSpare)) free_bucket(t, f, k.c.spare_bucket);
+    if (k.c.op == OpDelete && k.status == UpdOk && wrote(k, WriteUnlink)) free_bucket(t, f, k.overflow_bucket);
   endfunction
 
   // Response handshake
@@ -1337,7 +1367,6 @@ module tb_swl_update #(
       k.writes.delete();
       k.mem_done = 1'b1;
       k.fw_expected = 1'b0;
-      k.spare_back = k.c.spare_valid;
     end
     if (k.refused_early) begin
       check(r.status == UpdErrSpare && r.step == UpdStepSpareWrite, "spare ADD refused after a failure of its tenant",
@@ -1359,7 +1388,7 @@ module tb_swl_update #(
                     k.id, k.c.op.name(), key_text(k.c), r.tag, r.tenant, r.status.name(),
                     r.step.name(), k.c.tag, k.c.tenant, k.status.name(), k.step.name()));
     if (k.status != UpdOk) err_responses.push_back(int'(k.c.tenant));
-    if (k.spare_back) spare_pool[k.c.tenant][k.c.family].push_back(k.c.spare_bucket);
+    return_buckets(k);
     check_chain(k);
     release_uctx(k);
   endfunction
