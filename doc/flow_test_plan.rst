@@ -9,6 +9,7 @@ and RAM, with assertions on. ``make flow-tb-test`` runs the list below in
 both builds, and ``make flow-test-one TEST=name BUILD=large`` runs one test
 (``ARGS=+seed=N`` picks another seed, ``+cycles=N`` another cycle budget,
 and ``+trace=N`` prints every handshake of the first ``N`` cycles).
+``make flow-test-sim`` runs the same list in the second simulator.
 Every test prints a closing line ``name: N passed, M failed``.
 
 Reference model
@@ -473,6 +474,31 @@ came after that run. It passes in both builds with ``make flow-test-one``
 (521 moves from the sweeper's way in the small build and 2,076 in the
 large), and ``make flow-coverage-gate`` over its data and that of the 74
 runs gives the figures above.
+
+Second simulator
+^^^^^^^^^^^^^^^^
+
+``make flow-test-sim`` builds the same harness in the second simulator and
+runs the whole top-level list in the large and small builds, against the
+flow table's own known-failure list. The reduced build is not part of the
+target. We ran it on the final flow RTL (commit b9caa9b) with
+``make flow-test-sim FLOW_JOBS=2``, so each harness was built with two jobs
+and two tests ran at a time, on a machine shared with other work.
+
+All 76 runs (38 tests in two builds) passed, none of them as a known
+failure, so the known-failure list stays empty. The target took 7 minutes
+40 seconds, of which the two harness builds took 15 seconds. Every figure
+of the performance tests, of ``f1_hot_key_aging`` and of the two
+``f2_fill_*`` tests is the same as the first simulator's in the table
+above, in both builds. The check counts of the two simulators were not
+compared test by test.
+
+The second simulator warns 40 times in each build that a loop index is
+wider than the range it selects (in the H3 hash of ``swl_flow_pkg``,
+``swl_rr_arb``, ``swl_free_list`` and ``swl_flow_admission``). They mark a
+difference between the two simulators that can only show for an index
+outside the range. We have not looked into them further, because every
+result agrees with the first simulator's.
 
 Formal proofs
 -------------
