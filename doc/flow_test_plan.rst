@@ -475,13 +475,25 @@ came after that run. It passes in both builds with ``make flow-test-one``
 large), and ``make flow-coverage-gate`` over its data and that of the 74
 runs gives the figures above.
 
+After the sweeper's removal decision was restructured for timing (commit
+7ec997c, see Timing changes in the flow table microarchitecture document),
+``make flow-unit-test FLOW_UNIT_BENCHES=age FLOW_JOBS=2`` with the age
+unit's 22 runs and ``make flow-tb-test FLOW_JOBS=2`` with all 79 runs (38 in
+each product build and three in the reduced build) passed on that commit.
+The mark buffer proof, which holds the whole age unit, passed in 29 s on the
+same RTL, run alone through its own rule of ``make flow-formal``. The old
+and new sweeper were also proved equivalent in Yosys (``equiv_make``,
+``equiv_simple`` and ``equiv_induct``) in all three builds, by hand and not
+by a make target. The other unit testbenches and proofs were not run again,
+since the change is inside the age unit.
+
 Second simulator
-^^^^^^^^^^^^^^^^
+~~~~~~~~~~~~~~~~
 
 ``make flow-test-sim`` builds the same harness in the second simulator and
 runs the whole top-level list in the large and small builds, against the
 flow table's own known-failure list. The reduced build is not part of the
-target. We ran it on the final flow RTL (commit b9caa9b) with
+target. We ran it on commit b9caa9b, before the sweeper change above, with
 ``make flow-test-sim FLOW_JOBS=2``, so each harness was built with two jobs
 and two tests ran at a time, on a machine shared with other work.
 
@@ -507,13 +519,13 @@ Formal proofs
 unit's hit-mark buffer and the command engine with SymbiYosys at small
 sizes, then runs the same properties as concurrent assertions on random
 traffic in Verilator and in the second simulator (``dv/flow/formal/sim``,
-seed 11, 100,000 cycles). The make fails unless every proof ends in PASS
-and both simulations pass. The proofs run completion with two tenants and
-32 result entries, the smallest size of its free list, admission with two
+seed 11, 100,000 cycles). The make fails unless every proof ends in PASS and
+both simulations pass. The proofs run completion with two tenants and 32
+result entries, and with 8 for its unbounded order proof, admission with two
 tenants and 8 entries, the age unit with two tenants, 16 slots per way and
-its 16-entry mark buffer, and the command engine with two tenants. The
-bench runs completion at that size and in the small build, admission in the
-small build, and the age unit and the command engine at the proof sizes.
+its 16-entry mark buffer, and the command engine with two tenants. The bench
+runs completion at that size and in the small build, admission in the small
+build, and the age unit and the command engine at the proof sizes.
 
 Completion is checked by tracking one result, chosen freely by the prover,
 together with the number of results of its tenant still ahead of it. The
@@ -525,6 +537,56 @@ credits, the credit counters follow the rule of the interface
 specification, each release pulse is a handshake, and a tenant with a
 result, a credit and TREADY high sends within ``2T + 4`` cycles (a refill
 round, two cycles for the result RAM, an output round and the skid).
+
+The order properties are also proved unbounded, by k-induction, with 8
+result entries. That is small enough for the proof and still lets a tenant's
+list hold up to five results behind its full front. At that size the buffer
+is full 10 cycles after reset and full again, after a send from a full
+buffer, at cycle 12 (the ``fill`` cover of the same model). Two reductions
+keep the proof small, and neither hides a fault in order:
+
+* The properties see only the lowest tag bit of each result, which the
+  prover chooses freely. Completion moves tag, status and action without
+  looking at them, so a result that leaves out of turn shows up when the
+  tracked one carries a 1 and the others a 0. The other payload bits are
+  checked by the bounded proof at 32 entries.
+* The credit check that lets a tenant's front head go out is cut to a free
+  input, so any tenant can be let through or held back in any cycle. This
+  covers every credit state, and the credit properties have their own
+  unbounded proof.
+
+The induction holds with these invariants of the proof harness, each
+asserted and so also proved:
+
+.. list-table::
+   :header-rows: 1
+
+   * - invariant
+     - meaning
+   * - ``EntryOnePlace``
+     - every result entry is in exactly one place: free in the free list's
+       bitmap, in its output queue, or at one position of one tenant's
+       list, counted by walking the links from the head
+   * - ``ListTail``
+     - a list of ``n`` results reaches its tail after ``n - 1`` links
+   * - ``FrontShape``
+     - each front holds its results from the read pointer on, the write
+       pointer follows them, and a refill still landing is the last of them
+   * - ``SkidShape``
+     - the skid's spare is used only behind a valid output, and both carry
+       a tenant in range
+   * - ``HeldCounted``
+     - a tenant's results inside the unit are those in its list, its front
+       and the skid
+   * - ``EntryReady``
+     - the free list's output queue is empty only after reset, with no
+       entry free, or with the one free entry just released by a refill
+       whose result is still landing, so an arrival that needs an entry
+       finds one
+   * - ``TrackedPlace``
+     - the tracked result sits at the place that the count of results ahead
+       of it gives (skid, front, landing refill or list position), with its
+       tag bit
 
 Admission tracks one accepted lookup in the same way, so lookups of a
 tenant leave for the pipeline in the order they were accepted. The quota
@@ -550,7 +612,7 @@ buffer never overflows, holds at most one entry per slot, and lets a mark go
 only by a drain write with the mark's slot and tenant, the sweeper's visit,
 a copy or a write age operation to its slot. A mark leaves by the 16th
 cycle in which its way's write port is free after the last entry of that
-way was added, which is the bound the design document derives. A helper
+way was added, which is the bound the design document derives. An auxiliary
 property, that the entries of the same way below the mark and those free
 cycles add up to fewer than 16, makes the bound inductive.
 
@@ -583,37 +645,55 @@ FIFO of four entries is filled only by the engine. The properties are:
      - properties
      - kind
      - time
+     - planted faults
    * - ``marks_prove``
      - mark buffer: size, slots, how a mark leaves and its bound
-     - unbounded (k-induction)
-     - 120 s
+     - unbounded (k-induction, depth 4)
+     - 53 s
+     - pf01, pf02
    * - ``cmd_bmc``
      - all of the command engine
      - bounded, 10 cycles
-     - 157 s
+     - 108 s
+     - pf08, pf09, pf10, pf13
    * - ``completion_credits``
      - stream hold, credits, releases
      - unbounded (PDR)
-     - 9 s
+     - 12 s
+     - pf07
    * - ``completion_bmc``
-     - all of completion, order and progress included
+     - all of completion, order and progress included, 32 entries
      - bounded, 11 cycles
-     - 159 s
+     - 137 s
+     - pf06
+   * - ``completion_order``
+     - order, loss and duplication, 8 entries, one tag bit, credits free
+     - unbounded (k-induction, depth 2)
+     - 54 s
+     - pf14, pf15
+   * - ``completion_fill``
+     - cover of the order model: full buffer, then refilled
+     - cover, reached at cycles 10 and 12
+     - 3 s
+     - none (a cover)
    * - ``admission_slots``
      - slot split and drain cycles, weights up to 3
      - unbounded (PDR)
      - 14 s
+     - pf04
    * - ``admission_quota``
      - quotas, slot split and drain cycles, any weight
      - bounded, 16 cycles
-     - 25 s
+     - 27 s
+     - pf03
    * - ``admission_order``
      - all of admission, lookup order included, keys of 4 bits
      - bounded, 12 cycles
-     - 63 s
+     - 90 s
+     - pf05
 
-The times are from a run of the whole target that took 5 minutes with two
-proofs at a time, the two simulations included. An earlier run on a busier
+The times are from one run of ``make flow-formal`` that took 5 minutes with
+two proofs at a time, the two simulations included. An earlier run on a busier
 machine took 10 minutes, with 235 s for ``marks_prove`` and 307 s for
 ``completion_bmc``. The quota properties with changing quotas are also
 proved unbounded by PDR with weights up to 3 (task ``quotapdr`` of the
@@ -621,28 +701,33 @@ admission proof), which took 717 s once by hand and is not part of the
 target. With the quotas changing, the quota bound fell from 20 to 16 cycles
 to keep the target's time.
 
-Several properties remain bounded. PDR did not finish the order and progress
-properties of completion within 10 minutes, and completion's order proof is
-still bounded at 11 cycles, which does not fill its 32 entries (that takes
-34 cycles). We tried a deeper bound with tags and actions cut to one or two
-bits. ABC's BMC needed 20 to 30 s for the ninth cycle and more for each
-further one, the SMT engine (Yices) 2 minutes for the tenth, and PDR on the
-order properties alone made no progress in 5 minutes, so neither a filled
-buffer nor an unbounded proof was reached. The command engine is bounded at
-10 cycles because each further cycle costs minutes with Boolector and
-Yices. Ten cycles carry a command or a removal from its arrival to its
+Several properties remain bounded. At 32 entries, completion's order with
+every payload bit and its progress bound are proved to 11 cycles only, which
+does not fill the buffer (that takes 34 cycles), and PDR did not finish them
+within 10 minutes. The unbounded order proof holds at 8 entries, with one
+tag bit and free credit checks. At 16 entries the same induction did not
+finish within 15 minutes, run by hand. A fault that corrupts the other
+payload bits, or one that needs more than 8 entries, is therefore left to
+the bounded proof and the benches, and the stream, release and progress
+properties are not proved at 8 entries. Without the invariants, ABC's BMC on
+the order model reaches 13 cycles in 158 s (task ``orderbmc``), the
+thirteenth alone taking 123 s, and PDR did not finish in 6 minutes, with or
+without them. With them, the induction closes with the SMT engine on
+Bitwuzla, while Yices did not finish it in 10 minutes. The command engine is
+bounded at 10 cycles because each further cycle costs minutes with Boolector
+and Yices. Ten cycles carry a command or a removal from its arrival to its
 response or event, and a second command whose pass the first one's write
-makes stale, as the planted faults below show. A cuckoo search with moves takes longer, so the search and its
-commit are not covered by the proof, and the bench, which keeps no table,
-ends every search with FULL. Admission moves a key without looking at it,
-so the lookup order proof limits keys to 4 bits, which is enough to tell the
-lookups apart.
+makes stale, as the planted faults below show. A cuckoo search with moves
+takes longer, so the search and its commit are not covered by the proof, and
+the bench, which keeps no table, ends every search with FULL. Admission
+moves a key without looking at it, so the lookup order proof limits keys to
+4 bits, which is enough to tell the lookups apart.
 
 Each proof fails on a deliberate test bug. ``make flow-formal-faults``
 applies each row of ``dv/flow/formal/faults.tsv`` to a copy of the tree,
 never to the product, and expects its proof to fail, with a counterexample
 or, for k-induction, with an induction step that no longer holds. Every
-row fails its proof:
+row fails its proof, in a run of 4 minutes with two faults at a time:
 
 .. list-table::
    :header-rows: 1
@@ -684,6 +769,20 @@ row fails its proof:
      - an arrival goes straight to the front while its list holds results
      - ``completion_bmc``
      - ``TrackedInOrder`` fails at cycle 10
+   * - pf14
+     - the free list takes the bit to hand out from its lowest group
+       whatever the group, so it hands out an entry of the upper half twice
+     - ``completion_order``
+     - induction fails on ``EntryOnePlace``, no trace
+   * - pf15
+     - an arrival that meets the refill of its list's only entry does not
+       become the head
+     - ``completion_order``
+     - induction fails on ``EntryOnePlace`` and ``ListTail``, no trace
+   * - pf16
+     - as pf15
+     - ``completion_orderbmc``
+     - ``TrackedInOrder`` fails at cycle 10
    * - pf07
      - a credit transfer and a send in one cycle keep the credit
      - ``completion_credits``
@@ -711,6 +810,18 @@ without a trace. Task ``bmc4`` of the mark buffer proof runs the age unit
 with 4 slots per way for 30 cycles and gives the traces. It passes on the
 unchanged design in 33 s and is not part of ``make flow-formal``.
 
+The base case of completion's order proof covers two cycles, so its faults
+also fail the induction step without a trace. Task ``orderbmc`` of the
+completion proof checks the same model without the invariants to 13 cycles
+and gives the trace for pf15 (row pf16). It passes on the unchanged design
+in 158 s, run by hand with ``sby completion.sby orderbmc``, and is not part
+of ``make flow-formal``. pf14 lies in the upper half of the free list's
+bitmap, which the bounded proof at 32 entries cannot reach, because the free
+list loads one entry a cycle and 11 cycles use fewer than 16. A bounded run
+of the order model by hand found no trace for pf14 within 12 cycles, since
+the sixth entry handed out repeats the fifth, and the result it overwrote
+must then reach the output.
+
 The proofs found one weakness, which is not a fault against the interface
 specification. A ``QUOTA`` change blocks lookups for two cycles and they keep
 their turn from the command side. No side sends meanwhile, so the lookup
@@ -725,65 +836,273 @@ Mutation testing
 ``make flow-mutants`` applies each row of ``dv/flow/mutants/mutants.tsv``,
 a deliberate one-line fault, to a copy of the tree and runs the top-level
 test or unit run named in the row. A row is killed when that test fails,
-and a build error or a wall-clock time-out is not a kill. A row that
-survives its test and has a proof in ``dv/flow/mutants/proofs`` is then
-checked with SymbiYosys. The miter runs the unit against its mutated copy
-from a common reset, with the flops without reset equal at the start, and
-asserts equal outputs in every cycle together with enough equal state for
-k-induction to close. A proof that does not pass leaves the row a survivor.
-m01 and m30 are waived in ``dv/flow/mutants/waivers.tsv``, each with its
-reason, and ``dv/flow/mutants/known.tsv`` lists no survivor.
+and a build error or a wall-clock time-out is not a kill. A test that gives
+up on its own cycle limit (``timed out after N cycles``) does fail, so it
+kills. A row that survives its test and has a proof in
+``dv/flow/mutants/proofs`` is then checked with SymbiYosys. The miter runs
+the unit against its mutated copy from a common reset, with the flops
+without reset equal at the start, and asserts equal outputs in every cycle
+together with enough equal state for k-induction to close. Every input of
+the unit must be an input of the miter, because an open port is free in
+each copy on its own. Each proof runs ``check -assert`` after elaboration,
+so an open port stops it with an error. A proof that does not pass leaves
+the row a survivor. m01 and m30 are waived in
+``dv/flow/mutants/waivers.tsv``, each with its reason, and
+``dv/flow/mutants/known.tsv`` lists no survivor.
 
-Five rows survived the first run of the 30. Each now has a test or a proof,
-and ``make flow-mutants MUTANTS="m02 m03 m05 m10 m13" MUTANTS_JOBS=2`` gives
-2 killed and 3 proved equivalent in 509 s. The other 25 rows were not run
-again with these changes.
+The table was last run whole on the RTL of commit 68dc8ed, after its lines
+had been set to that RTL. m05, m12 to m15 and m18 have texts that occur
+more than once in their files, so the run placed them only at the exact
+line. Their lines were traced back through the file history to the lines
+they were drawn from, and all six ran. ``make flow-mutants MUTANTS_JOBS=2``
+took 1871 s (31 minutes) with a load average of 14 to 31 on the eight
+cores, because other builds shared the machine. It gave 25 killed, 2 proved
+equivalent, 2 waived and 1 survivor.
+
+The survivor was m05. Its proof had passed before the age RAM write timing
+change, which gave the sweeper three more input ports for the older write
+(``older_we_i``, ``older_index_i`` and ``older_data_i``). The miter left
+them open, so each copy saw its own free values, and the base case failed
+at step 3 for that reason alone. With the ports driven by the miter the
+proof passes, and it still fails on a copy with the m06 fault, which the
+tests catch. ``make flow-mutants MUTANTS=m05 MUTANTS_JOBS=2`` then proved
+m05 equivalent in 128 s at a load average of 17. The table therefore
+stands at 25 killed, 3 proved equivalent and 2 waived, with no survivor
+and no row removed.
 
 .. list-table::
    :header-rows: 1
 
    * - row
-     - fault
-     - settled by
+     - test
      - result
+     - run
+   * - m01
+     - ``reg_counters``
+     - waived
+     - 2.6 s
    * - m02
-     - the sum of guarantees starts at all ones, so the shared pool is one
-       entry larger
      - ``tenant_quota_edge``
      - killed, 41 lookups enter where 40 may
+     - 0.8 s
+   * - m03
+     - ``perf_lookup_share``
+     - proved equivalent, proof ``m03``
+     - 13.8 s, proof 136 s
+   * - m04
+     - ``f1_hot_key_aging``
+     - killed, ``PendingBounded`` of the marks fails
+     - 2.8 s
+   * - m05
+     - ``aging_bounds``
+     - proved equivalent, proof ``m05``
+     - 3.2 s, proof 2 s
+   * - m06
+     - ``aging_bounds``
+     - killed, an entry hit within the interval is removed
+     - 6.5 s
+   * - m07
+     - ``random_traffic``
+     - killed, ``TenantInRange`` of the hash fails
+     - 31.5 s
+   * - m08
+     - ``random_traffic``
+     - killed, a response with no command outstanding
+     - 22.5 s
+   * - m09
+     - ``f3_matrix_write_refused``
+     - killed, PSLVERR on a write that the test expects to be taken
+     - 12.1 s
    * - m10
-     - the search compares one more ancestor entry than the node has, which
-       holds zero and names slot (0,0)
      - ``move_zero_slot``
      - killed, the level-1 INSERT answers FULL
-   * - m03
-     - the slots left of the pipeline turn reset to 0 instead of 1
-     - proof ``m03``: admission of the small build, k-induction at depth 1
-     - proved equivalent in 209 s
-   * - m05
-     - the sweeper's cancel flag resets to 1
-     - proof ``m05``: the sweeper of the small build, depth 6
-     - proved equivalent in 3 s
+     - 0.3 s
+   * - m11
+     - ``move_chains_random``
+     - killed, the table never fills within the test's cycle limit
+     - 65.4 s
+   * - m12
+     - ``move_chains_random``
+     - killed, ``ResponseRoom`` of the command engine fails
+     - 56.2 s
    * - m13
-     - the search's group count resets to all ones
-     - proof ``m13``: the search with its RAMs and meta FIFO as shells,
-       depth 2
-     - proved equivalent in 19 s
+     - ``move_chains_random``
+     - proved equivalent, proof ``m13``
+     - 6.9 s, proof 36 s
+   * - m14
+     - ``move_chains_random``
+     - killed, the table never fills within the test's cycle limit
+     - 102.6 s
+   * - m15
+     - ``move_chains_random``
+     - killed, an INSERT is placed at the wrong way and index
+     - 4.6 s
+   * - m16
+     - ``move_chains_random``
+     - killed, a lookup misses a key that is held
+     - 6.9 s
+   * - m17
+     - ``f4_moved_idle_aging``
+     - killed, a moved idle entry is not removed
+     - 32.0 s
+   * - m18
+     - ``move_chains_random``
+     - killed, an INSERT answers FULL where one move would place it
+     - 7.1 s
+   * - m19
+     - ``tenant_no_credits``
+     - killed, a result is offered without a credit
+     - 1.7 s
+   * - m20
+     - completion unit run
+     - killed, the overflow tenant differs from the model
+     - 1.7 s
+   * - m21
+     - ``reg_access``
+     - killed, PSLVERR on an allowed write
+     - 0.3 s
+   * - m22
+     - ``reg_access``
+     - killed, PSLVERR on an allowed write
+     - 0.2 s
+   * - m23
+     - ``reg_access``
+     - killed, ``CommitMatchesAnswer`` of the registers fails
+     - 0.4 s
+   * - m24
+     - ``reg_access``
+     - killed, ``CommitMatchesAnswer`` of the registers fails
+     - 0.2 s
+   * - m25
+     - ``reg_reset_values``
+     - killed, a tenant register reads 0x00000010 after reset, not
+       0x00400010
+     - 0.3 s
+   * - m26
+     - ``reg_counters``
+     - killed, a counter reads one too high
+     - 1.4 s
+   * - m27
+     - ``reg_counters``
+     - killed, a counter's HI half is wrong
+     - 3.2 s
+   * - m28
+     - ``reg_reset_values``
+     - killed, a counter's HI word reads 0x0000ffff after reset
+     - 0.3 s
+   * - m29
+     - ``random_traffic``
+     - killed, ``MarkOnlyForHit`` of the table fails
+     - 7.1 s
+   * - m30
+     - ``random_traffic``
+     - waived
+     - 2.9 s
+
+The run column gives the wall-clock time of the row's test and, where the
+row survived it, of its proof, both on the loaded machine. m05 is given
+from its second run. Every mutant build took 51 to 115 s.
 
 m03 holds because a turn with no slot left and a turn with one slot left
 both end at their next slot, and a cycle without a slot loads the quantum,
-so 0 acts as 1 wherever it is read. The cancel flag is cleared in the data
-cycle of every visit and read only in its commit cycle. The group count is
-cleared by every search start and moves only while a search runs, the only
-time it is read. In the m13 proof the group RAM, the parent RAM and the meta
-FIFO return data that is free but the same in both copies, which is what two
-copies with the same contents return for the same inputs, and the miter
-asserts that every write, read and push of the two copies agrees. The
-admission proof took 61 s alone and 209 s beside other runs, and deeper
-k-induction steps did not finish in ten minutes. Each proof
-was also run on a copy with a fault that can be seen (a slots-left reset
-value of 2, a sweeper that always cancels, a search that starts with a full
-group count), and each of those fails.
+so 0 acts as 1 wherever it is read. The cancel flag of m05 is cleared in the
+data cycle of every visit before the commit can read it. The group count of
+m13 is cleared by every search start and moves only while a search runs,
+the only time it is read. In the m13 proof the group RAM, the parent RAM and
+the meta FIFO return data that is free but the same in both copies, which is
+what two copies with the same contents return for the same inputs, and the
+miter asserts that every write, read and push of the two copies agrees.
+Each proof was also run on a copy with a fault that can be seen (a
+slots-left reset value of 2, the m06 fault in the sweeper, a search that
+starts with a full group count), and each of those fails.
+
+Sign-off
+--------
+
+The reduced build is signed off on its layout and netlists. These steps are
+outside continuous integration. ``make flow-equivalence`` runs both
+equivalence checks and ``make flow-gls`` both simulations.
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - target
+     - passes when
+   * - layout (``make flow-pnr``)
+     - setup and hold of the routed layout at the WC and BC corners
+     - every slack is zero or above, every net is routed and the router's
+       DRC finds no violation
+   * - synthesized netlist against the RTL (``make flow-equivalence-synth``)
+     - whole design, the RAM macros compared at their pins
+     - the equivalence checker proves it equivalent within 30 minutes, and
+       every clear and preset pin reaches the reset port, a tie cell or the
+       reset synchronizer through buffers and inverters alone
+   * - routed netlist against the RTL (``make flow-equivalence-routed``)
+     - as above, with the routed netlist
+     - as above
+   * - ``random_traffic`` on the synthesized netlist (``make flow-gls``)
+     - the C++ harness and reference model on the netlist, on the test's
+       own seed
+     - no check fails
+   * - start from unknown state (``make flow-gls``)
+     - every register and RAM unknown, eight reset cycles with every input
+       idle, then 32 cycles sampled mid-cycle
+     - the eight control outputs (the TREADY and TVALID of each stream,
+       ``credit_ready_o``, ``pready_o`` and ``irq_o``) are never unknown
+
+A time-out or a crash of a step is a failure. The results are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - result
+     - measured by
+   * - layout of the reduced build, WC corner
+     - setup +498.2 ps, hold +23.5 ps
+     - ``make flow-pnr`` on 0b9248c
+   * - layout of the reduced build, BC corner
+     - setup +940.3 ps, hold -9.8 ps, missed at 7,754 endpoints (see Layout
+       in the flow table microarchitecture document)
+     - ``make flow-pnr`` on 0b9248c
+   * - layout of the reduced build, routing
+     - every net routed (432,391), no DRC violation
+     - ``make flow-pnr`` on 0b9248c
+   * - layout of the reduced build with a hold margin of 30 ps, the first
+       attempt
+     - WC setup +136.1 ps, hold +28.1 ps, BC setup +830.3 ps, hold
+       -15.6 ps, every net routed (432,383), no DRC violation
+     - ``make flow-pnr`` on 7ec997c
+   * - layout of the small build, once
+     - WC setup +25.3 ps, hold +12.5 ps, BC setup +801.3 ps, hold -19.6 ps
+       (4,968 endpoints short), every net routed (448,086), no DRC
+       violation
+     - ``make flow-pnr PNR_BUILD=small`` on 0b9248c
+   * - synthesized netlist against the RTL
+     - equivalent, 388 s, 265,126 cells, 72 macros at their pins, clears and
+       presets all from the reset port (2), the synchronizer (12,938) or a
+       tie cell (12,940)
+     - ``make flow-equivalence-synth`` on 7ec997c
+   * - routed netlist against the RTL
+     - equivalent, 376 s, 424,456 cells without the tap, filler and decap
+       cells, clears and presets as above
+     - ``make flow-equivalence-routed`` on 0b9248c, after ``make flow-pnr``
+       on the same commit
+   * - ``random_traffic`` on the synthesized netlist
+     - pass, 144,906 checks, 23 s after a build of 51 s
+     - ``make flow-gls`` on 0b9248c
+   * - start from unknown state
+     - pass, no control output unknown in 32 cycles
+     - ``make flow-gls`` on 0b9248c
+
+Hold at the BC corner is the one check that fails, in both layouts, and it
+stays open. The cause and the margins tried are given under Layout in the
+flow table microarchitecture document. The routed netlist was proved
+although its hold is short, because equivalence does not depend on timing.
+Both netlists come from the RTL of 7ec997c, and 0b9248c changes only the
+layout settings. Equivalence and the gate-level runs were not done on the
+small build.
 
 Known failures
 --------------
