@@ -440,48 +440,68 @@ The statistics checks of ``random``, ``false_positive``, ``registers`` and
 ``perf_fairness`` and ``quota_changes`` pass in the small build since grants
 are paced to the R channel.
 
+No mutant survives as a known issue. m47 is killed by ``completion_bound``,
+and m50 and m65 are proved equivalent, as described under Coverage and
+mutants.
+
 Second simulator
 ~~~~~~~~~~~~~~~~
 
 ``make test-sim`` builds the same harness in the second simulator and runs
-the whole list. We ran it on the released tree (a21d8c0) in the large and
-small builds with two jobs (``TB_BUILDS="large small" TB_JOBS=2``). 101 of
-the 106 runs passed. ``perf_latency`` in both builds and ``perf_update`` in
-the small build failed with the figures listed above for the first
-simulator. Wherever we compared the two, in the register, isolation and
-epoch tests and in the performance tests, the check counts and figures
-were the same.
+the whole top-level list against ``dv/tb/known_failures.txt``, in the large
+and small builds and with the reduced build's three tests. Its model of the
+large build runs slower than the first simulator's, so each run may take
+an hour (``TB_SIM_TIMEOUT``) instead of the 900 s of ``make test``. Every
+run below used two jobs (``TB_JOBS=2``) on a machine shared with other
+work.
 
-.. list-table::
-   :header-rows: 1
+The final run is on commit 5d1936e, with the update engine that refuses a
+spare ADD after any failure of its tenant that had not responded when the
+ADD was first presented, and with the scoreboard of that rule. It ran as
+``make test-sim TB_JOBS=2 TB_BUILDS="small reduced large"`` with
+``TB_TESTS_large`` set to the large build's whole list in another order.
+The small and reduced builds ran first, and the large build's list began
+with ``perf_fairness`` and ended with its six ``perf_update`` runs, so
+that a run cut short by the time available would leave out only
+performance runs of the large build.
 
-   * - test
-     - build
-     - result in the second simulator
-     - cause
-   * - ``perf_fairness``
-     - large
-     - stopped at the runner's limit of 900 s without a closing line
-     - The second simulator's model of the large build runs about six times
-       slower than the first one's, and the test takes 331,109 cycles. Run
-       alone, it passed with 1,029,190 checks in 1,574 s. The first
-       simulator takes about 250 s.
-   * - ``perf_update``
-     - large
-     - stopped at the runner's limit of 900 s without a closing line
-     - The same slowness, with both jobs and the rest of the machine busy.
-       Run alone, it passed with 1,186,869 checks in 685 s. The first
-       simulator takes about 90 s.
+All 165 runs passed: 81 in each of the large and small builds and three
+in the reduced build. The four tests that b9caa9b lacks are
+``update_spare_after_failed_check``, ``update_delete_behind_filter_write``,
+``update_delete_freed_add`` and ``update_delete_nested_consecutive``. No run
+was a known failure, and the list of known failures is empty on that
+commit. The whole run took 41 minutes, harness builds included. The small
+and reduced builds were done after 10 minutes, and ``perf_fairness`` of the
+large build took 248 s. ``update_spare_after_failed_read`` and
+``update_spare_failed_before_accept`` pass now in both builds. Every fixed-seed figure in the table above, and
+``perf_throughput`` with 0.428 lookups per cycle against 0.411 in the large
+build, came out in the second simulator as on the engine before the
+change.
 
-Neither is a fault of the RTL or of a test. The runner's limit is set by
-``TB_TIMEOUT`` now, and ``make test-sim`` gives each run an hour. On the
-tree with the split register file and the registered overlap compare, the
-register, isolation and epoch tests and ``completion_bound`` pass in both
-builds in the second simulator too, with the check counts of the first.
+An earlier run on commit b9caa9b, with the engine before that change, ran
+the whole list with ``make test-sim TB_JOBS=2`` in 73 minutes 41 seconds.
+153 of the 157 runs passed, and the other four were the known failures of
+that tree, ``update_spare_after_failed_read`` and
+``update_spare_failed_before_accept`` in both builds. Each failed as its
+entry under Known failures describes, with an ADD naming the bucket of a
+failed DELETE answered OK instead of ERR_SPARE and the bucket linked under
+two primaries. The first simulator was not run again on that seed. Every
+fixed-seed figure of the table above that was measured on the same engine
+came out the same in the second simulator: the worst block time of
+``perf_latency`` (24 cycles in both builds), and the fall, pace and
+most commands held of ``perf_update`` and of its five variants in both
+builds. ``perf_throughput`` reached 0.428 lookups per cycle against a target of
+0.411 in the large build. The 0.427 against 0.409 quoted above comes from
+an earlier tree, so the two simulators were not compared on it.
 
-No mutant survives as a known issue. m47 is killed by ``completion_bound``,
-and m50 and m65 are proved equivalent, as described under Coverage and
-mutants.
+A run on commit 4e91a2b, with the new engine but the scoreboard of the
+earlier rule, was stopped after 71 runs of the large build when the new
+scoreboard landed. 66 passed. ``update_random``, ``update_epoch_random``,
+``update_reset``, ``update_slow_head`` and ``isolation_neighbours`` failed,
+every one with ADDs answered ERR_SPARE where the earlier scoreboard
+expected OK. All five pass on 5d1936e, whose scoreboard follows the new
+rule, so we take these failures for the difference between the two rules
+and not for a fault. The first simulator was not run on that commit.
 
 Updates
 -------
