@@ -424,10 +424,6 @@ The statistics checks of ``random``, ``false_positive``, ``registers`` and
 ``perf_fairness`` and ``quota_changes`` pass in the small build since grants
 are paced to the R channel.
 
-No mutant survives as a known issue. m47 is killed by ``completion_bound``,
-and m50 and m65 are proved equivalent, as described under Coverage and
-mutants.
-
 Second simulator
 ~~~~~~~~~~~~~~~~
 
