@@ -493,17 +493,21 @@ Second simulator
 ``make flow-test-sim`` builds the same harness in the second simulator and
 runs the whole top-level list in the large and small builds, against the
 flow table's own known-failure list. The reduced build is not part of the
-target. We ran it on commit b9caa9b, before the sweeper change above, with
-``make flow-test-sim FLOW_JOBS=2``, so each harness was built with two jobs
-and two tests ran at a time, on a machine shared with other work.
+target. Each harness is built with ``FLOW_JOBS`` jobs and as many tests run
+at a time, and we ran it with ``make flow-test-sim FLOW_JOBS=2`` on a
+machine shared with other work.
 
-All 76 runs (38 tests in two builds) passed, none of them as a known
-failure, so the known-failure list stays empty. The target took 7 minutes
-40 seconds, of which the two harness builds took 15 seconds. Every figure
-of the performance tests, of ``f1_hot_key_aging`` and of the two
-``f2_fill_*`` tests is the same as the first simulator's in the table
-above, in both builds. The check counts of the two simulators were not
-compared test by test.
+On commit 5d1936e, which holds the sweeper change above, all 76 runs (38
+tests in two builds) passed, none of them as a known failure, so the
+known-failure list stays empty. The target took 3 minutes 39 seconds,
+harness builds included. Every figure of the performance tests, of
+``f1_hot_key_aging`` and of the two ``f2_fill_*`` tests is the same as the
+first simulator's in the table above, in both builds. The check counts of
+the two simulators were not compared test by test.
+
+An earlier run on commit b9caa9b, before the sweeper change, also passed
+all 76 runs, in 7 minutes 40 seconds on a busier machine. Its check counts
+and figures are the same as those of the run on 5d1936e in every test.
 
 The second simulator warns 40 times in each build that a loop index is
 wider than the range it selects (in the H3 hash of ``swl_flow_pkg``,
