@@ -176,7 +176,7 @@ static void check_random_moves(FlowBuild build) {
 
 static void check_registers() {
   FlowModel model(FlowBuild::Large);
-  CHECK(model.apb_read(reg::kId).data == (16u | 12u << 8 | 1u << 24));
+  CHECK(model.apb_read(reg::kId).data == (16u | 12u << 8 | 1u << 28));
   CHECK(model.apb_read(reg::kSweepInterval).data == 64);
   CHECK(model.apb_read(reg::kWeights).data == 0x010f);
   CHECK(model.apb_read(reg::tenant(3, reg::kEntryLimit)).data == 16384);
@@ -195,7 +195,7 @@ static void check_registers() {
   CHECK(!model.apb_write(reg::tenant(0, reg::kQuota), 16, 0xf).error);
 
   FlowModel small(FlowBuild::Small);
-  CHECK(small.apb_read(reg::kId).data == (4u | 10u << 8 | 1u << 16 | 1u << 24));
+  CHECK(small.apb_read(reg::kId).data == (4u | 10u << 8 | 1u << 16 | 1u << 28));
   CHECK(small.apb_read(reg::tenant(4, reg::kTenantCtrl)).error);
   CHECK(small.apb_read(reg::matrix(0, 0)).data == 0);
 }
