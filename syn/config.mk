@@ -38,10 +38,10 @@ export PRE_FLOORPLAN_TCL = $(SWL_ROOT)/syn/floorplan.tcl
 # repair reached its buffer limit with endpoints still short. In the flow
 # table they take about 22 ps, but nearly every register there needs hold
 # buffers too, and with 25 or 30 ps both repairs reach their buffer limits.
-# Hold at BC stays short by about 10 ps with 12 or 25 ps and by 15.6 ps
-# with 30 ps, so the flow table keeps 25 ps.
+# With the second repair below, 30 ps left hold at BC 0.03 ps short on one
+# way RAM write data pin, closer than 25 ps (-1.9 ps) or 35 ps (-0.2 ps).
 HOLD_MARGIN_swl_lpm = 12
-HOLD_MARGIN_swl_flow = 25
+HOLD_MARGIN_swl_flow = 30
 export HOLD_SLACK_MARGIN = $(HOLD_MARGIN_$(SWL_DESIGN))
 
 # The flow table repairs hold a second time after global route, with a
