@@ -1041,7 +1041,7 @@ with endpoints still short. The macros' write data lose another 21 to
 27 ps once routed, because the global route estimate puts more delay on
 these long nets than the routed wires have.
 
-We made four runs at the BC corner:
+We made six runs at the BC corner:
 
 .. list-table::
    :header-rows: 1
@@ -1066,6 +1066,12 @@ We made four runs at the BC corner:
        of 50 %
      - -1.9 ps
      - one write data pin of a way RAM macro
+   * - margin 30 ps, and the second repair
+     - -0.03 ps
+     - write data of the first RAM macro of way 0
+   * - margin 35 ps, and the second repair
+     - -0.2 ps
+     - write data of the same macro
 
 The second repair is the one in use. It runs after the flow's own repair
 on global route wires, with the same margin. In the reduced build it found
@@ -1079,8 +1085,12 @@ of way 0 at -1.9 ps. Its write data flop drives a hold buffer and an
 inverter with four macro pins on its net, and the path lost about 27 ps
 between the global route estimate and the routed wires, more than the
 margin. Hold at the BC corner is therefore still missed in the reduced
-build, by 1.9 ps at one pin, and stays an open item. A larger margin
-together with the higher buffer limit was not tried.
+build, by 1.9 ps at one pin. With a margin of 30 ps the same run left one
+path 0.03 ps short, from ``ram_wdata_q`` of the table to the write data of
+the first RAM macro of way 0, and with 35 ps 0.2 ps short on the same
+macro. Setup at the WC corner fell to +72.6 ps and +110.4 ps in those runs.
+The margin stays at 30 ps, the closest of the six, and hold at the BC
+corner stays an open item of the reduced build.
 
 The small build was laid out twice. It has 178 macros: 96 way RAM macros,
 and 82 register file macros for the age RAMs (32), the search (48) and the
@@ -1134,18 +1144,23 @@ Results
        unbuffered +237.4 ps
      - ``make flow-synth`` on 7ec997c
    * - reduced build, routed worst setup and hold slack, WC
-     - +485.0 ps setup, +69.8 ps hold
-     - ``make flow-pnr`` on f35ae10
+     - +72.6 ps setup, +61.5 ps hold
+     - ``make flow-pnr`` on 5689b9f
    * - reduced build, routed worst setup and hold slack, BC
-     - +942.1 ps setup, -1.9 ps hold at one macro pin, missed (see
+     - +816.7 ps setup, -0.03 ps hold at one macro pin, missed (see
        Layout)
-     - ``make flow-pnr`` on f35ae10
+     - ``make flow-pnr`` on 5689b9f
    * - reduced build, routing
-     - every net routed (472,516), no DRC violation
-     - ``make flow-pnr`` on f35ae10
+     - every net routed (493,595), no DRC violation
+     - ``make flow-pnr`` on 5689b9f
    * - reduced build, area
-     - 87,842 um2 of cells (30,337 um2 of macros, 476,397 cells) in a core
-       of 139,496 um2, 63.0 %
+     - 88,784 um2 of cells (30,337 um2 of macros, 497,476 cells) in a core
+       of 139,496 um2, 63.6 %
+     - ``make flow-pnr`` on 5689b9f
+   * - reduced build, layout with a hold margin of 25 ps and the second
+       repair
+     - WC +485.0 ps setup, +69.8 ps hold, BC +942.1 ps setup, -1.9 ps
+       hold, every net routed (472,516), no DRC violation, 63.0 %
      - ``make flow-pnr`` on f35ae10
    * - reduced build, layout with a hold margin of 25 ps and the flow's
        own repairs alone
@@ -1177,6 +1192,9 @@ Results
      - equivalent, whole design, macros at their pins, 388 s
      - ``make flow-equivalence-synth`` on 7ec997c
    * - reduced build, routed netlist against the RTL
+     - equivalent, whole design, macros at their pins, 156 s
+     - ``make flow-equivalence-routed`` after ``make flow-pnr`` on 5689b9f
+   * - reduced build, routed netlist of the third attempt against the RTL
      - equivalent, whole design, macros at their pins, 115 s
      - ``make flow-equivalence-routed`` on 2a51064, after ``make flow-pnr``
        on f35ae10

@@ -1034,15 +1034,26 @@ A time-out or a crash of a step is a failure. The results are:
      - result
      - measured by
    * - layout of the reduced build, WC corner
-     - setup +485.0 ps, hold +69.8 ps
-     - ``make flow-pnr`` on f35ae10
+     - setup +72.6 ps, hold +61.5 ps
+     - ``make flow-pnr`` on 5689b9f
    * - layout of the reduced build, BC corner
-     - setup +942.1 ps, hold -1.9 ps, missed at one way RAM macro pin (see
+     - setup +816.7 ps, hold -0.03 ps, missed at one way RAM macro pin (see
        Layout in the flow table microarchitecture document)
-     - ``make flow-pnr`` on f35ae10
+     - ``make flow-pnr`` on 5689b9f
    * - layout of the reduced build, routing
-     - every net routed (472,516), no DRC violation
+     - every net routed (493,595), no DRC violation
+     - ``make flow-pnr`` on 5689b9f
+   * - layout of the reduced build with a hold margin of 25 ps and the
+       second repair, the third attempt
+     - WC setup +485.0 ps, hold +69.8 ps, BC setup +942.1 ps, hold -1.9 ps
+       (one macro pin), every net routed (472,516), no DRC violation
      - ``make flow-pnr`` on f35ae10
+   * - layout of the reduced build with a hold margin of 35 ps and the
+       second repair
+     - WC setup +110.4 ps, hold +60.6 ps, BC setup +871.3 ps, hold -0.2 ps
+       (one macro pin), every net routed (519,667), no DRC violation
+     - ``make flow-pnr`` with ``HOLD_MARGIN_swl_flow`` at 35 ps, on
+       5689b9f otherwise
    * - layout of the reduced build with a hold margin of 30 ps and the
        flow's own repairs alone, the first attempt
      - WC setup +136.1 ps, hold +28.1 ps, BC setup +830.3 ps, hold
@@ -1070,6 +1081,10 @@ A time-out or a crash of a step is a failure. The results are:
        tie cell (12,940)
      - ``make flow-equivalence-synth`` on 7ec997c
    * - routed netlist against the RTL
+     - equivalent, 156 s, 485,660 cells without the tap, filler and decap
+       cells, clears and presets as above
+     - ``make flow-equivalence-routed`` after ``make flow-pnr`` on 5689b9f
+   * - routed netlist of the third attempt against the RTL
      - equivalent, 115 s, 464,581 cells without the tap, filler and decap
        cells, clears and presets as above
      - ``make flow-equivalence-routed`` on 2a51064, after ``make flow-pnr``
@@ -1089,10 +1104,12 @@ A time-out or a crash of a step is a failure. The results are:
 Hold at the BC corner is the one check that fails in the reduced build,
 and it stays open. The third attempt, a second hold repair after global
 route with a buffer limit of 50 %, brought it from -9.8 ps at 7,754
-endpoints to -1.9 ps at one macro pin. In the small build the same repair
-left hold short by 1.8 ps and made setup at the WC corner fail on the
-credit paths. The cause and the runs are given under Layout in the flow
-table microarchitecture document.
+endpoints to -1.9 ps at one macro pin, and with the margin raised to 30 ps
+the same repair left one path 0.03 ps short, on the write data of the first
+RAM macro of way 0. A margin of 35 ps left 0.2 ps on the same macro. In the
+small build the second repair (at 25 ps) left hold short by 1.8 ps and made
+setup at the WC corner fail on the credit paths. The cause and the runs are
+given under Layout in the flow table microarchitecture document.
 
 The routed netlists of the second and third attempts were proved although
 their hold is short, because equivalence does not depend on timing. The
