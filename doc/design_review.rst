@@ -680,7 +680,8 @@ budgets (rows F1 to F5). Row F6 comes from the reference model's fill
 measurement, which was made before the search was written. Rows F7 and F8 are
 counterexamples that the Murphi model of the commit protocol and the
 top-level tests found, and rows F9 and F10 come from the age unit's
-testbench and from synthesis.
+testbench and from synthesis. Rows F11 to F14 come from the work toward
+release 1.0: the admission proofs, synthesis, layout and the mutation run.
 
 .. list-table::
    :header-rows: 1
@@ -797,3 +798,58 @@ testbench and from synthesis.
      - The array is packed, the search RAMs have 256 words and their selects
        are guarded.
      - ``make flow-synth``.
+   * - F11
+     - A command slot waits too long across quota changes. With lookups and
+       commands backlogged, a QUOTA write holds lookups back for two cycles
+       while the lookup side keeps its turn. No one sends in those cycles,
+       so the idle branch reloaded the lookup turn with the full weight, and
+       a waiting command slot could wait about twice the lookup weight plus
+       two cycles for each QUOTA write. The admission proof with quotas
+       changing as the register file allows found it.
+     - low
+     - A cycle in which the lookup whose turn it is is held by a quota
+       change leaves the turn and its count as they were, as a drain cycle
+       does.
+     - Admission unit testbench ``quota_wait`` run, proof
+       ``admission_quota``.
+   * - F12
+     - Four paths of the large build were short in the unbuffered path
+       report or close to the clock in the estimate: the search's node
+       count and state behind the child count of a pass result (29 ps
+       short), completion's credit flags behind the credit counter's adder,
+       the age unit's write port select driving all 32 macro rows of a way,
+       and the sweeper's removal decision behind the bypass match from the
+       age write flops (18.3 ps short).
+     - medium
+     - Each result is formed ahead of the late select: the search and the
+       credit flags avoid the adders, the age RAMs write from flops, and
+       the removal is decided for both bypass candidates before the match
+       selects. No port latency changed.
+     - ``make flow-synth`` of every build, the unit testbenches of the
+       search, completion and the age unit, and the top-level tests.
+   * - F13
+     - Hold at the fast corner of the reduced layout. The 50 ps clock
+       uncertainty applies to hold as well, a flop's clock-to-output delay
+       at that corner is only about 45 ps, and the flow's hold repair stops
+       at its limit of 20 % of the instances with about 7,800 endpoints
+       still short (-9.8 ps).
+     - medium
+     - Partly landed. A second hold repair after global route with a limit
+       of 50 % and a margin of 30 ps meets hold at every register. One
+       path to a way RAM macro's write data stays 0.03 ps short, because
+       the routed wires take about 27 ps off what the global route
+       estimate gave.
+     - ``make flow-pnr``, which still reports the miss.
+   * - F14
+     - Two gaps in the mutation run itself. Six rows of the table (m05,
+       m12 to m15 and m18) had texts that occur more than once in their
+       files, so after the RTL moved the runner could not place them and
+       skipped them as gone. The m05 miter left three sweeper inputs added
+       later open, so each copy saw its own free values and the proof
+       failed for that reason alone.
+     - low
+     - Every row names the line it was drawn from in the current RTL, and
+       every mutant proof runs ``check -assert`` after elaboration, so an
+       open port stops it with an error.
+     - ``make flow-mutants``: every row runs, 25 killed, 3 proved
+       equivalent, 2 waived.
