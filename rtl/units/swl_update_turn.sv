@@ -19,8 +19,8 @@ module swl_update_turn
     input logic rst_ni,
 
     // Contexts waiting for their turn, with the push count and failed
-    // responses seen at first presentation of a spare ADD, or whether every entry that a
-    // DELETE waits for is past its filter step
+    // responses seen at first presentation of a spare ADD, or whether every
+    // entry that a DELETE waits for is past its filter step
     input logic [U-1:0] waiting_i,
     input logic [U-1:0] delete_i,
     input tenant_t [U-1:0] tenant_i,
