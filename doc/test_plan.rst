@@ -1463,13 +1463,17 @@ file: an enabling write that waits behind an epoch switch under check, and
 a switch that waits behind an enabling write, both reached by
 ``isolation_enable_retry``.
 
-Four exclusions remain: the package's build function, which runs only at
-elaboration, the defaults of the update context's write kinds and of a
-bank's family registers, whose cases name every value that can arrive,
-and the saturation branch of the scheduler's deficit. On the released
-tree the gate reached 99.71% of lines (1394 of 1398), 98.04% of branches
-(1349 of 1376) and all six cover points, with the data of the large, small
-and reduced builds merged.
+Three exclusions remain: the package's build function, which runs only at
+elaboration, and the defaults of the update context's write kinds and of a
+bank's family registers, whose cases name every value that can arrive. The
+saturation branches of the scheduler's deficit were excluded too until the
+deficit round robin formed both of its next values every cycle. Since then
+the random start state of ``random_init`` (and ``statistics`` in the small
+build) reaches them a few times before the deficits are reset, so they
+count as covered. On the landed tree the gate reached 99.65% of lines
+(1432 of 1437), 98.11% of branches (1403 of 1430) and all six cover points,
+with the data of the large, small and reduced builds merged (``make
+coverage-gate`` in ``.ci/run``).
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
 the tree and runs the test that the row names, which must then fail. The

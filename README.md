@@ -38,7 +38,7 @@ The top module `swl_lpm` takes the parameter `Build` (`BuildLarge`,
 products. The reduced build is the same RTL at sizes that the router takes
 whole, for the layout and the netlist checks. It keeps every unit and both
 kinds of memory macro (8 RAM and 11 register-file macros), but it
-synthesizes to about 230,000 cells rather than the 40,000 or so aimed at,
+synthesizes to about 245,000 cells rather than the 40,000 or so aimed at,
 because much of the block does not scale with the build: the 137 x 64 hash
 matrix alone is 8,768 flops, and keys are 128 bits wide everywhere.
 
@@ -60,29 +60,35 @@ microarchitecture, `doc/design_review.rst` the review cases and
   spare overflow buckets), DELETE, FILTER_WRITE and EPOCH_SWITCH, up to 32
   commands in flight, per-bucket serialization, ordered publishing through
   write strobes, the DELETE fence against lookups in flight, with every
-  DELETE of a tenant that has its turn sharing one flip and its drain, a
-  DELETE waiting for an earlier DELETE of a covering route, filter words and
-  spare writes in command order per tenant, responses in command order,
-  every error status. Lookups are never paused.
+  DELETE of a tenant that has its turn sharing one flip and its drain. A
+  DELETE waits only for earlier commands of its tenant whose routes nest
+  with its own (and for FILTER_WRITEs and EPOCH_SWITCHes), so route
+  replacements keep pace in one tenant. Filter words and spare writes keep
+  command order per tenant, responses keep command order, and a spare ADD
+  is refused while a failure of its tenant that software could not have
+  seen is outstanding. Every error status. Lookups are never paused.
 - Tenant isolation in hardware: a tenant is enabled, and a bank made active
   by an epoch switch, only if its filter regions and memory window overlap
   nothing another tenant uses, and the update engine refuses filter words
   in another tenant's regions and ADD or DELETE of a disabled tenant.
   `CHECK_STATUS` tells software which check refused.
 - The update ordering, one tenant and two tenants against each other, with
-  shared DELETE flips, was checked in Murphi (`make model`).
+  shared DELETE flips, the nesting waits of a DELETE and the spare refusal,
+  was checked in Murphi (`make model`), with a variant without each wait
+  that must fail.
 - The APB register file with both configuration banks per tenant, the H3
   matrix, configuration and isolation checks, epoch switches with drain
   tracking, 48-bit per-tenant statistics, error causes and the interrupt.
   `sw/swl_lpm_regs.h` gives the register map to software.
 - All three builds lint and elaborate. The large and small builds pass every
-  top-level test and unit testbench apart from the runs listed under known
-  issues, and the reduced build passes the three top-level tests that CI
-  runs on it.
+  top-level test and unit testbench, with no known failure listed, and the
+  reduced build passes the three top-level tests that CI runs on it.
 - The reduced build is laid out at both ASAP7 corners with every net
   routed, no DRC violation and positive slack, its synthesized and routed
   netlists are proved equal to the RTL, and its synthesized netlist passes
   a top-level test and leaves reset with every control output known.
+- Every top-level test of every build passes in the second simulator too
+  (`make test-sim`).
 
 ## Use
 
@@ -106,7 +112,7 @@ output when it ends.
 | `make formal` | SymbiYosys proofs of the common blocks, the DRR, the read tracker and the update engine's response order, and their properties in both simulators |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each on a copy of the tree against its test |
 | `make coverage` | the top-level tests again, with annotated coverage |
-| `make test-sim` | the top-level tests in the second simulator |
+| `make test-sim` | the top-level tests in the second simulator (outside CI) |
 | `make synth` | synthesis and timing of the three builds at the ASAP7 slow corner, then `make flow-synth` |
 | `make pnr` | layout of the reduced build under OpenROAD-flow-scripts at the slow and fast corners (outside CI) |
 | `make equivalence` | the reduced build's synthesized and routed netlists against the RTL (outside CI) |
@@ -136,8 +142,12 @@ Which tool runs each step, and every tool-specific command, is in `tools/`
 
 ## Measured results
 
-The figures below were measured on the landed tree, except where a row says
-otherwise. The targets are the requirements' figures, with 16 tenants
+The update rows were measured on the update engine as landed. The lookup
+rows (latency, throughput, fairness) were measured on the release 1.0 tree.
+Since then the lookup path has changed only in its structure (the ingress
+queues shared with the flow table, and the timing changes of the probe
+scheduler and the deficit round robin), and `make test` checks each of
+these figures against its target on every run. The targets are the requirements' figures, with 16 tenants
 backlogged (4 in the small build) and a memory latency drawn uniformly from
 200 to 400 cycles.
 
@@ -149,12 +159,15 @@ backlogged (4 in the small build) and a memory latency drawn uniformly from
 | lookups per cycle against the memory bound | at least 90% of the bound | 0.428 at a bound of 0.456, 94% (large); 0.244 at 0.260, 94% (small) | `make test` (`perf_throughput`) |
 | read-beat share over weight share, 100,000 cycles, equal, unequal and fault-loaded | 0.95 to 1.05 | 1.000 in every case, both builds | `make test` (`perf_fairness`) |
 | block's own time of a lookup of a tenant under its share, worst over 100,000 cycles | at most 24 cycles | 24, both builds, for lookups of eight reads; at most 18 with one or two reads. On seeds 1 to 4: 24, 22, 23 and 24 (large), 24, 24, 24 and 22 (small), run on the lookup path's tree before the update engine's change was merged | `make test` (`perf_latency`), seeds by `make test-one TEST=perf_latency ARGS=+seed=N` |
-| lookup rate fall against the memory bound, one update per 64 lookups | at most the update share (5.88% large, 20% small) | 1.60% (large), 1.11% (small); on four further seeds 1.20% to 1.57% and 0.81% to 1.70%, run on the update engine's tree before the lookup path's change was merged | `make test` (`perf_update`), seeds by `make test-one TEST=perf_update ARGS=+seed=N` |
-| commands answered against commands offered in the same run | all, within `U` | 2,102 of 2,102 (large); 935 of 936 (small); every further seed within `U` | `make test` (`perf_update`) |
-| the same at one update per 32 lookups | none | 3,908 of 4,566 answered, fall 2.33% (large); 1,229 of 1,758, fall 1.45% (small), on the update engine's tree | `make test-one TEST=perf_update_double` |
-| line, branch and cover-point coverage, top-level tests, all builds merged | 90% | 99.6% of lines, 98.0% of branches, 6 of 6 cover points | `make coverage-gate` |
+| lookup rate fall against the memory bound, one update per 64 lookups | at most the update share (5.88% large, 20% small) | 1.60% (large), 1.25% (small); on seeds 1 to 4 1.29% to 1.72% (large) and 0.64% to 1.51% (small) | `make test` (`perf_update`), seeds by `make test-one TEST=perf_update ARGS=+seed=N` |
+| commands answered against commands offered in the same run | all, within `U` | 2,105 of 2,106 (large); 931 of 932 (small); on seeds 1 to 4 at most 16 behind (large, `U` = 32) and 10 (small, `U` = 16) | `make test` (`perf_update`) |
+| route replacements, an ADD and a DELETE in turn, in one tenant, at one update per 64 lookups | pace and fall as above | 2,250 of 2,249 answered, fall 0.99% (large); 886 of 887, 0.96% (small) | `make test` (`perf_update_replace_one_tenant`) |
+| the same spread over the tenants | pace and fall as above | 2,310 of 2,308, 1.35% (large); 1,016 of 1,017, 1.64% (small) | `make test` (`perf_update_replace_spread`) |
+| the three mixes at one update per 32 lookups | none | `perf_update_double` 4,346 of 4,552, fall 2.59% (large), 1,761 of 1,754, 2.07% (small); one tenant's replacements 3,810 of 4,569, 2.25% (large), 1,388 of 1,840, 1.78% (small); spread replacements 3,952 of 4,477, 2.75% (large), 1,872 of 2,272, 3.07% (small) | `make test-one TEST=perf_update_double`, `TEST=perf_update_replace_one_tenant_double`, `TEST=perf_update_replace_spread_double` |
+| line, branch and cover-point coverage, top-level tests, all builds merged | 90% | 99.65% of lines (1,432 of 1,437), 98.11% of branches (1,403 of 1,430), 6 of 6 cover points | `make coverage-gate` |
 | formal proofs | pass | 10 proofs pass, 9 of them unbounded and the update engine's response order bounded at 10 cycles, 2 cover runs reach their targets, and the properties pass in both simulators | `make formal` |
-| mutants killed or proved equivalent | 30, at most two waived | 77 drawn, 66 count (11 lines gone): 61 killed, 3 proved equivalent (m03, m50, m65), 2 waived, no survivor | `make mutants` |
+| Murphi models of the update ordering and of the flow table's commit protocol | every normal run passes and every variant without a wait ends in a counterexample, each run within five minutes | 66 of 66 runs as expected (58 of the update ordering, 8 of the flow table), the longest 121 s, 20 minutes with two at a time | `make model` |
+| mutants killed or proved equivalent | 30, at most two waived | 77 drawn, 70 count (7 lines gone): 65 killed, 3 proved equivalent (m03, m50, m65), 2 waived, no survivor | `make mutants` |
 | CI in a fresh clone with an empty HOME, both blocks side by side | about 30 minutes each | 51 min (3,056 s) on 8 cores for the landed tree, passing: the flow table's suite ends after 19 min and the LPM engine's after 51, of which its mutant table takes about 20. A first run, under load from layout and equivalence runs, took 60 min and failed three LPM steps on slips fixed before the second (a RAM wrapper mapping the proofs could not read, two moved coverage exclusions, one moved mutant row) | `.ci/run` (`make ci`) |
 
 The latency figure is the block's own time as the interface specification
@@ -173,20 +186,22 @@ of 256 plus one burst.
 ### Timing, layout and sign-off
 
 The reduced build is laid out. Its timing figure is the router's worst
-slack at both corners. The large and small builds are not laid out, and
-their figure is the synthesis tool's own estimate of the layout, with the
-unbuffered path-report slack beside it for reference only.
+slack at both corners. The large build is not laid out, and its figure is
+the synthesis tool's own estimate of the layout, with the unbuffered
+path-report slack beside it for reference only. The small build was laid
+out once, on the RTL before the spare refusal change.
 
 | figure | requirement | measured | make target |
 |---|---|---|---|
-| reduced build, routed: worst setup and hold slack, slow corner (WC) | no negative slack at 3,125 ps | +522.4 ps setup, +42.4 ps hold | `make pnr` |
-| reduced build, routed: worst setup and hold slack, fast corner (BC) | no negative slack | +970.2 ps setup, +6.8 ps hold | `make pnr` |
-| reduced build, routing | every net routed, no DRC violation | 353,653 nets routed, 0 violations; 358,338 cells, 53,287 um2 of cells (8,708 um2 of macros) in an 86,200 um2 core, 61.8% | `make pnr` |
-| reduced build, synthesis estimate of the same netlist | | met with 619 ps to spare; unbuffered path report +592.5 ps; 230,019 cells | `make synth` |
-| large build, synthesis estimate | met at 3,125 ps | met with 12 ps to spare; unbuffered path report -183.9 ps; 700,077 cells, 124,216 registers, 473,629 um2 | `make synth` |
-| small build, synthesis estimate | met at 3,125 ps | met with 292 ps to spare; unbuffered path report +247.2 ps; 295,132 cells, 56,941 registers, 95,553 um2 | `make synth` |
-| reduced build, synthesized netlist against the RTL | equivalent | equivalent, whole design, macros at their pins, 562 s | `make equivalence` |
-| reduced build, routed netlist against the RTL | equivalent | equivalent, whole design, 403 s | `make equivalence` |
+| reduced build, routed: worst setup and hold slack, slow corner (WC) | no negative slack at 3,125 ps | +463.9 ps setup, +30.5 ps hold | `make pnr` |
+| reduced build, routed: worst setup and hold slack, fast corner (BC) | no negative slack | +916.2 ps setup, +2.7 ps hold | `make pnr` |
+| reduced build, routing | every net routed, no DRC violation | 383,224 nets routed, 0 violations; 387,521 cells, 56,473 um2 of cells (8,708 um2 of macros) in a 90,696 um2 core, 62.3% | `make pnr` |
+| reduced build, synthesis estimate of the same netlist | | met with 182 ps to spare; unbuffered path report +522 ps; 245,565 cells, 52,870 registers | `make synth` |
+| large build, synthesis estimate | met at 3,125 ps | met with 180 ps to spare; unbuffered path report +29.7 ps; 737,381 cells, 133,009 registers, 479,100 um2 | `make synth` |
+| small build, synthesis estimate | met at 3,125 ps | met with 7 ps to spare; unbuffered path report +451 ps; 310,708 cells, 60,309 registers, 97,809 um2 | `make synth` |
+| small build, routed, on the RTL before the spare refusal change | no negative slack | every net routed (523,980), 0 violations; WC +181.7 ps setup, +33.0 ps hold; BC +794.5 ps setup, -5.9 ps hold, missed | `make pnr PNR_BUILD=small` |
+| reduced build, synthesized netlist against the RTL | equivalent | equivalent, whole design, macros at their pins, 897 s | `make equivalence` |
+| reduced build, routed netlist against the RTL | equivalent | equivalent, whole design, 383 s | `make equivalence` |
 | reduced build, synthesized netlist, top-level test `random` on its fixed seed | pass | pass, 63,738 checks | `make gls` |
 | reduced build, synthesized netlist started from unknown state | every control output known after reset | 12 control outputs known for 32 cycles after reset | `make gls` |
 
@@ -197,14 +212,10 @@ every clear and preset pin of the netlists back to `rst_ni`, the
 synchronizer or a tie cell through buffers and inverters only, and finds
 none through logic. `tools/README.rst` gives the details.
 
-The top-level list also ran in the second simulator (`make test-sim`) on
-the release 1.0 tree: 101 of 106 runs passed, the three known failures of
-that tree failed as in the first simulator, and `perf_fairness` and
-`perf_update` of the large build passed once run alone, past the runner's
-former limit of 900 s (the second simulator runs the large build about six
-times slower, and `make test-sim` now allows an hour a test). The register,
-isolation and epoch tests and `completion_bound` pass in both simulators
-on the landed register file.
+The whole top-level list also ran in the second simulator (`make
+test-sim`) on the landed RTL: all 165 runs passed (81 in each of the large
+and small builds and 3 in the reduced one) in 41 minutes with two jobs, and
+every fixed-seed performance figure came out as in the first simulator.
 
 ## Known issues
 
@@ -217,34 +228,29 @@ checks are incomplete for the LPM engine:
   17 cycles plus one for each read after the first, so 48 cycles for 32
   reads in the large build and 36 for 16 reads in the small one (`make
   test`, `latency`). The target holds for lookups of up to eight reads.
-- The update engine keeps pace with one update per 64 lookups when the
-  updates are spread over the tenants, but not when one tenant's routes are
-  replaced, ADD and DELETE in turn. A DELETE behind an ADD of its tenant
-  waits for that ADD's filter step, which follows the writes of the DELETE
-  ahead of it, so that tenant's DELETEs are served one at a time:
-  `perf_update_replace_one_tenant` answers 290 of 2,268 commands (large)
-  and 220 of 891 (small), and `perf_update_replace_spread` 824 of 1,008 in
-  the small build. At twice the target's rate neither build keeps pace.
-  Both tests are listed in `dv/tb/known_failures.txt`.
-- An ADD whose spare is an overflow bucket that an earlier DELETE failed to
-  unlink (its write answered SLVERR) is not refused. The engine links the
-  spare under a second primary and answers OK, where the interface
-  specification asks for `UpdErrSpare`. This needs a failed write response
-  from the memory, and `update_spare_after_failed_delete` is listed.
-- Two DELETEs of one tenant now overlap, and a DELETE waits for an earlier
-  one only when that one's route covers its own. The Murphi pipeline models
-  leave out that wait, and the models leave out the epoch switch, read
-  errors and more than two tenants (see the interface specification,
-  "Model checking").
-- The reduced layout build synthesizes to about 230,000 cells, not the
+- At twice the target's update rate the replacement mixes trail by several
+  hundred commands in both builds (no target is set for that rate).
+- A spare ADD is refused after any failure of its tenant that had not
+  responded when the ADD was first presented, whatever that failure was,
+  because the engine cannot tell which bucket a failed command left
+  linked. A refused spare ADD is itself such a failure, so one failed
+  command can refuse a run of spare ADDs that software presented behind it.
+- The Murphi models know the routes of one lookup key and at most two
+  tenants, and leave out the epoch switch. Only the one-tenant message model
+  has read errors (see the interface specification, "Model checking").
+- The reduced layout build synthesizes to about 245,000 cells, not the
   40,000 or so aimed at, because the hash matrix and the 128-bit keys do
   not scale with the build.
-- The large and small builds are not laid out. Their timing rests on the
-  synthesis estimate, which the large build meets with 12 ps to spare and
-  whose unbuffered path report is 184 ps short on a register decode path.
-- The fast-corner hold slack of the layout is 6.8 ps, met by the router's
-  hold repair with a 12 ps margin. With a 20 ps margin the repair ran out of
-  buffers and left -0.3 ps.
+- The large build is not laid out, so its timing rests on the synthesis
+  estimate. Its unbuffered path report meets with 29.7 ps, and the small
+  build's estimate with 7 ps. These margins move by tens of picoseconds
+  between runs after changes elsewhere in the block.
+- The small build's layout, tried once on the RTL before the spare refusal
+  change, routed whole but missed hold at the fast corner by 5.9 ps (about
+  20 endpoints), because the hold repair reached its buffer limit. The
+  50 ps clock uncertainty applies to hold as well, so the repair buffers
+  most register-to-register paths. The reduced build meets hold at the fast
+  corner with only 2.7 ps to spare.
 - A filter word is refused when it lies in a region of either bank of
   another tenant. A tenant whose shadow bank is pointed at another tenant's
   region can therefore stop that tenant's filter writes there. They fail
@@ -257,11 +263,14 @@ checks are incomplete for the LPM engine:
   flops to the large build, mostly in the 32 bank instances.
 - Only the reduced build's netlists are proved equivalent and simulated,
   and only the synthesized one is simulated, not the routed one.
-- Continuous integration takes about an hour, twice the half-hour aim,
-  because the LPM engine's suite now shares the machine with the flow
-  table's, and its unit testbench builds and mutant table run longest.
+- Mutant m59 is killed only when `update_random` reaches its cycle limit.
+  That took 301 s of wall time under load, and the runner stops a test at
+  300 processor seconds, so on a slower machine it can end as a time-out
+  and fail the table. Mutant m20 fires assertions that do not stop the simulation, and
+  its log grows to millions of lines.
 - No counter reaches bit 32 in the top-level tests. The statistics unit
   testbench forces the counters near the carry to check it.
+CIISSUE
 ## Flow table
 
 The flow table (`swl_flow`) is the first companion block. It looks up an
@@ -285,18 +294,44 @@ event stream.
  APB ──► register file: tenants, quotas, weights, matrices, statistics, errors, interrupt
 ```
 
-| | large | small |
-|---|---|---|
-| tenants | 16 | 4 |
-| ways, slots per way | 4, 4,096 | 4, 1,024 |
-| result buffer entries | 256 | 64 |
+| | large | small | reduced |
+|---|---|---|---|
+| tenants | 16 | 4 | 2 |
+| ways, slots per way | 4, 4,096 | 4, 1,024 | 4, 256 |
+| result buffer entries | 256 | 64 | 32 |
 
-The top module `swl_flow` takes the parameter `Build` (`FlowLarge` or
-`FlowSmall`). `doc/flow_interface.rst` specifies the ports and registers,
+The top module `swl_flow` takes the parameter `Build` (`FlowLarge`,
+`FlowSmall` or `FlowReduced`). The large and small builds are the products.
+The reduced build is the same RTL at sizes for the layout and the netlist
+checks. `doc/flow_interface.rst` specifies the ports and registers,
 `doc/flow_design.rst` the microarchitecture and `doc/flow_test_plan.rst`
 the tests. `sw/swl_flow_regs.h` gives the register map to software. The
-block reuses the LPM engine's RAM wrappers, FIFOs, skid buffers, arbiters,
-free list and reset synchronizer.
+block shares the LPM engine's RAM wrappers, FIFOs, skid buffers, arbiters,
+free list, reset synchronizer and per-tenant ingress queues
+(`rtl/common/swl_ingress_queues.sv`).
+
+### Release 1.0
+
+The flow table is release 1.0, and its ID register reads 1.0. Since 0.1:
+
+- Admission's per-tenant ingress queues are the module that the LPM
+  engine's admission uses, and a command slot's turn now carries across a
+  quota change (unit test `quota_wait`).
+- Timing: the search's node count, completion's credit flags, the age RAM
+  writes and the sweeper's removal decision were restructured, so the large
+  and small builds meet 3,125 ps in the synthesis estimate and in the
+  unbuffered path report. No port latency changed.
+- A reduced build (`FlowReduced`) for the layout and the netlist checks,
+  with `make flow-pnr`, `make flow-equivalence` and `make flow-gls`.
+- Proofs of the hit-mark buffer (unbounded) and of the command engine
+  (bounded), completion's order proof unbounded at 8 result entries,
+  admission proofs with quotas that change as the register file allows, and
+  16 planted proof faults, each caught (`make flow-formal-faults`).
+- Tests that kill the former survivors m02 (`tenant_quota_edge`) and m10
+  (`move_zero_slot`), miter proofs of m03, m05 and m13, and the age test
+  of a move that copies a slot whose hit mark still waits in the buffer
+  (`aging_moved_marked` and the age unit's `copy_marked` run).
+- The whole top-level list in the second simulator (`make flow-test-sim`).
 
 ### What works
 
@@ -326,27 +361,35 @@ free list and reset synchronizer.
   the search-depth histogram, error causes and the interrupt.
 - The commit protocol was checked in Murphi before the command engine was
   written (`make model`), and each counterexample is a top-level test.
-- Both builds lint, elaborate and pass every unit testbench and top-level
-  test.
+- Every build lints and elaborates. The large and small builds pass every
+  unit testbench and top-level test in both simulators, and the reduced
+  build passes the three top-level tests that CI runs on it.
+- The reduced build's synthesized and routed netlists are proved equal to
+  the RTL, and its synthesized netlist passes the harness's random test and
+  leaves reset with every control output known.
 
 ### Use
 
 | target | what it runs |
 |---|---|
-| `make flow-ci` | the flow table's part of `make ci`: the targets below but synthesis, in this order |
-| `make flow-lint` | Verilator `-Wall` and slang on both builds |
-| `make flow-elab` | the synthesis tool's read-in of both builds: no latch, combinational loop, undriven or multiply driven net |
-| `make flow-test` | model self-test with the fill measurement, unit testbenches (admission, completion, hash, table, command engine, age unit, registers), top-level tests of both builds |
+| `make flow-ci` | the flow table's part of `make ci`: lint, elab, test, coverage gate, formal and mutants |
+| `make flow-lint` | Verilator `-Wall` and slang on every build |
+| `make flow-elab` | the synthesis tool's read-in of every build: no latch, combinational loop, undriven or multiply driven net |
+| `make flow-test` | model self-test with the fill measurement, unit testbenches (admission, completion, hash, table, command engine, age unit, registers), top-level tests of the large and small builds and three of the reduced build |
 | `make flow-test-one TEST=random_traffic BUILD=small` | one top-level test |
 | `make flow-coverage-gate` | line, branch and test-plan cover-point coverage of the last `make flow-tb-test`, against 90% |
-| `make flow-formal` | SymbiYosys proofs of completion and admission, and their properties in both simulators |
+| `make flow-formal` | SymbiYosys proofs of completion, admission, the hit-mark buffer and the command engine, and their properties in both simulators |
+| `make flow-formal-faults` | each proof on copies with planted faults, which must fail (outside CI) |
 | `make flow-mutants` | the deliberate one-line faults of `dv/flow/mutants/mutants.tsv`, each on a copy of the tree against its test |
-| `make flow-synth` | synthesis and timing of both builds at the ASAP7 slow corner (also run by `make synth`) |
+| `make flow-test-sim` | the top-level tests in the second simulator (outside CI) |
+| `make flow-synth` | synthesis and timing of the three builds at the ASAP7 slow corner (also run by `make synth`) |
+| `make flow-pnr` | layout of the reduced build at both ASAP7 corners (`PNR_BUILD=small` for the small build; outside CI) |
+| `make flow-equivalence` | the reduced build's synthesized and routed netlists against the RTL (outside CI) |
+| `make flow-gls` | the reduced build's synthesized netlist: `random_traffic`, and a start from unknown state (outside CI) |
 
 ### Measured results
 
-Measured on the landed tree. The lookup figures hold with every tenant
-sending and holding credits.
+The lookup figures hold with every tenant sending and holding credits.
 
 | figure | requirement | measured | make target |
 |---|---|---|---|
@@ -358,41 +401,77 @@ sending and holding credits.
 | the same in the reference model, 20 seeds each, one tenant and all tenants | at least 95% | at least 96.12%, mean 96.4% to 96.9% | model self-test (seeds 1 to 4 in `make flow-test`) |
 | INSERTs of new random keys with no lookups, 0% to 80% full | one per 16 cycles on average | one per 2.72 cycles (large), 2.78 (small) | `make flow-test` (`perf_insert_rate`) |
 | lookup rate with commands backlogged | falls by at most the update share, 1/16 at the reset weights | falls by 0.0625, exactly the share, both builds | `make flow-test` (`perf_lookup_share`) |
-| aging | the bounds of the specification, every removal reported once | within the bounds for every entry, each removal once, with entries hit every cycle, moved by other tenants' INSERTs and held by a full event stream | `make flow-test` (`aging_bounds`, `f1_hot_key_aging`, `f4_moved_idle_aging`, `aging_event_stall`) |
-| line, branch and cover-point coverage, top-level tests of both builds | 90% | 100.00% of lines, 98.62% of branches, 23 of 23 test plan cover points | `make flow-coverage-gate` |
-| formal proofs | pass | 5 proofs pass: completion's stream, credits and releases and admission's slot split and drain cycles unbounded, completion's order and progress bounded at 11 cycles, admission's quotas at 20 and its lookup order at 12; the properties pass in both simulators | `make flow-formal` |
-| mutants killed or proved equivalent | 30, at most two waived | 30 drawn, half in control logic: 23 killed, 2 waived (m01, m30), 5 listed survivors (m02, m03, m05, m10, m13) | `make flow-mutants` |
-| large build, synthesis estimate | met at 3,125 ps | met with 11 ps to spare; unbuffered path report -29.0 ps; 389,791 cells, 90,677 registers, 372,643 um2 | `make flow-synth` |
-| small build, synthesis estimate | met at 3,125 ps | met with 30 ps to spare; unbuffered path report +14.2 ps; 250,353 cells, 59,042 registers, 126,223 um2 | `make flow-synth` |
+| aging | the bounds of the specification, every removal reported once | within the bounds for every entry, each removal once, with entries hit every cycle, moved by other tenants' INSERTs and held by a full event stream | `make flow-test` (`aging_bounds`, `f1_hot_key_aging`, `f4_moved_idle_aging`, `aging_event_stall`, `aging_moved_marked`) |
+| line, branch and cover-point coverage, top-level tests of both builds | 90% | 100.00% of lines (877), 98.64% of branches (797 of 808), 23 of 23 test plan cover points | `make flow-coverage-gate` |
+| formal proofs | pass | 9 proofs pass, in 4 min 54 s with two at a time: completion's order (8 entries), stream, credits and releases, admission's slot split and drain cycles, and the hit-mark buffer unbounded; completion's order and progress at 32 entries bounded at 11 cycles, the command engine at 10, admission's quotas at 16 and its lookup order at 12; a cover run fills and refills the 8-entry buffer; the properties pass in both simulators | `make flow-formal` |
+| planted proof faults | each fails its proof | 16 of 16 fail | `make flow-formal-faults` |
+| mutants killed or proved equivalent | 30, at most two waived | 30 drawn: 25 killed, 3 proved equivalent (m03, m05, m13), 2 waived (m01, m30), no survivor | `make flow-mutants` |
+| top-level tests in the second simulator | pass | 76 of 76 runs (38 tests, large and small builds), in about 7 minutes with two at a time | `make flow-test-sim` |
+| large build, synthesis estimate | met at 3,125 ps | met with 40 ps to spare; unbuffered path report +85.1 ps; 389,923 cells, 90,773 registers | `make flow-synth` |
+| small build, synthesis estimate | met at 3,125 ps | met with 75 ps to spare; unbuffered path report +412.4 ps; 250,338 cells, 59,130 registers | `make flow-synth` |
+| reduced build, synthesis estimate | met at 3,125 ps | met with 98 ps to spare; unbuffered path report +237.4 ps; 265,126 cells, 65,025 registers | `make flow-synth` |
+| reduced build, routed: worst setup and hold slack, slow corner (WC) | no negative slack at 3,125 ps | +72.6 ps setup, +61.5 ps hold | `make flow-pnr` |
+| reduced build, routed: worst setup and hold slack, fast corner (BC) | no negative slack | +816.7 ps setup, -0.03 ps hold on one RAM macro's write data, missed | `make flow-pnr` |
+| reduced build, routing | every net routed, no DRC violation | 493,595 nets routed, 0 violations; 497,476 cells, 88,784 um2 of cells (30,337 um2 of macros) in a 139,496 um2 core, 63.6% | `make flow-pnr` |
+| small build, routed, tried twice | no negative slack | every net routed (487,708), 0 violations; WC -51.2 ps setup, +52.4 ps hold; BC +798.6 ps setup, -1.8 ps hold, missed | `make flow-pnr PNR_BUILD=small` |
+| reduced build, routed netlist against the RTL | equivalent | equivalent, whole design, macros at their pins, 156 s | `make flow-equivalence` |
+| reduced build, synthesized netlist against the RTL | equivalent | equivalent, whole design, macros at their pins, 388 s | `make flow-equivalence` |
+| reduced build, synthesized netlist, `random_traffic` on its own seed | pass | pass, 144,906 checks | `make flow-gls` |
+| reduced build, synthesized netlist started from unknown state | every control output known after reset | the 8 control outputs known for 32 cycles after reset | `make flow-gls` |
 
-Neither flow table build is laid out. A large build holds 384 RAM macros for
-the way RAMs and 128 register-file macros for the age RAMs, and is far
-beyond what the router takes whole here.
+The reduced build keeps every unit at two tenants, 256 slots per way and a
+result buffer of 32 entries, with 24 RAM macros for the ways and 48
+register-file macros for the search RAMs. It synthesizes to more cells than
+the small build, because its age and result RAMs fall under the layout
+flow's 4,096-bit limit for macros and are flops, and because keys are 320 bits
+wide and the search RAMs are the same in every build. The large build,
+with 384 way RAM macros and 128 for the age RAMs, is far beyond what the
+router takes whole here.
 
 ### Known issues
 
-The flow table is version 0.1, and its ID register reads 0.1.
+No data corruption or hang is known. These targets are missed or checks are
+incomplete:
 
-- Five mutants survive and are listed in `dv/flow/mutants/known.tsv`. m02
-  makes the shared result pool one entry larger, and no test fills the pool
-  to its edge with one tenant alone. m10 compares one ancestor entry too
-  many in the search, and no test builds a chain in which a candidate equals
-  that stale entry. m03, m05 and m13 change reset values that look
-  overwritten before use, but have no proof.
-- The timing of both builds rests on the synthesis estimate, met with 11 ps
-  (large) and 30 ps (small) to spare. The large build's latest path runs
-  through the search's node-group pointer into its state, and its unbuffered
-  path report is 29 ps short. The builds are not laid out.
-- Only completion and admission have proofs. The hit-mark buffer and the
-  command engine's response order have none, completion's order proof is
-  bounded at 11 cycles, which does not fill its result buffer, and the
-  admission proofs hold the quota settings steady.
+- The reduced build's layout misses hold at the fast corner by 0.03 ps on
+  one write data pin of a way RAM macro (`make flow-pnr`), after five
+  attempts. The clock uncertainty of 50 ps applies to hold too, and a
+  flop's clock-to-output delay at that corner is only about 45 ps, so
+  nearly every register needs hold buffers, and the flow's own hold repair
+  stops at its limit of 20% of the instances. The flow table therefore
+  repairs hold once more after global route with a limit of 50% and a
+  margin of 30 ps, which leaves every register met. The macros' write data
+  then lose about 27 ps between the global route estimate and the routed
+  wires. A margin of 25 ps left -1.9 ps and 35 ps left -0.2 ps.
+- The small build's layout, tried twice, routes whole but misses hold at
+  the fast corner by 1.8 ps (three endpoints) and, with the second hold
+  repair, setup at the slow corner by 51.2 ps on the credit counters fed
+  from the credit port, whose hold buffers from a port with a 50 ps minimum
+  input delay now sit on the setup path. Without the second repair it met
+  setup and missed hold by 19.6 ps. The large build is not laid out.
+- Only the reduced build's netlists are proved equivalent and simulated,
+  and only the synthesized one is simulated, not the routed one.
+- Completion's order and progress at 32 result entries are proved only to
+  11 cycles, which does not fill the buffer. The unbounded order proof runs
+  at 8 entries with the tag cut to one bit and the credit check free, and
+  its induction at 16 entries did not end in 15 minutes. The command engine
+  proof is bounded at 10 cycles and does not reach a cuckoo search, admission's
+  quota proof is bounded at 16 cycles (a PDR run with weights up to 3 passed
+  once by hand in 717 s), and the order of results across streams is not
+  checked by a proof.
+- The m03 miter closes only at a k-induction depth of 1, and the miters
+  start both copies with equal flops where there is no reset. The m03 and
+  m05 proofs run on the small build only.
+- `shared_in_use` follows a quota change two cycles late, by design.
+- The ID register's bit 16, once the small-build flag, is now bits 17:16,
+  the build number.
 - The Murphi model of the commit protocol covers one tenant, two ways of two
   slots, searches of up to two moves and removals drawn at random, not aging
   itself.
 - Branches that no test reaches: the clamps of a zero weight and a short
-  sweep interval behind the register file's own clamps, the simulation-only
-  unknown of a RAM read that meets a write, and a move that copies a slot
-  whose hit mark still waits in the buffer.
+  sweep interval behind the register file's own clamps, and the
+  simulation-only unknown of a RAM read that meets a write.
 - The lookup-rate fall with commands backlogged equals the update share
   exactly, so that target is met with no margin.
+- The second simulator warns 40 times a build that a loop index is wider
+  than the range it selects. Every result agrees with the first simulator's.
