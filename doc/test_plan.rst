@@ -1468,8 +1468,8 @@ elaboration, and the defaults of the update context's write kinds and of a
 bank's family registers, whose cases name every value that can arrive. The
 saturation branches of the scheduler's deficit were excluded too until the
 deficit round robin formed both of its next values every cycle. Since then
-the random start state of ``random_init`` (and ``statistics`` in the small
-build) reaches them a few times before the deficits are reset, so they
+``random_init``, which starts from a random state, reaches them a few
+times in both builds, and ``statistics`` once in the small build, so they
 count as covered. On the landed tree the gate reached 99.65% of lines
 (1432 of 1437), 98.11% of branches (1403 of 1430) and all six cover points,
 with the data of the large, small and reduced builds merged (``make
