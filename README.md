@@ -168,7 +168,7 @@ backlogged (4 in the small build) and a memory latency drawn uniformly from
 | formal proofs | pass | 10 proofs pass, 9 of them unbounded and the update engine's response order bounded at 10 cycles, 2 cover runs reach their targets, and the properties pass in both simulators | `make formal` |
 | Murphi models of the update ordering and of the flow table's commit protocol | every normal run passes and every variant without a wait ends in a counterexample, each run within five minutes | 66 of 66 runs as expected (58 of the update ordering, 8 of the flow table), the longest 121 s, 20 minutes with two at a time | `make model` |
 | mutants killed or proved equivalent | 30, at most two waived | 77 drawn, 70 count (7 lines gone): 65 killed, 3 proved equivalent (m03, m50, m65), 2 waived, no survivor | `make mutants` |
-| CI in a fresh clone with an empty HOME, both blocks side by side | about 30 minutes each | 51 min (3,056 s) on 8 cores for the landed tree, passing: the flow table's suite ends after 19 min and the LPM engine's after 51, of which its mutant table takes about 20. A first run, under load from layout and equivalence runs, took 60 min and failed three LPM steps on slips fixed before the second (a RAM wrapper mapping the proofs could not read, two moved coverage exclusions, one moved mutant row) | `.ci/run` (`make ci`) |
+| CI in a fresh clone with an empty HOME, both blocks side by side | about 30 minutes each, the whole run within 45 minutes | 25 min 26 s (1,526 s) on 8 cores for commit 14b6939, passing, with every check of both blocks; the two runs before it failed on a self-test that still expected the flow table's ID to read 0.1 and on three coverage exclusions that the timing changes had moved, each fixed before the next run | `.ci/run` (`make ci`) |
 
 The latency figure is the block's own time as the interface specification
 defines it under "Performance targets": request to the AR of the last
@@ -266,11 +266,12 @@ checks are incomplete for the LPM engine:
 - Mutant m59 is killed only when `update_random` reaches its cycle limit.
   That took 301 s of wall time under load, and the runner stops a test at
   300 processor seconds, so on a slower machine it can end as a time-out
-  and fail the table. Mutant m20 fires assertions that do not stop the simulation, and
-  its log grows to millions of lines.
+  and fail the table (in the landed run it took 166 s). Mutant m20 fires
+  assertions that do not stop the simulation, and its log grows to
+  millions of lines.
 - No counter reaches bit 32 in the top-level tests. The statistics unit
   testbench forces the counters near the carry to check it.
-CIISSUE
+
 ## Flow table
 
 The flow table (`swl_flow`) is the first companion block. It looks up an
