@@ -327,8 +327,9 @@ needed read took 17 cycles of the block's own time in both builds, and 18
 at worst. Lookups of eight reads took up to 24 cycles, 7 more than the
 fixed path, so none of them waited. With an empty pipeline and every read
 of the same latency, the ``latency`` test's lookups of one read per bank
-took 48 cycles with 32 reads (large) and 36 with 16 (small), where the
-small build's reads beyond the eighth were paced by the grant budget.
+took ``16 + n`` cycles in the large build, 48 with 32 reads, and
+``16 + n + (n - 8)`` in the small one, 40 with 16, where the small build's
+reads beyond the eighth were paced by the grant budget.
 
 Deficit round robin
 -------------------

@@ -6,8 +6,8 @@ returns the 48-bit action stored with it. The table is a four-way cuckoo hash
 in on-chip RAM. Every key has one candidate slot in each way, chosen by four
 tenant-salted H3 hashes, and a lookup reads all four candidates at once.
 Commands insert, update and delete entries. When all four candidates of a new
-key are taken, the block searches for a chain of up to four entries that can
-move to another of their own candidates and makes the moves in hardware. An
+key are taken, the block searches for a chain of up to five moves, each of an
+entry to another of its own candidates, and makes the moves in hardware. An
 aging sweeper removes entries that have not been hit for a tenant's age limit
 and reports each removal on an event stream. This document specifies what is
 seen at the ports and registers. The microarchitecture is described in the
@@ -551,8 +551,9 @@ Global registers
 Reset values are zero, except ``SWEEP_INTERVAL`` (64) and ``WEIGHTS``
 (``LOOKUP_WEIGHT`` 15, ``CMD_WEIGHT`` 1). ``MOVES`` counts move writes,
 ``PASSES`` the table reads made for commands and removals (replays
-included), and
-``DEPTH[m]`` the INSERTs answered OK with ``m`` moves, ``DEPTH_FULL`` those
+included). A BAD_OPCODE command makes no pass, and a DISABLED command makes
+one only if its tenant was enabled when its pass was made. ``DEPTH[m]``
+counts the INSERTs answered OK with ``m`` moves, ``DEPTH_FULL`` those
 answered FULL.
 
 Each cause sets its bit of ``ERR_STATUS`` and records the tenant in

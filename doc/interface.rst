@@ -70,8 +70,9 @@ active-low asynchronous reset whose release is synchronized inside the block
 over two clock edges. While the internal reset is asserted no port accepts a
 transfer: the lookup TREADY, the credit ready, the update TREADY, APB PREADY,
 RREADY and BREADY are low, and every valid output is low. The ready outputs
-come from flops, so they rise on the third rising edge after ``rst_ni``
-rises. No port needs a longer initialization period; a partner simply waits
+rise on the third rising edge after ``rst_ni`` rises. The lookup TREADY also
+depends on the request offered, so it can fall in the cycle in which a
+request of a tenant with a full ingress queue is offered (see Request). No port needs a longer initialization period; a partner simply waits
 for ready.
 
 A reset in the middle of traffic discards everything the block holds:
@@ -468,7 +469,7 @@ Global registers
    * - 0x0008
      - ``STATUS``
      - RO
-     - 0 ``IDLE`` (no lookup in flight), 1 ``ENABLE``
+     - 0 ``IDLE`` (no lookup holds a context), 1 ``ENABLE``
    * - 0x000C
      - ``ERR_STATUS``
      - RW1C
@@ -507,8 +508,11 @@ Global registers
      - RW
      - bits 63:32 of matrix row ``i``
 
-A write to the matrix returns PSLVERR while ``CTRL.ENABLE`` is set or
-``STATUS.IDLE`` is clear. Reset values are zero, except ``UPDATE_WEIGHT``,
+A lookup holds a context from its admission until its result has been sent
+and its last read has returned. Lookups waiting in an ingress queue hold
+none, so ``STATUS.IDLE`` can be set while requests wait there. A write to
+the matrix returns PSLVERR while ``CTRL.ENABLE`` is set or ``STATUS.IDLE``
+is clear. Reset values are zero, except ``UPDATE_WEIGHT``,
 which is 1.
 
 Live tenant registers
@@ -585,7 +589,11 @@ Contexts are taken from the guarantee while ``CHARGED`` is below
 tenant holds fewer shared contexts than ``SHARED_MAX`` and the pool is not
 used up. The pool holds ``C`` minus the sum, over all tenants, of the larger
 of ``GUARANTEE`` and ``CHARGED``. A context returns to where it was taken
-from.
+from once the lookup's result has been sent and its last read has returned.
+A read of ``CHARGED`` or ``SHARED_IN_USE`` whose first access cycle comes 8
+or more cycles after the later of the result handshake and the last R beat
+of that read shows the context returned, and so does ``STATUS.IDLE`` from 7
+cycles on.
 
 Configuration banks
 ~~~~~~~~~~~~~~~~~~~
@@ -644,7 +652,8 @@ A bank and window pass when all of these hold:
   log2 of the words per bank, its base is aligned to its size and the region
   ends inside the bank; the table's log2 size is at most 34, its base is
   aligned to its size (64 bytes a bucket), and the table lies inside the
-  window;
+  window, taken as the window base with its bits below the window's size
+  cleared (so a misaligned window base sets ``WINDOW`` alone);
 * when both families have a valid slot, their regions do not overlap, and
   their tables do not overlap;
 * the budget is 1 to ``B_MAX``.
@@ -763,8 +772,9 @@ after 2^48 - 1.
    * - 0x20, 0x24
      - ``CREDIT_STALL``
      - RO
-     - cycles in which the tenant's oldest lookup was decided and the tenant
-       had no credit
+     - cycles in which the tenant's oldest lookup whose result has not been
+       chosen is decided and the tenant's credit counter does not exceed the
+       number of its results chosen and not yet sent
    * - 0x28
      - ``STAT_CLEAR``
      - WO
@@ -880,8 +890,10 @@ Software keeps the tables. It computes the hashes, keeps a counting filter
 per filter word, and sends commands that name the bucket to change and,
 where a filter word changes, the whole new word. The update engine reads
 the bucket, decides, writes only the bytes that change, writes the filter
-word and answers. Up to ``U`` commands are in flight (32 in the large
-build, 16 in the small one). They start in command order, and a command
+word and answers. Up to ``U`` ADDs and DELETEs hold an update context at once
+(32 in the large build, 16 in the small one). With the response stream held,
+the block accepts ``4U + 5`` commands (133 and 69) before
+``s_update_tready_o`` falls. Commands start in command order, and a command
 whose primary bucket is held by an earlier command in flight waits until
 that command has its last write response. Responses leave in command
 order, one per command.

@@ -224,10 +224,10 @@ corruption or hang is known in either block. These targets are missed or
 checks are incomplete for the LPM engine:
 
 - A lookup of more than eight reads exceeds the latency target, because the
-  AR channel takes one address a cycle: its block time is the fixed path of
-  17 cycles plus one for each read after the first, so 48 cycles for 32
-  reads in the large build and 36 for 16 reads in the small one (`make
-  test`, `latency`). The target holds for lookups of up to eight reads.
+  AR channel takes one address a cycle: its block time is `16 + n` cycles
+  for `n` reads in the large build and `16 + n + (n - 8)` in the small one,
+  where the grant budget paces the reads beyond the eighth, so 48 cycles
+  for 32 reads (large) and 40 for 16 (small) (`make test`, `latency`).
 - At twice the target's update rate the replacement mixes trail by several
   hundred commands in both builds (no target is set for that rate).
 - A spare ADD is refused after any failure of its tenant that had not
