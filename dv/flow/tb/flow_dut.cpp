@@ -25,6 +25,23 @@ static void get_words(const W& wide, std::array<uint32_t, N>& words) {
   for (size_t i = 0; i < N; i++) words[i] = wide[i];
 }
 
+static void read_outputs(const Vswl_flow_tb_top& t, FlowPins& p) {
+  p.lookup_ready = t.s_lookup_tready_o;
+  p.ingress_space = t.ingress_space_o;
+  p.result_valid = t.m_result_tvalid_o;
+  get_words(t.m_result_tdata_o, p.result_data);
+  p.credit_ready = t.credit_ready_o;
+  p.cmd_ready = t.s_cmd_tready_o;
+  p.rsp_valid = t.m_rsp_tvalid_o;
+  get_words(t.m_rsp_tdata_o, p.rsp_data);
+  p.event_valid = t.m_event_tvalid_o;
+  get_words(t.m_event_tdata_o, p.event_data);
+  p.prdata = t.prdata_o;
+  p.pready = t.pready_o;
+  p.pslverr = t.pslverr_o;
+  p.irq = t.irq_o;
+}
+
 FlowDut::FlowDut(int argc, char** argv, bool random_init, uint64_t seed) : impl_(new Impl) {
   impl_->context.reset(new VerilatedContext);
   impl_->context->commandArgs(argc, argv);
@@ -100,21 +117,15 @@ void FlowDut::settle(FlowPins& p) {
   t.pprot_i = p.pprot;
   t.eval();
   impl_->context->timeInc(1);
+  read_outputs(t, p);
+}
 
-  p.lookup_ready = t.s_lookup_tready_o;
-  p.ingress_space = t.ingress_space_o;
-  p.result_valid = t.m_result_tvalid_o;
-  get_words(t.m_result_tdata_o, p.result_data);
-  p.credit_ready = t.credit_ready_o;
-  p.cmd_ready = t.s_cmd_tready_o;
-  p.rsp_valid = t.m_rsp_tvalid_o;
-  get_words(t.m_rsp_tdata_o, p.rsp_data);
-  p.event_valid = t.m_event_tvalid_o;
-  get_words(t.m_event_tdata_o, p.event_data);
-  p.prdata = t.prdata_o;
-  p.pready = t.pready_o;
-  p.pslverr = t.pslverr_o;
-  p.irq = t.irq_o;
+void FlowDut::set_reset(FlowPins& p) {
+  Vswl_flow_tb_top& t = *impl_->top;
+  t.rst_ni = p.rst_n;
+  t.eval();
+  impl_->context->timeInc(1);
+  read_outputs(t, p);
 }
 
 void FlowDut::edge() {

@@ -74,6 +74,8 @@ class FlowDut {
 
   // Applies the inputs with the clock low and reads the outputs back
   void settle(FlowPins& pins);
+  // Drives rst_ni alone with the clock low, between two edges, and reads the outputs back
+  void set_reset(FlowPins& pins);
   void edge();
   int assertion_errors() const;
   void finish();

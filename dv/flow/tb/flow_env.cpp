@@ -70,6 +70,10 @@ void FlowEnv::step() {
   drive();
   dut_.settle(pins_);
   sample();
+  clock_edge();
+}
+
+void FlowEnv::clock_edge() {
   dut_.edge();
   cycle_++;
   checks.cycle = cycle_;
@@ -119,18 +123,39 @@ void FlowEnv::clear_traffic() {
 }
 
 void FlowEnv::reset(unsigned cycles) {
-  resets++;
-  pins_.rst_n = false;
   pins_.psel = false;
   pins_.penable = false;
+  hold_reset();
+  run(cycles);
+  end_reset();
+}
+
+void FlowEnv::hold_reset() {
+  resets++;
+  pins_.rst_n = false;
   clear_traffic();
   model.reset();
   ready_ = false;
-  run(cycles);
+}
+
+void FlowEnv::end_reset() {
   clear_traffic();
   pins_.rst_n = true;
   reset_release_ = cycle_;
   aging_epoch = cycle_;
+}
+
+FlowPins FlowEnv::step_reset_fall() {
+  if (cycle_ >= cycle_limit) throw Watchdog{"cycle limit reached"};
+  if (tick) tick();
+  drive();
+  dut_.settle(pins_);
+  sample();
+  FlowPins before = pins_;
+  hold_reset();
+  dut_.set_reset(pins_);
+  clock_edge();
+  return before;
 }
 
 bool FlowEnv::wait_ready() {
@@ -822,6 +847,16 @@ bool FlowEnv::write(unsigned address, uint32_t data, unsigned strobe, int expect
     aging_epoch = cycle_;
   }
   return error;
+}
+
+void FlowEnv::apb_drive(bool select, bool enable, bool write, unsigned address, uint32_t data) {
+  pins_.psel = select;
+  pins_.penable = enable;
+  pins_.pwrite = write;
+  pins_.paddr = address;
+  pins_.pwdata = data;
+  pins_.pstrb = write ? 0xf : 0;
+  pins_.pprot = 0;
 }
 
 void FlowEnv::enable_tenant(unsigned tenant, bool enable) { write(reg::tenant(tenant, reg::kTenantCtrl), enable); }

@@ -113,6 +113,12 @@ class FlowEnv {
 
   // Reset and initialization
   void reset(unsigned cycles = 2);
+  // Reset of the block alone, for a requester that is not reset. In the next
+  // cycle rst_ni falls after the outputs were sampled and before the rising
+  // edge. Returns the outputs from before the fall, and pins() then holds
+  // those seen between the fall and the edge. rst_ni stays low until end_reset().
+  FlowPins step_reset_fall();
+  void end_reset();
   bool wait_ready();
   bool ready() const { return ready_; }
 
@@ -131,6 +137,8 @@ class FlowEnv {
 
   // Registers
   uint32_t read(unsigned address, bool check = true);
+  // APB requester pins as a test drives them, cycle by cycle
+  void apb_drive(bool select, bool enable, bool write, unsigned address, uint32_t data = 0);
   bool write(unsigned address, uint32_t data, unsigned strobe = 0xf, int expect_error = -1);
   void enable_tenant(unsigned tenant, bool enable = true);
   void random_matrices();
@@ -199,6 +207,8 @@ class FlowEnv {
  private:
   void drive();
   void sample();
+  void clock_edge();
+  void hold_reset();
   void apply_commits();
   void apply(const CommitRecord& record);
   void resolve_results(bool final);
