@@ -5,6 +5,8 @@
 #include <cstdio>
 #include <set>
 
+#include "flow_turn_tests.h"
+
 namespace swl::flow {
 
 namespace {
@@ -1576,7 +1578,7 @@ void perf_lookup_share(FlowEnv& env) {
 }  // namespace
 
 const std::vector<TestCase>& test_cases() {
-  static const std::vector<TestCase> tests = {
+  static const std::vector<TestCase> tests = with_turn_tests({
       {"cmd_status", cmd_status},
       {"cmd_key_sequence", cmd_key_sequence},
       {"cmd_update_during_move", cmd_update_during_move},
@@ -1615,7 +1617,7 @@ const std::vector<TestCase>& test_cases() {
       {"perf_latency", perf_latency},
       {"perf_insert_rate", perf_insert_rate},
       {"perf_lookup_share", perf_lookup_share},
-  };
+  });
   return tests;
 }
 

@@ -3,7 +3,7 @@ include $(SWL_ROOT)/dv/flow/model/flow_model.mk
 
 FLOW_TB_DIR := $(SWL_ROOT)/dv/flow/tb
 FLOW_TB_OUT := $(FLOW_OUT)/harness
-FLOW_TB_SRCS := $(addprefix $(FLOW_TB_DIR)/,flow_main.cpp flow_tests.cpp flow_env.cpp flow_dut.cpp) $(FLOW_MODEL_SRCS)
+FLOW_TB_SRCS := $(addprefix $(FLOW_TB_DIR)/,flow_main.cpp flow_tests.cpp flow_turn_tests.cpp flow_env.cpp flow_dut.cpp) $(FLOW_MODEL_SRCS)
 FLOW_TB_DEPS := $(FLOW_TB_SRCS) $(wildcard $(FLOW_TB_DIR)/*.h) $(FLOW_MODEL_HDRS) $(FLOW_TB_DIR)/swl_flow_tb_top.sv \
   $(FLOW_TB_DIR)/tb.mk $(FLOW_SOURCES)
 
