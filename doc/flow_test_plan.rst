@@ -64,7 +64,10 @@ take the result, response and event streams with TREADY drawn at random
 per cycle where a test asks for backpressure. Every output stream is
 checked to hold TVALID and TDATA until TREADY. Until initialization is
 done no port may take a transfer and no valid output may be high, and
-initialization must take at least ``D`` cycles. A test that runs past its
+initialization must take at least ``D`` cycles. For a reset of the block
+alone, the harness can also drop ``rst_ni`` between the two clock edges of
+one cycle, after that cycle's outputs were sampled, while the APB requester
+is driven by the test and is not reset. A test that runs past its
 cycle budget, or waits for a transfer that never comes, stops with a
 failure.
 
@@ -193,6 +196,17 @@ Top-level tests
    * - ``aging_event_stall``
      - the event stream held full for one and a half sweeps: no event, then
        every removal reported exactly once
+   * - ``event_hold_commands``
+     - 60 idle entries of one tenant at ``AGE_LIMIT`` 1 with the event stream
+       held, and 3,000 cycles after a removal is offered another tenant sends
+       12 INSERTs: all 12 must be answered within 448 cycles (16 a command and
+       256 more) while the stream is still held, and after its release every
+       idle entry must be removed within the aging bounds and reported once
+   * - ``response_hold_removals``
+     - 40 idle entries of one tenant at ``AGE_LIMIT`` 1 while the response
+       stream is held with 20 INSERTs of another tenant waiting: every idle
+       entry must be removed and reported within two sweeps at
+       ``SWEEP_INTERVAL`` 4 (with the harness's 1,024 cycles and 64 a removal)
    * - ``aging_bounds``
      - every tenant with its own ``AGE_LIMIT`` from 0 to 3, some keys hit
        every half sweep, the bounds checked for every entry
@@ -239,6 +253,14 @@ Top-level tests
    * - ``first_cycle_access``
      - lookups, commands, credits and an APB read offered from the first
        cycle after reset; nothing is taken before initialization is done
+   * - ``apb_reset_edge``
+     - a read of a written register, a write, and a read that answers
+       PSLVERR, each with ``rst_ni`` falling between the edges of the cycle in
+       which PREADY is high: PREADY, PSLVERR and PRDATA must keep their values
+       until the rising edge and be low, low and zero from it through the
+       reset. The requester is not reset, and its next access starts in the
+       first cycle after the reset (twice) or inside it (once) and must be
+       answered with the reset state once the block is ready
 
 Performance targets
 -------------------
@@ -271,6 +293,14 @@ fails its test when missed.
      - fall of the lookup rate over 50,000 cycles when DELETE and INSERT
        commands are kept backlogged, against the same run without commands
      - at most ``CMD_WEIGHT / (LOOKUP_WEIGHT + CMD_WEIGHT)``, 1/16 at reset
+   * - ``cmd_weight_share``
+     - commands and lookups per cycle, every tenant's lookups and UPDATEs of
+       absent keys (one pass each) kept backlogged, over at least 20,000
+       cycles and 80 rounds of the weights, at ``WEIGHTS`` 8/8, 16/17, 64/64,
+       128/128, 200/200 and 255/255, and the UPDATEs alone
+     - commands at ``CMD_WEIGHT / (LOOKUP_WEIGHT + CMD_WEIGHT)``, or at their
+       rate alone where that is lower, and lookups at the rest of the slots,
+       each within 5%
 
 Cover points
 ------------
@@ -1162,6 +1192,33 @@ Known failures
 
 A failing test stays in the suite and is named, with its reason, in
 ``dv/flow/tb/known_failures.txt``, and a failing unit run in
-``dv/flow/unit/known_failures.txt``. Both lists are empty at the time of
-writing. ``tenant_quota_edge``, ``move_zero_slot``, ``aging_moved_marked``
-and the ``copy_marked`` run found no design fault.
+``dv/flow/unit/known_failures.txt``. The unit list is empty. The top-level
+list holds four tests that fail in both builds on the RTL of this release:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - failure
+   * - ``cmd_weight_share``
+     - with both sides backlogged the commands get 0.500 a cycle at
+       ``WEIGHTS`` 8/8 but 0.333 at 16/17, 0.111 at 64/64, 0.059 at 128/128,
+       0.038 at 200/200 and 0.030 at 255/255, against a share of 0.515 and
+       0.5, although alone they reach 0.667
+   * - ``event_hold_commands``
+     - while removals wait for the held event stream, one of the 12
+       INSERTs is answered, eight more fill the command queue and
+       ``s_cmd_tready_o`` stays low until the stream takes an event
+   * - ``response_hold_removals``
+     - with the response stream held and 10 INSERTs taken, one of the 40
+       idle entries is removed in two sweeps
+   * - ``apb_reset_edge``
+     - PREADY and PRDATA (and PSLVERR when it is high) clear as soon as
+       ``rst_ni`` falls, before the next rising edge
+
+Each of the four was run on its fixed seed and on seeds 1 and 2 in the
+large and small builds, and failed in each run as the table gives. The largest, ``cmd_weight_share``, takes about 190,000
+cycles and 17 s of processor time in the large build.
+
+``tenant_quota_edge``, ``move_zero_slot``, ``aging_moved_marked`` and the
+``copy_marked`` run found no design fault.
