@@ -1217,8 +1217,11 @@ list holds four tests that fail in both builds on the RTL of this release:
        ``rst_ni`` falls, before the next rising edge
 
 Each of the four was run on its fixed seed and on seeds 1 and 2 in the
-large and small builds, and failed in each run as the table gives. The largest, ``cmd_weight_share``, takes about 190,000
-cycles and 17 s of processor time in the large build.
+large and small builds, and failed in each run as the table gives. The
+large build's harness in the second simulator fails them in the same way,
+with the same figures. The largest, ``cmd_weight_share``, takes about
+190,000 cycles and 17 s of processor time in the large build (24 s in the
+second simulator).
 
 ``tenant_quota_edge``, ``move_zero_slot``, ``aging_moved_marked`` and the
 ``copy_marked`` run found no design fault.
