@@ -141,6 +141,7 @@ module swl_flow_cmd
   logic removal_result;
   logic removal_waits;
   logic removal_gone;
+  logic removal_can;
   logic removal_commit;
 
   // Commit
@@ -153,6 +154,7 @@ module swl_flow_cmd
   logic head_tenant_ok;
   logic head_needs_pass;
   logic head_ready;
+  logic command_can;
   logic command_go;
   logic present;
   way_t match_way;
@@ -342,10 +344,15 @@ module swl_flow_cmd
   assign head_ready = head_valid && (pass_state_q[head_q] != PassIssued)
       && (!head_needs_pass || pass_state_q[head_q] == PassHave);
 
-  // One commit at a time, once the writes of the last one are handed over;
-  // a command and a waiting removal alternate
+  // One commit at a time, once the writes of the last one are handed over.
+  // When the head command and the removal can both commit they take turns.
+  // A side that waits for its own output space (response FIFO, event FIFO)
+  // never holds the turn, so a stalled stream cannot stop the other one.
   assign engine_free = (outbox_count == '0) && !search_busy;
-  assign command_go = head_ready && engine_free && rsp_ready && !(removal_waits && turn_removal_q);
+  assign command_can = head_ready && engine_free && rsp_ready;
+  assign removal_can = removal_waits && (removal_state_q == PassHave) && !removal_gone
+      && engine_free && event_space_i && !event_pending_q;
+  assign command_go = command_can && !(removal_can && turn_removal_q);
 
   always_comb begin
     present   = |match_q[head_q];
@@ -547,8 +554,7 @@ module swl_flow_cmd
   assign removal_gone = removal_valid_q && (removal_state_q != PassIssued)
       && (removal_drop_q || (removal_state_q == PassHave
       && (!removal_entry_q.valid || removal_entry_q.tenant != removal_q.tenant)));
-  assign removal_commit = removal_waits && (removal_state_q == PassHave) && !removal_gone
-      && engine_free && event_space_i && !event_pending_q && !(head_valid && !turn_removal_q);
+  assign removal_commit = removal_can && !(command_can && !turn_removal_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -772,6 +778,7 @@ module swl_flow_cmd
   `SWL_ASSERT_HANDSHAKE(SlotSteady, slot_valid_o, slot_ready_i, slot_o)
   `SWL_ASSERT_HANDSHAKE(RspSteady, m_rsp_tvalid_o, m_rsp_tready_i, m_rsp_tdata_o)
   `SWL_ASSERT(OneCommit, !(rsp_push && removal_commit))
+  `SWL_ASSERT(CommitWhenAble, (command_can || removal_can) |-> (command_go || removal_commit))
   `SWL_ASSERT(SearchAnswersHead, search_done |-> head_valid && head.opcode == OpInsert)
   `SWL_ASSERT(ResponseRoom, rsp_push |-> rsp_ready)
   `SWL_ASSERT(OutboxRoom, outbox_in_valid |-> outbox_in_ready)
