@@ -867,6 +867,78 @@ module tb_swl_flow_cmd #(
     matrix_pct = 0;
   endtask
 
+  // New keys of one tenant, committed and compared
+  task automatic load(int count, int tenant);
+    for (int n = 0; n < count; n++) to_send.push_back(make_cmd(OpInsert, tenant, random_key()));
+    drain("load");
+    compare("load");
+  endtask
+
+  // A removal waits for event space that never comes while commands of
+  // another tenant arrive. They must commit and answer, and the removal goes
+  // once the event stream drains.
+  task automatic event_stall();
+    int start;
+    int answered;
+    configure(-1, 0);
+    load(40, 0);
+
+    space_pct = 0;
+    removal_pct = 100;
+    sweep_on = 1'b1;
+    start = cycle;
+    while (cycle - start < 5000 && !(!event_space && !removal_ready)) step();
+    check(!event_space && !removal_ready, "a removal waits for event space",
+          $sformatf("event FIFO %0d, removal_ready %b", event_fifo, removal_ready));
+    removal_pct = 0;
+    repeat (200) step();
+
+    answered = responses;
+    for (int n = 0; n < 12; n++) to_send.push_back(make_cmd(OpInsert, 1, random_key()));
+    for (int n = 0; n < 4; n++) to_send.push_back(make_cmd(OpDelete, 1, random_key()));
+    start = cycle;
+    while (cycle - start < 3000 && (to_send.size() > 0 || cmd_held || sent.size() > 0)) step();
+    $display("event stream held: %0d of 16 commands answered in %0d cycles, %0d events",
+             responses - answered, cycle - start, events);
+    check(responses - answered == 16 && !event_space, "commands answered while events wait",
+          $sformatf("%0d of 16 answered", responses - answered));
+
+    space_pct = 60;
+    drain("event stall");
+    compare("event stall");
+  endtask
+
+  // Commands wait for response space while the sweeper removes entries. The
+  // removals must commit and send their events meanwhile.
+  task automatic rsp_stall();
+    int start;
+    int events_at_start;
+    configure(-1, 0);
+    load(40, 0);
+
+    rsp_pct = 0;
+    for (int n = 0; n < 20; n++) to_send.push_back(make_cmd(OpInsert, 1, random_key()));
+    repeat (400) step();
+    check(sent.size() == 10 && to_send.size() == 10, "commands wait for response space",
+          $sformatf("%0d taken, %0d left", sent.size(), to_send.size()));
+
+    events_at_start = events;
+    space_pct = 100;
+    removal_pct = 100;
+    sweep_on = 1'b1;
+    start = cycle;
+    while (cycle - start < 3000 && events - events_at_start < 20) step();
+    $display("response stream held: %0d removals committed in %0d cycles", events - events_at_start,
+             cycle - start);
+    check(events - events_at_start >= 20 && sent.size() == 10, "removals commit while responses wait",
+          $sformatf("%0d events", events - events_at_start));
+    removal_pct = 0;
+
+    rsp_pct = 70;
+    drain("response stall");
+    compare("response stall");
+  endtask
+
   // INSERTs of new random keys from empty to 80% full, no lookups
   task automatic throughput();
     int target = (4 * D * 8) / 10;
@@ -948,6 +1020,10 @@ module tb_swl_flow_cmd #(
       throughput();
     end else if (phase == "config") begin
       config_change();
+    end else if (phase == "event_stall") begin
+      event_stall();
+    end else if (phase == "rsp_stall") begin
+      rsp_stall();
     end else begin
       for (int r = 0; r < rounds; r++) begin
         mixed(400, 24);
