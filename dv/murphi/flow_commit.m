@@ -38,6 +38,15 @@ const
   -- The next commit waits until the writes of the one before are issued
   CommitWaitsWrites: true;
 
+  -- A command or removal that waits for its own stream does not hold the
+  -- turn, so the other one commits meanwhile
+  TurnSkipsBlocked: true;
+
+  -- A stream that holds an earlier response or event from the start and
+  -- never takes it
+  ResponsesHeld: false;
+  EventsHeld: false;
+
 type
   key_t: 0..NumKeys;
   real_key_t: 1..NumKeys;
@@ -393,8 +402,8 @@ startstate "script"
   removals_made := 0;
   removals_done := 0;
 
-  rsp_full := false;
-  event_full := false;
+  rsp_full := ResponsesHeld;
+  event_full := EventsHeld;
 endstartstate;
 end;
 
@@ -604,11 +613,51 @@ begin
 end;
 end;
 
+-- Commits that could be made now
+function command_can(): boolean;
+begin
+  return head() != 0 & !search_active & is_free_to_commit() & !rsp_full
+    & cmd[head()].pass = PassHave;
+end;
+
+function removal_dropped(): boolean;
+begin
+  if rem_seen = 0 then return true; end;
+  if RemovalSinceSweep then
+    return written_since(rem_way, rem_slot, rem_since);
+  end;
+  return written_since(rem_way, rem_slot, rem_pass_since);
+end;
+
+function removal_can(): boolean;
+begin
+  return rem_valid & rem_pass = PassHave & is_free_to_commit() & !search_active
+    & (removal_dropped() | !event_full);
+end;
+
+-- Turns when both can commit. A removal that will be dropped leaves without
+-- the turn. Without TurnSkipsBlocked a waiting removal holds the turn while
+-- it waits for event space, and the head command while it waits for
+-- response space.
+function command_turn(): boolean;
+begin
+  if TurnSkipsBlocked then
+    return !removal_can() | removal_dropped() | !rr_removal;
+  end;
+  return !rem_valid | !rr_removal;
+end;
+
+function removal_turn(): boolean;
+begin
+  if TurnSkipsBlocked then
+    return removal_dropped() | !command_can() | rr_removal;
+  end;
+  return head() = 0 | rr_removal;
+end;
+
 -- Commit of the head command, taking its turn against the removal
 rule "commit command"
-  head() != 0 & !search_active & is_free_to_commit() & !rsp_full
-  & (!rem_valid | !rr_removal)
-  & cmd[head()].pass = PassHave
+  command_can() & command_turn()
 ==>
 var c: cmd_t;
 var k: real_key_t;
@@ -747,18 +796,8 @@ end;
 
 -- Commit of a removal: dropped when its slot was written after the
 -- sweeper's read, otherwise cleared and reported
-function removal_dropped(): boolean;
-begin
-  if rem_seen = 0 then return true; end;
-  if RemovalSinceSweep then
-    return written_since(rem_way, rem_slot, rem_since);
-  end;
-  return written_since(rem_way, rem_slot, rem_pass_since);
-end;
-
 rule "commit removal"
-  rem_valid & rem_pass = PassHave & is_free_to_commit() & !search_active
-  & (head() = 0 | rr_removal) & (removal_dropped() | !event_full)
+  removal_can() & removal_turn()
 ==>
 begin
   if !removal_dropped() then
@@ -767,6 +806,7 @@ begin
     new_write(rem_way, rem_slot, 0, AgeClear, rem_way, rem_slot, rem_ghost, false);
     spec[rem_ghost] := false;
     event_full := true;
+    rr_removal := false;
   end;
   rem_valid := false;
   undefine rem_way;
@@ -777,33 +817,40 @@ begin
   undefine rem_pass_since;
   undefine rem_seen;
   removals_done := removals_done + 1;
-  rr_removal := false;
 end;
 
 -- Streams drained by the environment
 rule "response taken"
-  rsp_full
+  rsp_full & !ResponsesHeld
 ==>
 begin
   rsp_full := false;
 end;
 
 rule "event taken"
-  event_full
+  event_full & !EventsHeld
 ==>
 begin
   event_full := false;
 end;
 
 rule "finished"
-  next_accept = 0 & head() = 0 & !rem_valid & pipe_count = 0 & age_count = 0
-  & outbox_count = 0 & !rsp_full & !event_full
+  (ResponsesHeld | (next_accept = 0 & head() = 0 & !rsp_full))
+  & (EventsHeld | (!rem_valid & !event_full))
+  & pipe_count = 0 & age_count = 0 & outbox_count = 0
 ==>
 begin
 end;
 
 liveness "every command commits"
-  next_accept = 0 & head() = 0 & !rem_valid & outbox_count = 0;
+  ResponsesHeld | EventsHeld | (next_accept = 0 & head() = 0 & !rem_valid & outbox_count = 0);
+
+-- A held stream stops only its own side
+liveness "commands commit while events are held"
+  !EventsHeld | (next_accept = 0 & head() = 0 & outbox_count = 0);
+
+liveness "the removal commits while responses are held"
+  !ResponsesHeld | !rem_valid;
 
 -- A lookup reads every way in one RAM-stage cycle, so it misses a present
 -- key only if some state lacks the key

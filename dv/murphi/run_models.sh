@@ -185,7 +185,10 @@ lpm_failed=$failed
 
 # Flow table command engine. The commit model must pass from both starting
 # tables, the loaded one split by the first command's key to stay within the
-# time limit; each variant drops one rule of the engine and must be caught.
+# time limit, and with either stream held (events from the empty table,
+# responses from the loaded one, where the sweeper has entries to remove
+# although no command commits); each variant drops one rule of the engine and
+# must be caught.
 flow_key() {
   echo "s/FirstTable: 0/FirstTable: 1/;s/FirstKey: 1/FirstKey: $1/;s/LastKey: 3/LastKey: $1/"
 }
@@ -199,6 +202,10 @@ flow_runs=(
   "flow_commit_no_window:flow_commit.m:fail:s/WindowCheck: true/WindowCheck: false/"
   "flow_commit_removal_since_pass:flow_commit.m:fail:s/RemovalSinceSweep: true/RemovalSinceSweep: false/"
   "flow_commit_early:flow_commit.m:fail:s/CommitWaitsWrites: true/CommitWaitsWrites: false/"
+  "flow_commit_events_held:flow_commit.m:pass:s/LastTable: 1/LastTable: 0/;s/EventsHeld: false/EventsHeld: true/"
+  "flow_commit_responses_held:flow_commit.m:pass:s/FirstTable: 0/FirstTable: 1/;s/ResponsesHeld: false/ResponsesHeld: true/"
+  "flow_commit_turn_held_events:flow_commit.m:fail:s/LastTable: 1/LastTable: 0/;s/EventsHeld: false/EventsHeld: true/;s/TurnSkipsBlocked: true/TurnSkipsBlocked: false/"
+  "flow_commit_turn_held_responses:flow_commit.m:fail:s/FirstTable: 0/FirstTable: 1/;s/ResponsesHeld: false/ResponsesHeld: true/;s/TurnSkipsBlocked: true/TurnSkipsBlocked: false/"
 )
 
 passed=0
