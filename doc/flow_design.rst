@@ -597,9 +597,24 @@ response can wait several times that long for the writes of a move.
      - invalid entry
      - AgeClear
 
-A command and a waiting removal take turns. After a command commits, a
-removal that is waiting goes next, and after a removal a waiting command goes
-next. A removal that will be dropped does not count as waiting.
+The head command can commit when its pass is held (or it needs none), the
+engine is free and the response FIFO has room. The removal can commit when
+its pass is back, it is not dropped, the engine is free, ``event_space_i`` is
+high and no event waits. When both can, they take turns: after a command a
+removal goes next, and after a removal a command. The turn bit only breaks
+that tie. A side that cannot commit never holds the turn, so a command that
+waits for room in the response FIFO does not stop removals, and a removal
+that waits for event space does not stop commands. For example, with
+``m_event_tready_i`` held low the removal waits while every tenant's commands
+commit and answer past it, and it commits as soon as the event FIFO has room.
+Both conditions come from flops and registered FIFO counts, so the decision
+takes one cycle.
+
+The unit testbench checks both cases. In ``event_stall`` a removal waits for
+event space that never comes while 16 commands of another tenant arrive, and
+all of them must be answered. In ``rsp_stall`` ten commands wait behind a
+held response stream while the sweeper sends removals, and at least 20 of
+those must commit meanwhile.
 
 Cuckoo search
 ~~~~~~~~~~~~~
@@ -675,14 +690,16 @@ sweeper reads it, and the pass would then fetch the new entry.
 
 A removal that is not dropped makes a pass by location to fetch key and
 action. It is dropped when that slot is empty or holds another tenant, and
-otherwise it commits when it is its turn, the engine is free and
-``event_space_i`` is high. It then puts the invalid entry with AgeClear into
-the outbox and takes a commit sequence number. The event waits in a register
-until admission has taken that write, like a response, and then
-``event_valid_o`` is raised. Space seen at the commit is still there, since
-only the engine fills the event FIFO, and the next removal does not commit
-while an event waits. A dropped removal takes no number and does not wait for
-event space.
+otherwise it commits as described in Commit. It then puts the invalid entry
+with AgeClear into the outbox and takes a commit sequence number. The event
+waits in a register until admission has taken that write, like a response,
+and then ``event_valid_o`` is raised. Space seen at the commit is still
+there, since only the engine fills the event FIFO, and the next removal does
+not commit while an event waits. A dropped removal takes no number and does
+not wait for event space. A removal that waits for event space is held rather
+than dropped, and the sweeper waits behind it. The commands that commit past
+it are compared with its slot like any other write, so one that writes the
+slot drops it.
 
 Counters and statistics
 ~~~~~~~~~~~~~~~~~~~~~~~

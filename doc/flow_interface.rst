@@ -358,8 +358,10 @@ Commit order and sequence numbers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Commands commit one at a time, in the order accepted, and the sweeper's
-removals (see Aging) commit between them. When both wait, a command and a
-removal take turns. Every commit takes the next commit sequence number,
+removals (see Aging) commit between them. When both can commit, a command and
+a removal take turns. A command that waits for room in the response stream
+does not stop removals, and a removal that waits for room in the event stream
+does not stop commands. Every commit takes the next commit sequence number,
 starting at 0 after reset and wrapping after 2^32 - 1, and carries it in its
 response or its event. The responses and events together therefore carry
 every number once, and a model that applies them in sequence order sees the
@@ -421,9 +423,12 @@ A removal is made only if the slot has not been written since the sweeper
 read its age entry. It commits like a command, takes a sequence number and
 sends one event with the entry's tenant, key, action, way and index. The
 event stream holds removals while it is full, so no entry is removed without
-its event. A removal that finds its slot written since is dropped, with no
-event and no sequence number, and the sweeper finds the entry again on a
-later sweep if it is still idle.
+its event. The waiting removal is kept, not dropped, and the sweeper waits
+behind it, while the commands of every tenant still commit and answer. It
+commits once the stream has room, unless a write to its slot drops it first,
+so it stays within the second bound below. A removal that finds its slot
+written since is dropped, with no event and no sequence number, and the
+sweeper finds the entry again on a later sweep if it is still idle.
 
 These bounds hold for every entry, counted in full sweeps while sweeping is
 enabled and the tenant's ``AGE_LIMIT`` is unchanged:
@@ -705,7 +710,10 @@ and 2 share slot 0 of both ways, and keys 2 and 3 share both candidates, so a
 third INSERT needs a move. Every script of three commands (INSERT, UPDATE or
 DELETE of any key) is explored, from an empty table and from a table that
 already holds keys 1 and 2 in key 3's candidates, with one sweeper removal of
-any valid slot at any time. The search goes two moves deep at this size.
+any valid slot at any time. The search goes two moves deep at this size. Two
+more runs hold one stream from the start with an earlier event or response
+that is never taken, the event stream from the empty table and the response
+stream from the loaded one.
 
 Each part steps on its own: intake, the issue of each pass or write into the
 pipe (in any order, as admission may delay any of them), the RAM stage, the
@@ -722,10 +730,13 @@ model checks that:
 * every INSERT, UPDATE and DELETE decides as a dictionary would;
 * commands commit once each and in order, and a removal clears only the
   entry whose age entry the sweeper read;
+* a held event stream does not stop commands, and a held response stream
+  does not stop the removal;
 * every state can still reach the end of its script.
 
-The model passes with 5,351,537 states in about four minutes on two
-threads. Four variants that each drop one rule fail as expected:
+The model passes with 5,398,894 states in about three minutes on two
+threads, and the two runs with a held stream pass with 490,101 more. Six
+variants that each drop one rule fail as expected:
 
 .. list-table::
    :header-rows: 1
@@ -747,6 +758,13 @@ threads. Four variants that each drop one rule fail as expected:
      - a commit waits until every write of the commit before it has entered
        the pipeline
      - an INSERT answers EXISTS for a key removed just before it
+   * - ``flow_commit_turn_held_events``
+     - a removal that waits for event space does not hold the turn
+     - the removal keeps the turn after a command, and the commands behind
+       it never commit
+   * - ``flow_commit_turn_held_responses``
+     - a command that waits for response space does not hold the turn
+     - the head command keeps the turn, and the removal never commits
 
 The first run found one more fault, fixed in the design before the variants
 were written. A search that ends at a free candidate can still have passes of
@@ -769,7 +787,9 @@ These rules follow from the model, and the design keeps them:
 * a dropped removal does not wait for event space and takes no sequence
   number;
 * a commit starts only when every write of the commit before it has entered
-  the pipeline.
+  the pipeline;
+* a command or removal that waits for room in its own stream does not hold
+  the turn.
 
 The model leaves out more than one tenant, aging itself (the sweeper's
 removals are drawn at random) and searches deeper than two moves. The
