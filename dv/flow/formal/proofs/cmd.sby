@@ -1,5 +1,6 @@
 # swl_flow_cmd with 2 tenants, keys cut to 3 bits, passes back a cycle after
-# admission takes them and free search RAM data: bounded to 10 cycles.
+# admission takes them, free search RAM data and an event FIFO that leaves
+# reset with a free fill: bounded to 10 cycles.
 [tasks]
 bmc
 

@@ -12,7 +12,9 @@ module swl_flow_cmd_formal
     parameter int unsigned TagBits = 3,
     parameter int unsigned Latency = 1,
     localparam flow_cfg_t Cfg = '{num_tenants: Tenants, way_depth: 1024, result_entries: 32},
-    localparam int unsigned T = Tenants
+    localparam int unsigned T = Tenants,
+    localparam int unsigned EventDepth = 4,
+    localparam int unsigned EventCountW = $clog2(EventDepth + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -28,10 +30,9 @@ module swl_flow_cmd_formal
     input logic removal_valid_i,
     input removal_t removal_i,
     input logic event_pop_i,
+    input logic [EventCountW-1:0] event_fill_i,
     input logic track_pick_i
 );
-
-  localparam int unsigned EventDepth = 4;
 
   logic started_q = 1'b0;
   flow_cmd_t cmd;
@@ -106,14 +107,19 @@ module swl_flow_cmd_formal
     end
   end
 
-  // Event FIFO of the age unit, filled only by the engine
-  logic [$clog2(EventDepth+1)-1:0] events_q;
+  // Event FIFO of the age unit, filled only by the engine. It leaves reset
+  // with a free fill, so that a full FIFO is reached within the proof depth.
+  logic [EventCountW-1:0] events_q;
 
   assign event_space = (events_q != EventDepth);
 
+  always_comb begin
+    assume (event_fill_i <= EventDepth);
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      events_q <= '0;
+      events_q <= event_fill_i;
     end else begin
       events_q <= events_q + (event_valid ? 1 : 0) - ((event_pop_i && events_q != '0) ? 1 : 0);
     end

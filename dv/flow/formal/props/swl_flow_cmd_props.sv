@@ -1,4 +1,4 @@
-// Commit order, response order and pass freshness of swl_flow_cmd
+// Commit order and turns, response order and pass freshness of swl_flow_cmd
 module swl_flow_cmd_props
   import swl_flow_pkg::*;
   import swl_flow_cmd_pkg::*;
@@ -37,6 +37,15 @@ module swl_flow_cmd_props
     input logic prefetch_pick,
     input logic [QueueIdxW-1:0] prefetch_entry,
     input logic skid_in_ready,
+    input logic head_ready,
+    input logic engine_free,
+    input logic rsp_ready,
+    input logic event_space_i,
+    input logic event_pending_q,
+    input logic removal_valid_q,
+    input logic removal_drop_q,
+    input pass_state_e removal_state_q,
+    input logic removal_gone,
     input logic track_pick_i
 );
 
@@ -233,11 +242,48 @@ module swl_flow_cmd_props
     end
   end
 
+  // Sides that could commit now. Each waits only for its own output space,
+  // so a full response FIFO must not stop removals and a full event FIFO must
+  // not stop commands.
+  logic command_able;
+  logic removal_able;
+
+  assign command_able = head_ready && engine_free && rsp_ready;
+  assign removal_able = removal_valid_q && !removal_drop_q && (removal_state_q == PassHave)
+      && !removal_gone && engine_free && event_space_i && !event_pending_q;
+
+  // A side that went first while the other could also commit
+  logic command_ahead_q;
+  logic removal_ahead_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      command_ahead_q <= 1'b0;
+      removal_ahead_q <= 1'b0;
+    end else begin
+      if (removal_commit || !removal_valid_q) begin
+        command_ahead_q <= 1'b0;
+      end else if (command_go && removal_able) begin
+        command_ahead_q <= 1'b1;
+      end
+      if (command_go) begin
+        removal_ahead_q <= 1'b0;
+      end else if (removal_commit && command_able) begin
+        removal_ahead_q <= 1'b1;
+      end
+    end
+  end
+
   // One commit at a time, each after the writes of the one before
   `SWL_PROVE(OneCommit, !(rsp_push && removal_commit))
   `SWL_PROVE(CommitQuiet,
              !commit || ((outbox_count == '0) && !search_busy && (pushed_q == handed_q)))
   `SWL_PROVE(CommitNumbered, !commit || (count_t'(seq_q) == commits_q))
+
+  // A commit whenever one side can, and turns when both can
+  `SWL_PROVE(CommitWhenAble, !(command_able || removal_able) || commit)
+  `SWL_PROVE(RemovalTurn, !(command_ahead_q && removal_able) || !command_go)
+  `SWL_PROVE(CommandTurn, !(removal_ahead_q && command_able) || !removal_commit)
 
   // Responses in command order, and each stream in sequence order
   `SWL_PROVE(RspOwed, !rsp_sent || (waiting_q != '0))
