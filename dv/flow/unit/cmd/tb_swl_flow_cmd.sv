@@ -930,7 +930,8 @@ module tb_swl_flow_cmd #(
     while (cycle - start < 3000 && events - events_at_start < 20) step();
     $display("response stream held: %0d removals committed in %0d cycles", events - events_at_start,
              cycle - start);
-    check(events - events_at_start >= 20 && sent.size() == 10, "removals commit while responses wait",
+    check(events - events_at_start >= 20 && sent.size() == 10,
+          "removals commit while responses wait",
           $sformatf("%0d events", events - events_at_start));
     removal_pct = 0;
 
