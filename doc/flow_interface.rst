@@ -310,7 +310,9 @@ status OK. They are zero for every other status.
 
 The block accepts a command while its queue of eight commands has room and
 the block is ready, except in the cycle in which an APB write to a matrix is
-accepted. Responses leave in the order in which the commands were accepted.
+accepted. A command leaves the queue when it commits, and its response then
+waits for the response stream, so with the response stream held the block
+takes ten commands. Responses leave in the order in which the commands were accepted.
 
 Statuses
 ~~~~~~~~
@@ -410,8 +412,10 @@ Each slot has an age entry with a hit mark, a 4-bit age and the parity of
 the sweep that last visited it. A lookup that hits sets the mark of the slot
 it reports. When ``CTRL.SWEEP_ENABLE`` is set, the sweeper visits one slot
 every ``max(SWEEP_INTERVAL, 4)`` cycles, in order of way and index (way 0
-index 0 up to way 3 index ``D - 1``), so a full sweep takes
-``4 x D x max(SWEEP_INTERVAL, 4)`` cycles. A visit of a valid entry clears
+index 0 up to way 3 index ``D - 1``). It starts no visit while the command
+engine cannot take a removal, that is while an earlier removal waits for the
+event stream or for its turn to commit, so a full sweep takes
+``4 x D x max(SWEEP_INTERVAL, 4)`` cycles plus those pauses. A visit of a valid entry clears
 the mark and sets the age to zero if the mark was set, and otherwise adds one
 to the age, at most once per sweep and up to 15. When the age reaches the
 tenant's ``AGE_LIMIT``, the sweeper asks the command engine to remove the
