@@ -663,7 +663,9 @@ bits, tags to three and actions to one, and the search RAMs read free data.
 Removals are held until taken, name one of the four lowest indices and
 carry a ``write_seq`` no later than the writes admission has taken and no
 earlier than the last removal's, and the event
-FIFO of four entries is filled only by the engine. The properties are:
+FIFO of four entries is filled only by the engine, from a fill level that is
+free at reset, so that a full FIFO is reached within the depth. The
+properties are:
 
 * one commit at a time, each starting only when every write of the one
   before has entered the skid and the search is idle;
@@ -676,7 +678,12 @@ FIFO of four entries is filled only by the engine. The properties are:
 * a command commits only on a pass made after the last write to one of its
   candidates, so a pass that a later write hit is made again;
 * a removal does not commit once a write numbered above its ``write_seq``
-  has hit its slot, so such a removal is dropped.
+  has hit its slot, so such a removal is dropped;
+* a command or a removal commits in every cycle in which either can, each
+  judged by its own output space only, so a full response FIFO never stops
+  removals and a full event FIFO never stops commands;
+* when both can, the side that went first the last time both could does not
+  go first again.
 
 .. list-table::
    :header-rows: 1
@@ -694,8 +701,8 @@ FIFO of four entries is filled only by the engine. The properties are:
    * - ``cmd_bmc``
      - all of the command engine
      - bounded, 10 cycles
-     - 108 s
-     - pf08, pf09, pf10, pf13
+     - 229 s
+     - pf08, pf09, pf10, pf13, pf17 to pf20
    * - ``completion_credits``
      - stream hold, credits, releases
      - unbounded (PDR)
@@ -843,6 +850,25 @@ row fails its proof, in a run of 4 minutes with two faults at a time:
      - a write to a candidate of a held pass leaves the pass held
      - ``cmd_bmc``
      - ``CommitFresh`` fails at cycle 9
+   * - pf17
+     - a removal that waits for its pass or for event space holds the turn
+       against commands
+     - ``cmd_bmc``
+     - ``CommitWhenAble`` fails at cycle 4
+   * - pf18
+     - a head command that cannot commit, for want of response space, holds
+       the turn against the removal
+     - ``cmd_bmc``
+     - ``CommitWhenAble`` fails at cycle 7
+   * - pf19
+     - the turn never passes to the removal
+     - ``cmd_bmc``
+     - ``RemovalTurn`` fails at cycle 8
+   * - pf20
+     - a removal that has its pass but waits for event space holds the turn
+       against commands
+     - ``cmd_bmc``
+     - ``CommitWhenAble`` fails at cycle 7
 
 The base case of the mark buffer's k-induction ends before the 16 cycles of
 the age RAMs' initialization, so a fault there fails the induction step
