@@ -58,6 +58,7 @@ void Env::step() {
   for (Agent* agent : agents_) agent->drive(pins_);
   dut_.settle(pins_);
   for (Agent* agent : agents_) agent->sample(pins_);
+  if (before_edge) before_edge();
   if (pins_.rst_n && edges_since_reset_ < trace_cycles) {
     const Pins& p = pins_;
     std::printf("trace %llu edges %llu: lookup %d/%d credit %d/%d apb sel %d en %d ready %d err %d "

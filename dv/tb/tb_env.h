@@ -78,6 +78,9 @@ class Env {
 
   // Called at the start of every cycle, for stimulus that follows the traffic
   std::function<void()> tick;
+  // Called after the agents sample and before the rising edge. It may
+  // change inputs between the edges and settle the design again.
+  std::function<void()> before_edge;
   uint64_t watchdog = 4000;
   // Cycles after each reset release whose port values are printed
   uint64_t trace_cycles = 0;
