@@ -1,5 +1,6 @@
 #include "tb_tests.h"
 #include "tb_update_tests.h"
+#include "tb_arbitration_tests.h"
 
 #include <algorithm>
 #include <cmath>
@@ -3402,6 +3403,10 @@ const std::vector<TestCase> kTests = {
     {"quota_changes", test_quota_changes},
     {"perf_throughput", test_perf_throughput},
     {"perf_fairness", test_perf_fairness},
+    {"fairness_weights", test_fairness_weights},
+    {"fairness_large_weights", test_fairness_large_weights},
+    {"sparse_service", test_sparse_service},
+    {"apb_reset_edge", test_apb_reset_edge},
     {"perf_latency", test_perf_latency},
     {"update_random", test_update_random},
     {"update_bucket_race", test_update_bucket_race},
