@@ -81,6 +81,15 @@ Top-level tests
      - four resets under traffic with reads outstanding, the memory model
        and the stream partners reset with the block, every port used in its
        first possible cycle afterwards
+   * - ``apb_reset_edge``
+     - ``rst_ni`` falls between two edges in the cycle in which an APB read,
+       a refused write and a write show PREADY, with a requester that is not
+       reset. PREADY, PSLVERR and PRDATA must keep their values until the
+       rising edge and be low and zero from it through the reset. After the
+       reset the requester either holds an access across its end, which must
+       complete at the fourth or fifth edge after ``rst_ni`` rises with the
+       write taking effect, or sets one up in the first open cycle, which
+       must complete at the fifth
    * - ``random_init``
      - random traffic from a random start state
    * - ``registers``
@@ -94,6 +103,11 @@ Top-level tests
      - read-beat shares against the weights, listed below
    * - ``perf_latency``
      - a tenant under its share against the memory latency, listed below
+   * - ``fairness_weights``, ``fairness_large_weights``
+     - read-beat shares against the weights when the tenants' lookups make
+       different numbers of reads, listed below
+   * - ``sparse_service``
+     - a tenant under its share against the AR channel's rate, listed below
 
 Statistics
 ----------
@@ -163,6 +177,28 @@ runs each test on its fixed seed, and ``ARGS=+seed=N`` runs another.
      - at most 24 cycles. In the same run the backlogged tenants reach 90%
        of their memory bound, and the ARs ask for at most 256 beats plus
        one burst in any 256 cycles
+   * - ``fairness_weights``
+     - each tenant's share of the read beats over 100,000 cycles after 4,000
+       cycles of warm-up, with the read mix below, first with weights 1, 2,
+       3 and 4 repeating and then with equal weights
+     - between 0.95 and 1.05 of its weight share
+   * - ``fairness_large_weights``
+     - the same with a weight of 250 for every tenant, then again with
+       tenant 0's filters loaded until it makes four times its own
+       false-positive reads per lookup, then with weights drawn from 40 to
+       255
+     - as above. The loaded tenant must show at least four times the
+       false-positive reads per lookup that its sample showed before the load
+   * - ``sparse_service``
+     - the other tenants backlogged with weight 1 and the read mix below, the
+       last tenant sending one lookup at a time 100 to 300 cycles after its
+       previous result, with ``BUDGET`` = ``B_MAX``, eight slots a family, no
+       overflow bucket and about six candidates per lookup. For each lookup
+       with up to eight needed reads, the cycles from the request handshake
+       to the AR of the last needed read plus those from that read's last R
+       beat to result TVALID
+     - at most 24 cycles, the fixed path of 10 and 7 cycles and one cycle
+       for each needed read after the first
    * - ``perf_update``
      - every tenant backlogged, a quarter of the buckets linked, results per
        cycle over their memory bound in 150,000 cycles without updates and
@@ -171,6 +207,31 @@ runs each test on its fixed seed, and ``ARGS=+seed=N`` runs another.
        the tenant weights)``, which is 1/17 with 16 tenants of weight 1
        (1/5 in the small build). The commands answered in the window trail
        those offered by at most ``U``
+
+Read mix
+~~~~~~~~
+
+In ``perf_fairness`` every tenant has the same slot counts, table size and
+mix of keys, so every tenant makes about the same number of reads per
+lookup, and an arbitration whose shares depend on that number still gives
+every tenant its weight share there. The fairness tests and
+``sparse_service`` therefore give each backlogged tenant a read mix of its
+own, with ``BUDGET`` 4:
+
+* 4 to 8 valid slots per family, tables of 64 to 256 buckets and filter
+  regions of 4 or 8 words;
+* 30 to 60 routes, and up to half of the primary buckets linked to empty
+  overflow buckets in the upper half of the window;
+* lookups of which 90% fall under a route and the rest are random keys;
+* filter bits set at random beyond the routes' own. The density of each
+  tenant is found by bisection on 1,500 sample lookups and the reference
+  model's prediction of their reads, so that the tenants' means are spread
+  evenly from 1.1 to 2.6 reads per lookup in a random order.
+
+The loaded tenant of ``fairness_large_weights`` has eight slots per family
+and is first fitted to 0.5 false-positive reads per lookup, then loaded to
+4.5 times that on its sample. Each test prints every tenant's weight,
+reads and false-positive reads per lookup, beats and ratio.
 
 Latency measure
 ~~~~~~~~~~~~~~~
@@ -404,8 +465,9 @@ Known failures
 
 A failing top-level test stays in the suite and is named, with its reason,
 in ``dv/tb/known_failures.txt``, and a failing unit testbench run in
-``dv/unit/known_failures.txt``. At the time of writing neither list names
-a test.
+``dv/unit/known_failures.txt``. At the time of writing the top-level list
+names ``fairness_weights``, ``fairness_large_weights``, ``sparse_service``
+and ``apb_reset_edge``, and the unit list names none.
 
 The engine whose spare refusal counts every failure of the tenant, sampled
 in the first cycle in which the ADD is presented, passes
