@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <array>
 #include <cstdio>
+#include <deque>
 #include <functional>
 #include <map>
 #include <set>
@@ -34,6 +35,8 @@ class Mix {
     uint64_t reads = 0;
     uint64_t false_reads = 0;
     uint64_t beats = 0;
+    uint64_t results = 0;
+    uint64_t lookup_cycles = 0;
   };
   struct Figures {
     double reads = 0;
@@ -90,6 +93,7 @@ class Mix {
   std::vector<std::vector<FilterWord>> words_;
   std::vector<std::vector<LookupRequest>> samples_;
   std::vector<unsigned> queued_;
+  std::vector<std::deque<uint64_t>> accept_cycles_;
   bool hooked_ = false;
   std::function<void(const LookupRequest&, uint64_t)> saved_accept_;
   std::function<void(uint64_t, uint64_t)> saved_result_;
@@ -112,6 +116,7 @@ Mix::Mix(Bench& bench, std::vector<uint32_t> weights_in, int sparse, int loaded)
   words_.resize(tenants);
   samples_.resize(tenants);
   queued_.assign(tenants, 0);
+  accept_cycles_.resize(tenants);
 
   swl::RandomConfigOptions options;
   options.v4_slots = 8;
@@ -324,6 +329,7 @@ void Mix::start() {
     b.accepted.pop_back();
     unsigned t = request.tenant;
     if (backlogged[t] && queued_[t] > 0) queued_[t]--;
+    if (!record.prediction.dropped) accept_cycles_[t].push_back(cycle);
     if (in_window(cycle)) {
       Counts& c = counts[t];
       c.lookups++;
@@ -334,6 +340,15 @@ void Mix::start() {
   };
   b.results.on_result = [this](uint64_t word, uint64_t cycle) {
     saved_result_(word, cycle);
+    unsigned t = (word >> 16) & 0xF;
+    if (t < counts.size() && !accept_cycles_[t].empty()) {
+      uint64_t accepted = accept_cycles_[t].front();
+      accept_cycles_[t].pop_front();
+      if (in_window(cycle)) {
+        counts[t].results++;
+        counts[t].lookup_cycles += cycle - accepted;
+      }
+    }
     if (on_result) on_result(word, cycle);
   };
   b.memory.on_ar = [this](const ArRecord& record) {
@@ -406,9 +421,11 @@ void share_case(Bench& b, const std::string& name, const std::vector<uint32_t>& 
     double ratio = share / mix.weight_share(t);
     low = std::min(low, ratio);
     high = std::max(high, ratio);
-    b.checks.note("%s: tenant %2u weight %3u, %.3f reads and %.3f false-positive reads a lookup, %llu beats, "
-                  "beat share over weight share %.3f", name.c_str(), t, mix.weights[t], c.reads / lookups,
-                  c.false_reads / lookups, static_cast<unsigned long long>(c.beats), ratio);
+    double latency = c.results ? static_cast<double>(c.lookup_cycles) / static_cast<double>(c.results) : 0.0;
+    b.checks.note("%s: tenant %2u weight %3u, %.3f reads and %.3f false-positive reads a lookup, %u contexts, "
+                  "%.0f cycles a lookup, %llu beats, beat share over weight share %.3f", name.c_str(), t,
+                  mix.weights[t], c.reads / lookups, c.false_reads / lookups, b.config.tenant[t].guarantee, latency,
+                  static_cast<unsigned long long>(c.beats), ratio);
     b.checks.check(ratio >= 0.95 && ratio <= 1.05,
                    "%s: tenant %u weight %u (%.3f reads a lookup) has %.4f of the beats, weight share %.4f, "
                    "ratio %.3f outside 0.95 to 1.05", name.c_str(), t, mix.weights[t], c.reads / lookups, share,
