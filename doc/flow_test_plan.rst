@@ -1219,7 +1219,7 @@ Known failures
 A failing test stays in the suite and is named, with its reason, in
 ``dv/flow/tb/known_failures.txt``, and a failing unit run in
 ``dv/flow/unit/known_failures.txt``. The unit list is empty. The top-level
-list holds four tests that fail in both builds on the RTL of this release:
+list holds the tests below, which fail in both builds:
 
 .. list-table::
    :header-rows: 1
@@ -1231,18 +1231,11 @@ list holds four tests that fail in both builds on the RTL of this release:
        ``WEIGHTS`` 8/8 but 0.333 at 16/17, 0.111 at 64/64, 0.059 at 128/128,
        0.038 at 200/200 and 0.030 at 255/255, against a share of 0.515 and
        0.5, although alone they reach 0.667
-   * - ``event_hold_commands``
-     - while removals wait for the held event stream, one of the 12
-       INSERTs is answered, eight more fill the command queue and
-       ``s_cmd_tready_o`` stays low until the stream takes an event
-   * - ``response_hold_removals``
-     - with the response stream held and 10 INSERTs taken, one of the 40
-       idle entries is removed in two sweeps
    * - ``apb_reset_edge``
      - PREADY and PRDATA (and PSLVERR when it is high) clear as soon as
        ``rst_ni`` falls, before the next rising edge
 
-Each of the four was run on its fixed seed and on seeds 1 and 2 in the
+Each was run on its fixed seed and on seeds 1 and 2 in the
 large and small builds, and failed in each run as the table gives. The
 large build's harness in the second simulator fails them in the same way,
 with the same figures. The largest, ``cmd_weight_share``, takes about
