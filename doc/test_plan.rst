@@ -67,6 +67,23 @@ Top-level tests
        marked, and results are taken in about one cycle of fifty. At most
        ``2T - 1`` results of other tenants may leave between two results of
        tenant 0, or of tenant 1.
+   * - ``decision_wait``
+     - every filter word zero, so every lookup is decided at admission
+       without a read. Tenant 0 sends one lookup at a time, 50 to 350 cycles
+       after its last result, while the other tenants keep their ingress
+       queues full for 40,000 cycles (four configurations of 40,000 cycles
+       in the small build), and each of its results must be valid within 24
+       cycles of the request handshake. Then every tenant is backlogged and
+       all but one are disabled, and each lookup of the enabled one must
+       have its result within 24 cycles of the later of its request
+       handshake and its tenant's previous result
+   * - ``result_marks``
+     - marked tenants among ready unmarked ones. Tenants ``T/2`` to ``T - 1``
+       each queue 16 lookups behind TREADY and have two results taken, then
+       tenants 0 to ``T/2 - 1``, idle until then, send one lookup each and
+       TREADY stays high. No two marked results may leave one after the
+       other while an unmarked tenant has a result left, and the bounds of
+       Result credits hold. Three more passes split the tenants at random
    * - ``quota_changes``
      - ``SHARED_MAX`` and ``GUARANTEE`` raised and lowered under traffic
        against the contexts a tenant without credits holds, then ``WEIGHT``
@@ -404,8 +421,8 @@ Known failures
 
 A failing top-level test stays in the suite and is named, with its reason,
 in ``dv/tb/known_failures.txt``, and a failing unit testbench run in
-``dv/unit/known_failures.txt``. At the time of writing neither list names
-a test.
+``dv/unit/known_failures.txt``. The top-level list names ``decision_wait``
+and ``result_marks``, and the unit list names no test.
 
 The engine whose spare refusal counts every failure of the tenant, sampled
 in the first cycle in which the ADD is presented, passes

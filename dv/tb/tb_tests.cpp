@@ -1,4 +1,5 @@
 #include "tb_tests.h"
+#include "tb_service_tests.h"
 #include "tb_update_tests.h"
 
 #include <algorithm>
@@ -3392,6 +3393,8 @@ const std::vector<TestCase> kTests = {
     {"credit_backpressure", test_credit_backpressure},
     {"credit_quota", test_credit_quota},
     {"completion_bound", test_completion_bound},
+    {"decision_wait", test_decision_wait},
+    {"result_marks", test_result_marks},
     {"reset_first_cycle", test_reset_first_cycle},
     {"reset_mid_traffic", test_reset_mid_traffic},
     {"random_init", test_random_init, true},
