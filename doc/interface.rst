@@ -1616,54 +1616,37 @@ cycle. The memory bound of a set of lookups is one lookup per
 one per ``beats_per_bucket`` cycles. The backlogged tenants reach at least
 90% of the memory bound of their own lookups.
 
-A lookup of a tenant under its share that needs no overflow read takes at
-most 24 cycles beyond its memory latency. Its memory latency is the
-memory's own response time for its last needed read, from the AR handshake
-to the handshake of that read's last R beat. The needed reads are the
-primary reads of every candidate up to the one that decides the lookup,
-and the last one is the one whose last beat is taken last. The other cycles
-from the request handshake to result TVALID are the block's, and so is
-every cycle in which RVALID is high and RREADY low while a beat of a needed
-read is due. We do not count the latency that the memory would have when
-idle, because at the throughput target the memory's return queue is loaded
-at 90 to 100%. Every tenant's reads wait in it alike, and the block cannot
-reorder them. The block must not lengthen that queue either, so the ARs ask
-for at most 256 beats (``ARLEN`` + 1 each) plus one burst in any 256
-cycles, and the latency target holds while the other tenants reach 90% of
-their memory bound.
+A lookup of a tenant under its share that needs no overflow read and at
+most eight needed reads finishes within its memory latency plus 24 cycles,
+from the request handshake to result TVALID. The needed reads are the
+primary reads of every candidate up to the one that decides the lookup. The
+memory latency of a read is the latency that the memory draws for it, from
+the AR handshake to the first cycle in which its first beat may be returned,
+plus one cycle for each further beat. A lookup's memory latency is the sum,
+over its rounds, of the memory latency of the needed read of that round
+that would end last. Every other cycle is the block's, including the cycles
+in which a needed read waits for the R channel behind other reads. The ARs
+must not lengthen that wait for everybody, so they ask for at most 256
+beats (``ARLEN`` + 1 each) plus one burst in any 256 cycles, and the
+latency target holds while the other tenants reach 90% of their memory
+bound.
+
+For example, in the large build a lookup accepted in cycle 1,000 has one
+needed read, whose AR is taken in cycle 1,010 and whose beat the memory may
+return from cycle 1,310. Its memory latency is 300 cycles, so its result
+must be valid by cycle 1,324. If the beat is taken in cycle 1,310 the result
+is valid in cycle 1,317, and if the beat waits for the R channel until
+cycle 1,318 the lookup misses the target by one cycle.
 
 The block's fixed path is 10 cycles from the request handshake to ARVALID of
 the lookup's first read and 7 cycles from the last R beat of a needed read
-to result TVALID. The AR channel takes one address a cycle, so a lookup that
-needs ``n`` reads sends its last one ``n - 1`` cycles after its first at
-best. Its own time is at most ``16 + n`` cycles plus the waits below, each
-counted while the lookup's tenant is the only one back from idle. The
-target therefore holds for lookups of up to eight needed reads that meet
-none of these waits, and a lookup of more than eight needed reads is bound
-by ``16 + n`` cycles and its waits instead.
-
-.. list-table::
-   :header-rows: 1
-
-   * - wait
-     - cycles, at most
-   * - an admission of another tenant right after an early one
-     - 2
-   * - another participant of the read arbitration served early at the same
-       time
-     - ``beats_per_bucket`` for each, and 1 more
-   * - in the small build, reads beyond the eighth, or beyond what a partly
-       spent reserve of the read arbitration covers, since a read takes two
-       beats of a budget that earns one a cycle
-     - 1 for each
-   * - ARREADY low while a read of the lookup waits
-     - 1 for each such cycle
-   * - a result of another tenant picked right after an early one
-     - 2
-
-For example, a key that is a candidate at every one of 16 lengths and
-misses at each takes at most 32 cycles in the large build when nothing else
-waits.
+to result TVALID. The AR channel takes one address a cycle, so the last of
+``n`` reads of a round goes out at least ``n - 1`` cycles after the first,
+and a lookup of one round spends at least ``16 + n`` cycles in the block.
+Lookups of more than eight needed reads are therefore a known miss of the
+target. For example, a key that is a candidate at all 16 lengths of a
+family and misses at each spends at least 32 cycles in the block when its
+budget covers every candidate.
 
 With one update command for every 64 lookups accepted, the lookup rate
 divided by the memory bound of the same lookups falls by at most the update

@@ -173,13 +173,18 @@ runs each test on its fixed seed, and ``ARGS=+seed=N`` runs another.
      - between 0.95 and 1.05 of its weight share. The loaded tenant must
        show at least four times the others' false positives per lookup
    * - ``perf_latency``
-     - the last tenant sends one lookup at a time, 20 to 200 cycles after its
-       previous result, each with at least one read and no overflow read,
-       while every other tenant is backlogged. The block's own time of each
-       lookup in 100,000 cycles, defined below
-     - at most 24 cycles. In the same run the backlogged tenants reach 90%
-       of their memory bound, and the ARs ask for at most 256 beats plus
-       one burst in any 256 cycles
+     - the last tenant sends one lookup at a time, 100 to 300 cycles after
+       its previous result, each with at least one read and no overflow
+       read, while every other tenant is backlogged. Its IPv6 family has a
+       slot in every filter bank, and 60% of its keys are candidates at 2 to
+       8 lengths (6% at more than eight) and match none. It runs the first
+       half of 100,000 cycles on a bank whose budget covers every candidate
+       and the second half on a bank with a budget of 3. The block's own
+       time of each lookup, defined below
+     - at most 24 cycles for lookups of up to eight needed reads, with
+       lookups of more reported apart. In the same run the backlogged
+       tenants reach 90% of their memory bound, and the ARs ask for at most
+       256 beats plus one burst in any 256 cycles
    * - ``perf_update``
      - every tenant backlogged, a quarter of the buckets linked, results per
        cycle over their memory bound in 150,000 cycles without updates and
@@ -192,49 +197,51 @@ runs each test on its fixed seed, and ``ARGS=+seed=N`` runs another.
 Latency measure
 ~~~~~~~~~~~~~~~
 
-The memory latency of a lookup is the memory's own response time for its
-last needed read, from that read's AR handshake to the handshake of its
-last R beat, as seen at the ports. The needed reads are the primaries of
-every candidate up to the one that decides the lookup, and the last of
-them is the one whose last beat is taken last. The rest of the time from
-the request handshake to result TVALID is the block's own. For example, a
-lookup accepted in cycle 1,000 whose last needed read has its AR in cycle
-1,010 and its last beat in cycle 1,328, and whose result is valid in cycle
-1,335, spends 318 cycles in the memory and 17 in the block.
+The memory model records at each AR handshake the latency it drew for the
+read, as the cycles to the first cycle in which the read's data may be sent.
+That latency plus one cycle for each beat after the first is the read's
+memory latency, the time from AR to last beat that the read would take with
+the R channel to itself. A lookup's memory latency is the sum, over its
+rounds, of the memory latency of the needed read of that round that would
+end last. The needed reads are the primaries of every candidate up to the
+one that decides the lookup, and they are matched to the light tenant's ARs
+by bucket address. The rest of the time from the request handshake to
+result TVALID is the block's own.
 
-We measure against the memory's response time, not against the latency it
-drew for the read, because at the throughput target the memory's return
-queue is loaded at 90 to 100%. With grants at the full beat rate a due
-read waited there up to 174 cycles past its drawn latency, and every
-tenant's reads wait there alike. The block cannot reorder them, since the
-memory picks the next beat. The block could still push its own waits into
-that time in three ways, and the test closes each of them:
+For example, a lookup accepted in cycle 1,000 makes three reads in its first
+round, with ARs in cycles 1,010 to 1,012 and memory latencies of 250, 390
+and 300 cycles, and one in its second round, with its AR in cycle 1,408 and
+a memory latency of 210. The second read of the first round would end last,
+in cycle 1,401, so the lookup's memory latency is 390 + 210 = 600 cycles. A
+result valid in cycle 1,625 leaves 25 cycles to the block, one over the
+target, however late the beats actually came.
 
-* A cycle with RVALID high and RREADY low, while a beat of a needed read is
-  due, is added to the block's time. RREADY is high after reset, so none
-  is expected, and the memory model fails on one anyway.
-* Grants faster than the R channel returns would lengthen the queue for
-  everybody. The memory model counts the beats that the ARs ask for
-  (``ARLEN`` + 1 each) over every span of 256 cycles of the run, and the
-  test allows 256 plus one burst (``beats_per_bucket``). The burst is
-  allowed because a pacer at the full beat rate grants a whole read once
-  its first beat is covered, so a span that starts at a grant can hold one
-  read more than its cycles pay for.
-* Throttling the backlogged tenants would shorten the queue as well, so
-  they must reach 90% of the memory bound of ``perf_throughput`` in the same
-  run.
+A read's wait for the R channel past its memory latency is therefore the
+block's, as the requirements count it. At the throughput target the memory's
+return queue is loaded at 90 to 100%, mostly by the backlogged tenants' own
+reads. The block could shorten that wait by throttling them, and it could
+lengthen it for everybody by granting faster than the R channel returns, so
+the test also checks both:
 
-The test prints the distribution of the block's own time and of its parts
-(request to the AR of the last needed read, last R beat to TVALID, stall
-cycles), the worst case by the number of reads the lookup made and, beside
-the target, the memory's response time (mean, 99th percentile and worst)
-and the time over the drawn latency plus one cycle a beat, which was the
-earlier measure. Note that the AR channel takes one address a cycle, so the
-last of eight reads goes out at least seven cycles after the first. With
-the fixed path of 10 cycles from request to AR and 7 from the last beat to
-the result, a lookup with eight reads whose last issued read returns last
-spends at least 24 cycles in the block. On the first design, with 12 and 8
-cycles, it spent 27.
+* The memory model counts the beats that the ARs ask for (``ARLEN`` + 1
+  each) over every span of 256 cycles of the run, and the test allows 256
+  plus one burst (``beats_per_bucket``). The burst is allowed because a
+  pacer at the full beat rate grants a whole read once its first beat is
+  covered, so a span that starts at a grant can hold one read more than its
+  cycles pay for.
+* The backlogged tenants must reach 90% of the memory bound of
+  ``perf_throughput`` in the same run.
+
+The 24-cycle check applies to lookups of up to eight needed reads. A lookup
+of more needs at least ``16 + n`` cycles in one round, because the AR
+channel takes one address a cycle, so these lookups are measured apart and
+only reported. The test prints the distribution of the block's own time and
+of its parts (request to the first AR, last needed R beat to TVALID, the
+needed reads' wait for the R channel past their memory latency, stall
+cycles with RVALID high and RREADY low), the worst case by needed reads, by
+rounds and by bank, and beside the target the lookup's memory latency and
+the time from AR to last beat of the needed read that returned last, each
+as mean, 99th percentile and worst.
 
 Every performance test also prints the reads outstanding between AR and
 last R beat, which is the occupancy of the read slot pool seen at the
@@ -250,8 +257,8 @@ different IDs may return in any order, and it exercises the read tracker's
 reordering. As a model of how long a read waits it is harsh, because a due
 read's wait has a long tail and no bound, where a real memory returns
 finished reads about in the order in which they finish. The latency
-measure leaves that wait to the memory, so every test keeps the random
-order.
+measure charges that wait to the block, so ``perf_latency`` is harder to
+meet against this model than against such a memory.
 
 Update measure
 ~~~~~~~~~~~~~~
@@ -303,8 +310,8 @@ Figures
 
 The figures below come from the first simulator on the design with grants
 at 15/16 of the R channel's beats, for the fixed seed of each test and for
-seeds 1 to 4. The ``perf_latency`` rows were measured on the fixed path of
-10 and 7 cycles. The update rows were measured on commit 01bc340, whose
+seeds 1 to 4. The ``perf_latency`` rows were measured with the latency
+measure above, on seeds 1 and 2 only. The update rows were measured on commit 01bc340, whose
 engine refuses a spare after any failure of the tenant that had not
 responded when the ADD was first presented. The runs used the harness of
 ``make test-one TEST=<test> BUILD=<build>``, run directly and given
@@ -320,14 +327,22 @@ those offered in the window.
      - build
      - fixed seed
      - seeds 1 to 4
-   * - ``perf_latency`` block's own time at worst (target 24)
+   * - ``perf_latency`` block's own time at worst, up to eight needed reads (target 24)
      - large
-     - 24
-     - 24, 22, 23, 24
-   * - ``perf_latency`` block's own time at worst (target 24)
+     - 73
+     - 84, 75
+   * - ``perf_latency`` block's own time at worst, up to eight needed reads (target 24)
      - small
-     - 24
-     - 24, 24, 24, 22
+     - 134
+     - 118, 105
+   * - ``perf_latency`` block's own time at worst, more than eight needed reads
+     - large
+     - 175
+     - 60, 215
+   * - ``perf_latency`` block's own time at worst, more than eight needed reads
+     - small
+     - 204
+     - 241, 149
    * - ``perf_update`` fall (target 5.88%)
      - large
      - 1.60%
@@ -393,11 +408,16 @@ those offered in the window.
      - 1,872 of 2,272, 3.07%
      -
 
-No lookup exceeds the latency target. Lookups of eight reads, the most
-these tests make, spend up to 24 cycles in the block, and lookups of one to
-five reads at most 20. In the ``perf_latency`` runs the backlogged tenants
-reached 93% of their memory bound and the ARs asked for at most 258 beats in
-256 cycles (248 in the large build), within the limit of 256 plus one burst.
+The latency target is missed in both builds. On the fixed seed 45 of 123
+lookups of up to eight needed reads spent more than 24 cycles in the block
+(large) and 86 of 139 (small). Lookups with one read took up to 43 cycles
+(large) and 61 (small), and the needed reads of a lookup waited up to 32
+cycles (large) and 93 (small) for the R channel past their memory latency.
+The worst lookups had seven or eight needed reads in three rounds on the
+bank with a budget of 3. In the same runs the backlogged tenants reached
+93% of their memory bound in both builds, and the ARs asked for at most 248
+beats in 256 cycles (250 in the small build), within the limit of 256 plus
+one burst.
 Both builds keep pace on every seed of ``perf_update``, and the
 replacement runs keep pace in both builds now that a DELETE no longer waits
 for the ADD of a route that does not nest with its own. Before that change
@@ -407,8 +427,6 @@ response, so they include the skid buffer, the start stage and the response
 queue besides the retirement queue. At twice the rate ``perf_update_double``
 keeps pace in the small build and trails by 206 commands in the large one,
 and the replacement mixes trail by 400 to 760 commands in both builds.
-With the fixed path of 12 and 8 cycles the worst latency was 25 to 27
-cycles (large) and 26 to 28 (small).
 
 On the same design ``perf_throughput`` reached 0.427 lookups per cycle
 against a target of 0.409 in the large build, and ``perf_fairness`` passed
@@ -421,8 +439,8 @@ Known failures
 
 A failing top-level test stays in the suite and is named, with its reason,
 in ``dv/tb/known_failures.txt``, and a failing unit testbench run in
-``dv/unit/known_failures.txt``. The top-level list names ``decision_wait``
-and ``result_marks``, and the unit list names no test.
+``dv/unit/known_failures.txt``. The top-level list names ``decision_wait``,
+``result_marks`` and ``perf_latency``, and the unit list names no test.
 
 The engine whose spare refusal counts every failure of the tenant, sampled
 in the first cycle in which the ADD is presented, passes

@@ -2671,8 +2671,10 @@ class Backlog {
   };
 
   // Weights of zero act as one; heavy names a tenant with at least four
-  // times the false positives and every bucket linked to an overflow bucket
-  Backlog(Bench& b, std::vector<uint32_t> weights, int heavy = -1, int light = -1);
+  // times the false positives and every bucket linked to an overflow bucket.
+  // shape may change the configuration before it is programmed.
+  Backlog(Bench& b, std::vector<uint32_t> weights, int heavy = -1, int light = -1,
+          const std::function<void(swl::Config&)>& shape = nullptr);
   ~Backlog();
 
   LookupRequest next_request(unsigned tenant);
@@ -2716,7 +2718,8 @@ class Backlog {
   std::function<void(unsigned, uint64_t, bool, uint64_t)> saved_beat_;
 };
 
-Backlog::Backlog(Bench& bench, std::vector<uint32_t> weights_in, int heavy, int light)
+Backlog::Backlog(Bench& bench, std::vector<uint32_t> weights_in, int heavy, int light,
+                 const std::function<void(swl::Config&)>& shape)
     : b(bench), rng(bench.env.rng()()), weights(std::move(weights_in)) {
   const unsigned tenants = b.tenants();
   weights.resize(tenants, 1);
@@ -2748,6 +2751,7 @@ Backlog::Backlog(Bench& bench, std::vector<uint32_t> weights_in, int heavy, int 
   for (unsigned t = 0; given < b.params.contexts; t = (t + 1) % tenants, given++) {
     config.tenant[t].guarantee++;
   }
+  if (shape) shape(config);
   start(b, config);
 
   // Routes, then keys that are candidates at every length of their family
@@ -3181,56 +3185,150 @@ void test_quota_changes(Bench& b) {
                 share_before, ratio_before, share_after, heavy_weight, ratio_after, refusals);
 }
 
-// A sparse tenant with one lookup at a time among backlogged ones, each
-// lookup with at least one read and no overflow read. The memory's share of
-// a lookup is the AR to last R beat time of its needed read that finished
-// last, as seen at the ports, and the rest is the block's. The needed reads
-// are the primaries of every candidate up to the one that decides.
+// The last tenant sends one lookup at a time among backlogged tenants, each
+// with at least one read and no overflow read. Its IPv6 family has a slot in
+// every filter bank, and it runs the first half of the window on bank 0,
+// whose budget covers every candidate, and the second half on bank 1, whose
+// budget of three splits most of its lookups into rounds. A round's memory
+// latency is the latency the memory drew for the round's needed read that
+// would end last, plus one cycle a beat after the first. The rest of the time
+// from the request handshake to result TVALID is the block's own, including
+// every wait for the R channel.
 void test_perf_latency(Bench& b) {
   const unsigned light = b.tenants() - 1;
   const unsigned beats = b.params.beats_per_bucket;
-  Backlog backlog(b, {}, -1, static_cast<int>(light));
+  const unsigned banks = b.params.banks;
+  const unsigned split_budget = 3;
+  const int64_t target = 24;
+  const size_t most_reads = 8;
+  std::mt19937_64 rng(b.env.rng()());
+
+  auto shape = [&](swl::Config& config) {
+    std::vector<unsigned> lengths(128);
+    for (unsigned i = 0; i < 128; i++) lengths[i] = i + 1;
+    std::shuffle(lengths.begin(), lengths.end(), rng);
+    lengths.resize(banks);
+    std::sort(lengths.begin(), lengths.end(), std::greater<unsigned>());
+    for (unsigned bank = 0; bank < 2; bank++) {
+      swl::BankConfig& bc = config.tenant[light].bank[bank];
+      for (unsigned slot = 0; slot < banks; slot++) bc.family[1].lengths[slot] = static_cast<uint8_t>(lengths[slot]);
+      bc.budget = bank == 0 ? b.params.budget_max : split_budget;
+    }
+  };
+  Backlog backlog(b, {}, -1, static_cast<int>(light), shape);
+
+  // Keys of the light tenant that are candidates at a given number of slot
+  // lengths and match at none
+  std::vector<std::vector<LookupRequest>> crafted(banks + 1);
+  for (unsigned count = 2; count <= banks; count++) {
+    for (unsigned i = 0; i < 4; i++) {
+      unsigned family = count > 8 ? 1 : static_cast<unsigned>(rng() % 2);
+      const swl::FamilyConfig& fc = b.config.tenant[light].bank[0].family[family];
+      std::vector<unsigned> lengths;
+      for (unsigned slot = 0; slot < banks; slot++) {
+        if (fc.lengths[slot] != swl::kLenUnused) lengths.push_back(fc.lengths[slot]);
+      }
+      std::shuffle(lengths.begin(), lengths.end(), rng);
+      lengths.resize(std::min<size_t>(count, lengths.size()));
+      Key key = swl::random_key(family, rng);
+      for (unsigned length : lengths) b.tables->inject_false_positive(light, family, key, length);
+      crafted[count].push_back(b.request(light, family, key));
+    }
+  }
+  b.load_filters(false);
+  backlog.false_share[light] = 0.0;
+  auto light_request = [&] {
+    double draw = std::uniform_real_distribution<double>(0.0, 1.0)(rng);
+    if (draw >= 0.6) return backlog.next_request(light);
+    unsigned count = draw < 0.06 ? static_cast<unsigned>(9 + rng() % (banks - 8))
+                                 : static_cast<unsigned>(2 + rng() % 7);
+    LookupRequest request = crafted[count][rng() % crafted[count].size()];
+    request.tag = b.next_tag++;
+    return request;
+  };
 
   struct Read {
     uint64_t address = 0;
     unsigned id = 0;
     uint64_t ar = 0;
-    uint64_t due = 0;
-    uint64_t drawn = 0;
+    uint64_t latency = 0;  // drawn, plus one cycle a beat after the first
     uint64_t last_beat = 0;
+  };
+  struct Needed {
+    uint64_t address;
+    unsigned round;
   };
   struct Sample {
     uint64_t accept = 0;
-    std::multiset<uint64_t> needed;
+    unsigned bank = 0;
+    std::vector<Needed> needed;
     std::vector<Read> reads;
+  };
+  struct Worst {
+    size_t lookups = 0;
+    int64_t cycles = 0;
+    void add(int64_t value) { cycles = lookups++ ? std::max(cycles, value) : value; }
   };
   Sample current;
   bool in_flight = false;
   uint64_t next_send = 0;
+  int bank_state = 0;  // 0 on bank 0, 1 switching, 2 on bank 1
   std::vector<uint64_t> block_time;
   std::vector<uint64_t> single_block_time;
   std::vector<uint64_t> memory_time;
-  std::vector<uint64_t> to_request;
+  std::vector<uint64_t> response_time;
+  std::vector<uint64_t> to_first_ar;
   std::vector<uint64_t> to_result;
-  std::vector<uint64_t> stalled;
-  std::vector<uint64_t> over_drawn;
   std::vector<uint64_t> channel_wait;
-  std::map<size_t, std::pair<size_t, int64_t>> by_reads;
-  int64_t worst = 0;
+  std::vector<uint64_t> stalled;
+  std::map<size_t, Worst> by_reads;
+  std::map<unsigned, Worst> by_rounds;
+  std::array<Worst, 2> by_bank;
+  Worst overall;
+  Worst wide;
+  size_t wide_reads = 0;
+  size_t over_target = 0;
+
+  // Bank 1 from the middle of the window, switched while the tenant is idle
+  auto tenant_ctrl = [&](uint32_t data, bool last) {
+    ApbOp op;
+    op.write = true;
+    op.address = swl::reg::tenant(light, swl::reg::kTenantCtrl);
+    op.data = data;
+    op.expect_error = false;
+    op.what = "TENANT_CTRL of the light tenant";
+    if (last) {
+      op.done = [&](bool, uint32_t) {
+        b.config.tenant[light].active_bank = 1;
+        bank_state = 2;
+        next_send = b.env.cycle() + 100;
+      };
+    }
+    b.apb.push(op);
+  };
 
   backlog.on_tick = [&] {
-    if (in_flight || b.env.cycle() < next_send) return;
+    if (in_flight || bank_state == 1 || b.env.cycle() < next_send) return;
+    if (bank_state == 0 && b.env.cycle() >= (backlog.window_start + backlog.window_end) / 2) {
+      bank_state = 1;
+      tenant_ctrl(0, false);
+      tenant_ctrl(2, false);
+      tenant_ctrl(3, true);
+      return;
+    }
     for (unsigned attempt = 0; attempt < 1000; attempt++) {
-      LookupRequest request = backlog.next_request(light);
-      swl::Prediction prediction =
-          swl::predict(b.config, b.tables->filters(), b.tables->memory(), request);
+      LookupRequest request = light_request();
+      swl::Prediction prediction = swl::predict(b.config, b.tables->filters(), b.tables->memory(), request);
       bool overflow = std::any_of(prediction.reads.begin(), prediction.reads.end(),
                                   [](const swl::BucketRead& read) { return read.overflow; });
       if (prediction.reads.empty() || overflow) continue;
       current = Sample{};
+      current.bank = b.config.tenant[light].active_bank;
+      std::map<unsigned, unsigned> round_of;
+      for (const swl::BucketRead& read : prediction.reads) round_of[read.slot] = read.round;
       for (const swl::Candidate& candidate : prediction.candidates) {
         if (!candidate.probed) break;
-        current.needed.insert(candidate.address);
+        current.needed.push_back({candidate.address, round_of[candidate.slot]});
         if (candidate.outcome != swl::Outcome::Miss) break;
       }
       b.send(request);
@@ -3247,8 +3345,7 @@ void test_perf_latency(Bench& b) {
     read.address = record.address;
     read.id = record.id;
     read.ar = record.cycle;
-    read.due = record.cycle + record.latency;
-    read.drawn = record.latency - 1 + beats;
+    read.latency = record.latency + record.beats - 1;
     current.reads.push_back(read);
   };
   backlog.on_beat = [&](unsigned id, bool last, uint64_t cycle) {
@@ -3260,58 +3357,85 @@ void test_perf_latency(Bench& b) {
   backlog.on_result = [&](uint64_t word, uint64_t cycle) {
     if (((word >> 16) & 0xF) != light) return;
     in_flight = false;
-    next_send = cycle + b.env.range(20, 200);
+    next_send = cycle + b.env.range(100, 300);
     if (!backlog.in_window(current.accept)) return;
 
-    // The needed read whose last beat came last
-    std::multiset<uint64_t> unmatched = current.needed;
+    // Each needed read, and per round the one that would end last
+    std::vector<bool> used(current.reads.size(), false);
     std::vector<const Read*> needed;
-    const Read* last = nullptr;
-    const Read* drawn_last = nullptr;
-    for (const Read& read : current.reads) {
-      auto it = unmatched.find(read.address);
-      if (it == unmatched.end()) continue;
-      unmatched.erase(it);
-      needed.push_back(&read);
-      if (!last || read.last_beat > last->last_beat) last = &read;
-      if (!drawn_last || read.ar + read.drawn > drawn_last->ar + drawn_last->drawn) drawn_last = &read;
+    std::map<unsigned, const Read*> ends_last;
+    std::map<unsigned, uint64_t> round_end;
+    size_t missing = 0;
+    for (const Needed& want : current.needed) {
+      const Read* match = nullptr;
+      for (size_t i = 0; i < current.reads.size() && !match; i++) {
+        if (used[i] || current.reads[i].address != want.address || !current.reads[i].last_beat) continue;
+        used[i] = true;
+        match = &current.reads[i];
+      }
+      if (!match) {
+        missing++;
+        continue;
+      }
+      needed.push_back(match);
+      const Read*& last = ends_last[want.round];
+      if (!last || match->ar + match->latency > last->ar + last->latency) last = match;
+      round_end[want.round] = std::max(round_end[want.round], match->last_beat);
     }
-    if (!b.checks.check(unmatched.empty() && last && last->last_beat,
-                        "tenant %u lookup accepted at cycle %llu: %zu of its needed reads not seen", light,
-                        static_cast<unsigned long long>(current.accept), unmatched.size())) {
+    if (!b.checks.check(missing == 0, "tenant %u lookup accepted at cycle %llu: %zu of its %zu needed reads not seen",
+                        light, static_cast<unsigned long long>(current.accept), missing, current.needed.size())) {
       return;
     }
 
-    // R channel stalls while a beat of a needed read was due go to the block
+    uint64_t memory = 0;
+    uint64_t wait = 0;
+    for (const auto& [round, read] : ends_last) {
+      memory += read->latency;
+      wait += round_end[round] - (read->ar + read->latency);
+    }
+    const Read* returned_last = *std::max_element(
+        needed.begin(), needed.end(), [](const Read* x, const Read* y) { return x->last_beat < y->last_beat; });
+    uint64_t first_ar = current.reads.front().ar;
+    for (const Read& read : current.reads) first_ar = std::min(first_ar, read.ar);
     uint64_t stall = 0;
     for (uint64_t at : b.memory.r_stalls) {
-      if (at < current.accept || at >= last->last_beat) continue;
-      stall += std::any_of(needed.begin(), needed.end(),
-                           [at](const Read* read) { return at >= read->due && at < read->last_beat; });
+      if (at < current.accept || at >= returned_last->last_beat) continue;
+      stall += std::any_of(needed.begin(), needed.end(), [&](const Read* read) {
+        return at >= read->ar + read->latency + 1 - beats && at < read->last_beat;
+      });
     }
 
     uint64_t valid = b.results.first_valid_cycle;
-    uint64_t response = last->last_beat - last->ar;
-    int64_t over = static_cast<int64_t>(valid - current.accept) - static_cast<int64_t>(response) +
-                   static_cast<int64_t>(stall);
-    worst = block_time.empty() ? over : std::max(worst, over);
-    block_time.push_back(static_cast<uint64_t>(std::max<int64_t>(over, 0)));
-    if (current.reads.size() == 1) single_block_time.push_back(block_time.back());
-    auto& [lookups_with, worst_with] = by_reads[current.reads.size()];
-    worst_with = lookups_with++ ? std::max(worst_with, over) : over;
-    memory_time.push_back(response);
-    to_request.push_back(last->ar - current.accept);
-    to_result.push_back(valid - last->last_beat);
+    int64_t own = static_cast<int64_t>(valid - current.accept) - static_cast<int64_t>(memory);
+    size_t count = needed.size();
+    unsigned rounds = static_cast<unsigned>(ends_last.size());
+    if (count > most_reads) {
+      wide.add(own);
+      if (own == wide.cycles) wide_reads = count;
+      return;
+    }
+    overall.add(own);
+    by_reads[count].add(own);
+    by_rounds[rounds].add(own);
+    by_bank[current.bank].add(own);
+    block_time.push_back(static_cast<uint64_t>(std::max<int64_t>(own, 0)));
+    if (count == 1) single_block_time.push_back(block_time.back());
+    memory_time.push_back(memory);
+    response_time.push_back(returned_last->last_beat - returned_last->ar);
+    to_first_ar.push_back(first_ar - current.accept);
+    to_result.push_back(valid - returned_last->last_beat);
+    channel_wait.push_back(wait);
     stalled.push_back(stall);
-    int64_t drawn_over = static_cast<int64_t>(valid - current.accept) - static_cast<int64_t>(drawn_last->drawn);
-    over_drawn.push_back(static_cast<uint64_t>(std::max<int64_t>(drawn_over, 0)));
-    channel_wait.push_back(drawn_last->last_beat - drawn_last->ar - drawn_last->drawn);
-    b.checks.check(over <= 24, "tenant %u lookup accepted at cycle %llu with %zu reads: %lld cycles of the "
-                   "block's own (AR %llu cycles after the request, result %llu after the last beat, %llu "
-                   "stalled), limit 24", light, static_cast<unsigned long long>(current.accept),
-                   current.reads.size(), static_cast<long long>(over),
-                   static_cast<unsigned long long>(last->ar - current.accept),
-                   static_cast<unsigned long long>(valid - last->last_beat), static_cast<unsigned long long>(stall));
+    if (own > target) over_target++;
+    b.checks.check(own <= target,
+                   "tenant %u lookup accepted at cycle %llu on bank %u, %zu needed reads in %u rounds: %lld cycles "
+                   "of the block's own (memory latency %llu, first AR %llu cycles after the request, result %llu "
+                   "after the last needed beat, %llu waiting for the R channel), limit %lld",
+                   light, static_cast<unsigned long long>(current.accept), current.bank, count, rounds,
+                   static_cast<long long>(own), static_cast<unsigned long long>(memory),
+                   static_cast<unsigned long long>(first_ar - current.accept),
+                   static_cast<unsigned long long>(valid - returned_last->last_beat),
+                   static_cast<unsigned long long>(wait), static_cast<long long>(target));
   };
 
   b.memory.clear_statistics();
@@ -3337,38 +3461,58 @@ void test_perf_latency(Bench& b) {
                   static_cast<unsigned long long>(percentile(values, 1.0)));
     return std::string(text);
   };
-  double memory_mean = 0;
-  for (uint64_t value : memory_time) memory_mean += static_cast<double>(value);
-  memory_mean /= std::max<double>(1.0, static_cast<double>(memory_time.size()));
+  auto mean = [](const std::vector<uint64_t>& values) {
+    double sum = 0;
+    for (uint64_t value : values) sum += static_cast<double>(value);
+    return sum / std::max<double>(1.0, static_cast<double>(values.size()));
+  };
+  auto worst_by = [](const auto& table, const char* unit) {
+    std::string text;
+    for (const auto& [key, figures] : table) {
+      char part[64];
+      std::snprintf(part, sizeof part, "%s%zu %s %lld (%zu)", text.empty() ? "" : ", ", static_cast<size_t>(key),
+                    unit, static_cast<long long>(figures.cycles), figures.lookups);
+      text += part;
+    }
+    return text;
+  };
 
   // Target, then the rate of the others and the grant rate in the same run
   b.checks.check(block_time.size() >= 50, "only %zu lookups of tenant %u measured", block_time.size(), light);
+  b.checks.check(by_bank[0].lookups >= 20 && by_bank[1].lookups >= 20,
+                 "only %zu lookups on bank 0 and %zu on bank 1 measured", by_bank[0].lookups, by_bank[1].lookups);
   b.checks.check(rate >= 0.9 * bound, "%u tenants backlogged at %.3f lookups per cycle, under 90%% of the "
                  "bound %.3f", b.tenants() - 1, rate, bound);
   b.checks.check(span_peak <= 256 + beats, "%llu AR beats in the 256 cycles up to cycle %llu, limit %u",
                  static_cast<unsigned long long>(span_peak), static_cast<unsigned long long>(span_peak_end),
                  256 + beats);
-  b.checks.note("%lld cycles of the block's own at worst, target 24, over %zu lookups (%zu with one read)",
-                static_cast<long long>(worst), block_time.size(), single_block_time.size());
+  b.checks.note("%lld cycles of the block's own at worst, target %lld, %zu of %zu lookups of up to %zu needed reads "
+                "over it (%zu with one read)",
+                static_cast<long long>(overall.cycles), static_cast<long long>(target), over_target,
+                block_time.size(), most_reads, single_block_time.size());
   b.checks.note("block's own time: %s", distribution(block_time).c_str());
   b.checks.note("block's own time, lookups with one read: %s", distribution(single_block_time).c_str());
-  std::string per_count;
-  for (const auto& [reads, figures] : by_reads) {
-    char text[48];
-    std::snprintf(text, sizeof text, "%s%zu reads %lld (%zu)", per_count.empty() ? "" : ", ", reads,
-                  static_cast<long long>(figures.second), figures.first);
-    per_count += text;
-  }
-  b.checks.note("block's own time at worst by reads made, with the number of lookups: %s", per_count.c_str());
-  b.checks.note("request to the AR of the last needed read: %s", distribution(to_request).c_str());
-  b.checks.note("last R beat of the needed reads to result TVALID: %s", distribution(to_result).c_str());
+  b.checks.note("block's own time at worst on bank 0 (budget %u) %lld (%zu), on bank 1 (budget %u) %lld (%zu)",
+                b.params.budget_max, static_cast<long long>(by_bank[0].cycles), by_bank[0].lookups, split_budget,
+                static_cast<long long>(by_bank[1].cycles), by_bank[1].lookups);
+  b.checks.note("block's own time at worst by needed reads, with the number of lookups: %s",
+                worst_by(by_reads, "reads").c_str());
+  b.checks.note("block's own time at worst by rounds, with the number of lookups: %s",
+                worst_by(by_rounds, "rounds").c_str());
+  b.checks.note("lookups of more than %zu needed reads, apart: %zu, %lld cycles of the block's own at worst (%zu "
+                "reads)",
+                most_reads, wide.lookups, static_cast<long long>(wide.cycles), wide_reads);
+  b.checks.note("request to the first AR: %s", distribution(to_first_ar).c_str());
+  b.checks.note("last needed R beat to result TVALID: %s", distribution(to_result).c_str());
+  b.checks.note("R channel wait of the needed reads past their memory latency: %s", distribution(channel_wait).c_str());
   b.checks.note("R channel stalls with a needed beat due: %s, %llu stall cycles in all",
                 distribution(stalled).c_str(), static_cast<unsigned long long>(stall_cycles));
-  b.checks.note("memory response time of the last needed read: mean %.1f, 99%% %llu, worst %llu cycles",
-                memory_mean, static_cast<unsigned long long>(percentile(memory_time, 0.99)),
+  b.checks.note("memory latency of a lookup: mean %.1f, 99%% %llu, worst %llu cycles", mean(memory_time),
+                static_cast<unsigned long long>(percentile(memory_time, 0.99)),
                 static_cast<unsigned long long>(percentile(memory_time, 1.0)));
-  b.checks.note("over the drawn latency plus one cycle a beat: %s", distribution(over_drawn).c_str());
-  b.checks.note("R channel wait past the drawn latency: %s", distribution(channel_wait).c_str());
+  b.checks.note("AR to last beat of the needed read that returned last: mean %.1f, 99%% %llu, worst %llu cycles",
+                mean(response_time), static_cast<unsigned long long>(percentile(response_time, 0.99)),
+                static_cast<unsigned long long>(percentile(response_time, 1.0)));
   b.checks.note("%u tenants backlogged at %.3f lookups per cycle, bound %.3f, target %.3f (%.3f reads per lookup)",
                 b.tenants() - 1, rate, bound, 0.9 * bound, mean_reads);
   b.checks.note("%llu AR beats in any 256 cycles at most, limit %u", static_cast<unsigned long long>(span_peak),
