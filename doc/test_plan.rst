@@ -76,7 +76,10 @@ Top-level tests
        cycles of the request handshake. Then every tenant is backlogged and
        all but one are disabled, and each lookup of the enabled one must
        have its result within 24 cycles of the later of its request
-       handshake and its tenant's previous result
+       handshake and its tenant's previous result. Last, TREADY is high one
+       cycle in two, so the enabled tenant fills its contexts, and whenever
+       it has eight lookups or more unanswered at most ``2T - 1`` results of
+       other tenants may leave before its next one
    * - ``result_marks``
      - marked tenants among ready unmarked ones. Tenants ``T/2`` to ``T - 1``
        each queue 16 lookups behind TREADY and have two results taken, then

@@ -231,6 +231,57 @@ void test_decision_wait(Bench& b) {
                 static_cast<unsigned long long>(b.results.received - received_before),
                 static_cast<unsigned long long>(b.env.cycle() - second_start));
 
+  // Phase 3: the same with TREADY high one cycle in two, so the result port
+  // limits the rate and the enabled tenant fills its guarantee of contexts.
+  // With eight of its lookups unanswered the next one holds a context and
+  // is decided, so it is ready as soon as the previous result is chosen and
+  // must follow it after at most 2T - 1 results of other tenants.
+  const unsigned bound = 2 * tenants - 1;
+  bool armed = false;
+  uint64_t last_at = 0;
+  uint64_t between = 0;
+  uint64_t gaps = 0;
+  uint64_t most_between = 0;
+  uint64_t most_at = 0;
+  uint64_t settled = 0;
+  on_accept = nullptr;
+  on_result = [&](unsigned tenant, uint64_t cycle) {
+    if (tenant != kept) {
+      between++;
+      return;
+    }
+    if (armed) {
+      gaps++;
+      if (between > most_between) {
+        most_between = between;
+        most_at = last_at;
+      }
+      b.checks.check(between <= bound,
+                     "tenant %u, enabled among disabled tenants with its contexts full: %llu results of others "
+                     "between its results taken in cycles %llu and %llu, bound %u",
+                     kept, static_cast<unsigned long long>(between), static_cast<unsigned long long>(last_at),
+                     static_cast<unsigned long long>(cycle), bound);
+    }
+    between = 0;
+    last_at = cycle;
+    armed = cycle >= settled && b.scoreboard->pending(kept) >= 8;
+  };
+  b.results.ready_rate = 0.5;
+  for (unsigned t = 0; t < tenants; t++) backlogged[t] = true;
+  const uint64_t third_start = b.env.cycle();
+  settled = third_start + 1000;
+  b.env.run(11000);
+  for (unsigned t = 0; t < tenants; t++) backlogged[t] = false;
+  b.results.ready_rate = 1.0;
+  b.drain();
+  b.checks.check(gaps >= 100, "only %llu results of tenant %u measured with its contexts full",
+                 static_cast<unsigned long long>(gaps), kept);
+  b.checks.note("tenant %u with its contexts full among disabled tenants: %llu results measured, at most %llu of "
+                "others between two (after cycle %llu), bound %u, %llu cycles",
+                kept, static_cast<unsigned long long>(gaps), static_cast<unsigned long long>(most_between),
+                static_cast<unsigned long long>(most_at), bound,
+                static_cast<unsigned long long>(b.env.cycle() - third_start));
+
   b.env.tick = nullptr;
   b.lookups.on_accept = predict;
   b.results.on_result = check_result;
