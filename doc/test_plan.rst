@@ -179,8 +179,8 @@ runs each test on its fixed seed, and ``ARGS=+seed=N`` runs another.
      - the last tenant sends one lookup at a time, 100 to 300 cycles after
        its previous result, each with at least one read and no overflow
        read, while every other tenant is backlogged. Its IPv6 family has a
-       slot in every filter bank, and 60% of its keys are candidates at 2 to
-       8 lengths (6% at more than eight) and match none. It runs the first
+       slot in every filter bank. Of its keys 54% are candidates at 2 to 8
+       lengths and 6% at more than eight, all without a matching route. It runs the first
        half of 100,000 cycles on a bank whose budget covers every candidate
        and the second half on a bank with a budget of 3. The block's own
        time of each lookup, defined below
