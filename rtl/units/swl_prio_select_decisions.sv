@@ -2,7 +2,8 @@
 // registered straight to the output. Lookups decided at arrival (no candidate
 // or disabled) set a pending bit of their context instead, pass a two-entry
 // queue and leave in cycles without an outcome decision, so they need no
-// queue that could overflow.
+// queue that could overflow. Pending bits are taken in round-robin order over
+// the groups of 32 contexts and within each group, which bounds their wait.
 module swl_prio_select_decisions
   import swl_lpm_pkg::*;
 #(
@@ -52,6 +53,8 @@ module swl_prio_select_decisions
   logic [BitIdxW-1:0] bit_idx;
   ctx_idx_t take_idx;
   logic take;
+  logic hold_full;
+  logic group_load;
 
   logic decision_valid_q;
   decision_t decision_q;
@@ -72,19 +75,43 @@ module swl_prio_select_decisions
 
   // Pending arrival decisions. A round robin over the groups of 32 contexts
   // with a pending bit chooses a group into a register, and in the next cycle
-  // the lowest pending context of that group leaves. The bits are read from
-  // the group by AND-OR, so no context number selects out of a vector. A
-  // group can find its last bit taken by then, which costs a cycle.
+  // the first pending context of that group at or after the group's pointer
+  // leaves. The bits are read from the group by AND-OR, so no context number
+  // selects out of a vector. The register keeps its group while the queue is
+  // full, so that no group loses its turn to the outcome decisions. A group
+  // can find its last bit taken by then, which costs a cycle.
   logic [Groups-1:0] group_q;
   logic group_valid_q;
   logic [GroupIdxW-1:0] group_idx_q;
   logic [GroupW-1:0] group_errors;
+  logic [GroupW-1:0] group_from;
+  logic [BitIdxW-1:0] group_pointer;
   logic [GroupW-1:0] take_bit;
   logic take_error;
+  logic [Groups-1:0][BitIdxW-1:0] pointer_q;
+
+  // Lowest set bit, by a prefix OR rather than the ripple of a subtraction
+  function automatic logic [GroupW-1:0] lowest(logic [GroupW-1:0] vec);
+    logic [GroupW-1:0] below;
+    below = vec << 1;
+    for (int unsigned span = 1; span < GroupW; span = span * 2) begin
+      below = below | (below << span);
+    end
+    return vec & ~below;
+  endfunction
+
+  // First set bit at or after the pointer, wrapping round
+  function automatic logic [GroupW-1:0] rotate_first(logic [GroupW-1:0] vec,
+                                                     logic [GroupW-1:0] from);
+    return (|(vec & from)) ? lowest(vec & from) : lowest(vec);
+  endfunction
 
   for (genvar g = 0; g < Groups; g++) begin : gen_group
     assign group_any[g] = |pending_q[g*GroupW+:GroupW];
   end
+
+  assign hold_full  = (hold_count_q == HoldCountW'(HoldDepth));
+  assign group_load = !(group_valid_q && hold_full);
 
   swl_rr_arb #(
       .N(Groups)
@@ -92,7 +119,7 @@ module swl_prio_select_decisions
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .req_i(group_any),
-      .advance_i(group_valid),
+      .advance_i(group_load),
       .gnt_valid_o(group_valid),
       .gnt_o(group_gnt),
       .gnt_idx_o(group_idx)
@@ -103,7 +130,7 @@ module swl_prio_select_decisions
       group_q <= '0;
       group_valid_q <= 1'b0;
       group_idx_q <= '0;
-    end else begin
+    end else if (group_load) begin
       group_q <= group_gnt;
       group_valid_q <= group_valid;
       group_idx_q <= group_idx;
@@ -111,38 +138,51 @@ module swl_prio_select_decisions
   end
 
   always_comb begin
-    group_bits   = '0;
+    group_bits = '0;
     group_errors = '0;
+    group_pointer = '0;
     for (int unsigned g = 0; g < Groups; g++) begin
       if (group_q[g]) begin
         group_bits |= pending_q[g*GroupW+:GroupW];
         group_errors |= error_q[g*GroupW+:GroupW];
+        group_pointer |= pointer_q[g];
       end
     end
   end
+
+  always_comb begin
+    for (int unsigned i = 0; i < GroupW; i++) begin
+      group_from[i] = (BitIdxW'(i) >= group_pointer);
+    end
+  end
+
+  assign take_bit = rotate_first(group_bits, group_from);
 
   always_comb begin
     bit_idx = '0;
-    for (int i = GroupW - 1; i >= 0; i--) begin
-      if (group_bits[i]) begin
-        bit_idx = BitIdxW'(i);
+    for (int unsigned i = 0; i < GroupW; i++) begin
+      if (take_bit[i]) begin
+        bit_idx |= BitIdxW'(i);
       end
     end
-  end
-
-  // Lowest pending bit, by a prefix OR rather than the ripple of a subtraction
-  always_comb begin
-    logic [GroupW-1:0] lower;
-    lower = group_bits << 1;
-    for (int unsigned span = 1; span < GroupW; span = span * 2) begin
-      lower = lower | (lower << span);
-    end
-    take_bit = group_bits & ~lower;
   end
 
   assign take_error = ((take_bit & group_errors) != '0);
   assign take_idx = {group_idx_q, bit_idx};
-  assign take = group_valid_q && (group_bits != '0) && (hold_count_q < HoldCountW'(HoldDepth));
+  assign take = group_valid_q && (group_bits != '0) && !hold_full;
+
+  // The pointer moves past the bit taken
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pointer_q <= '0;
+    end else begin
+      for (int unsigned g = 0; g < Groups; g++) begin
+        if (take && group_q[g]) begin
+          pointer_q[g] <= bit_idx + BitIdxW'(1);
+        end
+      end
+    end
+  end
 
   // Arrivals land one cycle late from a registered row and column decode,
   // with a copy of the status per row, so that no flop drives every bit.
@@ -274,5 +314,59 @@ module swl_prio_select_decisions
   `SWL_ASSERT(HoldInRange, hold_count_q <= HoldCountW'(HoldDepth))
   `SWL_ASSERT(HoldServed, hold_count_q != '0 && !outcome_valid_i |=> decision_valid_o)
   `SWL_ASSERT(GroupChosen, pending_q != '0 |-> group_valid)
+  `SWL_ASSERT(GroupKept, group_valid_q && hold_full |=> $stable(group_q) && group_valid_q)
+  `SWL_ASSERT_ONEHOT0(TakeOneHot, take_bit)
+
+`ifndef SYNTHESIS
+  // Wait bound. A pending context is taken within C + 1 cycles in which the
+  // queue has room: its group is loaded at least once in every Groups loads,
+  // and the group's pointer passes each of the other 31 bits at most once on
+  // the way to it. A per-context counter costs too much in simulation, so a
+  // few watchers each follow one pending context at a time, taking the next
+  // arrival while they are free.
+  localparam int unsigned Watchers = 4;
+  localparam int unsigned WaitBound = C;
+
+  logic arrival_valid_q;
+  ctx_idx_t arrival_idx_q;
+  logic [Watchers-1:0] watch_valid_q;
+  ctx_idx_t [Watchers-1:0] watch_idx_q;
+  int unsigned watch_wait_q[Watchers];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arrival_valid_q <= 1'b0;
+      arrival_idx_q <= '0;
+      watch_valid_q <= '0;
+      watch_idx_q <= '0;
+      for (int w = 0; w < Watchers; w++) begin
+        watch_wait_q[w] <= 0;
+      end
+    end else begin
+      logic assigned;
+      arrival_valid_q <= arrival_valid_i;
+      arrival_idx_q   <= arrival_idx;
+      assigned = 1'b0;
+      for (int w = 0; w < Watchers; w++) begin
+        if (watch_valid_q[w] && !pending_q[watch_idx_q[w]]) begin
+          watch_valid_q[w] <= 1'b0;
+        end else if (watch_valid_q[w] && !hold_full && !(take && take_idx == watch_idx_q[w])) begin
+          watch_wait_q[w] <= watch_wait_q[w] + 1;
+        end else if (!watch_valid_q[w] && arrival_valid_q && !assigned) begin
+          watch_valid_q[w] <= 1'b1;
+          watch_idx_q[w]   <= arrival_idx_q;
+          watch_wait_q[w]  <= 0;
+          assigned = 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar w = 0; w < Watchers; w++) begin : gen_watch
+    `SWL_ASSERT(PendingTakenInTime, watch_valid_q[w] |-> watch_wait_q[w] <= WaitBound)
+    `SWL_ASSERT(WatchedPending,
+                watch_valid_q[w] && !$past(watch_valid_q[w]) |-> pending_q[watch_idx_q[w]])
+  end
+`endif
 
 endmodule
