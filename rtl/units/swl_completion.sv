@@ -306,15 +306,17 @@ module swl_completion
   assign link_write = append_valid && head_valid_q[adm_index];
 
   // Tenant choice. A tenant whose list was empty when its lookup was appended
-  // is picked ahead of the round robin once, with the same limit as in
-  // admission: never two early picks in a row while another tenant is ready.
-  // Readiness comes from flops only, the credit part from flags that tell
-  // whether the counter exceeds each possible reserved count.
+  // is marked and picked ahead of the round robin once. The round robin sees
+  // only the unmarked ready tenants, so that after a marked pick the next one
+  // goes to an unmarked tenant whenever one is ready. Readiness comes from
+  // flops only, the credit part from flags that tell whether the counter
+  // exceeds each possible reserved count.
 
   credit_t [T-1:0] credit_q;
   reserved_t [T-1:0] reserved_q;
   logic [T-1:0][OutSlots:0] credit_above_q;
   logic [T-1:0] ready;
+  logic [T-1:0] plain_ready;
   logic grant_valid;
   logic [T-1:0] grant;
   tenant_idx_t grant_index;
@@ -325,6 +327,7 @@ module swl_completion
   logic early_last_q;
   logic [T-1:0] early_ready;
   logic early_valid;
+  logic plain_valid;
   logic [T-1:0] early_grant;
   tenant_idx_t early_index;
   logic use_early;
@@ -339,9 +342,11 @@ module swl_completion
   end
 
   assign early_ready = ready & early_q;
-  assign use_early = early_valid && !(early_last_q && ((ready & ~early_q) != '0));
+  assign plain_ready = ready & ~early_q;
+  assign use_early = early_valid && !(early_last_q && plain_valid);
   assign grant = use_early ? early_grant : rr_grant;
   assign grant_index = use_early ? early_index : rr_index;
+  assign grant_valid = early_valid || plain_valid;
   assign pick = grant_valid && room;
   assign pop = pick ? grant : '0;
 
@@ -350,9 +355,9 @@ module swl_completion
   ) u_arb (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .req_i(ready),
+      .req_i(plain_ready),
       .advance_i(pick && !use_early),
-      .gnt_valid_o(grant_valid),
+      .gnt_valid_o(plain_valid),
       .gnt_o(rr_grant),
       .gnt_idx_o(rr_index)
   );
@@ -388,7 +393,7 @@ module swl_completion
     end else begin
       early_q <= early_d;
       if (pick) begin
-        early_last_q <= use_early;
+        early_last_q <= ((grant & early_q) != '0);
       end
     end
   end
@@ -813,6 +818,23 @@ module swl_completion
 
   `SWL_ASSERT(EarlyOnlyWithHead, (early_q & ~head_valid_q) == '0)
   `SWL_ASSERT(EarlyNotTwice, pick && use_early && early_last_q |-> (ready & ~early_q) == '0)
+  `SWL_ASSERT(PlainPickUnmarked, pick && !use_early |-> (grant & early_q) == '0)
+`ifndef SYNTHESIS
+  // Two marked tenants are never chosen one after the other while an
+  // unmarked tenant is ready
+  logic sim_marked_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sim_marked_last_q <= 1'b0;
+    end else if (pick) begin
+      sim_marked_last_q <= ((grant & early_q) != '0);
+    end
+  end
+
+  `SWL_ASSERT(MarkedPicksApart,
+              pick && ((grant & early_q) != '0) && sim_marked_last_q |-> (ready & ~early_q) == '0)
+`endif
   for (genvar t = 0; t < T; t++) begin : gen_list_check
     `SWL_ASSERT(NextNeedsHead, next_valid_q[t] |-> head_valid_q[t])
     `SWL_ASSERT(RefillHasNext,
