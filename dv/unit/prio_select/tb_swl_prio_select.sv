@@ -15,6 +15,11 @@ module tb_swl_prio_select #(
   localparam int CycleLimit = 300000;
   localparam int DrainLimit = 20000;
   localparam int CandDecisionLimit = 16;
+  // A decision without reads leaves within C + 6 cycles of its cand, plus one
+  // cycle for every decision from an outcome in that time
+  localparam int PendingBound = C + 6;
+  // Context whose decision waits behind lower contexts in the overload phase
+  localparam int Victim = 31;
   localparam int StallMax = 16;
   // Arrivals that meet a stalled round port wait inside the unit, at most this many
   localparam int WaitingMax = 16;
@@ -92,6 +97,7 @@ module tb_swl_prio_select #(
     bit decided;
     bit decided_at_cand;
     int decided_cycle;
+    int outcome_decisions_at_cand;
     status_e status;
     len_t dec_length;
     nexthop_t dec_nexthop;
@@ -141,6 +147,7 @@ module tb_swl_prio_select #(
     int stall_pct;
     int stall_max;
     int max_cands;
+    bit overload;
   } phase_t;
 
   phase_t ph;
@@ -179,6 +186,13 @@ module tb_swl_prio_select #(
   int outcome_cycles;
   int sent_cycles;
   int cand_cycles;
+  int outcome_decisions;
+  int victims;
+  int victims_decided;
+  int worst_victim_wait;
+  int worst_pending_wait;
+  bit victim_due;
+  int next_victim;
 
   // Previous cycle of the round port
   logic prev_round_valid;
@@ -236,9 +250,13 @@ module tb_swl_prio_select #(
     l.dec_length = (status == StatusHit) ? l.length[slot] : '0;
     l.dec_nexthop = (status == StatusHit) ? l.nexthop[slot] : '0;
     l.decided_at_cand = l.rounds_done == 0;
+    l.outcome_decisions_at_cand = outcome_decisions;
     // A lookup without reads has no latency target, so it gets a loose bound only
-    if (l.decided_at_cand) cand_deadlines.push_back('{deadline: cycle + CandDecisionLimit, lookup: l});
-    else deadlines.push_back('{deadline: cycle + 2, lookup: l});
+    if (l.decided_at_cand) begin
+      if (!ph.overload) cand_deadlines.push_back('{deadline: cycle + CandDecisionLimit, lookup: l});
+    end else begin
+      deadlines.push_back('{deadline: cycle + 2, lookup: l});
+    end
   endfunction
 
   // Decision and next round from the outcomes seen so far
@@ -281,6 +299,48 @@ module tb_swl_prio_select #(
     return v;
   endfunction
 
+  // Overload. Lookups with one read first take C / 2 contexts above the
+  // victim, and their outcomes come back much later at one every second
+  // cycle on average. From then on every free context below the victim takes a lookup
+  // without reads, the lowest first, so that more of them arrive than leave
+  // while the outcomes come in. The victim, a lookup without reads, is sent
+  // in every 16 outcome decisions once it is free.
+  task automatic admit_overload();
+    int pick = -1;
+    bit reads;
+    Lookup l;
+    reads = admitted < C / 2;
+    if (outcome_decisions >= next_victim) begin
+      victim_due = 1'b1;
+      next_victim = outcome_decisions + 16;
+    end
+    if (!reads && victim_due && held[Victim] == null) begin
+      foreach (free_ctx[i]) if (free_ctx[i] == Victim) pick = i;
+      victim_due = 1'b0;
+      victims++;
+    end
+    foreach (free_ctx[i]) begin
+      if (pick >= 0 && free_ctx[pick] == Victim) break;
+      if (reads && free_ctx[i] > Victim && (pick < 0 || free_ctx[i] > free_ctx[pick])) pick = i;
+      if (!reads && free_ctx[i] < Victim && (pick < 0 || free_ctx[i] < free_ctx[pick])) pick = i;
+    end
+    if (pick < 0) begin
+      admit_stalls++;
+      return;
+    end
+    l = new_lookup(free_ctx[pick]);
+    free_ctx.delete(pick);
+    if (!reads) begin
+      l.enabled = chance(70);
+      l.cand = '0;
+      l.slots.delete();
+    end
+    l.cand_cycle = cycle + AdmitDelay;
+    held[l.ctx] = l;
+    admit_q.push_back(l);
+    admitted++;
+  endtask
+
   // Drive: inputs of this cycle
   task automatic drive();
     int pick;
@@ -299,6 +359,8 @@ module tb_swl_prio_select #(
     // Admission and the front pipeline
     if (bubbles > 0) begin
       bubbles--;
+    end else if (admitting && admitted < ph.lookups && ph.overload) begin
+      admit_overload();
     end else if (admitting && admitted < ph.lookups && chance(ph.admit_pct)) begin
       if (free_ctx.size() == 0) begin
         admit_stalls++;
@@ -564,9 +626,21 @@ module tb_swl_prio_select #(
     end
     latency = cycle - l.decided_cycle;
     if (l.decided_at_cand) begin
+      int bound = PendingBound + outcome_decisions - l.outcome_decisions_at_cand;
       if (latency > max_cand_decision_latency) max_cand_decision_latency = latency;
-    end else if (latency > max_decision_latency) begin
-      max_decision_latency = latency;
+      if (latency - (outcome_decisions - l.outcome_decisions_at_cand) > worst_pending_wait) begin
+        worst_pending_wait = latency - (outcome_decisions - l.outcome_decisions_at_cand);
+      end
+      check(latency <= bound, "decision without reads within its bound",
+            $sformatf("ctx %0d: cand in cycle %0d, decision %0d cycles later, bound %0d",
+                      l.ctx, l.decided_cycle, latency, bound));
+      if (ph.overload && l.ctx == Victim) begin
+        victims_decided++;
+        if (latency > worst_victim_wait) worst_victim_wait = latency;
+      end
+    end else begin
+      outcome_decisions++;
+      if (latency > max_decision_latency) max_decision_latency = latency;
     end
     check(decision.status == l.status && decision.length == l.dec_length &&
           decision.nexthop == l.dec_nexthop, "decision contents",
@@ -658,6 +732,8 @@ module tb_swl_prio_select #(
     $display("errors with a longer candidate pending %0d", error_after_longer_pending);
     $display("largest decision latency %0d after an outcome, %0d after a cand without reads",
              max_decision_latency, max_cand_decision_latency);
+    $display("decisions without reads: at most %0d cycles besides outcome decisions, bound %0d",
+             worst_pending_wait, PendingBound);
     close_checks(name);
   endtask
 
@@ -699,7 +775,7 @@ module tb_swl_prio_select #(
           lat_min: 1, lat_max: 60, outcome_pct: 80, sent_min: 1, sent_max: 40, sent_pct: 80,
           budget_min: 1, budget_max: BMax, single_cand: 1'b0, all_miss_pct: 25,
           hit_pct: 30, error_pct: 12, disabled_pct: 5, empty_pct: 8, stall_pct: 0, stall_max: 1,
-          max_cands: 0};
+          max_cands: 0, overload: 1'b0};
     if (phase_on("mixed")) run_phase("mixed", p);
 
     // Small budgets at full admission rate, so further rounds need free cycles
@@ -717,7 +793,7 @@ module tb_swl_prio_select #(
           lat_min: 1, lat_max: 6, outcome_pct: 100, sent_min: 1, sent_max: 4, sent_pct: 100,
           budget_min: 1, budget_max: 1, single_cand: 1'b0, all_miss_pct: 60,
           hit_pct: 30, error_pct: 10, disabled_pct: 0, empty_pct: 0, stall_pct: 0, stall_max: 1,
-          max_cands: 4};
+          max_cands: 4, overload: 1'b0};
     if (phase_on("gapless")) begin
       int pulses_before;
       int further_before;
@@ -741,7 +817,7 @@ module tb_swl_prio_select #(
           lat_min: 1, lat_max: 80, outcome_pct: 100, sent_min: 1, sent_max: 10, sent_pct: 100,
           budget_min: 2, budget_max: BMax, single_cand: 1'b0, all_miss_pct: 10,
           hit_pct: 15, error_pct: 45, disabled_pct: 2, empty_pct: 2, stall_pct: 0, stall_max: 1,
-          max_cands: 0};
+          max_cands: 0, overload: 1'b0};
     if (phase_on("errors")) run_phase("errors", p);
 
     // Full rate: one cand, one outcome and one sent per cycle
@@ -749,7 +825,7 @@ module tb_swl_prio_select #(
           lat_min: 16, lat_max: 16, outcome_pct: 100, sent_min: 3, sent_max: 3, sent_pct: 100,
           budget_min: 1, budget_max: BMax, single_cand: 1'b1, all_miss_pct: 30,
           hit_pct: 50, error_pct: 10, disabled_pct: 0, empty_pct: 0, stall_pct: 0, stall_max: 1,
-          max_cands: 0};
+          max_cands: 0, overload: 1'b0};
     if (phase_on("full")) begin
       full_start = cycle;
       outcome_cycles = 0;
@@ -770,7 +846,7 @@ module tb_swl_prio_select #(
           lat_min: 20, lat_max: 300, outcome_pct: 60, sent_min: 1, sent_max: 200, sent_pct: 60,
           budget_min: 1, budget_max: 4, single_cand: 1'b0, all_miss_pct: 30,
           hit_pct: 25, error_pct: 20, disabled_pct: 5, empty_pct: 5, stall_pct: 2,
-          stall_max: StallMax, max_cands: 0};
+          stall_max: StallMax, max_cands: 0, overload: 1'b0};
     if (phase_on("backpressure")) begin
       run_phase("short stalls", p);
       p.admit_pct = 100;
@@ -779,6 +855,26 @@ module tb_swl_prio_select #(
       p.stall_max = 400;
       p.lat_max = 60;
       run_phase("long stalls", p);
+    end
+
+    // Overload: the victim's decision waits behind lower contexts that keep
+    // arriving and behind decisions from outcomes
+    p = '{lookups: C / 2 + 4000, admit_pct: 100, ready_pct: 100, issue_pct: 100, hop_pct: 0,
+          lat_min: 1500, lat_max: 1500, outcome_pct: 50, sent_min: 1, sent_max: 3, sent_pct: 100,
+          budget_min: BMax, budget_max: BMax, single_cand: 1'b1, all_miss_pct: 0,
+          hit_pct: 70, error_pct: 10, disabled_pct: 0, empty_pct: 0, stall_pct: 0, stall_max: 1,
+          max_cands: 0, overload: 1'b1};
+    if (phase_on("overload")) begin
+      victims = 0;
+      victim_due = 1'b0;
+      next_victim = outcome_decisions + 20;
+      victims_decided = 0;
+      worst_victim_wait = 0;
+      run_phase("overload", p);
+      $display("overload: %0d victims decided of %0d, longest wait %0d cycles", victims_decided,
+               victims, worst_victim_wait);
+      check(victims > 0 && victims_decided == victims, "every victim decided",
+            $sformatf("%0d of %0d victims decided", victims_decided, victims));
     end
 
     check(hold_pulses <= rounds_needing_bubble, "hold_req pulses match queued rounds",
