@@ -657,11 +657,16 @@ come up by a refill.
 
 The pick is round robin, with the same early turn as admission: a tenant
 whose list was empty when a lookup was appended is marked, a marked ready
-tenant is picked ahead of the pointer, and two early picks never follow each
-other while an unmarked tenant is ready. The bounds of the admission table
-hold here, counted in picks of other tenants while the tenant stays ready.
-A result of a tenant that had nothing else in flight therefore waits for at
-most one pick of another tenant.
+tenant is picked ahead of the pointer, and a marked tenant is never picked
+right after another marked one while an unmarked tenant is ready. The round
+robin sees only the unmarked ready tenants. If it also saw the marked ones,
+it could pick one of them, and the early arbiter could then pick another
+marked tenant next. A flag records whether the tenant picked last was
+marked. The bounds of the admission table hold here, counted in picks of
+other tenants while the tenant stays ready. A result of a tenant that had
+nothing else in flight therefore waits for at most one pick of another
+tenant. An assertion checks the rule on marked picks in every top-level
+test.
 
 A picked result passes a read stage, a two-entry spare FIFO and the output
 register. A pick is allowed while these hold fewer than three results, so
@@ -800,6 +805,9 @@ hundred loads each, are off the path through the merge.
    * - pending decisions, ``C`` x 2 flops
      - lookup decided at arrival and not yet output, ERROR or DEFAULT
      - arrival, decision output
+   * - pick pointers, ``C / 32`` x 5 flops
+     - next context of each group to look at
+     - decision output
    * - further rounds, ``C`` x 47 RAM and 4 x 47 flops
      - rounds waiting for a cycle without an arrival
      - stage 1, round output
@@ -833,14 +841,44 @@ and an assertion checks that the queue never overflows.
 A decision from stage 1 always takes the decision register. A lookup decided
 at arrival sets a pending bit instead, and pending decisions leave in cycles
 without a stage 1 decision. A round robin over the groups of 32 contexts
-with a pending bit chooses a group into a register, and in the next cycle
-the lowest pending context of that group is taken into a two-entry queue,
-which feeds the decision register. Context and status are taken from the
+with a pending bit chooses a group into a register. In the next cycle the
+first pending context of that group at or after the group's pointer is
+taken into a two-entry queue, which feeds the decision register, and the
+pointer moves past it. The pick rotates over the 32 bits by a prefix OR, as
+the scheduler's round robins do. Context and status are taken from the
 group by AND-OR over its bits, so no context number selects out of a flag
 vector. A pending bit is cleared by the queue level alone, because the stage
-1 decision comes too late in the cycle to reach every bit. While outcomes keep deciding lookups, pending
-decisions can pile up well beyond what a small queue would hold. One bit per
-context bounds them by the context count without any backpressure.
+1 decision comes too late in the cycle to reach every bit. While the queue
+is full, the group register keeps its group and the group round robin stays
+where it is, so a group never loses its turn to stage 1 decisions. While
+outcomes keep deciding lookups, pending decisions can pile up well beyond
+what a small queue would hold. One bit per context bounds them by the
+context count without any backpressure.
+
+A pending context's group is loaded at least once in every ``C / 32``
+loads, and within the group the pointer passes each of the other 31
+contexts at most once before it reaches the waiting one. A lower context
+that keeps arriving therefore cannot hold back a higher one. A pending
+decision is taken within ``C + 1`` cycles in which the queue has room, and
+the queue fills only behind stage 1 decisions. A decision without reads
+reaches the decision register at most ``C + 6`` cycles after its candidate
+vector, plus one cycle for each stage 1 decision in that time. While no
+outcome decides a lookup, that is 518 cycles in the large build and 262 in
+the small one. In the small build a bucket takes two beats, so stage 1
+decides at most every second cycle and the bound is at most doubled. In the
+large build stage 1 can decide in every cycle for as long as the R channel
+brings a deciding beat in every cycle. Grants run below the beat rate (see
+Deficit round robin), so such a run ends once the reads that the memory
+holds have returned, but under full load that can take thousands of
+cycles. Stage 1 keeps its priority,
+because a lookup of eight reads uses the whole latency target and a stage 1
+decision that waited would need a store of ``C`` decisions. An assertion in
+``swl_prio_select_decisions`` follows up to four pending contexts at a time
+and checks the ``C + 1`` bound. The priority select testbench checks every
+decision without reads against the cycle bound. In its overload phase,
+context 31 waited at most 74 cycles (large) and 56 cycles (small) behind
+lower contexts that kept arriving and outcomes that decided a lookup in
+every second cycle on average.
 
 The flags are written one cycle late from a registered row and column
 decode of the context number, as in admission. Each read compares its
