@@ -219,18 +219,22 @@ module swl_admission
   end
 
   // Early turns. A lookup that finds its tenant's queue empty marks the
-  // tenant, and a marked tenant is picked ahead of the round robin once. An
-  // early pick never follows another while an unmarked tenant is eligible, so
-  // the round robin keeps at least every other admission.
+  // tenant, and a marked tenant is picked ahead of the round robin once. The
+  // round robin sees only unmarked tenants, and a marked pick never follows
+  // another while an unmarked tenant is eligible, so the round robin keeps at
+  // least every other admission.
   logic [T-1:0] early_q;
   logic [T-1:0] early_d;
   logic early_last_q;
   logic [T-1:0] early_eligible;
+  logic [T-1:0] plain_eligible;
   logic early_valid;
+  logic plain_valid;
   logic use_early;
 
   assign early_eligible = eligible & early_q;
-  assign use_early = early_valid && !(early_last_q && ((eligible & ~early_q) != '0));
+  assign plain_eligible = eligible & ~early_q;
+  assign use_early = early_valid && !(early_last_q && plain_valid);
 
   // Arbitration and context allocation
 
@@ -260,9 +264,9 @@ module swl_admission
   ) u_arb (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .req_i(eligible),
+      .req_i(plain_eligible),
       .advance_i(admit_queued && !use_early),
-      .gnt_valid_o(grant_valid),
+      .gnt_valid_o(plain_valid),
       .gnt_o(rr_grant),
       .gnt_idx_o(rr_index)
   );
@@ -281,6 +285,7 @@ module swl_admission
 
   assign grant = use_early ? early_grant : rr_grant;
   assign grant_index = use_early ? early_index : rr_index;
+  assign grant_valid = early_valid || plain_valid;
 
   // Bypass of an empty queue. The request is taken as the early pick of this
   // cycle, so it needs the same room: no other marked tenant eligible and no
@@ -288,7 +293,7 @@ module swl_admission
   // tenant select comes from flops, which keeps the port's path short.
   assign bypass_ready = ~queue_valid & chargeable;
   assign bypass_open = ready_q && ctx_valid && (owed_q == '0) && (early_eligible == '0) &&
-      !(early_last_q && ((eligible & ~early_q) != '0));
+      !(early_last_q && plain_valid);
   assign bypass = s_lookup_tvalid_i && !in_bad && bypass_open && bypass_ready[in_index];
 
   assign admit_queued = grant_valid && ctx_valid && (owed_q == '0) && !bypass;
@@ -319,7 +324,7 @@ module swl_admission
     end else begin
       early_q <= early_d;
       if (admit) begin
-        early_last_q <= use_early || bypass;
+        early_last_q <= ((queue_pop & early_q) != '0) || bypass;
       end
     end
   end
@@ -590,6 +595,7 @@ module swl_admission
   `SWL_ASSERT(EarlyOnlyWhenQueued, (early_q & ~queue_valid) == '0)
   `SWL_ASSERT(EarlyNotTwice,
               admit && (use_early || bypass) && early_last_q |-> (eligible & ~early_q) == '0)
+  `SWL_ASSERT(PlainPickUnmarked, admit_queued && !use_early |-> (queue_pop & early_q) == '0)
   `SWL_ASSERT(SharedInUseInRange, shared_in_use_q <= count_t'(C))
   if (C < MaxCtx) begin : gen_release_check
     for (genvar p = 0; p < 2; p++) begin : gen_port
