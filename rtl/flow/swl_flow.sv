@@ -191,6 +191,7 @@ module swl_flow
       .cmd_slot_valid_i(cmd_slot_valid),
       .cmd_slot_ready_o(cmd_slot_ready),
       .cmd_slot_i(cmd_slot),
+      .cmd_idle_i(cmd_idle),
       .drain_req_i(drain_req),
       .pipe_valid_o(pipe_valid),
       .pipe_o(pipe),

@@ -34,6 +34,7 @@ module swl_flow_admission
     input logic cmd_slot_valid_i,
     output logic cmd_slot_ready_o,
     input pipe_slot_t cmd_slot_i,
+    input logic cmd_idle_i,
 
     // Empty lookup slot for the age unit's hit mark buffer
     input logic drain_req_i,
@@ -187,24 +188,46 @@ module swl_flow_admission
 
   assign queue_pop = lookup_go ? grant : '0;
 
-  // Slot split between lookups and commands. Each side's turn lasts its
-  // weight in slots, and a side that sends alone starts a fresh turn, so an
-  // idle side loses what was left of its own. A drain cycle leaves the turn
-  // as it was, and so does a cycle in which a quota change holds back the
-  // lookup whose turn it is. Reloading the turn there would let every QUOTA
-  // write start the lookup turn over while the command slot waits.
+  // Slot split between lookups and commands. Whichever side sends pays one
+  // slot from its own deficit, so a side that takes a slot the turn's side
+  // leaves unused pays for it out of its next turn. The turn moves only when
+  // its side's deficit is spent or its side is idle, and a side still in debt
+  // after its quantum is passed over. A drain cycle, or a cycle in which a
+  // quota change holds back the lookup whose turn it is, leaves the state as
+  // it was. Reloading there would let every QUOTA write start the lookup turn
+  // over while the command slot waits.
+  localparam int unsigned DeficitW = WeightW + 2;
+
+  typedef logic signed [DeficitW-1:0] deficit_t;
+
+  // Lowest deficit, one turn of the largest weight in debt
+  localparam deficit_t DeficitFloor = -deficit_t'(2 ** WeightW);
+
   side_e turn_q;
   side_e turn_d;
-  weight_t left_q;
-  weight_t left_d;
+  deficit_t lookup_deficit_q;
+  deficit_t lookup_deficit_d;
+  deficit_t cmd_deficit_q;
+  deficit_t cmd_deficit_d;
+  deficit_t lookup_charged;
+  deficit_t cmd_charged;
+  deficit_t turn_charged;
+  deficit_t other_charged;
+  deficit_t turn_rest;
+  deficit_t other_next;
   weight_t lookup_quantum;
   weight_t cmd_quantum;
-  weight_t sent_left;
+  weight_t turn_quantum;
+  weight_t other_quantum;
+  logic lookup_idle;
+  logic cmd_idle;
+  logic turn_idle;
+  logic other_idle;
+  logic turn_over;
   logic cmd_want;
   logic cmd_go;
   logic lookup_turn;
   logic lookup_held;
-  side_e sent_side;
 
   assign lookup_quantum = (lookup_weight_i == '0) ? weight_t'(1) : lookup_weight_i;
   assign cmd_quantum = (cmd_weight_i == '0) ? weight_t'(1) : cmd_weight_i;
@@ -220,41 +243,76 @@ module swl_flow_admission
   assign cmd_go = cmd_want && !lookup_turn;
   assign cmd_slot_ready_o = cmd_go;
 
-  assign sent_side = lookup_go ? SideLookup : SideCmd;
+  // Idle sides. A lookup that may not be charged cannot use a slot, but the
+  // engine's gaps between passes and writes of queued work are not idle.
+  assign lookup_idle = !grant_valid;
+  assign cmd_idle = cmd_idle_i && !cmd_slot_valid_i;
+
+  function automatic deficit_t charge(deficit_t deficit, logic sent);
+    return (sent && (deficit != DeficitFloor)) ? deficit - deficit_t'(1) : deficit;
+  endfunction
+
+  assign lookup_charged = charge(lookup_deficit_q, lookup_go);
+  assign cmd_charged = charge(cmd_deficit_q, cmd_go);
 
   always_comb begin
-    if (sent_side == turn_q) begin
-      sent_left = left_q;
+    if (turn_q == SideLookup) begin
+      turn_charged  = lookup_charged;
+      other_charged = cmd_charged;
+      turn_quantum  = lookup_quantum;
+      other_quantum = cmd_quantum;
+      turn_idle     = lookup_idle;
+      other_idle    = cmd_idle;
     end else begin
-      sent_left = (sent_side == SideLookup) ? lookup_quantum : cmd_quantum;
+      turn_charged  = cmd_charged;
+      other_charged = lookup_charged;
+      turn_quantum  = cmd_quantum;
+      other_quantum = lookup_quantum;
+      turn_idle     = cmd_idle;
+      other_idle    = lookup_idle;
     end
   end
 
+  // An idle side loses what was left of its turn but keeps its debt
+  assign turn_over  = (turn_charged <= deficit_t'(0)) || (turn_idle && !other_idle);
+  assign turn_rest  = (turn_idle && (turn_charged > deficit_t'(0))) ? deficit_t'(0) : turn_charged;
+  assign other_next = other_charged + deficit_t'(other_quantum);
+
   always_comb begin
+    deficit_t turn_deficit;
+    deficit_t other_deficit;
     turn_d = turn_q;
-    left_d = left_q;
-    if (!drain_req_i && !lookup_held) begin
-      if (lookup_go || cmd_go) begin
-        if (sent_left <= weight_t'(1)) begin
-          turn_d = (sent_side == SideLookup) ? SideCmd : SideLookup;
-          left_d = (sent_side == SideLookup) ? cmd_quantum : lookup_quantum;
-        end else begin
-          turn_d = sent_side;
-          left_d = sent_left - weight_t'(1);
-        end
+    turn_deficit = turn_charged;
+    other_deficit = other_charged;
+    if (turn_over) begin
+      if (other_next > deficit_t'(0)) begin
+        turn_d = (turn_q == SideLookup) ? SideCmd : SideLookup;
+        turn_deficit = turn_rest;
+        other_deficit = other_next;
       end else begin
-        left_d = (turn_q == SideLookup) ? lookup_quantum : cmd_quantum;
+        turn_deficit  = turn_rest + deficit_t'(turn_quantum);
+        other_deficit = other_next;
       end
+    end
+
+    lookup_deficit_d = (turn_q == SideLookup) ? turn_deficit : other_deficit;
+    cmd_deficit_d = (turn_q == SideLookup) ? other_deficit : turn_deficit;
+    if (drain_req_i || lookup_held) begin
+      turn_d = turn_q;
+      lookup_deficit_d = lookup_deficit_q;
+      cmd_deficit_d = cmd_deficit_q;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       turn_q <= SideLookup;
-      left_q <= weight_t'(1);
+      lookup_deficit_q <= deficit_t'(1);
+      cmd_deficit_q <= '0;
     end else begin
       turn_q <= turn_d;
-      left_q <= left_d;
+      lookup_deficit_q <= lookup_deficit_d;
+      cmd_deficit_q <= cmd_deficit_d;
     end
   end
 
@@ -429,6 +487,16 @@ module swl_flow_admission
   `SWL_ASSERT(NoSlotBeforeReady, !ready_i |=> !pipe_valid_o)
   `SWL_ASSERT(NoLookupInDrain, drain_req_i |=> !lookup_o)
   `SWL_ASSERT(NoWriteInDrain, drain_req_i && cmd_go |-> cmd_slot_i.kind != SlotWrite)
+
+  // Slot split: the turn's side holds a deficit and the other side none, and
+  // only the lookup side runs into debt
+  `SWL_ASSERT(TurnHasDeficit, ((turn_q == SideLookup) ? lookup_deficit_q : cmd_deficit_q) > 0)
+  `SWL_ASSERT(OtherHasNone, ((turn_q == SideLookup) ? cmd_deficit_q : lookup_deficit_q) <= 0)
+  `SWL_ASSERT(CmdNoDebt, cmd_deficit_q >= 0)
+  `SWL_ASSERT(
+      DeficitInRange,
+      (lookup_deficit_q >= DeficitFloor) && (lookup_deficit_q < deficit_t'(2 ** WeightW)) && (cmd_deficit_q < deficit_t'(2 ** WeightW)))
+  `SWL_ASSERT(HeldInDrain, drain_req_i |=> $stable({turn_q, lookup_deficit_q, cmd_deficit_q}))
   `SWL_ASSERT(ReleaseOnlyInUse, (released_q & ~in_use_nonzero) == '0)
   `SWL_ASSERT(TotalWithinBuffer, total_q <= quota_t'(B))
   `SWL_ASSERT(SharedWithinBuffer, shared_in_use_q <= (QuotaW + 1)'(B))
