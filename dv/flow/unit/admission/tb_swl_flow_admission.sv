@@ -30,6 +30,7 @@ module tb_swl_flow_admission #(
   logic cmd_valid;
   logic cmd_ready;
   pipe_slot_t cmd_slot;
+  logic cmd_idle;
   logic drain_req;
   logic pipe_valid;
   pipe_slot_t pipe;
@@ -57,6 +58,7 @@ module tb_swl_flow_admission #(
       .cmd_slot_valid_i(cmd_valid),
       .cmd_slot_ready_o(cmd_ready),
       .cmd_slot_i(cmd_slot),
+      .cmd_idle_i(cmd_idle),
       .drain_req_i(drain_req),
       .pipe_valid_o(pipe_valid),
       .pipe_o(pipe),
@@ -114,11 +116,13 @@ module tb_swl_flow_admission #(
   // Phase settings
   int lookup_pct;
   int cmd_pct;
+  int cmd_idle_pct;
   int drain_pct;
   int hot_tenant;
   int hot_pct;
   int bad_pct;
   bit offer_any;
+  bit cmd_sparse;
   bit hold_releases;
   int release_min;
   int release_max;
@@ -192,7 +196,7 @@ module tb_swl_flow_admission #(
     lookup = offer;
 
     // Command engine slot, held until taken
-    if (!cmd_pending && chance(cmd_pct)) begin
+    if (!cmd_pending && chance(cmd_pct) && !(cmd_sparse && cycle % 3 == 2)) begin
       cmd_offer = '0;
       cmd_offer.kind = slot_kind_e'(urange(1, 3));
       cmd_offer.tenant = tenant_t'(urange(0, T - 1));
@@ -206,6 +210,7 @@ module tb_swl_flow_admission #(
     end
     cmd_valid = cmd_pending;
     cmd_slot = cmd_offer;
+    cmd_idle = !cmd_pending && chance(cmd_idle_pct);
 
     drain_req = chance(drain_pct);
 
@@ -373,6 +378,8 @@ module tb_swl_flow_admission #(
   task automatic set_phase(int lookup_p, int cmd_p, int drain_p, int hot, int hot_p);
     lookup_pct = lookup_p;
     cmd_pct = cmd_p;
+    // An engine with commands coming is busy between its slots
+    cmd_idle_pct = (cmd_p == 0) ? 100 : (cmd_p >= 100) ? 0 : 50;
     drain_pct = drain_p;
     hot_tenant = hot;
     hot_pct = hot_p;
@@ -462,6 +469,39 @@ module tb_swl_flow_admission #(
     drain("share");
   endtask
 
+  // A command side that can offer a new slot in two cycles of every three, as
+  // the command engine does with a queue of UPDATEs that miss. It should get
+  // its weight's share of the slots, or the two thirds it can use if that is
+  // less.
+  task automatic gap_share_run(int wl, int wc);
+    int  el;
+    int  ec;
+    int  window = 20000;
+    real expected;
+    real share;
+    lookup_weight_want = weight_t'(wl);
+    cmd_weight_want = weight_t'(wc);
+    el = (wl == 0) ? 1 : wl;
+    ec = (wc == 0) ? 1 : wc;
+    expected = real'(ec) / real'(el + ec);
+    if (expected > 2.0 / 3.0) expected = 2.0 / 3.0;
+    cmd_sparse = 1'b1;
+    set_phase(100, 100, 0, -1, 0);
+    repeat (1000) step();
+    set_phase(100, 100, 0, -1, 0);
+    repeat (window) step();
+    share = real'(cmds_in_phase) / real'(window);
+    $display(
+        "weights %0d/%0d, commands in two cycles of three: %0d lookups, %0d command slots, %0d empty in %0d cycles, command share %.3f, expected %.3f",
+        wl, wc, lookups_in_phase, cmds_in_phase, empty_in_phase, window, share, expected);
+    check(empty_in_phase == 0, "no empty slot with both sides backlogged", $sformatf(
+          "%0d empty slots", empty_in_phase));
+    check(share >= 0.95 * expected && share <= 1.05 * expected, "command share with gaps",
+          $sformatf("weights %0d/%0d: command share %.3f, expected %.3f", wl, wc, share, expected));
+    cmd_sparse = 1'b0;
+    drain("gap share");
+  endtask
+
   // Both sides backlogged while QUOTA changes every few cycles. Every change
   // moves the shared limit of tenant 0 only, so lookups stay chargeable.
   task automatic quota_wait_run(int wl, int wc);
@@ -504,6 +544,7 @@ module tb_swl_flow_admission #(
     lookup = '0;
     cmd_valid = 1'b0;
     cmd_slot = '0;
+    cmd_idle = 1'b1;
     drain_req = 1'b0;
     release_valid = 1'b0;
     release_tenant = '0;
@@ -513,6 +554,7 @@ module tb_swl_flow_admission #(
     release_min = 8;
     release_max = 20;
     offer_any = 1'b0;
+    cmd_sparse = 1'b0;
     bad_pct = 0;
     check_latency = 1'b0;
     check_cmd_wait = 1'b0;
@@ -574,6 +616,18 @@ module tb_swl_flow_admission #(
       share_run(1, 1);
       share_run(0, 4);
       share_run(2, 0);
+      lookup_weight_want = 15;
+      cmd_weight_want = 1;
+    end
+
+    // Slot shares with gaps in the command side's stream
+    if (phase_on("gap_share")) begin
+      gap_share_run(8, 8);
+      gap_share_run(128, 128);
+      gap_share_run(255, 255);
+      gap_share_run(16, 17);
+      gap_share_run(200, 100);
+      gap_share_run(1, 255);
       lookup_weight_want = 15;
       cmd_weight_want = 1;
     end
