@@ -95,21 +95,56 @@ Tenant pick and slot split
 
 Two arbiters decide each slot. A round-robin arbiter (``swl_rr_arb``) picks one
 tenant among those with a queued lookup and a chargeable entry. The lookup side
-and the command side then share the slots by deficit round robin. Every slot
-costs one, so a side's deficit is simply the number of slots left in its turn.
-A turn lasts the side's weight in slots (``LOOKUP_WEIGHT`` or ``CMD_WEIGHT``, a
-weight of 0 acts as 1). A side that sends while the other side holds the turn
-but has nothing to send starts a fresh turn of its own, so the idle side loses
-what was left of its turn and either side takes every slot while the other is
-idle. With the reset weights (15 and 1) and both sides busy, the pipeline
-carries 15 lookups and then one command slot, and the lookup rate falls by
-exactly the update share of 1/16.
+and the command side then share the slots by deficit round robin, in which
+every slot costs one. The side whose turn it is has the slot whenever it has
+something to send, and the other side takes every slot it leaves, so no slot
+goes empty while either side could use it.
+
+Each side has a signed deficit. A turn starts by adding the side's weight
+(``LOOKUP_WEIGHT`` or ``CMD_WEIGHT``, a weight of 0 acts as 1) to its
+deficit, and every slot a side sends is taken from its own deficit, whether
+it is that side's turn or not. The turn moves to the other side only when
+the deficit of the side whose turn it is reaches zero, or when that side is
+idle and the other is not. A side that took slots in the other's turn
+therefore starts its next turn in debt and pays them back. If its deficit is
+still zero or below once its weight is added, it is passed over and the other
+side starts a new turn at once. An idle side loses what was left of its turn
+but keeps its debt. A deficit never falls below -256, one turn of the largest
+weight. A side is only that far in debt when the other side could not use
+the slots it took, so the rest is forgiven.
+
+The two sides are idle as follows:
+
+* The lookup side is idle when no tenant has a queued lookup that it may
+  charge.
+* The command side is idle when the engine reports ``idle_o`` (the signal
+  behind ``STATUS.CMD_IDLE``: no command accepted and not yet committed, no
+  removal under way, no event waiting, no write in its outbox and no search)
+  and offers no slot. The engine leaves gaps in its slot stream while it
+  waits for pass results, and such a gap does not end a command turn. The
+  sweeper's removals count as command work, since they come through the
+  engine.
+
+Only the lookup side ever runs into debt. The command side sends in a
+lookup turn only when the lookup side is idle, which ends that turn, so the
+slot counts as the first of the command turn.
+
+For example, take weights of 128 and 128 with both sides busy and an engine
+that can send in two cycles of three, as it does with UPDATEs that miss. A
+command turn sends 128 command slots over 192 cycles and lookups take the 64
+gaps. The next lookup turn starts at 128 - 64 = 64, so every 256 cycles carry
+128 command slots, half of them. In general the command side gets
+``CMD_WEIGHT / (LOOKUP_WEIGHT + CMD_WEIGHT)`` of the slots, or every slot it
+can use if that is less, and lookups get the rest. With the reset weights (15
+and 1) the pipeline carries 15 lookups for every command slot, and the lookup
+rate falls by exactly the update share of 1/16.
 
 While ``drain_req_i`` is high no lookup is sent, and a command write is held
 back too, since its age operation would take the age RAM write port that the
-drain is meant to free. A command pass may use the slot. The turn state does
-not move in a drain cycle. Nothing is accepted and nothing is sent until
-``ready_i`` is high.
+drain is meant to free. A command pass may use the slot. A drain cycle is
+outside the split, so the turn and both deficits stay as they were and the
+pass is not charged, because no lookup could have had the slot. Nothing is
+accepted and nothing is sent until ``ready_i`` is high.
 
 A quota change blocks lookups for two cycles (see Result buffer quotas), and
 a blocked lookup keeps its turn. When it is the lookup side's turn, nobody
@@ -240,10 +275,13 @@ TREADY and credits, and compares the stream against a queue per tenant and the
 counters against a credit model. The admission testbench drives lookups,
 command slots, drain requests, releases and quota changes under traffic. It
 checks every charge against the quota rule, checks that no slot is left empty
-when a lookup or a command could have gone, and measures the slot shares. With
-both sides busy it also writes a new quota every 2 to ``2 x LOOKUP_WEIGHT + 4``
-cycles and checks the command slot's wait against the bound of Tenant pick
-and slot split. Both run in ``make flow-unit-test``.
+when a lookup or a command could have gone, and measures the slot shares.
+The shares are also measured with a command side that can send in only two
+cycles of three, and there the command share must come within 5% of the
+weights' share, or of the two thirds it can use if that is less. With both
+sides busy the testbench also writes a new quota every 2 to
+``2 x LOOKUP_WEIGHT + 4`` cycles and checks the command slot's wait against
+the bound of Tenant pick and slot split. Both run in ``make flow-unit-test``.
 
 .. list-table::
    :header-rows: 1

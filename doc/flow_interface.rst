@@ -555,6 +555,14 @@ included), and
 ``DEPTH[m]`` the INSERTs answered OK with ``m`` moves, ``DEPTH_FULL`` those
 answered FULL.
 
+``WEIGHTS`` shares the pipeline slots between lookups and the command engine
+(its commands and the sweeper's removals) by deficit round robin. Either side
+takes every slot that the other leaves, and a side that takes slots while the
+other is busy but has nothing to send in that cycle pays for them out of its
+next turn. With both sides busy, the command engine gets
+``CMD_WEIGHT / (LOOKUP_WEIGHT + CMD_WEIGHT)`` of the slots, or every slot it
+can use if that is less, and lookups get the rest.
+
 Each cause sets its bit of ``ERR_STATUS`` and records the tenant in
 ``ERR_TENANT``. When several causes arrive in one cycle, the tenant of the
 lowest cause bit is recorded. A cause that arrives in the cycle of its
