@@ -1,9 +1,10 @@
 # swl_flow_admission with 2 tenants and 8 result entries, quotas changing as
 # the register file allows. The slot split and drain rules unbounded (PDR)
-# with weights up to 3, the quota rules bounded to 16 cycles with any weight,
-# and lookup order bounded to 12 cycles with 4-bit keys. quotapdr proves the
-# quota rules unbounded with weights up to 3 in about 12 minutes, too long for
-# make flow-formal.
+# with weights up to 3, the quota rules and the whole command turn
+# (CmdTurnKept) bounded to 16 cycles with any weight, and lookup order bounded
+# to 12 cycles with 4-bit keys. quotapdr proves the quota rules unbounded with
+# weights up to 3 in about 12 minutes, too long for make flow-formal.
+# CmdTurnKept did not close in 30 minutes of PDR, so slots leaves it out.
 [tasks]
 slots
 quota
@@ -32,7 +33,7 @@ order: read_slang -D FORMAL -D SWL_UNIT_FLOW_ADMISSION --top swl_flow_admission_
 prep -top swl_flow_admission_formal
 quota: chformal -remove swl_flow_admission_formal/u_props.Lookup*
 quotapdr: chformal -remove swl_flow_admission_formal/u_props.Lookup* swl_flow_admission_formal/u_props.Cmd* swl_flow_admission_formal/u_props.No*
-slots: chformal -remove swl_flow_admission_formal/u_props.BufferNeverOver swl_flow_admission_formal/u_props.ChargeWithinRule swl_flow_admission_formal/u_props.TenantWithinLimit swl_flow_admission_formal/u_props.Shared* swl_flow_admission_formal/u_props.Lookup*
+slots: chformal -remove swl_flow_admission_formal/u_props.CmdTurnKept swl_flow_admission_formal/u_props.BufferNeverOver swl_flow_admission_formal/u_props.ChargeWithinRule swl_flow_admission_formal/u_props.TenantWithinLimit swl_flow_admission_formal/u_props.Shared* swl_flow_admission_formal/u_props.Lookup*
 
 [files]
 ../../../../rtl/common/swl_assert.svh

@@ -13,11 +13,13 @@ module swl_flow_admission_props
     input flow_lookup_req_t s_lookup_tdata_i,
     input flow_tenant_cfg_t [T-1:0] tenant_cfg_i,
     input weight_t lookup_weight_i,
+    input weight_t cmd_weight_i,
     input logic release_valid_i,
     input tenant_t release_tenant_i,
     input logic cmd_slot_valid_i,
     input logic cmd_slot_ready_o,
     input pipe_slot_t cmd_slot_i,
+    input logic cmd_idle_i,
     input logic drain_req_i,
     input quota_t [T-1:0] in_use_o,
     input logic [QuotaW:0] shared_in_use_o,
@@ -172,6 +174,51 @@ module swl_flow_admission_props
     end
   end
 
+  // Command slots sent outside drain cycles since the command side last
+  // waited. A wait happens only in a lookup turn, so the first command slot
+  // after it begins a whole command turn, and gaps in the engine's stream
+  // must not end that turn while the engine is busy. The bound takes the
+  // smallest command weight since the wait.
+  logic cmd_may_go;
+  logic cmd_waits;
+  logic cmd_waited_q;
+  logic cmd_turn_q;
+  logic [WeightW:0] cmd_run_q;
+  weight_t cmd_weight_low_q;
+  weight_t cmd_weight_low;
+  logic [WeightW:0] cmd_turn_bound;
+
+  assign cmd_may_go = ready_i && cmd_slot_valid_i && !(drain_req_i && (cmd_slot_i.kind == SlotWrite));
+  assign cmd_waits = cmd_may_go && !cmd_slot_ready_o;
+  assign cmd_weight_low = (cmd_weight_i < cmd_weight_low_q) ? cmd_weight_i : cmd_weight_low_q;
+  assign cmd_turn_bound = (WeightW + 1)'((cmd_weight_low == '0) ? 1 : cmd_weight_low);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_waited_q <= 1'b0;
+      cmd_turn_q <= 1'b0;
+      cmd_run_q <= '0;
+      cmd_weight_low_q <= '0;
+    end else if (cmd_waits) begin
+      cmd_waited_q <= 1'b1;
+      cmd_turn_q <= 1'b0;
+      cmd_run_q <= '0;
+      cmd_weight_low_q <= cmd_weight_i;
+    end else begin
+      if (cmd_slot_ready_o && !drain_req_i) begin
+        cmd_turn_q <= cmd_waited_q || cmd_turn_q;
+        if (cmd_run_q <= cmd_turn_bound) begin
+          cmd_run_q <= cmd_run_q + (WeightW + 1)'(1);
+        end
+      end
+      if (cmd_idle_i && !cmd_slot_valid_i) begin
+        cmd_waited_q <= 1'b0;
+        cmd_turn_q   <= 1'b0;
+      end
+      cmd_weight_low_q <= cmd_weight_low;
+    end
+  end
+
   // Drain request, settings and counters of the last cycle
   logic drain_q;
   logic settled_q;
@@ -286,6 +333,8 @@ module swl_flow_admission_props
 
   // Slot split and drain cycles
   `SWL_PROVE(CmdWithinBound, cmd_wait_q <= cmd_bound)
+  `SWL_PROVE(CmdTurnKept,
+             !(cmd_turn_q && cmd_may_go && (cmd_run_q < cmd_turn_bound)) || cmd_slot_ready_o)
   `SWL_PROVE(NoWriteInDrain, !(drain_req_i && cmd_slot_ready_o) || (cmd_slot_i.kind != SlotWrite))
   `SWL_PROVE(NoLookupAfterDrain, !(drain_q && lookup_o))
   `SWL_PROVE(NoSlotBeforeReady, ready_i || !cmd_slot_ready_o)

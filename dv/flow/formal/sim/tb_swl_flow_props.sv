@@ -96,6 +96,7 @@ module tb_swl_flow_props;
   logic cmd_slot_valid;
   logic cmd_slot_ready;
   pipe_slot_t cmd_slot;
+  logic cmd_idle;
   logic drain_req;
   logic pipe_valid;
   logic lookup_sent;
@@ -124,6 +125,7 @@ module tb_swl_flow_props;
       .cmd_slot_valid_i(cmd_slot_valid),
       .cmd_slot_ready_o(cmd_slot_ready),
       .cmd_slot_i(cmd_slot),
+      .cmd_idle_i(cmd_idle),
       .drain_req_i(drain_req),
       .pipe_valid_o(pipe_valid),
       .pipe_o(),
@@ -347,6 +349,7 @@ module tb_swl_flow_props;
       cmd_slot.kind = slot_kind_e'(urange(1, 3));
       cmd_slot.tenant = tenant_t'(urange(0, int'(AdmT) - 1));
     end
+    cmd_idle = !cmd_slot_valid && chance(30);
     drain_req = chance(8);
 
     // Age requests, none in a drain slot, mostly marks in the sweeper's way so
@@ -464,6 +467,7 @@ module tb_swl_flow_props;
     if ($value$plusargs("seed=%d", seed)) rng ^= 64'(seed) * 64'h2545_F491_4F6C_DD1D;
     lookup_tvalid = 1'b0;
     cmd_slot_valid = 1'b0;
+    cmd_idle = 1'b1;
     cmd_tvalid = 1'b0;
     eng_removal_valid = 1'b0;
     sweep_interval = interval_t'(4);
