@@ -724,19 +724,22 @@ properties are:
      - 3 s
      - none (a cover)
    * - ``admission_slots``
-     - slot split and drain cycles, weights up to 3
+     - slot split and drain cycles, weights up to 3, except that a command
+       turn keeps its weight in slots through gaps of the engine's stream
      - unbounded (PDR)
-     - 14 s
+     - 74 s
      - pf04
    * - ``admission_quota``
-     - quotas, slot split and drain cycles, any weight
+     - quotas, slot split and drain cycles, any weight, and the command turn
+       kept through gaps (``CmdTurnKept``), which PDR did not close in 30
+       minutes
      - bounded, 16 cycles
-     - 27 s
-     - pf03
+     - 74 s
+     - pf03, pf21, pf22
    * - ``admission_order``
      - all of admission, lookup order included, keys of 4 bits
      - bounded, 12 cycles
-     - 90 s
+     - 156 s
      - pf05
 
 The times are from one run of ``make flow-formal`` that took 5 minutes with
@@ -812,6 +815,14 @@ row fails its proof, in a run of 4 minutes with two faults at a time:
      - every lookup takes the tag of tenant 0's queue head
      - ``admission_order``
      - ``LookupInOrder`` fails at cycle 5
+   * - pf21
+     - a gap in the engine's slot stream ends the command turn
+     - ``admission_quota``
+     - ``CmdTurnKept`` fails at cycle 7
+   * - pf22
+     - a turn ends one slot early
+     - ``admission_quota``
+     - ``CmdTurnKept`` fails at cycle 6
    * - pf06
      - an arrival goes straight to the front while its list holds results
      - ``completion_bmc``
