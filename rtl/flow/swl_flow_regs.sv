@@ -297,8 +297,27 @@ module swl_flow_regs
   logic [DataW-1:0] prdata_q;
   logic [DataW-1:0] read_word;
 
+  // A copy of the internal reset for the answer and interrupt flops, so that
+  // the reset net itself still ends at clear pins only and its fan-out stays
+  // off their D paths. It is released one edge after the reset, when no answer
+  // is due yet and the interrupt is still low.
+  logic released_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      released_q <= 1'b0;
+    end else begin
+      released_q <= 1'b1;
+    end
+  end
+
+  // The answer flops have no asynchronous clear, because the APB requester
+  // need not be reset with the block and may sample the port at any edge. The
+  // reset clears them at their D pins instead. A reset that falls inside the
+  // setup window of an edge can leave them to resolve late, with the rest of
+  // the cycle to settle before the requester samples.
+  always_ff @(posedge clk_i) begin
+    if (!released_q) begin
       pready_q  <= 1'b0;
       pslverr_q <= 1'b0;
       prdata_q  <= '0;
@@ -352,8 +371,8 @@ module swl_flow_regs
     global_word = '0;
     unique case (dec_q.offset)
       OffId: begin
-        global_word[7:0] = 8'(T);
-        global_word[15:8] = 8'(IdxW);
+        global_word[7:0]   = 8'(T);
+        global_word[15:8]  = 8'(IdxW);
         global_word[17:16] = Build;
         global_word[27:24] = FlowReleaseMinor;
         global_word[31:28] = FlowReleaseMajor;
@@ -441,12 +460,10 @@ module swl_flow_regs
       sweep_interval_q <= SweepIntervalReset;
       lookup_weight_q <= LookupWeightReset;
       cmd_weight_q <= CmdWeightReset;
-      irq_q <= 1'b0;
     end else begin
       err_status_q <= err_status_d;
-      irq_mask_q <= irq_mask_d;
+      irq_mask_q   <= irq_mask_d;
       err_tenant_q <= err_tenant_d;
-      irq_q <= |(err_status_d & irq_mask_d);
       if (global_write) begin
         unique case (dec_q.offset)
           OffCtrl: sweep_enable_q <= wdata_q[0];
@@ -458,6 +475,16 @@ module swl_flow_regs
           default: ;
         endcase
       end
+    end
+  end
+
+  // Like the APB answer, the interrupt is cleared at an edge and not
+  // asynchronously, because its receiver need not be reset with the block
+  always_ff @(posedge clk_i) begin
+    if (!released_q) begin
+      irq_q <= 1'b0;
+    end else begin
+      irq_q <= |(err_status_d & irq_mask_d);
     end
   end
 
@@ -581,5 +608,14 @@ module swl_flow_regs
       CommitMatchesAnswer,
       access_first && write_q |-> (global_write || tenant_write || matrix_write || clear_write) == !access_error)
   `SWL_ASSERT(NoDataOnWrite, pready_o && $past(write_q) |-> prdata_o == '0)
+
+  // Idle answer and interrupt from the first edge in reset, checked in reset
+  // too. A random start can leave the reset low with no falling edge, and the
+  // simulator then clears released_q only at the first edge, so the answer and
+  // interrupt checks wait for it.
+  `SWL_ASSERT(ResetHoldsRelease, !rst_ni |=> !released_q, clk_i, 1'b1)
+  `SWL_ASSERT(ResetIdlesAnswer,
+              !rst_ni && !released_q |=> !pready_o && !pslverr_o && (prdata_o == '0), clk_i, 1'b1)
+  `SWL_ASSERT(ResetClearsIrq, !rst_ni && !released_q |=> !irq_o, clk_i, 1'b1)
 
 endmodule
