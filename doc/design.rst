@@ -1533,7 +1533,11 @@ first access cycle the read mux selects the addressed word, every refusal
 condition is evaluated, and an accepted write is committed. PRDATA, PSLVERR
 and PREADY are registered, so the second access cycle answers from flops.
 Because the check and the commit fall in the same cycle, a datapath input
-such as ``bank_busy`` or ``idle`` cannot change between them.
+such as ``bank_busy`` or ``idle`` cannot change between them. The PRDATA,
+PSLVERR and PREADY flops and the one behind ``irq_o`` have no asynchronous
+clear and take zero at each edge while a local copy of the internal reset is
+low, because the APB requester and the interrupt's receiver are not reset
+with the block and must see them change only at clock edges.
 
 The decode, the refusals and the answer sit in ``swl_regs_access``, the live
 tenant registers and both banks of every tenant in ``swl_regs_tenant``, the

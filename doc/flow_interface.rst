@@ -69,8 +69,17 @@ A reset in mid-traffic discards everything the block holds: queued lookups,
 results not yet sent, credits, queued commands and their responses, events,
 statistics, configuration and the table contents. The partners of the
 lookup, result, credit, command, response and event streams must be reset
-with the block. An APB access whose PSEL is high while the block is not
-ready waits, and is answered once the block is ready.
+with the block.
+
+The APB requester and the receiver of ``irq_o`` need not be reset with the
+block, so PREADY, PSLVERR, PRDATA and ``irq_o`` change only at rising edges
+of ``clk_i``, in reset as at any other time. When ``rst_ni`` falls between
+two edges they keep their values until the next edge, and a transfer whose
+PREADY is already high completes there with the data it showed. From the
+first rising edge at which ``rst_ni`` is low until the internal reset ends,
+PREADY, PSLVERR and ``irq_o`` are low and PRDATA is zero. An APB access
+whose PSEL is high while the block is not ready waits, and is answered once
+the block is ready.
 
 Ports
 -----

@@ -83,10 +83,16 @@ together with the block, because a response to a request from before the
 reset would otherwise reach a block that no longer expects it. After the
 reset the block is in the same state as after power-up.
 
-The APB requester need not be reset with the block. An access whose PSEL is
-high when the internal reset ends is taken up in the first cycle after the
-reset as if that were its setup cycle, so PREADY rises two cycles later and
-a write in it takes effect after the reset.
+The APB requester and the receiver of ``irq_o`` need not be reset with the
+block, so PREADY, PSLVERR, PRDATA and ``irq_o`` change only at rising edges
+of ``clk_i``, in reset as at any other time. When ``rst_ni`` falls between
+two edges they keep their values until the next edge, and a transfer whose
+PREADY is already high completes there with the data it showed. From the
+first rising edge at which ``rst_ni`` is low until the internal reset ends,
+PREADY, PSLVERR and ``irq_o`` are low and PRDATA is zero. An access whose
+PSEL is high when the internal reset ends is taken up in the first cycle
+after the reset as if that were its setup cycle, so PREADY rises two cycles
+later and a write in it takes effect after the reset.
 
 An update command that had no response may have written part of its
 buckets, always in the order of the update ordering rules, so every bucket
