@@ -382,21 +382,9 @@ module swl_regs
   end
 
   // Like the APB answer, the interrupt is cleared at an edge and not
-  // asynchronously, because its receiver need not be reset with the block. It
-  // takes a copy of the reset released one edge later, which keeps the reset
-  // net off its D path.
-  logic irq_released_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      irq_released_q <= 1'b0;
-    end else begin
-      irq_released_q <= 1'b1;
-    end
-  end
-
+  // asynchronously, because its receiver need not be reset with the block
   always_ff @(posedge clk_i) begin
-    if (!irq_released_q) begin
+    if (!rst_ni) begin
       irq_q <= 1'b0;
     end else begin
       irq_q <= |(err_status_d & irq_mask_d);
@@ -523,11 +511,6 @@ module swl_regs
   `SWL_ASSERT(BankWriteIsCommitted, bank_write == (commit && is_bank))
   `SWL_ASSERT(MatrixWriteIsCommitted, matrix_write == (commit && is_matrix))
   `SWL_ASSERT(IrqFollowsStatus, irq_q == |(err_status_q & irq_mask_q))
-
-  // Interrupt low from the first edge in reset, checked in reset too. A random
-  // start can leave the reset low with no falling edge, and the simulator then
-  // clears irq_released_q only at the first edge, so the check waits for it.
-  `SWL_ASSERT(ResetHoldsIrqRelease, !rst_ni |=> !irq_released_q, clk_i, 1'b1)
-  `SWL_ASSERT(ResetClearsIrq, !rst_ni && !irq_released_q |=> !irq_o, clk_i, 1'b1)
+  `SWL_ASSERT(ResetClearsIrq, !rst_ni |=> !irq_o, clk_i, 1'b1)
 
 endmodule

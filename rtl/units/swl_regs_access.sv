@@ -323,26 +323,13 @@ module swl_regs_access
 
   assign answer = (access_first && !enable_request_i) || enable_decide_i;
 
-  // A copy of the internal reset for the answer flops, so that the reset net
-  // itself still ends at clear pins only and its fan-out stays off their D
-  // paths. It is released one edge after the reset, when no answer is due yet.
-  logic released_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      released_q <= 1'b0;
-    end else begin
-      released_q <= 1'b1;
-    end
-  end
-
   // The answer flops have no asynchronous clear, because the APB requester
   // need not be reset with the block and may sample the port at any edge. The
-  // reset clears them at their D pins instead. A reset that falls inside the
-  // setup window of an edge can leave them to resolve late, with the rest of
-  // the cycle to settle before the requester samples.
+  // internal reset clears them at their D pins instead. A reset that falls
+  // inside the setup window of an edge can leave them to resolve late, with
+  // the rest of the cycle to settle before the requester samples.
   always_ff @(posedge clk_i) begin
-    if (!released_q) begin
+    if (!rst_ni) begin
       pready_q  <= 1'b0;
       pslverr_q <= 1'b0;
       prdata_q  <= '0;
@@ -391,11 +378,8 @@ module swl_regs_access
   `SWL_ASSERT_KNOWN(ReadyKnown, pready_o)
   `SWL_ASSERT_KNOWN(ResponseKnown, pready_o ? {pslverr_o, prdata_o} : '0)
 
-  // Idle answer from the first edge in reset, checked in reset too. A random
-  // start can leave the reset low with no falling edge, and the simulator then
-  // clears released_q only at the first edge, so the answer check waits for it.
-  `SWL_ASSERT(ResetHoldsRelease, !rst_ni |=> !released_q, clk_i, 1'b1)
-  `SWL_ASSERT(ResetIdlesAnswer,
-              !rst_ni && !released_q |=> !pready_o && !pslverr_o && (prdata_o == '0), clk_i, 1'b1)
+  // Idle answer from the first edge in reset, checked in reset too
+  `SWL_ASSERT(ResetIdlesAnswer, !rst_ni |=> !pready_o && !pslverr_o && (prdata_o == '0), clk_i,
+              1'b1)
 
 endmodule
