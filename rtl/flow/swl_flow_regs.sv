@@ -297,27 +297,13 @@ module swl_flow_regs
   logic [DataW-1:0] prdata_q;
   logic [DataW-1:0] read_word;
 
-  // A copy of the internal reset for the answer and interrupt flops, so that
-  // the reset net itself still ends at clear pins only and its fan-out stays
-  // off their D paths. It is released one edge after the reset, when no answer
-  // is due yet and the interrupt is still low.
-  logic released_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      released_q <= 1'b0;
-    end else begin
-      released_q <= 1'b1;
-    end
-  end
-
   // The answer flops have no asynchronous clear, because the APB requester
   // need not be reset with the block and may sample the port at any edge. The
-  // reset clears them at their D pins instead. A reset that falls inside the
-  // setup window of an edge can leave them to resolve late, with the rest of
-  // the cycle to settle before the requester samples.
+  // internal reset clears them at their D pins instead. A reset that falls
+  // inside the setup window of an edge can leave them to resolve late, with
+  // the rest of the cycle to settle before the requester samples.
   always_ff @(posedge clk_i) begin
-    if (!released_q) begin
+    if (!rst_ni) begin
       pready_q  <= 1'b0;
       pslverr_q <= 1'b0;
       prdata_q  <= '0;
@@ -481,7 +467,7 @@ module swl_flow_regs
   // Like the APB answer, the interrupt is cleared at an edge and not
   // asynchronously, because its receiver need not be reset with the block
   always_ff @(posedge clk_i) begin
-    if (!released_q) begin
+    if (!rst_ni) begin
       irq_q <= 1'b0;
     end else begin
       irq_q <= |(err_status_d & irq_mask_d);
@@ -609,13 +595,9 @@ module swl_flow_regs
       access_first && write_q |-> (global_write || tenant_write || matrix_write || clear_write) == !access_error)
   `SWL_ASSERT(NoDataOnWrite, pready_o && $past(write_q) |-> prdata_o == '0)
 
-  // Idle answer and interrupt from the first edge in reset, checked in reset
-  // too. A random start can leave the reset low with no falling edge, and the
-  // simulator then clears released_q only at the first edge, so the answer and
-  // interrupt checks wait for it.
-  `SWL_ASSERT(ResetHoldsRelease, !rst_ni |=> !released_q, clk_i, 1'b1)
-  `SWL_ASSERT(ResetIdlesAnswer,
-              !rst_ni && !released_q |=> !pready_o && !pslverr_o && (prdata_o == '0), clk_i, 1'b1)
-  `SWL_ASSERT(ResetClearsIrq, !rst_ni && !released_q |=> !irq_o, clk_i, 1'b1)
+  // Idle answer and interrupt from the first edge in reset, checked in reset too
+  `SWL_ASSERT(ResetIdlesAnswer, !rst_ni |=> !pready_o && !pslverr_o && (prdata_o == '0), clk_i,
+              1'b1)
+  `SWL_ASSERT(ResetClearsIrq, !rst_ni |=> !irq_o, clk_i, 1'b1)
 
 endmodule
