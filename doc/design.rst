@@ -1535,9 +1535,9 @@ and PREADY are registered, so the second access cycle answers from flops.
 Because the check and the commit fall in the same cycle, a datapath input
 such as ``bank_busy`` or ``idle`` cannot change between them. The PRDATA,
 PSLVERR and PREADY flops and the one behind ``irq_o`` have no asynchronous
-clear and take zero at each edge while a local copy of the internal reset is
-low, because the APB requester and the interrupt's receiver are not reset
-with the block and must see them change only at clock edges.
+clear and take zero at each edge while the internal reset is asserted,
+because the APB requester and the interrupt's receiver are not reset with the
+block and must see them change only at clock edges.
 
 The decode, the refusals and the answer sit in ``swl_regs_access``, the live
 tenant registers and both banks of every tenant in ``swl_regs_tenant``, the

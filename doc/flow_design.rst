@@ -455,9 +455,9 @@ access cycle. While ``ready`` is low the first access cycle waits, so PREADY
 stays low. An access whose setup cycle fell into reset is captured in its
 first access cycle and ends one cycle later. The PREADY, PRDATA and PSLVERR
 flops and the one behind ``irq_o`` have no asynchronous clear and take zero
-at each edge while a local copy of the internal reset is low, because the APB
-requester and the interrupt's receiver are not reset with the block and must
-see them change only at clock edges.
+at each edge while the internal reset is asserted, because the APB requester
+and the interrupt's receiver are not reset with the block and must see them
+change only at clock edges.
 
 The checks that can refuse a write are made in the first access cycle with
 the state of that cycle. Each area has a write enable of its own that holds
