@@ -323,7 +323,12 @@ module swl_regs_access
 
   assign answer = (access_first && !enable_request_i) || enable_decide_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // The answer flops have no asynchronous clear, because the APB requester
+  // need not be reset with the block and may sample the port at any edge. The
+  // internal reset clears them at their D pins instead. A reset that falls
+  // inside the setup window of an edge can leave them to resolve late, with
+  // the rest of the cycle to settle before the requester samples.
+  always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       pready_q  <= 1'b0;
       pslverr_q <= 1'b0;
@@ -372,5 +377,9 @@ module swl_regs_access
               guarantee_write_o == (commit_o && is_tenant && (tenant_reg == OffGuarantee)))
   `SWL_ASSERT_KNOWN(ReadyKnown, pready_o)
   `SWL_ASSERT_KNOWN(ResponseKnown, pready_o ? {pslverr_o, prdata_o} : '0)
+
+  // Idle answer from the first edge in reset, checked in reset too
+  `SWL_ASSERT(ResetIdlesAnswer, !rst_ni |=> !pready_o && !pslverr_o && (prdata_o == '0), clk_i,
+              1'b1)
 
 endmodule
