@@ -61,9 +61,10 @@ Every port is synchronous to ``clk_i`` (320 MHz). ``rst_ni`` is an
 active-low asynchronous reset whose release is synchronized inside the block
 over two clock edges. After the internal reset ends, the block clears the
 valid bit of every slot and every age entry, which takes ``D`` cycles. Until
-then no port accepts a transfer: the lookup and command TREADY, the credit
-ready and APB PREADY are low, and every valid output is low. STATUS.READY
-rises when the clearing is done.
+then no port accepts a transfer: the lookup and command TREADY and the
+credit ready are low, APB PREADY is low from the first rising edge in reset
+(see below), and every valid output is low. STATUS.READY rises when the
+clearing is done.
 
 A reset in mid-traffic discards everything the block holds: queued lookups,
 results not yet sent, credits, queued commands and their responses, events,

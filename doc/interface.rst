@@ -68,12 +68,13 @@ Clock and reset
 Every port is synchronous to ``clk_i`` (320 MHz). ``rst_ni`` is an
 active-low asynchronous reset whose release is synchronized inside the block
 over two clock edges. While the internal reset is asserted no port accepts a
-transfer: the lookup TREADY, the credit ready, the update TREADY, APB PREADY,
-RREADY and BREADY are low, and every valid output is low. The ready outputs
-rise on the third rising edge after ``rst_ni`` rises. The lookup TREADY also
-depends on the request offered, so it can fall in the cycle in which a
-request of a tenant with a full ingress queue is offered (see Request). No port needs a longer initialization period; a partner simply waits
-for ready.
+transfer: the lookup TREADY, the credit ready, the update TREADY, RREADY and
+BREADY are low, APB PREADY is low from the first rising edge in reset (see
+below), and every valid output is low. The ready outputs rise on the third
+rising edge after ``rst_ni`` rises. The lookup TREADY also depends on the
+request offered, so it can fall in the cycle in which a request of a tenant
+with a full ingress queue is offered (see Request). No port needs a longer
+initialization period, and a partner simply waits for ready.
 
 A reset in the middle of traffic discards everything the block holds:
 lookups in flight and queued, reads outstanding at the memory, results not
