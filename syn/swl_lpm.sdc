@@ -21,6 +21,9 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 3 [all_outputs]
 
 # rst_ni is asserted asynchronously and released through the reset
-# synchronizer, so no path from the port has a relation to clk. The false
+# synchronizer, so no path from the port has a relation to clk. Its
+# assertion clears the flops of the stream and memory ports at once, whose
+# partners are reset with the block, and reaches the APB answer and interrupt
+# flops only at their data pins, which take it at the next edge. The false
 # path overrides the delays that the port gets above with the others.
 set_false_path -from [get_ports rst_ni]
