@@ -161,6 +161,9 @@ module swl_lpm
   stat_event_t read_stat;
   stat_event_t fp_read_stat;
   logic [T-1:0] adm_stall;
+  logic [T-1:0] tenant_waiting;
+  logic [T-1:0] tenant_active;
+  logic update_active;
   logic [T-1:0] credit_stall;
   logic epoch_req_valid;
   tenant_t epoch_req_tenant;
@@ -247,7 +250,9 @@ module swl_lpm
       .bank_busy_o(bank_busy),
       .idle_o(idle),
       .bad_tenant_o(bad_tenant),
-      .adm_stall_o(adm_stall)
+      .adm_stall_o(adm_stall),
+      .waiting_o(tenant_waiting),
+      .active_o(tenant_active)
   );
 
   swl_hash #(
@@ -304,6 +309,8 @@ module swl_lpm
       .release_ctx_o(release_ctx)
   );
 
+  assign update_active = |cmd_in_flight;
+
   swl_probe_sched #(
       .Cfg(Cfg)
   ) u_probe_sched (
@@ -323,6 +330,9 @@ module swl_lpm
       .bank_cfg_i(bank_cfg),
       .tenant_cfg_i(tenant_cfg),
       .update_weight_i(update_weight),
+      .tenant_waiting_i(tenant_waiting),
+      .tenant_active_i(tenant_active),
+      .update_active_i(update_active),
       .slot_avail_i(slot_avail),
       .slot_id_i(slot_id),
       .slot_take_o(slot_take),

@@ -43,7 +43,12 @@ module swl_admission
     output err_event_t bad_tenant_o,
 
     // Per tenant: a lookup is queued and no context can be charged
-    output logic [T-1:0] adm_stall_o
+    output logic [T-1:0] adm_stall_o,
+
+    // Per tenant: a lookup is queued, and a lookup is queued or a context
+    // is held
+    output logic [T-1:0] waiting_o,
+    output logic [T-1:0] active_o
 );
 
   `include "swl_assert.svh"
@@ -546,6 +551,11 @@ module swl_admission
 
   assign shared_in_use_o = quota_t'(shared_in_use_q);
   assign idle_o = (free_count == count_t'(C));
+
+  for (genvar t = 0; t < T; t++) begin : gen_active
+    assign waiting_o[t] = queue_valid[t];
+    assign active_o[t]  = queue_valid[t] || (|bank_busy_o[t]);
+  end
 
   // Assertions
 

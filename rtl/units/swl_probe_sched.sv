@@ -41,6 +41,12 @@ module swl_probe_sched
     input tenant_cfg_t [T-1:0] tenant_cfg_i,
     input weight_t update_weight_i,
 
+    // Work ahead of the scheduler: a tenant's queued lookups, and work held:
+    // its queued lookups and contexts, or the update engine's commands
+    input logic [T-1:0] tenant_waiting_i,
+    input logic [T-1:0] tenant_active_i,
+    input logic update_active_i,
+
     // Read tracker slots
     input logic slot_avail_i,
     input rslot_t slot_id_i,
@@ -170,6 +176,8 @@ module swl_probe_sched
   logic upd_push;
   logic pace_ok;
   logic pace_early_ok;
+  logic [N-1:0] waiting_q;
+  logic [N-1:0] active_q;
   logic [N-1:0] backlogged;
   logic [N-1:0] hop_ready;
   logic [N-1:0] eligible;
@@ -340,7 +348,18 @@ module swl_probe_sched
       .early_ok_o(pace_early_ok)
   );
 
-  // Participants: tenants, then the update engine
+  // Participants: tenants, then the update engine, which is back from idle
+  // whenever its queue runs empty
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiting_q <= '0;
+      active_q  <= '0;
+    end else begin
+      waiting_q <= {1'b0, tenant_waiting_i};
+      active_q  <= {update_active_i, tenant_active_i};
+    end
+  end
+
   assign ar_room = (32'(ar_count) + 32'(cfg_valid_q) + 32'(hash_valid_q)) < ArDepth;
 
   // Slots of the round, summed as a tree
@@ -389,6 +408,8 @@ module swl_probe_sched
       .rst_ni(rst_ni),
       .enable_i(ar_room && pace_ok),
       .early_enable_i(ar_room && pace_early_ok),
+      .waiting_i(waiting_q),
+      .active_i(active_q),
       .backlogged_i(backlogged),
       .hop_ready_i(hop_ready),
       .eligible_i(eligible),

@@ -1,13 +1,12 @@
-// Deficit round robin on read beats for the probe scheduler. The pointer
-// moves over backlogged participants in one cycle: it stays while its
-// participant's deficit covers a read, and otherwise goes to the next one
-// whose deficit covers a read once its quantum is added, adding the quantum
-// to every participant it passes. Participants back from idle are granted
-// ahead of the pointer one read each in turn while they may borrow, and a
-// participant under the pointer that waits for a tracker slot keeps the
-// pointer while others send their overflow hops. An idle participant whose
-// reads arrive in a cycle where they could go is granted in that same cycle,
-// ahead of the others served early. Every grant is charged.
+// Deficit round robin on read beats for the probe scheduler. A round gives
+// every active participant its quantum, and an active participant keeps the
+// credit it could not spend, up to two quanta, so that a participant whose
+// reads all wait at the memory sends its share when they come back. Grants
+// rotate over the eligible participants whose credit covers a read, and the
+// next round starts only when none of them has credit left, in the same cycle
+// as its first grant. A participant back from idle, with nothing queued here
+// or waiting ahead of the scheduler, is served early while it may borrow.
+// Overflow hops always go, and every grant is charged.
 module swl_probe_sched_drr
   import swl_lpm_pkg::*;
 #(
@@ -25,14 +24,17 @@ module swl_probe_sched_drr
     input logic enable_i,
     input logic early_enable_i,
 
-    // Participant state: queued reads (registered by the caller), a read that
-    // needs no tracker slot, and a read that can go this cycle
+    // Participant state: work waiting ahead of the scheduler, work held and
+    // queued reads (all three registered by the caller), a read that needs
+    // no tracker slot, and a read that can go this cycle
+    input logic [N-1:0] waiting_i,
+    input logic [N-1:0] active_i,
     input logic [N-1:0] backlogged_i,
     input logic [N-1:0] hop_ready_i,
     input logic [N-1:0] eligible_i,
     input weight_t [N-1:0] weight_i,
 
-    // Reads queued this cycle, counted for a participant that was idle
+    // Reads queued this cycle, counted for a participant back from idle
     input logic [N-1:0][ArriveW-1:0] arrive_i,
 
     // Idle participant whose arriving read can go this cycle, at most one
@@ -46,7 +48,6 @@ module swl_probe_sched_drr
   `include "swl_assert.svh"
 
   localparam int unsigned DeficitW = 12;
-  localparam int signed DeficitMax = 2 ** (DeficitW - 1) - 1;
   localparam int signed DeficitFloor = -int'(DebtReads * Cost);
   localparam int signed BorrowMin = int'(Cost) + DeficitFloor;
 
@@ -54,49 +55,51 @@ module swl_probe_sched_drr
   // one read for every slot that holds a primary
   localparam int signed DebtLimit = DeficitFloor - int'(HopReads * Cost);
 
+  // Credit kept from round to round, two quanta of the largest weight and
+  // the part of a read that a round may leave
+  localparam int signed CapMax = 2 * (2 ** $bits(weight_t) - 1) + int'(Cost) - 1;
+
   typedef logic signed [DeficitW-1:0] deficit_t;
   typedef logic signed [DeficitW+1:0] deficit_wide_t;
 
-  if (DebtLimit < -(2 ** (DeficitW - 1))) begin : gen_width_check
-    $error("deficit too narrow for the largest debt");
+  if (DebtLimit < -(2 ** (DeficitW - 1)) || CapMax > 2 ** (DeficitW - 1) - 1) begin : gen_width_check
+    $error("deficit too narrow for the largest debt or credit");
   end
 
   deficit_t [N-1:0] deficit_q;
   deficit_t [N-1:0] deficit_d;
   logic [N-1:0][ArriveW-1:0] early_q;
   logic [N-1:0][ArriveW-1:0] early_d;
-  logic [N-1:0] ptr_q;
-  logic [N-1:0] ptr_d;
+  logic [N-1:0] last_q;
+  logic [N-1:0] last_d;
   logic [N-1:0] early_last_q;
   logic [N-1:0] early_last_d;
 
   deficit_t [N-1:0] quantum;
   deficit_t [N-1:0] quantum_q;
+  deficit_t [N-1:0] cap_q;
   deficit_wide_t [N-1:0] threshold_q;
-  logic [N-1:0] stay_ok;
-  logic [N-1:0] visit_ok;
+  logic [N-1:0] member;
+  logic [N-1:0] funded;
+  logic [N-1:0] funded_round;
   logic [N-1:0] borrow_ok;
   logic [N-1:0] early_req;
   logic [N-1:0] fresh_req;
   logic fresh;
-  logic [N-1:0] visit_req;
+  logic [N-1:0] credit_req;
+  logic [N-1:0] round_req;
   logic [N-1:0] spare_req;
-  logic [N-1:0] above_ptr;
+  logic [N-1:0] above_last;
   logic [N-1:0] above_early;
-  logic [N-1:0] from_ptr;
   logic [N-1:0] early_pick;
-  logic [N-1:0] visit_pick;
+  logic [N-1:0] credit_pick;
+  logic [N-1:0] round_pick;
   logic [N-1:0] spare_pick;
-  logic [N-1:0] target;
-  logic [N-1:0] passed;
   logic [N-1:0] gain;
-  logic visit_wrapped;
   logic early;
-  logic stay;
-  logic move;
-  logic lap;
-  logic wrap;
-  logic target_go;
+  logic normal;
+  logic held;
+  logic new_round;
 
   // Lowest set bit, by a prefix OR in log2(N) levels rather than the ripple
   // of an increment
@@ -119,23 +122,25 @@ module swl_probe_sched_drr
     return mask;
   endfunction
 
-  // First requester at or after the pointer, wrapping round
+  // First requester at or after a position, wrapping round
   function automatic logic [N-1:0] rotate_first(logic [N-1:0] req, logic [N-1:0] from);
     return (|(req & from)) ? lowest(req & from) : lowest(req);
   endfunction
 
-  // Quantum and visit threshold from registered weights, so that a weight
-  // reaches the deficit one cycle after it is written. The threshold turns
-  // the visit test into one compare instead of an add and a compare.
+  // Quantum, credit cap and round threshold, registered from the weights, so
+  // that a weight reaches the deficit one cycle after it is written and the
+  // round test is one compare
   for (genvar p = 0; p < N; p++) begin : gen_quantum
     assign quantum[p] = (weight_i[p] == '0) ? deficit_t'(1) : deficit_t'({1'b0, weight_i[p]});
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         quantum_q[p]   <= deficit_t'(1);
+        cap_q[p]       <= deficit_t'(1 + Cost);
         threshold_q[p] <= deficit_wide_t'(Cost) - deficit_wide_t'(1);
       end else begin
         quantum_q[p]   <= quantum[p];
+        cap_q[p]       <= quantum[p] + quantum[p] + deficit_t'(Cost) - deficit_t'(1);
         threshold_q[p] <= deficit_wide_t'(Cost) - deficit_wide_t'(quantum[p]);
       end
     end
@@ -143,15 +148,13 @@ module swl_probe_sched_drr
 
   // Per-participant tests
   for (genvar p = 0; p < N; p++) begin : gen_test
-    assign stay_ok[p]   = deficit_q[p] >= deficit_t'(Cost);
-    assign visit_ok[p]  = deficit_wide_t'(deficit_q[p]) >= threshold_q[p];
-    assign borrow_ok[p] = deficit_q[p] >= deficit_t'(BorrowMin);
+    assign member[p]       = active_i[p] || backlogged_i[p];
+    assign funded[p]       = deficit_q[p] >= deficit_t'(Cost);
+    assign funded_round[p] = deficit_wide_t'(deficit_q[p]) >= threshold_q[p];
+    assign borrow_ok[p]    = deficit_q[p] >= deficit_t'(BorrowMin);
   end
 
-  assign above_ptr = at_or_above(ptr_q) << 1;
-  assign from_ptr  = at_or_above(ptr_q);
-
-  // Early grants, ahead of the pointer and one read each in turn
+  // Early grants, ahead of the rotation and one read each in turn
   for (genvar p = 0; p < N; p++) begin : gen_early
     assign early_req[p] = early_enable_i && eligible_i[p] && (early_q[p] != '0) && borrow_ok[p];
   end
@@ -159,7 +162,7 @@ module swl_probe_sched_drr
   // A fresh arrival goes first, so the caller knows from few inputs whether
   // it still has to queue the read
   for (genvar p = 0; p < N; p++) begin : gen_fresh
-    assign fresh_req[p] = early_enable_i && fresh_i[p] && borrow_ok[p];
+    assign fresh_req[p] = early_enable_i && fresh_i[p] && !waiting_i[p] && borrow_ok[p];
   end
 
   assign fresh = |fresh_req;
@@ -169,84 +172,75 @@ module swl_probe_sched_drr
   assign early_pick = fresh ? fresh_req : rotate_first(early_req, above_early);
   assign early_last_d = early ? early_pick : early_last_q;
 
-  // Pointer move over the backlogged participants, registered state only
-  assign visit_req = backlogged_i & visit_ok;
-  assign visit_wrapped = !(|(visit_req & above_ptr));
-  assign visit_pick = rotate_first(visit_req, above_ptr);
-  assign stay = enable_i && !early && (|(backlogged_i & ptr_q & stay_ok));
-  assign move = enable_i && !early && !stay && (|visit_req);
-  assign lap = enable_i && !early && !stay && !(|visit_req) && (|backlogged_i);
-  assign wrap = (move && visit_wrapped) || lap;
-  assign target = stay ? ptr_q : (move ? visit_pick : '0);
-  assign target_go = |(target & eligible_i);
-
-  // Spare grant when the target cannot go: hops always, others while they may
-  // borrow. A hop never waits for a slot, so it goes even below the floor.
+  // Rotation over credit, registered state only. Credit that is left with a
+  // participant waiting for a tracker slot holds the round back, and the
+  // cycle goes to a spare grant.
+  assign above_last = at_or_above(last_q) << 1;
+  assign credit_req = eligible_i & funded;
+  assign round_req = eligible_i & funded_round;
   assign spare_req = eligible_i & (hop_ready_i | borrow_ok);
-  assign spare_pick = rotate_first(spare_req, from_ptr);
+  assign credit_pick = rotate_first(credit_req, above_last);
+  assign round_pick = rotate_first(round_req, above_last);
+  assign spare_pick = rotate_first(spare_req, above_last);
+  assign held = |(backlogged_i & funded);
+  assign normal = enable_i && !early;
+  assign new_round = normal && !held && (|eligible_i);
+  assign gain = new_round ? member : '0;
 
   always_comb begin
     if (early) begin
       grant_o = early_pick;
-    end else if (target_go) begin
-      grant_o = target;
-    end else if (!stay && !move && !lap) begin
+    end else if (!normal) begin
       grant_o = '0;
+    end else if (|credit_req) begin
+      grant_o = credit_pick;
+    end else if (new_round && (|round_req)) begin
+      grant_o = round_pick;
     end else begin
       grant_o = spare_pick;
     end
   end
 
   assign grant_valid_o = |grant_o;
-
-  // Participants the pointer reaches or passes gain their quantum
-  always_comb begin
-    passed = '0;
-    if (move) begin
-      passed = visit_wrapped ? (above_ptr | (visit_pick - N'(1)))
-                             : (above_ptr & (visit_pick - N'(1)));
-      passed = passed & backlogged_i;
-    end else if (lap) begin
-      passed = backlogged_i;
-    end
-  end
-
-  assign gain  = passed | (move ? visit_pick : '0);
-  assign ptr_d = move ? visit_pick : ptr_q;
+  assign last_d = (normal && grant_valid_o) ? grant_o : last_q;
 
   always_comb begin
     for (int p = 0; p < N; p++) begin
+      deficit_wide_t sum;
       deficit_wide_t base;
       deficit_wide_t gained;
       deficit_t [1:0][1:0] next;
-      deficit_wide_t repaid;
 
       // The four outcomes of gain and grant are formed ahead of both, which
-      // arrive late from the pointer move and the grant, and then only select
-      base = (fresh_req[p] && (deficit_q[p] > 0)) ? '0 : deficit_wide_t'(deficit_q[p]);
-      gained = base + deficit_wide_t'(quantum_q[p]);
+      // arrive late from the round start and the grant, and then only select.
+      // Credit above the cap is left only by a weight just lowered.
+      sum = deficit_wide_t'(deficit_q[p]) + deficit_wide_t'(quantum_q[p]);
+      base = (deficit_q[p] > cap_q[p]) ? deficit_wide_t'(cap_q[p]) : deficit_wide_t'(deficit_q[p]);
+      gained = (sum > deficit_wide_t'(cap_q[p])) ? deficit_wide_t'(cap_q[p]) : sum;
       next[0][0] = deficit_t'(base);
       next[0][1] = deficit_t'(base - deficit_wide_t'(Cost));
-      next[1][0] = (gained > deficit_wide_t'(DeficitMax)) ? deficit_t'(DeficitMax) :
-          deficit_t'(gained);
-      next[1][1] = (gained - deficit_wide_t'(Cost) > deficit_wide_t'(DeficitMax)) ?
-          deficit_t'(DeficitMax) : deficit_t'(gained - deficit_wide_t'(Cost));
+      next[1][0] = deficit_t'(gained);
+      next[1][1] = deficit_t'(gained - deficit_wide_t'(Cost));
       deficit_d[p] = next[gain[p]][grant_o[p]];
 
-      // Idle participants drop credit and repay debt as the pointer wraps
-      repaid = deficit_wide_t'(deficit_q[p]) + deficit_wide_t'(quantum_q[p]);
-      if (!backlogged_i[p] && !fresh_req[p]) begin
+      // Idle participants drop credit and repay debt as rounds start. Debt
+      // is cleared once nothing is queued anywhere, or a lightly loaded
+      // participant would collect it one early read at a time.
+      if (!member[p] && !fresh_req[p]) begin
         if (deficit_q[p] > 0 || !(|backlogged_i)) begin
           deficit_d[p] = '0;
-        end else if (wrap) begin
-          deficit_d[p] = (repaid > 0) ? '0 : deficit_t'(repaid);
+        end else if (new_round) begin
+          deficit_d[p] = (sum > 0) ? '0 : deficit_t'(sum);
         end
+      end else if (!(|backlogged_i) && !fresh_req[p] && deficit_q[p] < 0) begin
+        deficit_d[p] = '0;
       end
 
-      // Reads to serve early, counted when the participant leaves idle
+      // Reads to serve early, counted when the participant leaves idle. One
+      // with work waiting ahead is busy even while its list is empty.
       early_d[p] = early_q[p];
       if (!backlogged_i[p]) begin
-        early_d[p] = arrive_i[p] - ArriveW'(fresh_req[p]);
+        early_d[p] = waiting_i[p] ? '0 : arrive_i[p] - ArriveW'(fresh_req[p]);
       end else if (grant_o[p] && early_q[p] != '0) begin
         early_d[p] = early_q[p] - ArriveW'(1);
       end
@@ -257,12 +251,12 @@ module swl_probe_sched_drr
     if (!rst_ni) begin
       deficit_q <= '0;
       early_q <= '0;
-      ptr_q <= N'(1);
+      last_q <= N'(1);
       early_last_q <= N'(1);
     end else begin
       deficit_q <= deficit_d;
       early_q <= early_d;
-      ptr_q <= ptr_d;
+      last_q <= last_d;
       early_last_q <= early_last_d;
     end
   end
@@ -275,16 +269,24 @@ module swl_probe_sched_drr
   `SWL_ASSERT(EarlyEnabled, enable_i |-> early_enable_i)
   `SWL_ASSERT(GrantEnabled, grant_valid_o |-> (early ? early_enable_i : enable_i))
   `SWL_ASSERT(HopsEligible, enable_i |-> (hop_ready_i & ~eligible_i) == '0)
-  `SWL_ASSERT(PointerOneHot, $onehot(ptr_q))
+  `SWL_ASSERT(LastOneHot, $onehot(last_q))
   `SWL_ASSERT(EarlyLastOneHot, $onehot(early_last_q))
   `SWL_ASSERT(HopsAlwaysGo, enable_i && (|(eligible_i & hop_ready_i)) |-> grant_valid_o)
+  // Credit that covers an eligible read is spent before the next round
+  `SWL_ASSERT(RoundOnlyWithoutCredit, new_round |-> credit_req == '0)
+  `SWL_ASSERT(CreditFirst, normal && (|credit_req) |-> (grant_o & credit_req) != '0)
+  `SWL_ASSERT(RoundGrants, new_round && (|round_req) |-> (grant_o & round_req) != '0)
   for (genvar p = 0; p < N; p++) begin : gen_assert
     `SWL_ASSERT(DeficitAboveLimit, deficit_q[p] >= deficit_t'(DebtLimit))
     // A participant under the floor sends no primary until its debt is repaid
     `SWL_ASSERT(PrimaryAboveFloor,
                 grant_o[p] && !hop_ready_i[p] |-> deficit_d[p] >= deficit_t'(DeficitFloor))
     `SWL_ASSERT(FreshArrives, fresh_i[p] |-> arrive_i[p] != '0)
-    `SWL_ASSERT(IdleNoCredit, !backlogged_i[p] && $past(!backlogged_i[p]) |-> deficit_q[p] <= 0)
+    `SWL_ASSERT(IdleNoCredit, $past(!member[p] && !fresh_req[p]) |-> deficit_q[p] <= 0)
+    `SWL_ASSERT(CreditCapped, $stable(cap_q[p]) |-> deficit_q[p] <= cap_q[p])
+    // Only a participant with nothing waiting ahead is served early
+    `SWL_ASSERT(FreshOnlyIdle, fresh_req[p] |-> !waiting_i[p])
+    `SWL_ASSERT(EarlyOnlyIdle, early_q[p] != '0 |-> $past(!waiting_i[p] || early_q[p] != '0))
   end
 
 endmodule
