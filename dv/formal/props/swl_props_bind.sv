@@ -6,7 +6,12 @@ bind swl_fifo swl_fifo_props #(
 ) u_fifo_props (.*);
 bind swl_skid swl_skid_props #(.Width(Width)) u_skid_props (.*);
 bind swl_rr_arb swl_rr_arb_props #(.N(N)) u_rr_arb_props (.*);
-bind swl_probe_sched_drr swl_probe_sched_drr_props #(.N(N)) u_drr_props (.*);
+bind swl_probe_sched_drr swl_probe_sched_drr_props #(
+    .N(N),
+    .Cost(Cost),
+    .DebtReads(DebtReads),
+    .HopReads(HopReads)
+) u_drr_props (.*);
 bind swl_read_tracker swl_read_tracker_props #(
     .Cfg(Cfg)
 ) u_read_tracker_props (

@@ -131,6 +131,8 @@ module tb_swl_props;
   // Deficit round robin with four participants
   logic drr_enable;
   logic drr_early_enable;
+  logic [3:0] drr_waiting;
+  logic [3:0] drr_active;
   logic [3:0] drr_backlogged;
   logic [3:0] drr_hop_ready;
   logic [3:0] drr_eligible;
@@ -153,6 +155,8 @@ module tb_swl_props;
       .rst_ni(rst_ni),
       .enable_i(drr_enable),
       .early_enable_i(drr_early_enable),
+      .waiting_i(drr_waiting),
+      .active_i(drr_active),
       .backlogged_i(drr_backlogged),
       .hop_ready_i(drr_hop_ready),
       .eligible_i(drr_eligible),
@@ -215,6 +219,8 @@ module tb_swl_props;
       drr_hop_ready[p] = drr_backlogged[p] && chance(30);
       drr_eligible[p] = drr_early_enable && (drr_hop_ready[p] || (drr_backlogged[p] && chance(50)));
       drr_arrive[p] = 3'(urange(0, 7));
+      if (chance(10)) drr_active[p] = chance(phase_load);
+      if (chance(10)) drr_waiting[p] = drr_active[p] && chance(50);
     end
 
     // Now and then a round arrives at one idle participant with a slot free
@@ -266,6 +272,8 @@ module tb_swl_props;
     if ($value$plusargs("seed=%d", seed)) rng ^= 64'(seed) * 64'h2545_F491_4F6C_DD1D;
     req4 = '0;
     req5 = '0;
+    drr_active = '0;
+    drr_waiting = '0;
     drr_weight = {8'd1, 8'd4, 8'd16, 8'd2};
     drive();
     rst_ni = 1'b0;
