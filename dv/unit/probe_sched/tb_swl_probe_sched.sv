@@ -25,8 +25,13 @@ module tb_swl_probe_sched #(
   localparam int PaceCap = ArSlack * Beats + 1 + PaceReserve;
   localparam int DebtBound = (BMax + R) * Beats;
   localparam int OverflowGrace = 2;
-  localparam int CycleLimit = 400000;
+  localparam int CycleLimit = 600000;
   localparam int DrainLimit = 20000;
+  // Contexts of a busy tenant, few enough that its list runs empty while
+  // every read it has waits at the memory, and enough to reach its share
+  // when its reads are granted as they come
+  localparam int NarrowCtx = 5 * C / (8 * T);
+  localparam int WideCtx = 5 * C / (4 * T);
   localparam string Name = "probe_sched";
 
   // DUT
@@ -46,6 +51,9 @@ module tb_swl_probe_sched #(
   bank_cfg_t [T-1:0][1:0] bank_cfg;
   tenant_cfg_t [T-1:0] tenant_cfg;
   weight_t update_weight;
+  logic [T-1:0] tenant_waiting;
+  logic [T-1:0] tenant_active;
+  logic update_active;
   logic slot_avail;
   rslot_t slot_id;
   logic slot_take;
@@ -76,6 +84,9 @@ module tb_swl_probe_sched #(
     .bank_cfg_i(bank_cfg),
     .tenant_cfg_i(tenant_cfg),
     .update_weight_i(update_weight),
+    .tenant_waiting_i(tenant_waiting),
+    .tenant_active_i(tenant_active),
+    .update_active_i(update_active),
     .slot_avail_i(slot_avail),
     .slot_id_i(slot_id),
     .slot_take_o(slot_take),
@@ -170,6 +181,10 @@ module tb_swl_probe_sched #(
   bit feeding;
   int round_min = 1;
 
+  // Per tenant, 0 for none: contexts held at most, and reads in a round
+  int ctx_limit[T];
+  int round_cap[T];
+
   Context ctxs[C];
   int free_ctx[$];
   Read tenant_q[T][$];
@@ -200,6 +215,13 @@ module tb_swl_probe_sched #(
   // Update participant
   update_read_t upd_expected[$];
   int upd_next_uctx;
+  int update_slots;
+
+  // Contexts held per tenant, and whether its lookups waited ahead of the
+  // scheduler in the last cycle. A backlogged tenant always has lookups
+  // waiting, so it is never back from idle.
+  int held_ctx[T];
+  bit waiting_seen[T];
 
   // AXI subordinate
   int stall_left;
@@ -321,7 +343,7 @@ module tb_swl_probe_sched #(
 
   function automatic void new_round(Context c, int ready_cycle);
     round_t r;
-    int count = urange(round_min, ph.max_round);
+    int count = urange(round_min, (round_cap[c.tenant] > 0) ? round_cap[c.tenant] : ph.max_round);
     r.owner = c;
     r.slots = '0;
     r.ready_cycle = ready_cycle;
@@ -346,6 +368,7 @@ module tb_swl_probe_sched #(
     c.ctx = free_ctx[pick];
     free_ctx.delete(pick);
     c.tenant = t;
+    held_ctx[t]++;
     c.bank = 1'(rand32());
     c.family = 1'(rand32());
     c.key = {rand64(), rand64()};
@@ -372,6 +395,7 @@ module tb_swl_probe_sched #(
         new_round(c, cycle + 1);
       end else begin
         ctxs[c.ctx] = null;
+        held_ctx[c.tenant]--;
         free_ctx.push_back(c.ctx);
       end
     end
@@ -427,7 +451,7 @@ module tb_swl_probe_sched #(
       best = -1;
       for (int t = 0; t < T; t++) begin
         if (ph.backlogged[t] && queued_reads(t) < ph.backlog_target &&
-            (best < 0 || queued_reads(t) < queued_reads(best))) best = t;
+            (ctx_limit[t] == 0 || held_ctx[t] < ctx_limit[t]) && (best < 0 || queued_reads(t) < queued_reads(best))) best = t;
       end
       if (best >= 0) void'(new_context(best));
       else if (chance(ph.new_pct)) void'(new_context(urange(0, T - 1)));
@@ -462,6 +486,7 @@ module tb_swl_probe_sched #(
                               bucket: bucket_idx_t'(rand64()), cycle: 0});
         end else begin
           Read r = slot_read[s];
+          if (slot_state[s] == SlotUpdate) update_slots--;
           free_slot(s);
           if (r != null) read_done(r.owner);
         end
@@ -496,6 +521,12 @@ module tb_swl_probe_sched #(
       end
     end
 
+    for (int t = 0; t < T; t++) begin
+      tenant_waiting[t] = feeding && ph.backlogged[t];
+      tenant_active[t]  = tenant_waiting[t] || held_ctx[t] > 0;
+    end
+    update_active = upd_rd_valid || upd_expected.size() > 0 || update_slots > 0;
+
     // AR ready with random gaps and long stalls
     if (stall_left > 0) stall_left--;
     else if (chance(ph.stall_pct)) stall_left = urange(1, ph.stall_max);
@@ -523,7 +554,8 @@ module tb_swl_probe_sched #(
     if (round_valid && round_ready) begin
       round_t r = round_q.pop_front();
       Context c = r.owner;
-      bit idle = tenant_q[c.tenant].size() == 0 && hops_of_tenant[c.tenant] == 0 && slot_avail;
+      bit idle = !waiting_seen[c.tenant] && tenant_q[c.tenant].size() == 0 &&
+          hops_of_tenant[c.tenant] == 0 && slot_avail;
       bit first = 1'b1;
       int place = 0;
       for (int s = 0; s < MaxBanks; s++) begin
@@ -616,6 +648,8 @@ module tb_swl_probe_sched #(
       measured_cycles++;
       if (handshake) measured_ars++;
     end
+
+    for (int t = 0; t < T; t++) waiting_seen[t] = tenant_waiting[t];
 
     prev_arvalid = arvalid;
     prev_arready = arready;
@@ -759,6 +793,7 @@ module tb_swl_probe_sched #(
             "update slot entry", $sformatf("slot %0d: written %0b, entry %s, uctx %0d", s,
                                            slot_written[s], entry_text(slot_entry[s]), u.uctx));
       slot_read[s] = null;
+      update_slots++;
       returns.push_back('{due: cycle + urange(ph.lat_min, ph.lat_max), rslot: s});
     end
   endtask
@@ -913,6 +948,9 @@ module tb_swl_probe_sched #(
     ovf = '0;
     upd_rd_valid = 1'b0;
     upd_rd = '0;
+    tenant_waiting = '0;
+    tenant_active = '0;
+    update_active = 1'b0;
     slot_avail = 1'b0;
     slot_id = '0;
     arready = 1'b0;
@@ -1134,6 +1172,71 @@ module tb_swl_probe_sched #(
       if (lowest_before < lowest_deficit) lowest_deficit = lowest_before;
       drain("debt");
       configure();
+    end
+
+    // Weights of 250 and every tenant backlogged, half of them with few
+    // contexts and short rounds. Their lists run empty while they wait for
+    // memory, and they must still get the share of their weight.
+    p = '{arready_pct: 100, stall_pct: 0, stall_max: 1, hop_pct: 10, hop_only: -1,
+          lat_min: 200, lat_max: 400, pool_limit: R, upd_pct: 0, new_pct: 0, max_round: 4,
+          second_round_pct: 30, backlog_target: 4 * C, backlogged: '1};
+    if (phase_on("busy")) begin
+      for (int t = 0; t < T; t++) begin
+        tenant_cfg[t].weight = 8'd250;
+        ctx_limit[t] = (t % 2 == 1) ? NarrowCtx : WideCtx;
+        round_cap[t] = (t % 2 == 1) ? 2 : 0;
+      end
+      ph = p;
+      feeding = 1'b1;
+      repeat (4000) step();
+      measure(40000);
+      check_shares("busy", 1'b0, 1'b0);
+      drain("busy");
+    end
+
+    // Busy tenants with few contexts against tenant 0, which comes back from
+    // idle with rounds of several reads. A busy tenant whose list has run
+    // empty still has lookups waiting, so it never goes ahead of tenant 0's
+    // reads.
+    p.backlogged[0] = 1'b0;
+    if (phase_on("overtake")) begin
+      for (int t = 0; t < T; t++) begin
+        tenant_cfg[t].weight = 8'd250;
+        ctx_limit[t] = NarrowCtx;
+        round_cap[t] = 2;
+      end
+      ctx_limit[0] = 0;
+      round_cap[0] = 0;
+      ph = p;
+      ph.hop_only = 1;
+      feeding = 1'b1;
+      check_idle_latency = 1'b1;
+      check_round_pace = 1'b1;
+      latency_bound = IdleLatency;
+      idle_checks = 0;
+      round_reads_checked = 0;
+      worst_round_wait = 0;
+      repeat (4000) step();
+      repeat (50) begin
+        round_min = 2;
+        ph.max_round = 8;
+        void'(new_context(0));
+        round_min = 1;
+        ph.max_round = 4;
+        repeat (urange(900, 1300)) step();
+      end
+      check_idle_latency = 1'b0;
+      check_round_pace = 1'b0;
+      check(idle_checks >= 30 && round_reads_checked >= 40, "overtake rounds checked",
+            $sformatf("%0d first and %0d later reads of tenant 0 checked", idle_checks,
+                      round_reads_checked));
+      $display("overtake: %0d first and %0d later reads, worst wait beyond one a cycle %0d cycles",
+               idle_checks, round_reads_checked, worst_round_wait);
+      drain("overtake");
+    end
+    for (int t = 0; t < T; t++) begin
+      ctx_limit[t] = 0;
+      round_cap[t] = 0;
     end
 
     // Update reads always waiting beside backlogged tenants: the update engine
