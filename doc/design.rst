@@ -260,7 +260,7 @@ tenant was idle, and we now skip them in that case:
   of that cycle (see Admission). Otherwise it enters the queue, is marked
   and is picked from there one cycle later.
 - The scheduler grants the first read of a round that finds its tenant
-  idle, with no primary or hop queued, in the cycle the round arrives, and
+  back from idle (see Early service) in the cycle the round arrives, and
   queues only the rest of the round. The grant needs a free AR queue entry,
   a tracker slot, the early grant budget and a deficit above the borrowing
   floor, and it goes ahead of every other participant served early.
@@ -278,8 +278,10 @@ robin).
 
 A tenant under its share has nothing queued when its lookup arrives, so
 each arbiter on the path treats it as back from idle and serves it ahead of
-its round robin. The other tenants are backlogged, and a backlogged tenant
-is treated that way only when its queue or list has just run empty. The
+its round robin. The other tenants are backlogged. Admission and completion
+treat a backlogged tenant that way only when its queue has just run empty,
+and the scheduler never does, since its ingress queue still holds lookups
+when its list runs empty. The
 waits of such a lookup, with the bounds that hold while it is the only
 tenant back from idle, are:
 
@@ -334,24 +336,73 @@ Deficit round robin
 -------------------
 
 The scheduler arbitrates read beats between the ``T`` tenants and the update
-engine. A participant is backlogged while it has a queued read. Its
-quantum is its weight (a weight of zero counts as one) and each read costs
-``beats_per_bucket``. The round-robin pointer stays on a participant while
-its deficit covers a read. When it does not, or the participant has nothing
-queued, the pointer moves to the next backlogged participant whose deficit
-covers a read once its quantum is added, and every backlogged participant it
-passes gains its quantum, so a move of any length takes one cycle. A primary
-or update read can be issued only when a tracker slot is free, and an
-overflow hop needs none. When the participant under the pointer waits only
-for a slot, the pointer waits with it and the cycle goes to a spare grant: a
-participant with an overflow hop, or one that may still borrow, is served in
-round-robin order and charged its beats. Moving the pointer past a tenant
-that waits for a slot would cost that tenant its turn every time the pool
+engine. Each participant has a deficit, a signed count of beats. Its quantum
+is its weight (a weight of zero counts as one) and each read costs
+``beats_per_bucket``. The arbiter sees four states of each participant,
+each registered:
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - tenant
+     - update engine
+   * - waiting
+     - a lookup waits in its ingress queue (from admission)
+     - never
+   * - active
+     - waiting, or a context is held (from admission)
+     - a command is between its handshake and its response
+   * - backlogged
+     - a hop or primary is queued in the scheduler
+     - a read is queued in the scheduler
+   * - eligible
+     - backlogged, with a free AR queue entry and, for a primary, a
+       tracker slot
+     - the same, always with a slot
+
+Grants rotate over the eligible participants whose deficit covers a read,
+one read each, starting after the participant granted last. When none of
+them has credit left, a round starts: every active participant gains its
+quantum, and the grant of that cycle goes to the first eligible participant
+that the new credit covers. Rounds therefore pace every participant to its
+quantum, however many reads it has queued. For example, with weights of
+250 a tenant with a hundred reads queued and one with two both send 250
+beats per round, the second one as its reads come back from the memory.
+
+An active participant keeps the credit that it could not spend, because its
+list can run empty for a while even under a full backlog, when every lookup
+it holds waits for the memory or for its own earlier reads. The credit is
+capped at two quanta plus ``beats_per_bucket - 1``, the part of a read that
+a round may leave. A participant therefore loses credit only when it has no
+eligible read through a whole round, and no participant can save up a burst
+of more than about two quanta. Over a measurement its beats differ from its
+weight share by its credit at the two ends and by the quanta cut at the cap.
+A round takes the sum of the active quanta in beats. With large weights it
+is longer than the memory latency (over 3,000 cycles with 16 weights of
+200), so a backlogged tenant always has reads again before the next round
+and never reaches the cap. With small weights a round is short, but every
+tenant then has many more reads queued than its quantum and its list rarely
+runs empty for a whole round. Either way the error stays far inside the 5%
+of the fairness target.
+
+Credit that covers a read but waits for a tracker slot also holds back the
+next round. A primary or update read can be issued only when a slot is
+free, and an overflow hop needs none, so while the pool is empty the cycle
+goes to a spare grant: a participant with an overflow hop, or one that may
+still borrow, is served in the same rotation and charged its beats. The
+same spare grant covers a round that leaves every eligible participant
+short of a read, which happens with a quantum smaller than a read. Starting
+a round while a participant waits for a slot would only lift everyone to the
+cap, and the waiting participant would lose its place every time the pool
 runs dry.
 
-The quantum and the threshold of the visit test (the cost of a read less the
-quantum) are registered from the weights, so the visit test is one compare
-of the deficit and a new weight applies one cycle after it is written.
+The quantum, the cap and the threshold of the round test are registered
+from the weights, so the round test is one compare and a new weight applies
+one cycle after it is written. The four next deficits of gain and grant are
+formed from registers alone, and the round start and the grant only select
+among them. Credit above the cap, left only by a weight just lowered, is
+cut back to the cap.
 
 Grants are paced a little below the R channel. Of every 32 cycles, 30 add
 one beat to the normal budget, one adds a beat to a reserve of
@@ -384,9 +435,16 @@ in the normal budget and ``7 + beats_per_bucket`` beats in the reserve. An asser
 Early service
 ~~~~~~~~~~~~~
 
-A participant that turns backlogged after being idle is served ahead of the
-pointer until it has issued the reads queued at that moment, and its deficit
-may fall to ``-B_MAX`` reads' worth of beats, the borrowing floor.
+A participant is *back from idle* when reads arrive while it is neither
+backlogged nor waiting. Those reads are served ahead of the rotation until
+they are issued, and the participant's deficit may fall to ``-B_MAX``
+reads' worth of beats, the borrowing floor. A backlogged tenant whose list
+has just run empty still has lookups in its ingress queue, so it is not
+back from idle and never goes ahead of the queued reads of a tenant that
+is. We do not use the active state here, because a tenant under its share
+often still holds the context of its previous lookup, whose undecided reads
+are outstanding, when its next lookup arrives.
+
 Participants served early take turns, one read each, starting after the one
 served early last. An early grant takes what the normal budget holds and
 the rest from the reserve, so a participant back from idle does not wait
@@ -395,12 +453,12 @@ reads go back to back, one per cycle, in both builds. In the small build
 early reads then fall back to one every second cycle. The reserve refills
 one beat in 32 cycles, and faster while normal beats go unused.
 
-A participant that empties loses a positive deficit and keeps a negative one.
-Each time the pointer wraps past participant 0, every idle participant with
-a negative deficit gains its quantum, up to zero, and when no participant is
-backlogged every negative deficit is cleared. Without that repayment a
-lightly loaded tenant would collect debt one read at a time until it could
-no longer be served early. The floor also keeps early service from starving
+A participant that is no longer active loses a positive deficit and keeps a
+negative one. Each time a round starts, every such participant with a
+negative deficit gains its quantum, up to zero, and when no participant is
+backlogged every negative deficit outside the lists is cleared. Without
+that repayment a lightly loaded tenant would collect debt one read at a
+time until it could no longer be served early. The floor also keeps early service from starving
 the backlogged participants, since a participant cannot take more than
 ``B_MAX`` reads early beyond what its quantum repays.
 
@@ -411,7 +469,7 @@ An overflow hop is granted whenever its participant is picked, even when the
 charge takes the deficit below the borrowing floor. A hop must never wait,
 because when every slot holds a primary that hops, nothing else can free a
 slot. Every grant is charged all the same. A participant below the floor
-issues no primary or update read, early or spare, until the pointer has
+issues no primary or update read, early or spare, until rounds have
 repaid its debt, and only its hops still go.
 
 The deficit never falls below ``-(B_MAX + R) x beats_per_bucket`` beats, which
@@ -421,7 +479,7 @@ of those holds its read slot until it hops, and hops only once. An assertion
 in ``swl_probe_sched_drr`` checks the bound, and the 12-bit deficit holds it.
 In the scheduler testbench a tenant that borrows to the floor with a full
 round, all of whose primaries hop while the pool is empty, reaches a debt of
-64 beats (large) and 60 beats (small) with the default seed.
+64 beats in both builds with the default seed.
 
 Waits of a tenant under its share
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -455,7 +513,7 @@ The later reads of the round follow one per cycle while the reserve lasts,
 interleaved with the reads of any other participant served early. The worst
 case of early service needs every other participant to come back from idle
 within a few cycles of each other. With the other tenants
-backlogged, none of them is served early unless its list has just run empty.
+backlogged, none of them is served early.
 The scheduler testbench checks the first read of every round that arrives at
 an idle tenant against four cycles plus ``beats_per_bucket`` cycles for each
 participant served early between its arrival and its grant, which holds
@@ -463,7 +521,12 @@ whether or not the read is granted on arrival, and a lone round against
 three cycles. For a sparse
 tenant's rounds of two to eight reads, it checks every later read that the
 reserve covers against one cycle per read ahead of it in the round, plus
-``beats_per_bucket`` cycles per read and participant served early.
+``beats_per_bucket`` cycles per read and participant served early. In its
+``busy`` phase every tenant has weight 250 and half of them hold too few
+contexts to keep their lists filled, and each tenant's share must stay
+within 5% of its weight. In the ``overtake`` phase the same busy tenants
+run against a tenant back from idle, whose reads must meet the bounds above
+with no other participant served early.
 
 Context quotas
 --------------
@@ -907,7 +970,8 @@ The grant budget (``swl_probe_sched_pace``) keeps a 5-bit phase, the normal
 budget of one beat and the reserve of ``7 + beats_per_bucket`` beats. It registers whether
 the next cycle allows a normal and an early grant, forming both flags for a
 grant and for none, so the grant only selects them. The deficit is a 12-bit
-signed count that saturates at +2047.
+signed count, and the credit cap keeps it far below +2047 (511 beats at
+most).
 ``round_ready`` and the update engine's ready come from a flop that is set in
 the first cycle after reset, so neither follows the reset net.
 
@@ -1834,7 +1898,7 @@ select rather than behind it:
   without, and the pop from the grant only selects. Their second element
   was the worst unbuffered path, 184 ps short.
 - The deficit round robin forms the four deficits of gain and grant, and
-  the pointer move and the grant only select.
+  the round start and the grant only select.
 
 Margins move between runs with RTL changes elsewhere, because synthesis
 restructures the whole block each time. The decision stage of the update
