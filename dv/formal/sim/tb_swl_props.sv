@@ -129,6 +129,7 @@ module tb_swl_props;
   );
 
   // Deficit round robin with four participants
+  localparam int DrrHopDebt = 2 - (4 + 32) * 2;
   logic drr_enable;
   logic drr_early_enable;
   logic [3:0] drr_waiting;
@@ -216,7 +217,8 @@ module tb_swl_props;
     drr_early_enable = drr_enable || chance(50);
     for (int p = 0; p < 4; p++) begin
       drr_backlogged[p] = chance(phase_load);
-      drr_hop_ready[p] = drr_backlogged[p] && chance(30);
+      // A hop belongs to a primary that holds a slot, which bounds the debt
+      drr_hop_ready[p] = drr_backlogged[p] && chance(30) && (int'(u_drr.deficit_q[p]) >= DrrHopDebt);
       drr_eligible[p] = drr_early_enable && (drr_hop_ready[p] || (drr_backlogged[p] && chance(50)));
       drr_arrive[p] = 3'(urange(0, 7));
       if (chance(10)) drr_active[p] = chance(phase_load);
