@@ -129,8 +129,11 @@ module tb_swl_props;
   );
 
   // Deficit round robin with four participants
+  localparam int DrrHopDebt = 2 - (4 + 32) * 2;
   logic drr_enable;
   logic drr_early_enable;
+  logic [3:0] drr_waiting;
+  logic [3:0] drr_active;
   logic [3:0] drr_backlogged;
   logic [3:0] drr_hop_ready;
   logic [3:0] drr_eligible;
@@ -153,6 +156,8 @@ module tb_swl_props;
       .rst_ni(rst_ni),
       .enable_i(drr_enable),
       .early_enable_i(drr_early_enable),
+      .waiting_i(drr_waiting),
+      .active_i(drr_active),
       .backlogged_i(drr_backlogged),
       .hop_ready_i(drr_hop_ready),
       .eligible_i(drr_eligible),
@@ -212,9 +217,12 @@ module tb_swl_props;
     drr_early_enable = drr_enable || chance(50);
     for (int p = 0; p < 4; p++) begin
       drr_backlogged[p] = chance(phase_load);
-      drr_hop_ready[p] = drr_backlogged[p] && chance(30);
+      // A hop belongs to a primary that holds a slot, which bounds the debt
+      drr_hop_ready[p] = drr_backlogged[p] && chance(30) && (int'(u_drr.deficit_q[p]) >= DrrHopDebt);
       drr_eligible[p] = drr_early_enable && (drr_hop_ready[p] || (drr_backlogged[p] && chance(50)));
       drr_arrive[p] = 3'(urange(0, 7));
+      if (chance(10)) drr_active[p] = chance(phase_load);
+      if (chance(10)) drr_waiting[p] = drr_active[p] && chance(50);
     end
 
     // Now and then a round arrives at one idle participant with a slot free
@@ -266,6 +274,8 @@ module tb_swl_props;
     if ($value$plusargs("seed=%d", seed)) rng ^= 64'(seed) * 64'h2545_F491_4F6C_DD1D;
     req4 = '0;
     req5 = '0;
+    drr_active = '0;
+    drr_waiting = '0;
     drr_weight = {8'd1, 8'd4, 8'd16, 8'd2};
     drive();
     rst_ni = 1'b0;
