@@ -1566,12 +1566,8 @@ a switch that waits behind an enabling write, both reached by
 
 Three exclusions remain: the package's build function, which runs only at
 elaboration, and the defaults of the update context's write kinds and of a
-bank's family registers, whose cases name every value that can arrive. The
-saturation branches of the scheduler's deficit were excluded too until the
-deficit round robin formed both of its next values every cycle. Since then
-``random_init``, which starts from a random state, reaches them a few
-times in both builds, and ``statistics`` once in the small build, so they
-count as covered. On the landed tree the gate reached 99.65% of lines
+bank's family registers, whose cases name every value that can arrive. On
+the landed tree the gate reached 99.65% of lines
 (1432 of 1437), 98.11% of branches (1403 of 1430) and all six cover points,
 with the data of the large, small and reduced builds merged (``make
 coverage-gate`` in ``.ci/run``).
@@ -1802,10 +1798,15 @@ in simulation, it is asserted, so the real neighbours are held to it.
    * - ``swl_probe_sched_drr``, 4 participants, a debt of 2 reads, reads of
        one and of two beats, steady weights of 1 and 2
      - Grants go only to eligible participants, one at a time, and only
-       while grants or early grants are enabled. Whenever grants are enabled
-       and a hop is ready, something is granted, and when no primary can get
-       a tracker slot a hop is granted. These hold from reset on, while the
-       registered quantum and visit threshold still hold their reset values.
+       while grants or early grants are enabled. A round starts only when no
+       eligible participant has credit for a read, credit that covers an
+       eligible read is granted before anything else but an early grant, and
+       no participant's credit exceeds its cap. A fresh grant goes only to a
+       participant with nothing waiting ahead of the scheduler. Whenever
+       grants are enabled and a hop is ready, something is granted, and when
+       no primary can get a tracker slot a hop is granted. These hold from
+       reset on, while the registered quantum, cap and round threshold still
+       hold their reset values.
      - PDR, unbounded
    * - ``swl_read_tracker``, 32 slots, 2 tenants, buckets of one and of two
        beats
@@ -1831,7 +1832,9 @@ The assumptions are the ones the neighbours of each block keep:
   releases in one cycle name different identifiers.
 * The caller of the round robin makes a participant eligible only while it
   is backlogged, enables early grants whenever it enables grants, and makes
-  every participant with a ready hop eligible while grants are enabled.
+  every participant with a ready hop eligible while grants are enabled. Hops
+  keep every deficit above the debt limit, as the engine's one hop per slot
+  does.
 * The scheduler takes a slot only when one is offered and issues one primary
   per slot it holds. The memory returns beats only for a slot whose primary
   or hop is outstanding, and in the small build the first beat of a bucket
@@ -1857,8 +1860,8 @@ each further cycle of the bounded run takes half a minute or more, and its
 per-bucket serialization and publishing order are not proved at all.
 
 No bound is proved on how long one tenant's hop waits, and none holds at the
-interface of the round robin alone. While the pointer rests on a participant
+interface of the round robin alone. While credit is left with a participant
 that waits for a tracker slot, spare grants go to the first eligible
-participant after the pointer, so a participant with a new hop every cycle
-keeps another one's hop waiting. In the engine each slot makes at most one
+participant after the last grant, so a participant with a new hop every
+cycle keeps another one's hop waiting. In the engine each slot makes at most one
 hop, which limits that wait.
