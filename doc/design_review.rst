@@ -30,6 +30,10 @@ EPOCH_SWITCH in the middle of a group. Only the spare refusal gave failing
 cases. Each of the other cases has a top-level test of its own, listed in
 the test plan under Updates.
 
+Cases 46 to 52 come from traffic driven at the ports of release 1.0 against
+the requirements' targets and the interface specification, and from a
+reading of the constraints and of the latency measure.
+
 Each row gives the failing case, its severity, the fix now in the design, and
 the test or run that covers it. A fix that is not in the design yet is marked
 "not landed", and one that is in only in part "partly landed". A covering test that still fails is named, with its reason, in
@@ -670,6 +674,88 @@ calls it a listed known failure.
      - Top-level test ``update_spare_failed_before_accept`` in both builds,
        the update unit testbench's spare checks (first cycle of
        presentation).
+   * - 46
+     - A lookup decided without a read waits behind later ones. Every filter
+       word is zero, tenants 1 to 15 keep their ingress queues full and
+       tenant 0 sends one lookup at a time. Pending arrival decisions left
+       lowest context first within a group of 32, so a high context waited
+       while lower ones kept arriving, up to 75 cycles and once 39,712.
+     - high
+     - Partly landed. Each group keeps a pointer and the first pending
+       context at or after it leaves, and the group register holds its group
+       while the two-entry queue is full, so a pending decision is taken
+       within ``C + 1`` cycles in which the queue has room. Decisions of
+       stage 1 keep their priority, so a pending decision still waits while
+       read decisions fill every cycle, which only the grant pacing ends.
+     - Top-level test ``decision_wait`` in both builds, the priority select
+       testbench's overload phase and the assertion ``PendingTakenInTime``.
+   * - 47
+     - Read-beat shares follow the reads a tenant has queued. With weights
+       1 to 4 a tenant whose contexts all waited on memory found its read
+       list empty at its turn and lost it (0.947 of its share), and with a
+       weight of 250 every tenant sent only what it had queued (0.74 to 1.64
+       of the share with weights drawn from 40 to 255).
+     - high
+     - A round gives every active participant (one that holds a lookup or
+       has one queued) its quantum, and an active participant keeps unspent
+       credit up to two quanta. Grants rotate over the eligible participants
+       whose credit covers a read, and the next round starts only when none
+       has credit, in the same cycle as its first grant.
+     - Top-level tests ``fairness_weights`` and ``fairness_large_weights``
+       in both builds, the scheduler testbench's ``busy`` phase and the
+       deficit round robin proof.
+   * - 48
+     - A backlogged tenant whose read list had just run empty was served as
+       if back from idle, ahead of an under-share tenant's queued reads. In
+       the small build a lookup of two reads took 27 cycles of the block's
+       own time.
+     - medium
+     - Only a participant with no read queued in the scheduler and no
+       lookup in its ingress queue is served early or fresh.
+     - Top-level test ``sparse_service`` in both builds and the scheduler
+       testbench's ``overtake`` phase.
+   * - 49
+     - Two marked tenants chosen one after the other while unmarked tenants
+       are ready (large: M4 M5 M6 M7 with tenants 8 to 15 ready). The round
+       robin asked for marked tenants too, and the flag recorded only
+       whether the early arbiter had picked. Admission had the same fault.
+     - medium
+     - In completion and in admission the round robin sees only unmarked
+       tenants, and the flag records whether the tenant picked was marked.
+     - Top-level test ``result_marks`` in both builds, and the assertions
+       ``MarkedPicksApart`` and ``PlainPickUnmarked`` in every test.
+   * - 50
+     - A reset of the block alone under a requester that is not reset. The
+       APB answer and the interrupt were cleared by the asynchronous reset,
+       so ``rst_ni`` falling just before an edge changed PREADY and PRDATA
+       inside the requester's setup and hold window, on untimed paths.
+     - medium
+     - The answer and interrupt flops have no asynchronous clear and take
+       the internal reset at their data pins, so they change only at clock
+       edges, from the first edge in reset on. The flow table is built the
+       same way.
+     - Top-level test ``apb_reset_edge`` of both blocks in both builds, and
+       the assertions ``ResetIdlesAnswer`` and ``ResetClearsIrq``.
+   * - 51
+     - The constraints gave the ports no drive or load, and an output
+       minimum delay of +50 ps with 50 ps of uncertainty asked only for an
+       arrival after the edge, so the outputs' hold check could not fail.
+     - medium
+     - Inputs are driven through a BUFx2 and outputs carry 3 fF, and the
+       output minimum delay of -20 ps stands for the partner's hold time.
+     - ``make synth`` and ``make pnr`` of both blocks.
+   * - 52
+     - The latency measure took a read's time from AR to last beat as the
+       memory's, so a wait for the R channel counted as memory time, it
+       exempted a list of waits, and a lookup of several rounds could not be
+       measured.
+     - medium
+     - Not landed in the design. The interface specification and
+       ``perf_latency`` now measure the requirement's quantity, the latency
+       the memory drew for each round's last needed read, over every round
+       and with no wait exempt, and the target is missed.
+     - Top-level test ``perf_latency`` in both builds, a listed known
+       failure.
 
 Flow table
 ----------
@@ -682,6 +768,8 @@ counterexamples that the Murphi model of the commit protocol and the
 top-level tests found, and rows F9 and F10 come from the age unit's
 testbench and from synthesis. Rows F11 to F14 come from the work toward
 release 1.0: the admission proofs, synthesis, layout and the mutation run.
+Rows F15 to F17 come from traffic driven at the ports of release 1.0 against
+the interface specification.
 
 .. list-table::
    :header-rows: 1
@@ -853,3 +941,35 @@ release 1.0: the admission proofs, synthesis, layout and the mutation run.
        open port stops it with an error.
      - ``make flow-mutants``: every row runs, 25 killed, 3 proved
        equivalent, 2 waived.
+   * - F15
+     - ``CMD_WEIGHT`` above about eight had no effect. With both sides
+       backlogged the commands got 0.111 slots a cycle at 64/64 and 0.031
+       at 255/255, because a lookup slot taken in a gap of the engine's
+       stream started a fresh lookup turn and ended the command turn.
+     - medium
+     - Every slot is charged to the side that sent it, the lookup side may
+       run into debt, and a turn moves only when its side's deficit is spent
+       or its side is idle.
+     - Top-level test ``cmd_weight_share`` in both builds, the admission
+       testbench's share phase, ``CmdTurnKept`` in the admission proof and
+       planted faults pf21 and pf22.
+   * - F16
+     - A held event stream held commands, and a held response stream held
+       removals. With ``m_event_tready`` low one of 12 INSERTs was answered
+       and ``s_cmd_tready`` stayed low, and with three responses waiting no
+       idle entry was removed.
+     - high
+     - A side that waits for its own output space does not hold the commit
+       turn. A removal waiting for event space is kept while commands commit
+       past it.
+     - Top-level tests ``event_hold_commands`` and
+       ``response_hold_removals`` in both builds, the command engine
+       testbench's runs with either stream held, ``CommitWhenAble`` in the
+       command engine proof, planted faults pf17 to pf20 and the commit
+       model's held-stream runs.
+   * - F17
+     - The flow table's APB answer and interrupt were cleared by the
+       asynchronous reset, as in row 50.
+     - medium
+     - As in row 50.
+     - Top-level test ``apb_reset_edge`` in both builds.
