@@ -374,18 +374,18 @@ beats per round, the second one as its reads come back from the memory.
 An active participant keeps the credit that it could not spend, because its
 list can run empty for a while even under a full backlog, when every lookup
 it holds waits for the memory or for its own earlier reads. The credit is
-capped at two quanta plus ``beats_per_bucket - 1``, the part of a read that
-a round may leave. A participant therefore loses credit only when it has no
-eligible read through a whole round, and no participant can save up a burst
-of more than about two quanta. Over a measurement its beats differ from its
-weight share by its credit at the two ends and by the quanta cut at the cap.
-A round takes the sum of the active quanta in beats. With large weights it
-is longer than the memory latency (over 3,000 cycles with 16 weights of
-200), so a backlogged tenant always has reads again before the next round
-and never reaches the cap. With small weights a round is short, but every
-tenant then has many more reads queued than its quantum and its list rarely
-runs empty for a whole round. Either way the error stays far inside the 5%
-of the fairness target.
+capped at two quanta or 32 reads (``CreditReads``), whichever is more, plus
+``beats_per_bucket - 1``, the part of a read that a round may leave. Over a
+measurement a participant's beats differ from its weight share by its
+credit at the two ends and by the credit cut at the cap. A round takes the
+sum of the active quanta in beats. With large weights it is longer than the
+memory latency (over 3,000 cycles with 16 weights of 200), so a backlogged
+tenant always has reads again before the next round and two quanta are
+never reached. With small weights a round lasts only a few cycles, while a
+tenant with one read per lookup can find its list empty for most of a
+memory latency, so it keeps up to 32 reads of credit and sends them when
+its reads come back. No participant can save up a burst of more than the
+cap.
 
 Credit that covers a read but waits for a tracker slot also holds back the
 next round. A primary or update read can be issued only when a slot is

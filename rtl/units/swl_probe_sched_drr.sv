@@ -1,10 +1,10 @@
 // Deficit round robin on read beats for the probe scheduler. A round gives
 // every active participant its quantum, and an active participant keeps the
-// credit it could not spend, up to two quanta, so that a participant whose
-// reads all wait at the memory sends its share when they come back. Grants
-// rotate over the eligible participants whose credit covers a read, and the
-// next round starts only when none of them has credit left, in the same cycle
-// as its first grant. A participant back from idle, with nothing queued here
+// credit it could not spend, up to two quanta or CreditReads reads, so that
+// a participant whose reads all wait at the memory sends its share when they
+// come back. Grants rotate over the eligible participants whose credit covers
+// a read, and the next round starts only when none of them has credit left,
+// in the same cycle as its first grant. A participant back from idle, with nothing queued here
 // or waiting ahead of the scheduler, is served early while it may borrow.
 // Overflow hops always go, and every grant is charged.
 module swl_probe_sched_drr
@@ -13,6 +13,7 @@ module swl_probe_sched_drr
     parameter int unsigned N = 17,
     parameter int unsigned Cost = 1,
     parameter int unsigned DebtReads = 32,
+    parameter int unsigned CreditReads = 32,
     parameter int unsigned HopReads = 512,
     parameter int unsigned ArriveW = 6
 ) (
@@ -55,9 +56,15 @@ module swl_probe_sched_drr
   // one read for every slot that holds a primary
   localparam int signed DebtLimit = DeficitFloor - int'(HopReads * Cost);
 
-  // Credit kept from round to round, two quanta of the largest weight and
-  // the part of a read that a round may leave
-  localparam int signed CapMax = 2 * (2 ** $bits(weight_t) - 1) + int'(Cost) - 1;
+  // Credit kept from round to round: two quanta, but never less than
+  // CreditReads reads, and the part of a read that a round may leave. With
+  // small weights a round lasts a few cycles, far less than the memory
+  // latency for which a busy participant's list can stay empty, so two
+  // quanta alone would let it lose most of its share.
+  localparam int signed CreditFloor = int'(CreditReads * Cost);
+  localparam int signed TwoQuantaMax = 2 * (2 ** WeightW - 1);
+  localparam int signed CapMax = ((TwoQuantaMax > CreditFloor) ? TwoQuantaMax : CreditFloor) +
+      int'(Cost) - 1;
 
   typedef logic signed [DeficitW-1:0] deficit_t;
   typedef logic signed [DeficitW+1:0] deficit_wide_t;
@@ -131,16 +138,22 @@ module swl_probe_sched_drr
   // that a weight reaches the deficit one cycle after it is written and the
   // round test is one compare
   for (genvar p = 0; p < N; p++) begin : gen_quantum
+    deficit_t two_quanta;
+    deficit_t cap;
+
     assign quantum[p] = (weight_i[p] == '0) ? deficit_t'(1) : deficit_t'({1'b0, weight_i[p]});
+    assign two_quanta = quantum[p] + quantum[p];
+    assign cap = ((two_quanta > deficit_t'(CreditFloor)) ? two_quanta : deficit_t'(CreditFloor)) +
+        deficit_t'(Cost) - deficit_t'(1);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         quantum_q[p]   <= deficit_t'(1);
-        cap_q[p]       <= deficit_t'(1 + Cost);
+        cap_q[p]       <= deficit_t'(CreditFloor + int'(Cost) - 1);
         threshold_q[p] <= deficit_wide_t'(Cost) - deficit_wide_t'(1);
       end else begin
         quantum_q[p]   <= quantum[p];
-        cap_q[p]       <= quantum[p] + quantum[p] + deficit_t'(Cost) - deficit_t'(1);
+        cap_q[p]       <= cap;
         threshold_q[p] <= deficit_wide_t'(Cost) - deficit_wide_t'(quantum[p]);
       end
     end

@@ -52,13 +52,15 @@ microarchitecture, `doc/design_review.rst` the review cases and
   ingress queues, guaranteed and shared context quotas, tenant-salted H3
   hashing of every active length in one pass, Bloom banks, probe rounds by
   the tenant's budget, longest-first issue with deficit round robin on read
-  beats at 15/16 of the R channel's rate and a reserve for tenants back
-  from idle, overflow hops charged to their tenant, out-of-order and
-  interleaved read returns, decisions that wait for every longer candidate,
-  per-tenant in-order results with credits.
+  beats at 15/16 of the R channel's rate, in which a busy tenant keeps the
+  credit it could not spend, and a reserve for tenants back from idle,
+  overflow hops charged to their tenant, out-of-order and interleaved read
+  returns, decisions that wait for every longer candidate, per-tenant
+  in-order results with credits, and marked tenants kept apart in the
+  result order.
 - The update engine: ADD (with next-hop replacement, overflow search and
   spare overflow buckets), DELETE, FILTER_WRITE and EPOCH_SWITCH, up to 32
-  commands in flight, per-bucket serialization, ordered publishing through
+  ADDs and DELETEs holding update contexts, per-bucket serialization, ordered publishing through
   write strobes, the DELETE fence against lookups in flight, with every
   DELETE of a tenant that has its turn sharing one flip and its drain. A
   DELETE waits only for earlier commands of its tenant whose routes nest
@@ -81,14 +83,13 @@ microarchitecture, `doc/design_review.rst` the review cases and
   tracking, 48-bit per-tenant statistics, error causes and the interrupt.
   `sw/swl_lpm_regs.h` gives the register map to software.
 - All three builds lint and elaborate. The large and small builds pass every
-  top-level test and unit testbench, with no known failure listed, and the
-  reduced build passes the three top-level tests that CI runs on it.
+  unit testbench and every top-level test but `perf_latency`, which measures
+  the latency target and is listed as a known failure (see Known issues),
+  and the reduced build passes the three top-level tests that CI runs on it.
 - The reduced build is laid out at both ASAP7 corners with every net
   routed, no DRC violation and positive slack, its synthesized and routed
   netlists are proved equal to the RTL, and its synthesized netlist passes
   a top-level test and leaves reset with every control output known.
-- Every top-level test of every build passes in the second simulator too
-  (`make test-sim`).
 
 ## Use
 
