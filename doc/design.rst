@@ -324,10 +324,16 @@ target, by ``n - 8`` cycles or more when its last read is also the last to
 return. A key that is a candidate at every length of its family, for
 example, needs a read per valid slot, up to 32 in the large build.
 
-In ``perf_latency``, with every other tenant backlogged, a lookup of one
-needed read took 17 cycles of the block's own time in both builds, and 18
-at worst. Lookups of eight reads took up to 24 cycles, 7 more than the
-fixed path, so none of them waited. With an empty pipeline and every read
+In ``perf_latency``, with every other tenant backlogged and the latency
+target measured against the latency that the memory drew, lookups of up to
+eight needed reads took up to 77 cycles of the block's own time in the large
+build and 98 in the small one, against 24. Most of that is the wait of a
+needed read for the R channel behind the other tenants' reads once the
+memory has it ready, up to 49 and 81 cycles. The grant budget keeps the
+channel loaded at 15/16 for the throughput target, so that wait cannot be
+avoided, and a lookup of several rounds also spends about 9 cycles of its
+own between a round's last beat and the next round's AR. The fixed path
+itself never exceeded 10 and 7 cycles. With an empty pipeline and every read
 of the same latency, the ``latency`` test's lookups of one read per bank
 took ``16 + n`` cycles in the large build, 48 with 32 reads, and
 ``16 + n + (n - 8)`` in the small one, 40 with 16, where the small build's

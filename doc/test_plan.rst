@@ -375,7 +375,8 @@ Figures
 The figures below come from the first simulator on the design with grants
 at 15/16 of the R channel's beats, for the fixed seed of each test and for
 seeds 1 to 4. The ``perf_latency`` rows were measured with the latency
-measure above, on seeds 1 and 2 only. The update rows were measured on commit 01bc340, whose
+measure above on the fixed seed only, with the read arbitration that keeps
+a busy tenant's credit. The update rows were measured on commit 01bc340, whose
 engine refuses a spare after any failure of the tenant that had not
 responded when the ADD was first presented. The runs used the harness of
 ``make test-one TEST=<test> BUILD=<build>``, run directly and given
@@ -393,20 +394,20 @@ those offered in the window.
      - seeds 1 to 4
    * - ``perf_latency`` block's own time at worst, up to eight needed reads (target 24)
      - large
-     - 73
-     - 84, 75
+     - 77
+     - not run
    * - ``perf_latency`` block's own time at worst, up to eight needed reads (target 24)
      - small
-     - 134
-     - 118, 105
+     - 98
+     - not run
    * - ``perf_latency`` block's own time at worst, more than eight needed reads
      - large
-     - 175
-     - 60, 215
+     - 204
+     - not run
    * - ``perf_latency`` block's own time at worst, more than eight needed reads
      - small
-     - 204
-     - 241, 149
+     - 136
+     - not run
    * - ``perf_update`` fall (target 5.88%)
      - large
      - 1.60%
@@ -503,10 +504,9 @@ Known failures
 
 A failing top-level test stays in the suite and is named, with its reason,
 in ``dv/tb/known_failures.txt``, and a failing unit testbench run in
-``dv/unit/known_failures.txt``. At the time of writing the top-level list
-names ``decision_wait``, ``result_marks``, ``perf_latency``,
-``fairness_weights``, ``fairness_large_weights``, ``sparse_service`` and
-``apb_reset_edge``, and the unit list names none.
+``dv/unit/known_failures.txt``. The top-level list names ``perf_latency``
+in both builds and ``fairness_weights`` and ``fairness_large_weights`` in
+the small build, and the unit list names none.
 
 The engine whose spare refusal counts every failure of the tenant, sampled
 in the first cycle in which the ADD is presented, passes
