@@ -5,6 +5,7 @@ module swl_probe_sched_drr_formal
     parameter int unsigned N = 3,
     parameter int unsigned Cost = 1,
     parameter int unsigned DebtReads = 2,
+    parameter int unsigned CreditReads = 2,
     parameter int unsigned ArriveW = 2,
     parameter int unsigned HopReads = 4,
     parameter int unsigned WeightMax = 2
@@ -64,6 +65,7 @@ module swl_probe_sched_drr_formal
       .N(N),
       .Cost(Cost),
       .DebtReads(DebtReads),
+      .CreditReads(CreditReads),
       .ArriveW(ArriveW),
       .HopReads(HopReads)
   ) u_dut (

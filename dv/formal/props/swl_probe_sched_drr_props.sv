@@ -5,6 +5,7 @@ module swl_probe_sched_drr_props
     parameter int unsigned N = 17,
     parameter int unsigned Cost = 1,
     parameter int unsigned DebtReads = 32,
+    parameter int unsigned CreditReads = 32,
     parameter int unsigned HopReads = 512
 ) (
     input logic clk_i,
@@ -45,8 +46,9 @@ module swl_probe_sched_drr_props
   assign hop_eligible = |(eligible_i & hop_ready_i);
   assign slots_out = (eligible_i & ~hop_ready_i) == '0;
 
-  // Credit that covers a read, and credit within two quanta and what a round
-  // may leave. Weights are steady wherever this is checked.
+  // Credit that covers a read, and credit within two quanta or CreditReads
+  // reads and what a round may leave. Weights are steady wherever this is
+  // checked.
   for (genvar p = 0; p < N; p++) begin : gen_credit
     logic signed [11:0] deficit;
     int quantum;
@@ -54,7 +56,9 @@ module swl_probe_sched_drr_props
     assign deficit = $signed(deficit_q[p]);
     assign quantum = (weight_i[p] == '0) ? 1 : int'(weight_i[p]);
     assign funded[p] = deficit >= $signed(12'(Cost));
-    assign capped[p] = int'(deficit) <= 2 * quantum + int'(Cost) - 1;
+    assign capped[p] = int'(deficit) <=
+        ((2 * quantum > int'(CreditReads * Cost)) ? 2 * quantum : int'(CreditReads * Cost)) +
+        int'(Cost) - 1;
     assign above_limit[p] = int'(deficit) >= -int'((DebtReads + HopReads) * Cost);
   end
 

@@ -10,6 +10,7 @@ bind swl_probe_sched_drr swl_probe_sched_drr_props #(
     .N(N),
     .Cost(Cost),
     .DebtReads(DebtReads),
+    .CreditReads(CreditReads),
     .HopReads(HopReads)
 ) u_drr_props (.*);
 bind swl_read_tracker swl_read_tracker_props #(
