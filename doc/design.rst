@@ -334,10 +334,11 @@ channel loaded at 15/16 for the throughput target, so that wait cannot be
 avoided, and a lookup of several rounds also spends about 9 cycles of its
 own between a round's last beat and the next round's AR. The fixed path
 itself never exceeded 10 and 7 cycles. With an empty pipeline and every read
-of the same latency, the ``latency`` test's lookups of one read per bank
-took ``16 + n`` cycles in the large build, 48 with 32 reads, and
-``16 + n + (n - 8)`` in the small one, 40 with 16, where the small build's
-reads beyond the eighth were paced by the grant budget.
+of the same latency, a lookup of one read per bank takes at most
+``16 + n`` cycles in the large build, 48 with 32 reads, and
+``16 + n + (n - 8)`` in the small one, 40 with 16, where the grant budget
+paces the reads beyond the eighth. The ``latency`` test's lookups took 48
+and 36 cycles.
 
 Deficit round robin
 -------------------

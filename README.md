@@ -224,11 +224,38 @@ The LPM engine is release 1.0, and its ID register reads 1.0. No data
 corruption or hang is known in either block. These targets are missed or
 checks are incomplete for the LPM engine:
 
-- A lookup of more than eight reads exceeds the latency target, because the
-  AR channel takes one address a cycle: its block time is `16 + n` cycles
-  for `n` reads in the large build and `16 + n + (n - 8)` in the small one,
-  where the grant budget paces the reads beyond the eighth, so 48 cycles
-  for 32 reads (large) and 40 for 16 (small) (`make test`, `latency`).
+- The latency target is missed. Measured as the requirements state it, with
+  the latency that the memory drew for each round's last needed read as
+  the memory's share and every other cycle the block's, lookups of up to
+  eight needed reads of a tenant under its share took up to 77 cycles of
+  the block's own in the large build (48 of 125 over 24) and 98 in the small
+  one (96 of 142), and lookups with one read up to 32 and 98 (`make test`,
+  `perf_latency`, a listed known failure). Most of it is the wait of a
+  needed read for the R channel behind the other tenants' reads, up to 49
+  cycles (large) and 81 (small), since the grant budget keeps the channel
+  loaded at 15/16 for the throughput target. A lookup of several rounds
+  also spends about 9 cycles of its own between a round's last beat and the
+  next round's AR.
+- A decision without a read (no candidate, or a disabled tenant) leaves
+  only in a cycle without a decision from a read outcome. It is taken
+  within `C + 1` such cycles, but while read outcomes decide a lookup in
+  every cycle it waits, and only the grant pacing of the reads bounds that
+  run. No test reaches such a run (`decision_wait` meets 24 cycles in both
+  builds).
+- In the small build, with four tenants and reads of two beats, the read
+  shares miss 0.95 to 1.05 of the weight share in two cases: 0.949 for the
+  tenant of weight 4 and 1.1 reads per lookup (`fairness_weights`), and
+  0.923 for a tenant of 1.1 reads per lookup with weights of 250 and
+  tenant 0 loaded (`fairness_large_weights`), both listed known failures
+  of the small build. Its read list stays empty for longer than the credit
+  it keeps covers. The large build's shares are within 0.963 and 1.005 in
+  every case.
+- A lookup of more than eight reads exceeds the latency target even with
+  an empty pipeline, because the AR channel takes one address a cycle: its
+  block time is at most `16 + n` cycles for `n` reads in the large build
+  and `16 + n + (n - 8)` in the small one, where the grant budget paces the
+  reads beyond the eighth, so 48 cycles for 32 reads (large) and 40 for 16
+  (small). The `latency` test measured 48 and 36 (`make test`).
 - At twice the target's update rate the replacement mixes trail by several
   hundred commands in both builds (no target is set for that rate).
 - A spare ADD is refused after any failure of its tenant that had not
@@ -345,14 +372,18 @@ The flow table is release 1.0, and its ID register reads 1.0. Since 0.1:
   credits and round-robin output.
 - Deficit round robin on pipeline slots between lookups and the command
   engine by their weights, either side taking every slot while the other is
-  idle.
+  idle. Every slot is charged to the side that sent it, so gaps in the
+  command engine's stream do not end its turn.
 - Commands: INSERT, UPDATE and DELETE with every status (EXISTS, NOT_FOUND,
   FULL, QUOTA, DISABLED, BAD_OPCODE), a queue of eight with prefetched
   passes, a write log, in-order commit with replay, a breadth-first search
   of up to five moves in the order the specification states, moves written
   from the free end with their age entries copied, commit sequence numbers
   on every response and event, responses in command order, each handed over
-  only once its writes are in the pipeline.
+  only once its writes are in the pipeline. A command or removal that waits
+  for room in its own output stream does not hold the commit turn, so a
+  held event stream does not stop commands and a held response stream does
+  not stop removals.
 - Aging: age RAMs beside the way RAMs, hit marks through a merging buffer
   that asks admission for an empty slot when it fills, the sweeper with its
   interval, per-tenant age limits and sweep parity, removals checked
@@ -364,11 +395,12 @@ The flow table is release 1.0, and its ID register reads 1.0. Since 0.1:
 - The commit protocol was checked in Murphi before the command engine was
   written (`make model`), and each counterexample is a top-level test.
 - Every build lints and elaborates. The large and small builds pass every
-  unit testbench and top-level test in both simulators, and the reduced
-  build passes the three top-level tests that CI runs on it.
-- The reduced build's synthesized and routed netlists are proved equal to
-  the RTL, and its synthesized netlist passes the harness's random test and
-  leaves reset with every control output known.
+  unit testbench and top-level test, and the reduced build passes the three
+  top-level tests that CI runs on it.
+- The reduced build is laid out at both ASAP7 corners with every net routed,
+  no DRC violation and positive slack, its synthesized and routed netlists
+  are proved equal to the RTL, and its synthesized netlist passes the
+  harness's random test and leaves reset with every control output known.
 
 ### Use
 
