@@ -1644,11 +1644,13 @@ the AR handshake to the first cycle in which its first beat may be returned,
 plus one cycle for each further beat. A lookup's memory latency is the sum,
 over its rounds, of the memory latency of the needed read of that round
 that would end last. Every other cycle is the block's, including the cycles
-in which a needed read waits for the R channel behind other reads. The ARs
-must not lengthen that wait for everybody, so they ask for at most 256
-beats (``ARLEN`` + 1 each) plus one burst in any 256 cycles, and the
-latency target holds while the other tenants reach 90% of their memory
-bound.
+in which a needed read waits for the R channel behind other reads. The
+block must not lengthen that wait for everybody, so its grant budget keeps
+the reads granted within 256 beats (``ARLEN`` + 1 each) plus one burst in
+any 256 cycles. Up to four reads granted while ARREADY was low can then
+leave back to back, so the ARs themselves ask for at most 256 beats plus
+five bursts in any 256 cycles. The latency target holds while the other
+tenants reach 90% of their memory bound.
 
 For example, in the large build a lookup accepted in cycle 1,000 has one
 needed read, whose AR is taken in cycle 1,010 and whose beat the memory may
