@@ -435,22 +435,24 @@ The lookup figures hold with every tenant sending and holding credits.
 | the same in the reference model, 20 seeds each, one tenant and all tenants | at least 95% | at least 96.12%, mean 96.4% to 96.9% | model self-test (seeds 1 to 4 in `make flow-test`) |
 | INSERTs of new random keys with no lookups, 0% to 80% full | one per 16 cycles on average | one per 2.72 cycles (large), 2.78 (small) | `make flow-test` (`perf_insert_rate`) |
 | lookup rate with commands backlogged | falls by at most the update share, 1/16 at the reset weights | falls by 0.0625, exactly the share, both builds | `make flow-test` (`perf_lookup_share`) |
+| commands per cycle with lookups backlogged, commands alone at 0.667 | the command weight's share of the slots | 0.500 at `WEIGHTS` 8/8, 64/64, 128/128, 200/200 and 255/255 (0.499 at 64/64), 0.515 at 16/17, both builds | `make flow-test` (`cmd_weight_share`) |
+| commands with the event stream held, and removals with the response stream held | neither stream holds the other's traffic | 12 of 12 INSERTs answered in 37 cycles; 40 of 40 idle entries removed, both builds | `make flow-test` (`event_hold_commands`, `response_hold_removals`) |
 | aging | the bounds of the specification, every removal reported once | within the bounds for every entry, each removal once, with entries hit every cycle, moved by other tenants' INSERTs and held by a full event stream | `make flow-test` (`aging_bounds`, `f1_hot_key_aging`, `f4_moved_idle_aging`, `aging_event_stall`, `aging_moved_marked`) |
 | line, branch and cover-point coverage, top-level tests of both builds | 90% | 100.00% of lines (877), 98.64% of branches (797 of 808), 23 of 23 test plan cover points | `make flow-coverage-gate` |
 | formal proofs | pass | 9 proofs pass, in 4 min 54 s with two at a time: completion's order (8 entries), stream, credits and releases, admission's slot split and drain cycles, and the hit-mark buffer unbounded; completion's order and progress at 32 entries bounded at 11 cycles, the command engine at 10, admission's quotas at 16 and its lookup order at 12; a cover run fills and refills the 8-entry buffer; the properties pass in both simulators | `make flow-formal` |
 | planted proof faults | each fails its proof | 16 of 16 fail | `make flow-formal-faults` |
 | mutants killed or proved equivalent | 30, at most two waived | 30 drawn: 25 killed, 3 proved equivalent (m03, m05, m13), 2 waived (m01, m30), no survivor | `make flow-mutants` |
-| top-level tests in the second simulator | pass | 76 of 76 runs (38 tests, large and small builds), in about 7 minutes with two at a time | `make flow-test-sim` |
+| top-level tests in the second simulator, on the release 1.0 RTL | pass | 76 of 76 runs (38 tests, large and small builds), in about 7 minutes with two at a time; not run on this RTL | `make flow-test-sim` |
 | large build, synthesis estimate | met at 3,125 ps | met with 40 ps to spare; unbuffered path report +85.1 ps; 389,923 cells, 90,773 registers | `make flow-synth` |
 | small build, synthesis estimate | met at 3,125 ps | met with 75 ps to spare; unbuffered path report +412.4 ps; 250,338 cells, 59,130 registers | `make flow-synth` |
 | reduced build, synthesis estimate | met at 3,125 ps | met with 98 ps to spare; unbuffered path report +237.4 ps; 265,126 cells, 65,025 registers | `make flow-synth` |
-| reduced build, routed: worst setup and hold slack, slow corner (WC) | no negative slack at 3,125 ps | +72.6 ps setup, +61.5 ps hold | `make flow-pnr` |
-| reduced build, routed: worst setup and hold slack, fast corner (BC) | no negative slack | +816.7 ps setup, -0.03 ps hold on one RAM macro's write data, missed | `make flow-pnr` |
-| reduced build, routing | every net routed, no DRC violation | 493,595 nets routed, 0 violations; 497,476 cells, 88,784 um2 of cells (30,337 um2 of macros) in a 139,496 um2 core, 63.6% | `make flow-pnr` |
-| small build, routed, tried twice | no negative slack | every net routed (487,708), 0 violations; WC -51.2 ps setup, +52.4 ps hold; BC +798.6 ps setup, -1.8 ps hold, missed | `make flow-pnr PNR_BUILD=small` |
-| reduced build, routed netlist against the RTL | equivalent | equivalent, whole design, macros at their pins, 156 s | `make flow-equivalence` |
-| reduced build, synthesized netlist against the RTL | equivalent | equivalent, whole design, macros at their pins, 388 s | `make flow-equivalence` |
-| reduced build, synthesized netlist, `random_traffic` on its own seed | pass | pass, 144,906 checks | `make flow-gls` |
+| reduced build, routed: worst setup and hold slack, slow corner (WC) | no negative slack at 3,125 ps | +446.2 ps setup, +56.9 ps hold | `make flow-pnr` |
+| reduced build, routed: worst setup and hold slack, fast corner (BC) | no negative slack | +986.0 ps setup, +8.7 ps hold | `make flow-pnr` |
+| reduced build, routing | every net routed, no DRC violation | 500,102 nets routed, 0 violations; 508,509 cells, 90,005 um2 of cells (30,337 um2 of macros) in a 139,496 um2 core, 64.5% | `make flow-pnr` |
+| small build, routed, tried twice on the RTL and constraints before this release's port constraints, not run since | no negative slack | every net routed (487,708), 0 violations; WC -51.2 ps setup, +52.4 ps hold; BC +798.6 ps setup, -1.8 ps hold, missed | `make flow-pnr PNR_BUILD=small` |
+| reduced build, routed netlist against the RTL | equivalent | equivalent, whole design, macros at their pins, 188 s | `make flow-equivalence` |
+| reduced build, synthesized netlist against the RTL | equivalent | equivalent, whole design, macros at their pins, 199 s | `make flow-equivalence` |
+| reduced build, synthesized netlist, `random_traffic` on its own seed | pass | pass, 144,879 checks | `make flow-gls` |
 | reduced build, synthesized netlist started from unknown state | every control output known after reset | the 8 control outputs known for 32 cycles after reset | `make flow-gls` |
 
 The reduced build keeps every unit at two tenants, 256 slots per way and a
@@ -467,22 +469,14 @@ router takes whole here.
 No data corruption or hang is known. These targets are missed or checks are
 incomplete:
 
-- The reduced build's layout misses hold at the fast corner by 0.03 ps on
-  one write data pin of a way RAM macro (`make flow-pnr`), after five
-  attempts. The clock uncertainty of 50 ps applies to hold too, and a
-  flop's clock-to-output delay at that corner is only about 45 ps, so
-  nearly every register needs hold buffers, and the flow's own hold repair
-  stops at its limit of 20% of the instances. The flow table therefore
-  repairs hold once more after global route with a limit of 50% and a
-  margin of 30 ps, which leaves every register met. The macros' write data
-  then lose about 27 ps between the global route estimate and the routed
-  wires. A margin of 25 ps left -1.9 ps and 35 ps left -0.2 ps.
-- The small build's layout, tried twice, routes whole but misses hold at
-  the fast corner by 1.8 ps (three endpoints) and, with the second hold
-  repair, setup at the slow corner by 51.2 ps on the credit counters fed
-  from the credit port, whose hold buffers from a port with a 50 ps minimum
-  input delay now sit on the setup path. Without the second repair it met
-  setup and missed hold by 19.6 ps. The large build is not laid out.
+- The small build's layout was tried twice, on the RTL before this
+  release's changes and with the earlier port constraints, and not run
+  since. It routed whole but missed hold at the fast corner by 1.8 ps (three
+  endpoints) and, with the second hold repair, setup at the slow corner by
+  51.2 ps on the credit counters fed from the credit port. The large build
+  is not laid out. The reduced build meets hold at the fast corner with
+  8.7 ps to spare, with the flow's hold repair and a second one after global
+  route (`syn/flow_hold_repair.tcl`).
 - Only the reduced build's netlists are proved equivalent and simulated,
   and only the synthesized one is simulated, not the routed one.
 - Completion's order and progress at 32 result entries are proved only to
@@ -491,8 +485,10 @@ incomplete:
   its induction at 16 entries did not end in 15 minutes. The command engine
   proof is bounded at 10 cycles and does not reach a cuckoo search, admission's
   quota proof is bounded at 16 cycles (a PDR run with weights up to 3 passed
-  once by hand in 717 s), and the order of results across streams is not
-  checked by a proof.
+  once by hand in 717 s), the command turn kept through gaps of the engine's
+  stream (`CmdTurnKept`) is checked only by that bounded proof, because PDR
+  did not close it in 30 minutes, and the order of results across streams
+  is not checked by a proof.
 - The m03 miter closes only at a k-induction depth of 1, and the miters
   start both copies with equal flops where there is no reset. The m03 and
   m05 proofs run on the small build only.
@@ -506,6 +502,11 @@ incomplete:
   sweep interval behind the register file's own clamps, and the
   simulation-only unknown of a RAM read that meets a write.
 - The lookup-rate fall with commands backlogged equals the update share
-  exactly, so that target is met with no margin.
-- The second simulator warns 40 times a build that a loop index is wider
-  than the range it selects. Every result agrees with the first simulator's.
+  exactly, so that target is met with no margin. While the command engine
+  waits for the response or event stream, lookups take every slot and run
+  up to 256 slots into debt, which the command side takes back first when
+  it resumes, so for a while afterwards the lookups fall by more than the
+  share.
+- The second simulator ran the whole top-level list on the release 1.0 RTL
+  (76 of 76 runs), not on this RTL. It warns 40 times a build that a loop
+  index is wider than the range it selects.
