@@ -227,7 +227,11 @@ ApbResult FlowModel::apb_read(unsigned address) {
       result.data = ctrl_;
       return result;
     case reg::kStatus:
+      // A removal can be under way at any read while the sweeper runs, and
+      // CMD_IDLE is clear for it, so the model knows that bit only with
+      // sweeping off
       result.data = 1 | 2 | (total_entries() == 0 ? 4 : 0);
+      if (sweep_enable()) result.mask &= ~2u;
       return result;
     case reg::kErrStatus:
       result.data = err_status_;
