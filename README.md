@@ -187,23 +187,25 @@ of 256 plus one burst.
 ### Timing, layout and sign-off
 
 The reduced build is laid out. Its timing figure is the router's worst
-slack at both corners. The large build is not laid out, and its figure is
-the synthesis tool's own estimate of the layout, with the unbuffered
-path-report slack beside it for reference only. The small build was laid
-out once, on the RTL before the spare refusal change.
+slack at both corners. The large and small builds are not laid out on this
+RTL, and their figure is the synthesis tool's own estimate of the layout,
+with the unbuffered path-report slack beside it for reference only. The
+small build was laid out once, on an earlier RTL with the earlier port
+constraints. Every port has a minimum and a maximum delay, a driving cell
+on the inputs and a load on the outputs (`syn/swl_lpm.sdc`).
 
 | figure | requirement | measured | make target |
 |---|---|---|---|
-| reduced build, routed: worst setup and hold slack, slow corner (WC) | no negative slack at 3,125 ps | +463.9 ps setup, +30.5 ps hold | `make pnr` |
-| reduced build, routed: worst setup and hold slack, fast corner (BC) | no negative slack | +916.2 ps setup, +2.7 ps hold | `make pnr` |
-| reduced build, routing | every net routed, no DRC violation | 383,224 nets routed, 0 violations; 387,521 cells, 56,473 um2 of cells (8,708 um2 of macros) in a 90,696 um2 core, 62.3% | `make pnr` |
-| reduced build, synthesis estimate of the same netlist | | met with 182 ps to spare; unbuffered path report +522 ps; 245,565 cells, 52,870 registers | `make synth` |
-| large build, synthesis estimate | met at 3,125 ps | met with 180 ps to spare; unbuffered path report +29.7 ps; 737,381 cells, 133,009 registers, 479,100 um2 | `make synth` |
-| small build, synthesis estimate | met at 3,125 ps | met with 7 ps to spare; unbuffered path report +451 ps; 310,708 cells, 60,309 registers, 97,809 um2 | `make synth` |
-| small build, routed, on the RTL before the spare refusal change | no negative slack | every net routed (523,980), 0 violations; WC +181.7 ps setup, +33.0 ps hold; BC +794.5 ps setup, -5.9 ps hold, missed | `make pnr PNR_BUILD=small` |
-| reduced build, synthesized netlist against the RTL | equivalent | equivalent, whole design, macros at their pins, 897 s | `make equivalence` |
-| reduced build, routed netlist against the RTL | equivalent | equivalent, whole design, 383 s | `make equivalence` |
-| reduced build, synthesized netlist, top-level test `random` on its fixed seed | pass | pass, 63,738 checks | `make gls` |
+| reduced build, routed: worst setup and hold slack, slow corner (WC) | no negative slack at 3,125 ps | +650.4 ps setup, +40.6 ps hold | `make pnr` |
+| reduced build, routed: worst setup and hold slack, fast corner (BC) | no negative slack | +1,006.9 ps setup, +7.4 ps hold | `make pnr` |
+| reduced build, routing | every net routed, no DRC violation | 359,270 nets routed, 0 violations; 363,848 cells, 54,742 um2 of cells (8,708 um2 of macros) in a 90,810 um2 core, 60.3% | `make pnr` |
+| reduced build, synthesis estimate of the same netlist | | met with 193 ps to spare; unbuffered path report +231.2 ps; 245,956 cells, 52,912 registers | `make synth` |
+| large build, synthesis estimate | met at 3,125 ps | met with 82 ps to spare; unbuffered path report -252.4 ps (completion's pick into its output register); 737,377 cells, 133,206 registers, 479,311 um2 | `make synth` |
+| small build, synthesis estimate | met at 3,125 ps | met with 36 ps to spare; unbuffered path report +373.7 ps; 311,060 cells, 60,387 registers, 97,839 um2 | `make synth` |
+| small build, routed, on an earlier RTL and the earlier port constraints | no negative slack | every net routed (523,980), 0 violations; WC +181.7 ps setup, +33.0 ps hold; BC +794.5 ps setup, -5.9 ps hold, missed | `make pnr PNR_BUILD=small` |
+| reduced build, synthesized netlist against the RTL | equivalent | equivalent, whole design, macros at their pins, 420 s | `make equivalence` |
+| reduced build, routed netlist against the RTL | equivalent | equivalent, whole design, 355 s | `make equivalence` |
+| reduced build, synthesized netlist, top-level test `random` on its fixed seed | pass | pass, 63,727 checks | `make gls` |
 | reduced build, synthesized netlist started from unknown state | every control output known after reset | 12 control outputs known for 32 cycles after reset | `make gls` |
 
 The equivalence checker runs with its rule on clock and reset glitches
@@ -213,10 +215,8 @@ every clear and preset pin of the netlists back to `rst_ni`, the
 synchronizer or a tie cell through buffers and inverters only, and finds
 none through logic. `tools/README.rst` gives the details.
 
-The whole top-level list also ran in the second simulator (`make
-test-sim`) on the landed RTL: all 165 runs passed (81 in each of the large
-and small builds and 3 in the reduced one) in 41 minutes with two jobs, and
-every fixed-seed performance figure came out as in the first simulator.
+The whole top-level list ran in the second simulator (`make test-sim`) on
+the release 1.0 RTL, where all 165 runs passed. It was not run on this RTL.
 
 ## Known issues
 
@@ -269,16 +269,18 @@ checks are incomplete for the LPM engine:
 - The reduced layout build synthesizes to about 245,000 cells, not the
   40,000 or so aimed at, because the hash matrix and the 128-bit keys do
   not scale with the build.
-- The large build is not laid out, so its timing rests on the synthesis
-  estimate. Its unbuffered path report meets with 29.7 ps, and the small
-  build's estimate with 7 ps. These margins move by tens of picoseconds
-  between runs after changes elsewhere in the block.
-- The small build's layout, tried once on the RTL before the spare refusal
-  change, routed whole but missed hold at the fast corner by 5.9 ps (about
-  20 endpoints), because the hold repair reached its buffer limit. The
-  50 ps clock uncertainty applies to hold as well, so the repair buffers
-  most register-to-register paths. The reduced build meets hold at the fast
-  corner with only 2.7 ps to spare.
+- The large and small builds are not laid out on this RTL, so their timing
+  rests on the synthesis estimate, met with 82 ps and 36 ps. The large
+  build's unbuffered path report misses by 252.4 ps on completion's pick of
+  a tenant into its output register, which the estimate, with its buffers,
+  meets. These margins move by tens of picoseconds between runs after
+  changes elsewhere in the block.
+- The small build's layout, tried once on an earlier RTL with the earlier
+  port constraints and not run since, routed whole but missed hold at the
+  fast corner by 5.9 ps (about 20 endpoints), because the hold repair
+  reached its buffer limit. The 50 ps clock uncertainty applies to hold as
+  well, so the repair buffers most register-to-register paths. The reduced
+  build meets hold at the fast corner with 7.4 ps to spare.
 - A filter word is refused when it lies in a region of either bank of
   another tenant. A tenant whose shadow bank is pointed at another tenant's
   region can therefore stop that tenant's filter writes there. They fail
@@ -291,6 +293,7 @@ checks are incomplete for the LPM engine:
   flops to the large build, mostly in the 32 bank instances.
 - Only the reduced build's netlists are proved equivalent and simulated,
   and only the synthesized one is simulated, not the routed one.
+- The whole top-level list was not run in the second simulator on this RTL.
 - Mutant m59 is killed only when `update_random` reaches its cycle limit.
   That took 301 s of wall time under load, and the runner stops a test at
   300 processor seconds, so on a slower machine it can end as a time-out
