@@ -580,9 +580,11 @@ eligible tenant between the pointer and itself, up to ``T - 1`` admissions.
 A lookup that finds its tenant's queue empty therefore marks the tenant, and
 a second ``swl_rr_arb`` over the marked eligible tenants picks ahead of the
 pointer. The mark is cleared when the tenant is admitted, so each idle period
-buys one early turn. An early pick never follows another early pick while an
-unmarked tenant is eligible, so backlogged tenants keep at least every other
-admission and nobody starves. This gives two bounds:
+buys one early turn. The pointer's round robin sees only the unmarked
+eligible tenants, and a flag records whether the tenant admitted last was
+marked. A marked tenant is never admitted right after another marked one
+while an unmarked tenant is eligible, so backlogged tenants keep at least
+every other admission and nobody starves. This gives two bounds:
 
 .. list-table::
    :header-rows: 1
