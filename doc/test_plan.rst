@@ -1447,13 +1447,25 @@ run in this order:
        weight 8
      - the update engine's share within 5% of its weight, reads at the full
        beat rate
+   * - ``busy``
+     - a weight of 250 for every tenant, half of them with so few contexts
+       that their lists run empty while they stay active
+     - beat shares within 5% of the weights
+   * - ``overtake``
+     - busy tenants whose lists run empty now and then, against a tenant
+       back from idle with rounds of two to eight reads
+     - the idle tenant's reads one a cycle, none overtaken by a busy tenant
 
 The priority select testbench drives candidates, issues, outcomes and sent
 results, and checks rounds, decisions and releases against its own model of
 the lookups. Its phases are mixed traffic, small budgets at full admission
 rate, a gapless candidate stream that needs ``hold_req`` bubbles, error
 ordering with returns in any order, and one candidate, outcome and result
-per cycle. The run ``prio_select_backpressure`` adds short and then long
+per cycle, and an overload phase in which lower contexts keep taking
+lookups without reads while stage-1 decisions arrive about every second
+cycle and context 31 waits among them. Every decision without a read is
+checked against ``C + 6`` cycles from its candidate vector. The run
+``prio_select_backpressure`` adds short and then long
 ``round_ready`` stalls of up to 400 cycles at full rate. It checks that
 the round queue never holds more than it can take, because priority select
 holds admission before the queue fills.
