@@ -1229,29 +1229,12 @@ Known failures
 
 A failing test stays in the suite and is named, with its reason, in
 ``dv/flow/tb/known_failures.txt``, and a failing unit run in
-``dv/flow/unit/known_failures.txt``. The unit list is empty. The top-level
-list holds the tests below, which fail in both builds:
-
-.. list-table::
-   :header-rows: 1
-
-   * - test
-     - failure
-   * - ``cmd_weight_share``
-     - with both sides backlogged the commands get 0.500 a cycle at
-       ``WEIGHTS`` 8/8 but 0.333 at 16/17, 0.111 at 64/64, 0.059 at 128/128,
-       0.038 at 200/200 and 0.030 at 255/255, against a share of 0.515 and
-       0.5, although alone they reach 0.667
-   * - ``apb_reset_edge``
-     - PREADY and PRDATA (and PSLVERR when it is high) clear as soon as
-       ``rst_ni`` falls, before the next rising edge
-
-Each was run on its fixed seed and on seeds 1 and 2 in the
-large and small builds, and failed in each run as the table gives. The
-large build's harness in the second simulator fails them in the same way,
-with the same figures. The largest, ``cmd_weight_share``, takes about
-190,000 cycles and 17 s of processor time in the large build (24 s in the
-second simulator).
+``dv/flow/unit/known_failures.txt``. Both lists are empty. The four tests
+added with the slot split, stream and APB reset changes (``cmd_weight_share``,
+``event_hold_commands``, ``response_hold_removals`` and ``apb_reset_edge``)
+failed on the release 1.0 RTL in both builds and pass on this RTL. The
+largest, ``cmd_weight_share``, takes about 190,000 cycles and 17 s of
+processor time in the large build.
 
 ``tenant_quota_edge``, ``move_zero_slot``, ``aging_moved_marked`` and the
 ``copy_marked`` run found no design fault.
