@@ -441,10 +441,10 @@ The lookup figures hold with every tenant sending and holding credits.
 | commands per cycle with lookups backlogged, commands alone at 0.667 | the command weight's share of the slots | 0.500 at `WEIGHTS` 8/8, 64/64, 128/128, 200/200 and 255/255 (0.499 at 64/64), 0.515 at 16/17, both builds | `make flow-test` (`cmd_weight_share`) |
 | commands with the event stream held, and removals with the response stream held | neither stream holds the other's traffic | 12 of 12 INSERTs answered in 37 cycles; 40 of 40 idle entries removed, both builds | `make flow-test` (`event_hold_commands`, `response_hold_removals`) |
 | aging | the bounds of the specification, every removal reported once | within the bounds for every entry, each removal once, with entries hit every cycle, moved by other tenants' INSERTs and held by a full event stream | `make flow-test` (`aging_bounds`, `f1_hot_key_aging`, `f4_moved_idle_aging`, `aging_event_stall`, `aging_moved_marked`) |
-| line, branch and cover-point coverage, top-level tests of both builds | 90% | 100.00% of lines (877), 98.64% of branches (797 of 808), 23 of 23 test plan cover points | `make flow-coverage-gate` |
-| formal proofs | pass | 9 proofs pass, in 4 min 54 s with two at a time: completion's order (8 entries), stream, credits and releases, admission's slot split and drain cycles, and the hit-mark buffer unbounded; completion's order and progress at 32 entries bounded at 11 cycles, the command engine at 10, admission's quotas at 16 and its lookup order at 12; a cover run fills and refills the 8-entry buffer; the properties pass in both simulators | `make flow-formal` |
-| planted proof faults | each fails its proof | 16 of 16 fail | `make flow-formal-faults` |
-| mutants killed or proved equivalent | 30, at most two waived | 30 drawn: 25 killed, 3 proved equivalent (m03, m05, m13), 2 waived (m01, m30), no survivor | `make flow-mutants` |
+| line, branch and cover-point coverage, top-level tests of both builds | 90% | 100.00% of lines (885), 98.67% of branches (816 of 827), 23 of 23 test plan cover points | `make flow-coverage-gate` |
+| formal proofs | pass | 9 proofs pass, the longest in 120 s (`cmd_bmc`): completion's order (8 entries), stream, credits and releases, admission's slot split and drain cycles, and the hit-mark buffer unbounded; completion's order and progress at 32 entries bounded at 11 cycles, the command engine at 10 (commits whenever either side can), admission's quotas and the command turn kept through gaps at 16 and its lookup order at 12; a cover run fills and refills the 8-entry buffer; the properties pass in both simulators | `make flow-formal` |
+| planted proof faults | each fails its proof | 22 rows: pf17 to pf22, added with the commit turn and slot split changes, each failed its proof on those changes; the other 16 were not run again on this RTL | `make flow-formal-faults` |
+| mutants killed or proved equivalent | 30, at most two waived | 30 drawn, 29 count (m03's line is gone): 25 killed, 2 proved equivalent (m05, m13), 2 waived (m01, m30), no survivor | `make flow-mutants` |
 | top-level tests in the second simulator, on the release 1.0 RTL | pass | 76 of 76 runs (38 tests, large and small builds), in about 7 minutes with two at a time; not run on this RTL | `make flow-test-sim` |
 | large build, synthesis estimate | met at 3,125 ps | met with 40 ps to spare; unbuffered path report +85.1 ps; 389,923 cells, 90,773 registers | `make flow-synth` |
 | small build, synthesis estimate | met at 3,125 ps | met with 75 ps to spare; unbuffered path report +412.4 ps; 250,338 cells, 59,130 registers | `make flow-synth` |
@@ -492,9 +492,10 @@ incomplete:
   stream (`CmdTurnKept`) is checked only by that bounded proof, because PDR
   did not close it in 30 minutes, and the order of results across streams
   is not checked by a proof.
-- The m03 miter closes only at a k-induction depth of 1, and the miters
-  start both copies with equal flops where there is no reset. The m03 and
-  m05 proofs run on the small build only.
+- The mutant table counts 29 of its 30 rows, because the slot split change
+  removed m03's line, and no row has been drawn in its place. The miters
+  start both copies with equal flops where there is no reset, and the m05
+  proof runs on the small build only.
 - `shared_in_use` follows a quota change two cycles late, by design.
 - The ID register's bit 16, once the small-build flag, is now bits 17:16,
   the build number.
