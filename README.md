@@ -446,9 +446,9 @@ The lookup figures hold with every tenant sending and holding credits.
 | planted proof faults | each fails its proof | 22 rows: pf17 to pf22, added with the commit turn and slot split changes, each failed its proof on those changes; the other 16 were not run again on this RTL | `make flow-formal-faults` |
 | mutants killed or proved equivalent | 30, at most two waived | 30 drawn, 29 count (m03's line is gone): 25 killed, 2 proved equivalent (m05, m13), 2 waived (m01, m30), no survivor | `make flow-mutants` |
 | top-level tests in the second simulator, on the release 1.0 RTL | pass | 76 of 76 runs (38 tests, large and small builds), in about 7 minutes with two at a time; not run on this RTL | `make flow-test-sim` |
-| large build, synthesis estimate | met at 3,125 ps | met with 40 ps to spare; unbuffered path report +85.1 ps; 389,923 cells, 90,773 registers | `make flow-synth` |
-| small build, synthesis estimate | met at 3,125 ps | met with 75 ps to spare; unbuffered path report +412.4 ps; 250,338 cells, 59,130 registers | `make flow-synth` |
-| reduced build, synthesis estimate | met at 3,125 ps | met with 98 ps to spare; unbuffered path report +237.4 ps; 265,126 cells, 65,025 registers | `make flow-synth` |
+| large build, synthesis estimate | met at 3,125 ps | met with 131 ps to spare; unbuffered path report +193.2 ps; 398,783 cells, 90,786 registers | `make flow-synth` |
+| small build, synthesis estimate | met at 3,125 ps | met with 146 ps to spare; unbuffered path report +181.9 ps; 249,587 cells, 59,142 registers | `make flow-synth` |
+| reduced build, synthesis estimate | met at 3,125 ps | met with 101 ps to spare; unbuffered path report +441.6 ps; 264,830 cells, 65,037 registers | `make flow-synth` |
 | reduced build, routed: worst setup and hold slack, slow corner (WC) | no negative slack at 3,125 ps | +446.2 ps setup, +56.9 ps hold | `make flow-pnr` |
 | reduced build, routed: worst setup and hold slack, fast corner (BC) | no negative slack | +986.0 ps setup, +8.7 ps hold | `make flow-pnr` |
 | reduced build, routing | every net routed, no DRC violation | 500,102 nets routed, 0 violations; 508,509 cells, 90,005 um2 of cells (30,337 um2 of macros) in a 139,496 um2 core, 64.5% | `make flow-pnr` |
