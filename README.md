@@ -143,12 +143,10 @@ Which tool runs each step, and every tool-specific command, is in `tools/`
 
 ## Measured results
 
-The update rows were measured on the update engine as landed. The lookup
-rows (latency, throughput, fairness) were measured on the release 1.0 tree.
-Since then the lookup path has changed only in its structure (the ingress
-queues shared with the flow table, and the timing changes of the probe
-scheduler and the deficit round robin), and `make test` checks each of
-these figures against its target on every run. The targets are the requirements' figures, with 16 tenants
+Every row was measured on this RTL in the `.ci/run` of its release, on each
+test's fixed seed, except the three mixes at twice the update rate, which
+were measured on the tree before this release's changes to the read
+arbitration. The targets are the requirements' figures, with 16 tenants
 backlogged (4 in the small build) and a memory latency drawn uniformly from
 200 to 400 cycles.
 
@@ -157,32 +155,35 @@ backlogged (4 in the small build) and a memory latency drawn uniformly from
 | request handshake to ARVALID, empty pipeline, budget of at least the candidates | at most 17 cycles together with the next row | 10, both builds | `make test` (`latency`) |
 | last R beat to result TVALID | | 7, both builds | `make test` (`latency`) |
 | lookups admitted per cycle, no reads | 1 | 1.000, both builds | `make test` (`throughput`) |
-| lookups per cycle against the memory bound | at least 90% of the bound | 0.428 at a bound of 0.456, 94% (large); 0.244 at 0.260, 94% (small) | `make test` (`perf_throughput`) |
-| read-beat share over weight share, 100,000 cycles, equal, unequal and fault-loaded | 0.95 to 1.05 | 1.000 in every case, both builds | `make test` (`perf_fairness`) |
-| block's own time of a lookup of a tenant under its share, worst over 100,000 cycles | at most 24 cycles | 24, both builds, for lookups of eight reads; at most 18 with one or two reads. On seeds 1 to 4: 24, 22, 23 and 24 (large), 24, 24, 24 and 22 (small), run on the lookup path's tree before the update engine's change was merged | `make test` (`perf_latency`), seeds by `make test-one TEST=perf_latency ARGS=+seed=N` |
-| lookup rate fall against the memory bound, one update per 64 lookups | at most the update share (5.88% large, 20% small) | 1.60% (large), 1.25% (small); on seeds 1 to 4 1.29% to 1.72% (large) and 0.64% to 1.51% (small) | `make test` (`perf_update`), seeds by `make test-one TEST=perf_update ARGS=+seed=N` |
-| commands answered against commands offered in the same run | all, within `U` | 2,105 of 2,106 (large); 931 of 932 (small); on seeds 1 to 4 at most 16 behind (large, `U` = 32) and 10 (small, `U` = 16) | `make test` (`perf_update`) |
-| route replacements, an ADD and a DELETE in turn, in one tenant, at one update per 64 lookups | pace and fall as above | 2,250 of 2,249 answered, fall 0.99% (large); 886 of 887, 0.96% (small) | `make test` (`perf_update_replace_one_tenant`) |
-| the same spread over the tenants | pace and fall as above | 2,310 of 2,308, 1.35% (large); 1,016 of 1,017, 1.64% (small) | `make test` (`perf_update_replace_spread`) |
+| lookups per cycle against the memory bound | at least 90% of the bound | 0.427 at a bound of 0.455, 94% (large); 0.245 at 0.262, 94% (small) | `make test` (`perf_throughput`) |
+| read-beat share over weight share, 100,000 cycles, equal, unequal and fault-loaded weights of 1 to 16 with equal reads per lookup | 0.95 to 1.05 | 1.000 in every case, both builds | `make test` (`perf_fairness`) |
+| the same with reads per lookup of 1.1 to 2.6 by tenant, weights 1 to 4 repeating and equal | 0.95 to 1.05 | 0.998 to 1.002 and 1.000 (large); 0.949 to 1.044, missed, and 0.972 to 1.012 (small) | `make test` (`fairness_weights`) |
+| the same with weights of 250, 250 with tenant 0 loaded to 4.6 times its false positives, and 40 to 255 | 0.95 to 1.05 | 0.963 to 1.004, 0.997 to 1.005 and 0.981 to 1.003 (large); 0.962 to 1.013, 0.923 to 1.029, missed, and 1.000 to 1.001 (small) | `make test` (`fairness_large_weights`) |
+| block's own time of a lookup of a tenant under its share, up to eight needed reads, against the memory latency as the memory drew it, every round counted | at most 24 cycles | 77 at worst, 48 of 125 lookups over (large); 98, 96 of 142 over (small); missed | `make test` (`perf_latency`) |
+| block's own time of such a lookup without the memory's response time (request to the last needed AR, and last beat to TVALID) | at most 24 cycles | 24 (large) and 23 (small) at worst | `make test` (`sparse_service`) |
+| result of a lookup with no read among backlogged tenants | at most 24 cycles | 13 at worst, both builds | `make test` (`decision_wait`) |
+| lookup rate fall against the memory bound, one update per 64 lookups | at most the update share (5.88% large, 20% small) | 1.51% (large), 1.12% (small) | `make test` (`perf_update`) |
+| commands answered against commands offered in the same run | all, within `U` | 2,091 of 2,090 (large); 922 of 926 (small) | `make test` (`perf_update`) |
+| route replacements, an ADD and a DELETE in turn, in one tenant, at one update per 64 lookups | pace and fall as above | 2,228 of 2,229 answered, fall 1.36% (large); 884 of 885, 0.96% (small) | `make test` (`perf_update_replace_one_tenant`) |
+| the same spread over the tenants | pace and fall as above | 2,312 of 2,308, 1.52% (large); 1,004 of 1,006, 1.22% (small) | `make test` (`perf_update_replace_spread`) |
 | the three mixes at one update per 32 lookups | none | `perf_update_double` 4,346 of 4,552, fall 2.59% (large), 1,761 of 1,754, 2.07% (small); one tenant's replacements 3,810 of 4,569, 2.25% (large), 1,388 of 1,840, 1.78% (small); spread replacements 3,952 of 4,477, 2.75% (large), 1,872 of 2,272, 3.07% (small) | `make test-one TEST=perf_update_double`, `TEST=perf_update_replace_one_tenant_double`, `TEST=perf_update_replace_spread_double` |
 | line, branch and cover-point coverage, top-level tests, all builds merged | 90% | 99.65% of lines (1,432 of 1,437), 98.11% of branches (1,403 of 1,430), 6 of 6 cover points | `make coverage-gate` |
 | formal proofs | pass | 10 proofs pass, 9 of them unbounded and the update engine's response order bounded at 10 cycles, 2 cover runs reach their targets, and the properties pass in both simulators | `make formal` |
-| Murphi models of the update ordering and of the flow table's commit protocol | every normal run passes and every variant without a wait ends in a counterexample, each run within five minutes | 66 of 66 runs as expected (58 of the update ordering, 8 of the flow table), the longest 121 s, 20 minutes with two at a time | `make model` |
-| mutants killed or proved equivalent | 30, at most two waived | 77 drawn, 70 count (7 lines gone): 65 killed, 3 proved equivalent (m03, m50, m65), 2 waived, no survivor | `make mutants` |
+| Murphi models of the update ordering and of the flow table's commit protocol | every normal run passes and every variant without a wait ends in a counterexample, each run within five minutes | update ordering: 58 of 58 runs as expected on the tree before this release, the longest 121 s; commit protocol: 12 of 12 with the commit turn that skips a side waiting for its stream, the longest 172 s | `make model` |
+| mutants killed or proved equivalent | 30, at most two waived | 77 drawn, 65 count (12 lines gone, 5 of them with the read arbitration change): 60 killed, 3 proved equivalent (m03, m50, m65), 2 waived (m12, m23), no survivor | `make mutants` |
 | CI in a fresh clone with an empty HOME, both blocks side by side | about 30 minutes each, the whole run within 45 minutes | 25 min 26 s (1,526 s) on 8 cores for commit 14b6939, passing, with every check of both blocks; the two runs before it failed on a self-test that still expected the flow table's ID to read 0.1 and on three coverage exclusions that the timing changes had moved, each fixed before the next run | `.ci/run` (`make ci`) |
 
 The latency figure is the block's own time as the interface specification
-defines it under "Performance targets": request to the AR of the last
-needed read, plus that read's last R beat to TVALID, plus any cycle with
-RVALID high and RREADY low. A lookup of ``n`` reads sends its last AR at
-least ``n - 1`` cycles after its first, so the fixed path of 10 and 7
-cycles leaves a lookup of eight reads exactly at the target. In the same
-run the memory's own response time of the last needed read was 310 cycles
-on average, 403 at the 99th percentile and 405 at worst (large; 323, 429
-and 449 small), the backlogged tenants reached 0.494 lookups per cycle
-against a bound of 0.530 (large) and 0.189 against 0.202 (small), and the
-ARs asked for at most 247 and 250 beats in any 256 cycles, within the limit
-of 256 plus one burst.
+defines it under "Performance targets": from the request handshake to
+result TVALID, less the memory latency that the memory drew for the last
+needed read of each round, plus one cycle a beat. A wait of a needed read
+for the R channel counts as the block's. In the same run the lookups'
+memory latency was 410 cycles on average over all their rounds (large; 405
+small), a needed read waited for the R channel up to 49 cycles past its
+memory latency (81 small), the backlogged tenants reached 0.433 lookups per
+cycle against a bound of 0.466 (large) and 0.221 against 0.237 (small), and
+the ARs asked for at most 246 and 250 beats in any 256 cycles, within the
+limit of 256 plus one burst.
 
 ### Timing, layout and sign-off
 
