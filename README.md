@@ -143,10 +143,8 @@ Which tool runs each step, and every tool-specific command, is in `tools/`
 
 ## Measured results
 
-Every row was measured on this RTL in the `.ci/run` of its release, on each
-test's fixed seed, except the three mixes at twice the update rate, which
-were measured on the tree before this release's changes to the read
-arbitration. The targets are the requirements' figures, with 16 tenants
+Every row was measured on this RTL in one `.ci/run`, on each test's fixed
+seed. The targets are the requirements' figures, with 16 tenants
 backlogged (4 in the small build) and a memory latency drawn uniformly from
 200 to 400 cycles.
 
@@ -166,12 +164,12 @@ backlogged (4 in the small build) and a memory latency drawn uniformly from
 | commands answered against commands offered in the same run | all, within `U` | 2,091 of 2,090 (large); 922 of 926 (small) | `make test` (`perf_update`) |
 | route replacements, an ADD and a DELETE in turn, in one tenant, at one update per 64 lookups | pace and fall as above | 2,228 of 2,229 answered, fall 1.36% (large); 884 of 885, 0.96% (small) | `make test` (`perf_update_replace_one_tenant`) |
 | the same spread over the tenants | pace and fall as above | 2,312 of 2,308, 1.52% (large); 1,004 of 1,006, 1.22% (small) | `make test` (`perf_update_replace_spread`) |
-| the three mixes at one update per 32 lookups | none | `perf_update_double` 4,346 of 4,552, fall 2.59% (large), 1,761 of 1,754, 2.07% (small); one tenant's replacements 3,810 of 4,569, 2.25% (large), 1,388 of 1,840, 1.78% (small); spread replacements 3,952 of 4,477, 2.75% (large), 1,872 of 2,272, 3.07% (small) | `make test-one TEST=perf_update_double`, `TEST=perf_update_replace_one_tenant_double`, `TEST=perf_update_replace_spread_double` |
-| line, branch and cover-point coverage, top-level tests, all builds merged | 90% | 99.65% of lines (1,432 of 1,437), 98.11% of branches (1,403 of 1,430), 6 of 6 cover points | `make coverage-gate` |
+| the three mixes at one update per 32 lookups | none | `perf_update_double` 4,278 of 4,553 answered, fall 2.81% (large), 1,715 of 1,754, 1.99% (small); one tenant's replacements 3,804 of 4,569, 2.45% (large), 1,338 of 1,844, 1.51% (small); spread replacements 3,938 of 4,424, 2.46% (large), 1,864 of 2,295, 1.97% (small) | `make test` (`perf_update_double`, `perf_update_replace_one_tenant_double`, `perf_update_replace_spread_double`) |
+| line, branch and cover-point coverage, top-level tests, all builds merged | 90% | 99.66% of lines (1,455 of 1,460), 98.15% of branches (1,431 of 1,458), 6 of 6 cover points | `make coverage-gate` |
 | formal proofs | pass | 10 proofs pass, 9 of them unbounded and the update engine's response order bounded at 10 cycles, 2 cover runs reach their targets, and the properties pass in both simulators | `make formal` |
 | Murphi models of the update ordering and of the flow table's commit protocol | every normal run passes and every variant without a wait ends in a counterexample, each run within five minutes | update ordering: 58 of 58 runs as expected on the tree before this release, the longest 121 s; commit protocol: 12 of 12 with the commit turn that skips a side waiting for its stream, the longest 172 s | `make model` |
 | mutants killed or proved equivalent | 30, at most two waived | 77 drawn, 65 count (12 lines gone, 5 of them with the read arbitration change): 60 killed, 3 proved equivalent (m03, m50, m65), 2 waived (m12, m23), no survivor | `make mutants` |
-| CI in a fresh clone with an empty HOME, both blocks side by side | about 30 minutes each, the whole run within 45 minutes | 25 min 26 s (1,526 s) on 8 cores for commit 14b6939, passing, with every check of both blocks; the two runs before it failed on a self-test that still expected the flow table's ID to read 0.1 and on three coverage exclusions that the timing changes had moved, each fixed before the next run | `.ci/run` (`make ci`) |
+| CI in a fresh clone with an empty HOME, both blocks side by side | about 30 minutes each, the whole run within 45 minutes | 40 min 4 s (2,404 s) on 8 cores for commit 44d9bb6, passing, with every check of both blocks, while the flow table's full-size synthesis ran beside it for its first 20 minutes; the run before it failed on `aging_marks_race`, whose model expected `STATUS.CMD_IDLE` during sweeping, fixed before this one | `.ci/run` (`make ci`) |
 
 The latency figure is the block's own time as the interface specification
 defines it under "Performance targets": from the request handshake to
