@@ -519,7 +519,7 @@ since the change is inside the age unit.
 
 On the landed tree, ``.ci/run`` ran every unit testbench and all 79
 top-level runs of the flow table, and ``make flow-coverage-gate`` gave
-100.00% of lines (877), 98.64% of branches (797 of 808) and 23 of 23 test
+100.00% of lines (885), 98.67% of branches (816 of 827) and 23 of 23 test
 plan cover points. The sweeper's default stage moved 16 lines with that
 change, so its line exclusion was moved with it.
 

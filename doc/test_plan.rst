@@ -1579,8 +1579,8 @@ a switch that waits behind an enabling write, both reached by
 Three exclusions remain: the package's build function, which runs only at
 elaboration, and the defaults of the update context's write kinds and of a
 bank's family registers, whose cases name every value that can arrive. On
-the landed tree the gate reached 99.65% of lines
-(1432 of 1437), 98.11% of branches (1403 of 1430) and all six cover points,
+the landed tree the gate reached 99.66% of lines
+(1455 of 1460), 98.15% of branches (1431 of 1458) and all six cover points,
 with the data of the large, small and reduced builds merged (``make
 coverage-gate`` in ``.ci/run``).
 
