@@ -696,56 +696,54 @@ properties are:
    * - ``marks_prove``
      - mark buffer: size, slots, how a mark leaves and its bound
      - unbounded (k-induction, depth 4)
-     - 53 s
+     - 38 s
      - pf01, pf02
    * - ``cmd_bmc``
      - all of the command engine
      - bounded, 10 cycles
-     - 229 s
+     - 120 s
      - pf08, pf09, pf10, pf13, pf17 to pf20
    * - ``completion_credits``
      - stream hold, credits, releases
      - unbounded (PDR)
-     - 12 s
+     - 8 s
      - pf07
    * - ``completion_bmc``
      - all of completion, order and progress included, 32 entries
      - bounded, 11 cycles
-     - 137 s
+     - 118 s
      - pf06
    * - ``completion_order``
      - order, loss and duplication, 8 entries, one tag bit, credits free
      - unbounded (k-induction, depth 2)
-     - 54 s
+     - 42 s
      - pf14, pf15
    * - ``completion_fill``
      - cover of the order model: full buffer, then refilled
      - cover, reached at cycles 10 and 12
-     - 3 s
+     - 4 s
      - none (a cover)
    * - ``admission_slots``
      - slot split and drain cycles, weights up to 3, except that a command
        turn keeps its weight in slots through gaps of the engine's stream
      - unbounded (PDR)
-     - 74 s
+     - 36 s
      - pf04
    * - ``admission_quota``
      - quotas, slot split and drain cycles, any weight, and the command turn
        kept through gaps (``CmdTurnKept``), which PDR did not close in 30
        minutes
      - bounded, 16 cycles
-     - 74 s
+     - 23 s
      - pf03, pf21, pf22
    * - ``admission_order``
      - all of admission, lookup order included, keys of 4 bits
      - bounded, 12 cycles
-     - 156 s
+     - 69 s
      - pf05
 
-The times are from one run of ``make flow-formal`` that took 5 minutes with
-two proofs at a time, the two simulations included. An earlier run on a busier
-machine took 10 minutes, with 235 s for ``marks_prove`` and 307 s for
-``completion_bmc``. The quota properties with changing quotas are also
+The times are from the ``make flow-formal`` of this release's CI run, with
+two proofs at a time beside the other checks. The quota properties with changing quotas are also
 proved unbounded by PDR with weights up to 3 (task ``quotapdr`` of the
 admission proof), which took 717 s once by hand and is not part of the
 target. With the quotas changing, the quota bound fell from 20 to 16 cycles
