@@ -6,8 +6,10 @@ beats2
 [options]
 mode prove
 
+# pdr -l takes back the anytime schedule that sby adds to pdr: its choices
+# follow the clock, and the same model took from 10 s to over 15 minutes
 [engines]
-abc pdr
+abc pdr -l
 
 [script]
 beats1: read_slang -D FORMAL -D SWL_UNIT_DRR --top swl_probe_sched_drr_formal -G N=4 -G Cost=1 -f props.f swl_probe_sched_drr_formal.sv

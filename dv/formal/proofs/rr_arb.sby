@@ -7,8 +7,10 @@ n5
 mode prove
 depth 3
 
+# pdr -l takes back the anytime schedule that sby adds to pdr: its choices
+# follow the clock, and the same model took from 10 s to over 15 minutes
 [engines]
-abc pdr
+abc pdr -l
 
 [script]
 n4: read_slang -D FORMAL --top swl_rr_arb_formal -G N=4 -f props.f swl_rr_arb_formal.sv

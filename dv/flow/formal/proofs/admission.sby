@@ -19,11 +19,13 @@ quotapdr: mode prove
 order: mode bmc
 order: depth 12
 
+# pdr -l takes back the anytime schedule that sby adds to pdr: its choices
+# follow the clock, and the same model took from 10 s to over 15 minutes
 [engines]
-slots: abc pdr
+slots: abc pdr -l
 quota: abc bmc3
 order: abc bmc3
-quotapdr: abc pdr
+quotapdr: abc pdr -l
 
 [script]
 slots: read_slang -D FORMAL -D SWL_UNIT_FLOW_ADMISSION --top swl_flow_admission_formal -G WeightMax=3 -f props.f swl_flow_admission_formal.sv

@@ -22,12 +22,14 @@ fill: mode cover
 fill: depth 16
 credits: mode prove
 
+# pdr -l takes back the anytime schedule that sby adds to pdr: its choices
+# follow the clock, and the same model took from 10 s to over 15 minutes
 [engines]
 bmc: abc bmc3
 order: smtbmc bitwuzla
 orderbmc: abc bmc3
 fill: smtbmc yices
-credits: abc pdr
+credits: abc pdr -l
 
 [script]
 bmc: read_slang -D FORMAL -D SWL_UNIT_FLOW_COMPLETION --top swl_flow_completion_formal -f props.f swl_flow_completion_formal.sv
