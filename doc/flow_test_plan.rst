@@ -775,7 +775,11 @@ Each proof fails on a deliberate test bug. ``make flow-formal-faults``
 applies each row of ``dv/flow/formal/faults.tsv`` to a copy of the tree,
 never to the product, and expects its proof to fail, with a counterexample
 or, for k-induction, with an induction step that no longer holds. Every
-row fails its proof, in a run of 4 minutes with two faults at a time:
+row fails its proof. The outcomes and times below are from one run of
+``make flow-formal-faults`` with two faults at a time, on the proofs with
+PDR as ``abc pdr -l``, which took 6 minutes in all while another full
+``make ci`` ran on the same machine. Each time is the elapsed clock time
+that SymbiYosys gives for the fault's proof:
 
 .. list-table::
    :header-rows: 1
@@ -784,100 +788,124 @@ row fails its proof, in a run of 4 minutes with two faults at a time:
      - deliberate test bug
      - proof
      - outcome
+     - time
    * - pf01
      - a mark of a buffered slot takes a second entry
      - ``marks_prove``
      - induction fails on ``OneEntryPerSlot``, no trace
+     - 3 s
    * - pf02
      - way 0 never drains
      - ``marks_prove``
-     - induction fails on ``LowerWithinFree``, no trace
+     - induction fails on ``LeavesWithinFree`` and ``LowerWithinFree``, no
+       trace
+     - 4 s
    * - pf11
      - as pf01
      - ``marks_bmc4``
      - ``OneEntryPerSlot`` fails at cycle 16
+     - 10 s
    * - pf12
      - as pf02
      - ``marks_bmc4``
      - ``LeavesWithinFree`` and ``LowerWithinFree`` fail at cycle 28
+     - 47 s
    * - pf03
      - no limit on the total, so a charge that races a ``QUOTA`` write
        overfills the buffer
      - ``admission_quota``
      - ``BufferNeverOver`` and ``ChargeWithinRule`` fail at cycle 15
+     - 28 s
    * - pf04
      - a write slot goes in a drain cycle
      - ``admission_slots``
      - ``NoWriteInDrain`` fails at cycle 2
+     - 5 s
    * - pf05
      - every lookup takes the tag of tenant 0's queue head
      - ``admission_order``
      - ``LookupInOrder`` fails at cycle 5
+     - 10 s
    * - pf21
      - a gap in the engine's slot stream ends the command turn
      - ``admission_quota``
      - ``CmdTurnKept`` fails at cycle 7
+     - 5 s
    * - pf22
      - a turn ends one slot early
      - ``admission_quota``
      - ``CmdTurnKept`` fails at cycle 6
+     - 6 s
    * - pf06
      - an arrival goes straight to the front while its list holds results
      - ``completion_bmc``
      - ``TrackedInOrder`` fails at cycle 10
+     - 80 s
    * - pf14
      - the free list takes the bit to hand out from its lowest group
        whatever the group, so it hands out an entry of the upper half twice
      - ``completion_order``
      - induction fails on ``EntryOnePlace``, no trace
+     - 3 s
    * - pf15
      - an arrival that meets the refill of its list's only entry does not
        become the head
      - ``completion_order``
      - induction fails on ``EntryOnePlace`` and ``ListTail``, no trace
+     - 4 s
    * - pf16
      - as pf15
      - ``completion_orderbmc``
      - ``TrackedInOrder`` fails at cycle 10
+     - 11 s
    * - pf07
      - a credit transfer and a send in one cycle keep the credit
      - ``completion_credits``
      - ``CreditsMatch`` fails at cycle 5
+     - 7 s
    * - pf08
      - a commit starts while the last one's write waits in the outbox
      - ``cmd_bmc``
      - ``CommitQuiet`` fails at cycle 8
+     - 59 s
    * - pf09
      - a response leaves before admission takes its write
      - ``cmd_bmc``
      - ``LeavesAfterWrites`` fails at cycle 8
+     - 71 s
    * - pf10
      - a write to a held removal's slot does not drop it
      - ``cmd_bmc``
      - ``RemovalDropped`` fails at cycle 9
+     - 96 s
    * - pf13
      - a write to a candidate of a held pass leaves the pass held
      - ``cmd_bmc``
      - ``CommitFresh`` fails at cycle 9
+     - 79 s
    * - pf17
      - a removal that waits for its pass or for event space holds the turn
        against commands
      - ``cmd_bmc``
      - ``CommitWhenAble`` fails at cycle 4
+     - 40 s
    * - pf18
      - a head command that cannot commit, for want of response space, holds
        the turn against the removal
      - ``cmd_bmc``
      - ``CommitWhenAble`` fails at cycle 7
+     - 49 s
    * - pf19
      - the turn never passes to the removal
      - ``cmd_bmc``
      - ``RemovalTurn`` fails at cycle 8
+     - 49 s
    * - pf20
      - a removal that has its pass but waits for event space holds the turn
        against commands
      - ``cmd_bmc``
      - ``CommitWhenAble`` fails at cycle 7
+     - 36 s
 
 The base case of the mark buffer's k-induction ends before the 16 cycles of
 the age RAMs' initialization, so a fault there fails the induction step
