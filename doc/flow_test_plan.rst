@@ -114,6 +114,27 @@ Top-level tests
        NOT_FOUND for UPDATE and DELETE, OK, EXISTS, FULL (with zero
        matrices every key has index 0 in every way, so a fifth key finds no
        chain), QUOTA after ``ENTRY_LIMIT`` is lowered
+   * - ``cmd_full_table``
+     - every slot taken by one tenant, with matrices that make each way's
+       index a field of the key and the tenant rows zero: QUOTA at
+       ``ENTRY_LIMIT`` with four taken candidates and one pass, so no
+       search, no ``FULL`` cause and no ``DEPTH_FULL``; EXISTS ahead of
+       QUOTA; NOT_FOUND for absent keys and for another tenant's key; FULL
+       after the whole search of 484 nodes for another tenant and, with
+       ``ENTRY_LIMIT`` raised, for the owner, with ``ERR_STATUS.FULL`` and
+       ``ERR_TENANT``; then one free slot that only a chain of five moves
+       reaches (OK with five moves, the chain looked up every cycle) and one
+       that only a chain of six reaches (FULL, and the slot still free).
+       ``PASSES`` rises by exactly the model's count for every command
+       without a search, and by at least that for a search
+   * - ``cmd_tenant_duplicates``
+     - one key inserted, updated, deleted and looked up in four tenants on
+       the same four slots (zero matrices): each finds its own entry only,
+       and FULL once the four slots are taken. BAD_OPCODE of an enabled
+       tenant, DISABLED of a disabled tenant (ahead of EXISTS and
+       NOT_FOUND) and of tenant 9 (small build) make no pass, every other
+       command one. With the response stream held exactly ten commands are
+       taken, and ``STATUS.CMD_IDLE`` is clear while they wait
    * - ``cmd_key_sequence``
      - INSERT, DELETE, INSERT, UPDATE, INSERT (EXISTS), DELETE and UPDATE
        (NOT_FOUND) of four keys in two tenants, each key looked up every
@@ -178,6 +199,20 @@ Top-level tests
        build, 136 in the large), ``SHARED_IN_USE`` reads ``B - 8T`` and the
        next lookup waits in its ingress queue until one credit lets one
        result out and that lookup in
+   * - ``tenant_shared_quota``
+     - every ``GUARANTEED`` at 8 and pool ``P = B - 8T``, three tenants
+       without credits: a ``SHARED`` of ``P/2`` stops the first at
+       ``8 + P/2``, the second takes its 8 and the rest of the pool, the
+       third its 8 from the empty pool, and a tenant with credits gets
+       every result, with ``SHARED_IN_USE`` read after each. The ingress
+       space bit is set with two lookups queued and clear with three and
+       four, and a fifth is held at the port. Credit transfers naming
+       tenants of ``T`` and above whose low bits name a starved tenant
+       (small build) are ignored. ``QUOTA`` writes are refused once the sum
+       of ``max(GUARANTEED, in use)`` would pass ``B``, and a guarantee may
+       rise to what its tenant holds, with no lookup let in. One result on
+       a guarantee lets exactly one lookup in, and one freed shared entry
+       exactly one
    * - ``tenant_disabled``
      - DISABLED lookups and commands, enabling, and disabling again with
        entries kept
@@ -196,6 +231,19 @@ Top-level tests
    * - ``aging_event_stall``
      - the event stream held full for one and a half sweeps: no event, then
        every removal reported exactly once
+   * - ``aging_sweep_pause``
+     - way 0 holds idle entries of tenant 0 in its first quarter, entries of
+       tenant 2 aged two and a half sweeps at ``AGE_LIMIT`` 5 in its second
+       and entries of tenant 1 hit all the time in its second half, with no
+       removal in those sweeps. Tenant 2 is disabled and its keys looked up
+       from then on (DISABLED, no table read and so no hit mark), tenants 0
+       and 2 get ``AGE_LIMIT`` 1 and the event stream is held. Once
+       ``ENTRIES`` stops falling, with most idle entries left, the sweeper
+       stands ahead of tenant 1's entries: ``ENTRIES`` must not fall during
+       more than three sweeps' worth of cycles without hits on them, which
+       are no sweep for them, so they must all stay. After the release every
+       idle entry, aged above its new limit, is removed within the bounds
+       and reported once
    * - ``event_hold_commands``
      - 60 idle entries of one tenant at ``AGE_LIMIT`` 1 with the event stream
        held, and 3,000 cycles after a removal is offered another tenant sends

@@ -1575,6 +1575,583 @@ void perf_lookup_share(FlowEnv& env) {
   env.checks.check(fall <= share, "lookup rate fell by %.4f, more than the update share %.4f", fall, share);
 }
 
+// Edge cases of the statuses, the pass count, the quotas and the sweep pause
+
+// PASSES against the passes the model counts for the commits since a mark,
+// taken on a quiet block. Commands that need no search make exactly the
+// model's passes; a search can also leave passes of later nodes in the
+// pipeline, so there the model's count is a lower bound.
+struct PassMark {
+  uint64_t made = 0;
+  uint64_t needed = 0;
+  std::vector<uint64_t> statuses;
+};
+
+PassMark pass_mark(FlowEnv& env) {
+  return {env.read_counter(reg::global_stat(StatPasses), false), env.model.global_stat(StatPasses), env.status_seen};
+}
+
+uint64_t pass_check(FlowEnv& env, const PassMark& mark, const char* what) {
+  uint64_t made = env.read_counter(reg::global_stat(StatPasses), false) - mark.made;
+  uint64_t needed = env.model.global_stat(StatPasses) - mark.needed;
+  bool searched = env.model.last_placement().search_passes > 0;
+  std::string statuses;
+  for (unsigned s = 0; s < 7; s++) {
+    if (env.status_seen[s] > mark.statuses[s]) statuses += std::string(statuses.empty() ? "" : "/") + cmd_status_name(s);
+  }
+  env.checks.check(searched ? made >= needed : made == needed, "%s (%s): PASSES rose by %llu, expected %s%llu", what,
+                   statuses.c_str(), static_cast<unsigned long long>(made), searched ? "at least " : "",
+                   static_cast<unsigned long long>(needed));
+  return made;
+}
+
+// Runs one command alone and checks the passes it made
+uint64_t passes_of(FlowEnv& env, unsigned opcode, unsigned tenant, const Key& key, uint64_t action = 0) {
+  PassMark mark = pass_mark(env);
+  env.command(opcode, tenant, key, action);
+  env.drain();
+  char what[64];
+  std::snprintf(what, sizeof(what), "op %u of tenant %u", opcode, tenant);
+  return pass_check(env, mark, what);
+}
+
+// Matrix rows that make way w's index the key bits [w IdxW, (w + 1) IdxW),
+// with the tenant rows zero, so that a key's four candidates are four fields
+// of its first word and do not depend on its tenant
+void field_matrices(FlowEnv& env) {
+  unsigned bits = env.params.index_bits;
+  for (unsigned w = 0; w < kWays; w++) {
+    for (unsigned b = 0; b < bits; b++) env.write(reg::matrix(w, w * bits + b), 1u << b);
+  }
+}
+
+Key field_key(FlowEnv& env, const std::array<unsigned, kWays>& index, uint64_t serial) {
+  Key key;
+  for (unsigned w = 0; w < kWays; w++) key.word[0] |= uint64_t(index[w]) << (w * env.params.index_bits);
+  key.word[1] = serial;
+  return key;
+}
+
+std::array<unsigned, kWays> random_fields(FlowEnv& env) {
+  std::array<unsigned, kWays> index;
+  for (unsigned& i : index) i = static_cast<unsigned>(env.range(0, env.params.depth - 1));
+  return index;
+}
+
+Key random_field_key(FlowEnv& env, uint64_t serial) { return field_key(env, random_fields(env), serial); }
+
+// The candidate checks of the breadth-first search of the interface
+// specification for a key whose candidates are all taken, with nodes made up
+// to the given level and no early end. A check at level L is a free slot that
+// would end the search with L moves.
+struct SearchCheck {
+  Location slot;
+  unsigned level;
+};
+
+std::vector<SearchCheck> search_checks(const FlowWays& ways, unsigned tenant, const Key& key, unsigned depth) {
+  struct Node {
+    Location at;
+    int parent;
+    unsigned level;
+  };
+  std::vector<Node> nodes;
+  auto candidate = ways.candidates(tenant, key);
+  for (unsigned w = 0; w < kWays; w++) nodes.push_back({{w, candidate[w]}, -1, 1});
+  std::vector<SearchCheck> checks;
+  for (size_t n = 0; n < nodes.size(); n++) {
+    const Node node = nodes[n];
+    const Slot& occupant = ways.at(node.at);
+    auto next = ways.candidates(occupant.tenant, occupant.key);
+    for (unsigned v = 0; v < kWays; v++) {
+      if (v == node.at.way) continue;
+      Location target{v, next[v]};
+      bool on_chain = false;
+      for (int a = static_cast<int>(n); a >= 0; a = nodes[a].parent) on_chain |= nodes[a].at == target;
+      if (on_chain) continue;
+      checks.push_back({target, node.level});
+      if (node.level < depth && ways.at(target).valid) nodes.push_back({target, static_cast<int>(n), node.level + 1});
+    }
+  }
+  return checks;
+}
+
+// A taken slot whose entry, once deleted, leaves key a chain of exactly
+// `moves` moves and none shorter: checked at that level of the search, at no
+// lower one, and not one of the key's own candidates. For moves above five the
+// search of the specification must then answer FULL.
+std::optional<Location> slot_at_depth(const FlowWays& ways, unsigned tenant, const Key& key, unsigned moves) {
+  std::vector<SearchCheck> checks = search_checks(ways, tenant, key, moves);
+  auto own = ways.candidates(tenant, key);
+  for (const SearchCheck& check : checks) {
+    if (check.level != moves || own[check.slot.way] == check.slot.index) continue;
+    bool lower = false;
+    for (const SearchCheck& other : checks) lower |= other.level < moves && other.slot == check.slot;
+    if (lower) continue;
+    FlowWays trial = ways;
+    trial.write(check.slot, Slot{});
+    Placement placement = trial.place(tenant, key);
+    bool wanted = moves <= kMaxMoves ? placement.status == CmdOk && placement.moves == moves
+                                     : placement.status == CmdFull;
+    if (wanted) return check.slot;
+  }
+  return std::nullopt;
+}
+
+void read_global_counters(FlowEnv& env) {
+  for (unsigned counter = 0; counter < GlobalStats; counter++) {
+    if (counter != StatPasses) env.read_counter(reg::global_stat(counter));
+  }
+}
+
+// Every slot taken by one tenant: QUOTA at ENTRY_LIMIT before any search,
+// EXISTS ahead of QUOTA, NOT_FOUND, FULL after the whole search of 484 nodes
+// for the owner and for another tenant, a chain of exactly five moves into
+// the last free slot, and FULL where the only chain needs six
+void cmd_full_table(FlowEnv& env) {
+  start(env, 0, false);
+  field_matrices(env);
+  env.enable_tenant(0);
+  env.enable_tenant(1);
+  unsigned depth = env.params.depth;
+  uint64_t serial = 1;
+
+  // Way by way: a key whose lower ways are full lands at its index in way w
+  std::vector<Key> held;
+  for (unsigned w = 0; w < kWays; w++) {
+    unsigned next = 0;
+    env.wait_until(
+        [&] {
+          while (next < depth && env.commands_waiting() < 16) {
+            std::array<unsigned, kWays> index = random_fields(env);
+            index[w] = next++;
+            held.push_back(field_key(env, index, serial++));
+            env.command(OpInsert, 0, held.back(), serial);
+          }
+          return next == depth;
+        },
+        64ull * depth + 10000, "a way to fill");
+    env.drain();
+  }
+  env.checks.check(env.model.ways().occupied() == kWays * depth && env.status_seen[CmdOk] == kWays * depth,
+                   "%u of %u slots taken, %llu INSERTs answered OK", env.model.ways().occupied(), kWays * depth,
+                   static_cast<unsigned long long>(env.status_seen[CmdOk]));
+  check_counts(env);
+
+  // At ENTRY_LIMIT (4 x D at reset) with four taken candidates: QUOTA, one
+  // pass and no search, so no FULL cause and no DEPTH_FULL
+  Key fresh = random_field_key(env, serial++);
+  passes_of(env, OpInsert, 0, fresh, 1);
+  env.checks.check(env.status_seen[CmdQuota] == 1, "INSERT at ENTRY_LIMIT on a full table not answered QUOTA");
+  env.read(reg::kErrStatus);
+  env.read_counter(reg::global_stat(StatDepthFull));
+
+  // EXISTS comes before QUOTA; the UPDATE and the NOT_FOUNDs of absent keys
+  // and of another tenant's key make one pass each
+  Key present = held[2 * depth + 5];
+  passes_of(env, OpInsert, 0, present, 2);
+  passes_of(env, OpUpdate, 0, present, 3);
+  passes_of(env, OpDelete, 0, random_field_key(env, serial++));
+  passes_of(env, OpUpdate, 0, random_field_key(env, serial++), 4);
+  passes_of(env, OpDelete, 1, present);
+
+  // FULL for another tenant, whose candidates are the same slots, and then
+  // for the owner once its limit is raised
+  uint64_t made = passes_of(env, OpInsert, 1, fresh, 5);
+  unsigned nodes = env.model.last_placement().search_passes;
+  env.checks.note("FULL on the full table: %u search nodes, PASSES rose by %llu", nodes,
+                  static_cast<unsigned long long>(made));
+  env.checks.check(nodes > 400, "the search on the full table has only %u nodes", nodes);
+  env.read(reg::kErrStatus);
+  env.read(reg::kErrTenant);
+  env.write(reg::kErrStatus, 7);
+  env.write(reg::tenant(0, reg::kEntryLimit), 0xffff);
+  passes_of(env, OpInsert, 0, fresh, 6);
+  env.read(reg::kErrStatus);
+  env.read(reg::kErrTenant);
+  env.write(reg::kErrStatus, 7);
+  env.checks.check(env.status_seen[CmdFull] == 2, "%llu FULL responses, expected 2",
+                   static_cast<unsigned long long>(env.status_seen[CmdFull]));
+
+  // One free slot that only a chain of five moves reaches
+  Key five = random_field_key(env, serial++);
+  std::optional<Location> slot = slot_at_depth(env.model.ways(), 0, five, 5);
+  if (env.checks.check(slot.has_value(), "no slot found at level 5 of the search")) {
+    Slot victim = env.model.ways().at(*slot);
+    env.command(OpDelete, 0, victim.key);
+    env.drain();
+    Placement placement = env.model.ways().place(0, five);
+    std::vector<TenantKey> watched = {{0, five}};
+    for (const Move& move : placement.chain) watched.push_back({0, env.model.ways().at(move.from).key});
+    unsigned moves = 0;
+    env.on_commit = [&](const CommandRecord& record, const Response& response, const Placement&) {
+      if (record.command.key == five) moves = response.moves;
+    };
+    PassMark mark = pass_mark(env);
+    size_t next = 0;
+    keep_looking(env, watched, &next);
+    env.run(8);
+    env.command(OpInsert, 0, five, 7);
+    env.wait_until([&] { return env.commands_in_flight() == 0; }, 4000, "the INSERT with five moves");
+    env.run(8);
+    env.tick = nullptr;
+    env.drain();
+    env.on_commit = nullptr;
+    pass_check(env, mark, "INSERT with five moves");
+    env.checks.check(moves == 5, "INSERT into the slot at level 5 made %u moves, expected 5", moves);
+  }
+
+  // One free slot that only a chain of six moves reaches: FULL, table kept
+  Key six = random_field_key(env, serial++);
+  slot = slot_at_depth(env.model.ways(), 0, six, 6);
+  if (env.checks.check(slot.has_value(), "no slot found at level 6 of the search")) {
+    Slot victim = env.model.ways().at(*slot);
+    env.command(OpDelete, 0, victim.key);
+    env.drain();
+    uint64_t full_before = env.status_seen[CmdFull];
+    passes_of(env, OpInsert, 0, six, 8);
+    env.checks.check(env.status_seen[CmdFull] == full_before + 1,
+                     "INSERT whose only chain has six moves (free slot way %u index %u) not answered FULL", slot->way,
+                     slot->index);
+    env.read(reg::kErrStatus);
+    env.lookup(0, victim.key);
+    env.lookup(0, six);
+    // The slot is still free: a key with that candidate takes it at once
+    std::array<unsigned, kWays> index = random_fields(env);
+    index[slot->way] = slot->index;
+    passes_of(env, OpInsert, 0, field_key(env, index, serial++), 9);
+  }
+
+  for (unsigned k = 0; k < 256; k++) env.lookup(0, held[env.rng()() % held.size()]);
+  env.drain();
+  check_counts(env);
+  read_global_counters(env);
+  for (unsigned t = 0; t < 2; t++) {
+    for (unsigned counter : {StatInserts, StatInsertFails, StatDeletes}) env.read_counter(reg::stat(t, counter));
+  }
+}
+
+// One key in four tenants on the same four slots (zero matrices put every key
+// at index 0 of every way): each tenant's INSERT, UPDATE, DELETE and lookup
+// must find its own entry only. BAD_OPCODE and DISABLED make no pass, the rest
+// one each, and with the response stream held the block takes ten commands.
+void cmd_tenant_duplicates(FlowEnv& env) {
+  start(env, 4, false);
+  Key key = random_key(env.rng());
+  Key other = random_key(env.rng());
+  auto look_all = [&](const Key& k) {
+    for (unsigned t = 0; t < 4; t++) env.lookup(t, k);
+    env.drain();
+  };
+
+  passes_of(env, OpInsert, 0, key, 0x10);
+  look_all(key);
+  for (unsigned t = 1; t < 4; t++) passes_of(env, OpInsert, t, key, 0x10 + t);
+  env.checks.check(env.status_seen[CmdOk] == 4, "the same key in four tenants: %llu of 4 INSERTs answered OK",
+                   static_cast<unsigned long long>(env.status_seen[CmdOk]));
+  look_all(key);
+  passes_of(env, OpUpdate, 2, key, 0x22);
+  look_all(key);
+  passes_of(env, OpDelete, 0, key);
+  look_all(key);
+  passes_of(env, OpInsert, 3, key, 0x33);
+  passes_of(env, OpDelete, 0, key);
+  passes_of(env, OpUpdate, 0, key, 0x44);
+  passes_of(env, OpInsert, 0, other, 0x50);
+  // Four taken candidates and no chain: FULL for tenant 1
+  passes_of(env, OpInsert, 1, other, 0x51);
+  env.read(reg::kErrTenant);
+  look_all(other);
+
+  // No pass: BAD_OPCODE of an enabled tenant, DISABLED of a disabled one
+  // (ahead of EXISTS and NOT_FOUND), and a tenant of T or above
+  passes_of(env, OpBad, 0, other);
+  env.enable_tenant(3, false);
+  passes_of(env, OpInsert, 3, key, 0x66);
+  passes_of(env, OpDelete, 3, key);
+  passes_of(env, OpUpdate, 3, other, 0x67);
+  passes_of(env, OpBad, 3, key);
+  if (env.params.tenants < 16) passes_of(env, OpInsert, 9, other, 0x68);
+  look_all(key);
+  env.enable_tenant(3);
+  look_all(key);
+
+  // Ten commands with the response stream held: eight queued, two answered
+  // and waiting for the stream. Commands accepted and not committed clear
+  // STATUS.CMD_IDLE.
+  env.response_ready_rate = 0;
+  uint64_t accepted = env.commands_accepted;
+  for (unsigned k = 0; k < 14; k++) {
+    unsigned opcode = k % 4;
+    unsigned tenant = k % 3;
+    env.command(opcode, tenant, k % 2 ? key : random_key(env.rng()), 0x700 + k);
+  }
+  uint64_t last = 0;
+  uint64_t still = 0;
+  env.wait_until(
+      [&] {
+        still = env.commands_accepted == last ? still + 1 : 0;
+        last = env.commands_accepted;
+        return still > 500;
+      },
+      20000, "the command intake to stop");
+  uint64_t taken = env.commands_accepted - accepted;
+  env.checks.check(taken == 10, "%llu commands taken with the response stream held, expected ten",
+                   static_cast<unsigned long long>(taken));
+  uint32_t status = env.read(reg::kStatus, false);
+  env.checks.check((status & 3) == 1, "STATUS 0x%x with commands queued behind a held response stream, expected "
+                   "READY and not CMD_IDLE", status);
+  env.response_ready_rate = 1;
+  env.drain();
+  check_counts(env);
+  read_global_counters(env);
+  for (unsigned t = 0; t < 4; t++) {
+    for (unsigned counter : {StatLookups, StatHits, StatMisses, StatInserts, StatInsertFails, StatDeletes}) {
+      env.read_counter(reg::stat(t, counter));
+    }
+  }
+}
+
+// Result buffer quotas across tenants without credits. With every GUARANTEED
+// at 8 the shared pool is P = B - 8T. Tenant a's SHARED of P/2 stops it at
+// 8 + P/2 with pool left over; tenant b then takes the rest of the pool; tenant
+// c still gets its guarantee from an empty pool, and a tenant with credits
+// is not held up. A QUOTA write is refused when the sum over every tenant of
+// max(GUARANTEED, in use) would pass B, so a guarantee may rise to what its
+// tenant holds and no further. The ingress space bit means room for two more
+// lookups, and a full ingress queue holds TREADY low.
+void tenant_shared_quota(FlowEnv& env) {
+  const unsigned a = 1, b = 2, c = 3;
+  unsigned buffer = env.params.result_entries;
+  unsigned guaranteed = 8;
+  unsigned pool = buffer - guaranteed * env.params.tenants;
+  unsigned shared_a = pool / 2;
+  for (unsigned t : {a, b, c}) env.credit_auto[t] = false;
+  start(env, 4, false);
+  for (unsigned t = 0; t < env.params.tenants; t++) env.write(reg::tenant(t, reg::kQuota), guaranteed | buffer << 16);
+  env.write(reg::tenant(a, reg::kQuota), guaranteed | shared_a << 16);
+  std::vector<uint64_t> lookups_before(env.params.tenants);
+  for (unsigned t : {a, b, c}) lookups_before[t] = env.read_counter(reg::stat(t, StatLookups), false);
+  auto admitted = [&](unsigned t) { return env.read_counter(reg::stat(t, StatLookups), false) - lookups_before[t]; };
+  auto send = [&](unsigned t, unsigned count) {
+    for (unsigned k = 0; k < count; k++) env.lookup(t, random_key(env.rng()));
+    env.run(4 * count + 200);
+  };
+  auto space = [&](unsigned t) { return (env.pins().ingress_space >> t) & 1; };
+  std::vector<unsigned> in_use(env.params.tenants, 0);
+  auto hold = [&](unsigned t, unsigned count) {
+    in_use[t] = count;
+    env.model.set_in_use(t, count);
+  };
+
+  // Tenant a up to G + SHARED, two left in its ingress queue, then three and four
+  send(a, guaranteed + shared_a + 2);
+  env.checks.check(admitted(a) == guaranteed + shared_a, "tenant %u: %llu lookups entered, expected G %u + SHARED %u",
+                   a, static_cast<unsigned long long>(admitted(a)), guaranteed, shared_a);
+  hold(a, guaranteed + shared_a);
+  env.read(reg::kSharedInUse);
+  env.checks.check(space(a) == 1, "tenant %u with two lookups in its ingress queue: ingress space bit clear", a);
+  send(a, 1);
+  env.checks.check(space(a) == 0, "tenant %u with three lookups in its ingress queue: ingress space bit set", a);
+  send(a, 1);
+  env.checks.check(space(a) == 0 && env.lookups_waiting() == 0,
+                   "tenant %u with four lookups in its ingress queue: space bit %u, %zu lookups not taken", a, space(a),
+                   env.lookups_waiting());
+  env.checks.check(admitted(a) == guaranteed + shared_a, "tenant %u: %llu lookups entered after its queue filled", a,
+                   static_cast<unsigned long long>(admitted(a)));
+
+  // Credit transfers naming a tenant of T and above are ignored, including
+  // those whose low bits name tenant a
+  if (env.params.tenants < 16) {
+    for (unsigned t = a + env.params.tenants; t < 16; t += env.params.tenants) env.give_credit(t, 3);
+    env.run(200);
+    env.checks.check(env.results_by_tenant[a] == 0 && admitted(a) == guaranteed + shared_a,
+                     "credits for tenants %u + kT reached tenant %u: %llu results, %llu lookups entered", a, a,
+                     static_cast<unsigned long long>(env.results_by_tenant[a]),
+                     static_cast<unsigned long long>(admitted(a)));
+    env.read(reg::tenant(a, reg::kCredits));
+  }
+
+  // Tenant b: its guarantee and the rest of the pool
+  send(b, guaranteed + pool - shared_a + 2);
+  env.checks.check(admitted(b) == guaranteed + pool - shared_a,
+                   "tenant %u: %llu lookups entered, expected G %u and the %u left in the pool", b,
+                   static_cast<unsigned long long>(admitted(b)), guaranteed, pool - shared_a);
+  hold(b, guaranteed + pool - shared_a);
+  env.read(reg::kSharedInUse);
+
+  // Tenant c: its guarantee from an empty pool; tenant 0, with credits, unaffected
+  send(c, guaranteed + 2);
+  env.checks.check(admitted(c) == guaranteed, "tenant %u with the pool used up: %llu lookups entered, expected G %u", c,
+                   static_cast<unsigned long long>(admitted(c)), guaranteed);
+  hold(c, guaranteed);
+  uint64_t results = env.results_by_tenant[0];
+  send(0, 40);
+  env.checks.check(env.results_by_tenant[0] == results + 40, "tenant 0 with credits got %llu of 40 results",
+                   static_cast<unsigned long long>(env.results_by_tenant[0] - results));
+  env.read(reg::kSharedInUse);
+  env.checks.check(admitted(a) == guaranteed + shared_a && admitted(b) == guaranteed + pool - shared_a,
+                   "tenants %u and %u took more entries after the pool was used up", a, b);
+
+  // QUOTA writes against max(GUARANTEED, in use), whose sum is now B
+  env.write(reg::tenant(0, reg::kQuota), (guaranteed + 1) | buffer << 16);
+  env.write(reg::tenant(a, reg::kQuota), (guaranteed + shared_a + 1) | shared_a << 16);
+  env.write(reg::tenant(a, reg::kQuota), (guaranteed + shared_a) | shared_a << 16);
+  env.write(reg::tenant(b, reg::kQuota), 0 | buffer << 16);
+  env.write(reg::tenant(0, reg::kQuota), (guaranteed + 1) | buffer << 16);
+  for (unsigned t : {0u, a, b}) env.read(reg::tenant(t, reg::kQuota));
+  env.run(10);
+  env.read(reg::kSharedInUse);
+  env.checks.check(admitted(a) == guaranteed + shared_a && admitted(b) == guaranteed + pool - shared_a,
+                   "tenant %u or %u took an entry after the quota writes (%llu and %llu entered)", a, b,
+                   static_cast<unsigned long long>(admitted(a)), static_cast<unsigned long long>(admitted(b)));
+
+  // One result of c lets one of its lookups in on its guarantee; one result
+  // of b frees one shared entry, which exactly one of a, b and c takes (each
+  // has a lookup waiting and SHARED to spare)
+  env.give_credit(c, 1);
+  env.run(200);
+  env.checks.check(admitted(c) == guaranteed + 1, "tenant %u: %llu lookups entered after one result, expected %u", c,
+                   static_cast<unsigned long long>(admitted(c)), guaranteed + 1);
+  uint64_t a_before = admitted(a);
+  uint64_t b_before = admitted(b);
+  uint64_t c_before = admitted(c);
+  env.give_credit(b, 1);
+  env.run(200);
+  uint64_t more = admitted(a) + admitted(b) + admitted(c) - a_before - b_before - c_before;
+  env.checks.check(more == 1, "one shared entry freed, %llu lookups of tenants %u, %u and %u entered",
+                   static_cast<unsigned long long>(more), a, b, c);
+  hold(a, static_cast<unsigned>(in_use[a] + admitted(a) - a_before));
+  hold(b, static_cast<unsigned>(in_use[b] - 1 + admitted(b) - b_before));
+  hold(c, static_cast<unsigned>(in_use[c] + admitted(c) - c_before));
+  env.read(reg::kSharedInUse);
+
+  // Tenant a's queue is full (or three deep if it took the entry): a lookup
+  // beyond four is held at the port
+  send(a, admitted(a) > a_before ? 2 : 1);
+  env.checks.check(env.lookups_waiting() == 1 && !env.pins().lookup_ready,
+                   "a lookup of tenant %u beyond its full ingress queue: %zu waiting, TREADY %d", a,
+                   env.lookups_waiting(), env.pins().lookup_ready);
+
+  for (unsigned t : {a, b, c}) env.credit_auto[t] = true;
+  env.drain();
+  for (unsigned t = 0; t < env.params.tenants; t++) hold(t, 0);
+  env.read(reg::kSharedInUse);
+  for (unsigned t : {a, b, c}) env.read_counter(reg::stat(t, StatLookups));
+  check_counts(env);
+}
+
+// New keys of a tenant whose way-0 candidates on the empty table are distinct
+// and in [low, high), so that each INSERT lands in way 0 there
+std::vector<Key> way0_keys(FlowEnv& env, unsigned tenant, unsigned count, unsigned low, unsigned high,
+                           std::set<unsigned>& used) {
+  std::vector<Key> keys;
+  while (keys.size() < count) {
+    Key key = random_key(env.rng());
+    unsigned index = env.model.ways().index(0, tenant, key);
+    if (index < low || index >= high || !used.insert(index).second) continue;
+    keys.push_back(key);
+    env.command(OpInsert, tenant, key, 0x900 + keys.size());
+  }
+  return keys;
+}
+
+// The sweeper starts no visit while a removal waits for the event stream, so
+// a long hold does not age the entries behind the waiting removal. In way 0,
+// tenant 0's idle entries X lie in the first quarter, tenant 2's entries W in
+// the second and tenant 1's entries Y, hit all the time, in the second half.
+// W ages for two and a half sweeps at AGE_LIMIT 5. Then tenant 2 is disabled
+// and its W looked up from then on, which answers DISABLED without reading
+// the table and so sets no hit mark, and tenants 0 and 2 get AGE_LIMIT 1
+// while the event stream is held. Once the entry count stops falling the
+// sweeper must be parked in the first half; Y then gets no hits for
+// more than three sweeps' worth of cycles, which are no sweep at all for it,
+// and must keep every entry. After the release every X and W, whose ages lie
+// above their new limit, must be removed within the bounds.
+void aging_sweep_pause(FlowEnv& env) {
+  start(env, 3);
+  unsigned depth = env.params.depth;
+  env.write(reg::tenant(0, reg::kAgeLimit), 0);
+  env.write(reg::tenant(1, reg::kAgeLimit), 2);
+  env.write(reg::tenant(2, reg::kAgeLimit), 5);
+  std::set<unsigned> used;
+  std::vector<Key> idle = way0_keys(env, 0, depth / 8, 0, depth / 4, used);
+  std::vector<Key> aged = way0_keys(env, 2, 32, depth / 4, depth / 2, used);
+  std::vector<Key> hot = way0_keys(env, 1, 32, depth / 2, depth, used);
+  env.drain();
+  for (const Key& key : idle) env.checks.check(env.model.location(0, key)->way == 0, "an idle key is not in way 0");
+  std::vector<TenantKey> looked;
+  for (const Key& key : hot) looked.push_back({1, key});
+  std::set<TenantKey> removed;
+  unsigned repeated = 0;
+  bool hot_removed = false;
+  env.on_event = [&](const Event& event) {
+    if (!removed.insert({event.tenant, event.key}).second) repeated++;
+    hot_removed |= event.tenant == 1;
+  };
+
+  size_t next = 0;
+  keep_looking(env, looked, &next);
+  aging_on(env, 4);
+  uint64_t sweep = env.model.sweep_cycles();
+  env.run(5 * sweep / 2);
+  env.checks.check(env.events_seen == 0, "%llu removals within two and a half sweeps, before any limit was reached",
+                   static_cast<unsigned long long>(env.events_seen));
+
+  // Disable tenant 2, hold the event stream and lower the limits; wait for
+  // the removals to stop
+  std::vector<TenantKey> disabled;
+  for (const Key& key : aged) disabled.push_back({2, key});
+  std::vector<TenantKey> both = looked;
+  both.insert(both.end(), disabled.begin(), disabled.end());
+  env.enable_tenant(2, false);
+  keep_looking(env, both, &next);
+  env.event_ready_rate = 0;
+  env.write(reg::tenant(0, reg::kAgeLimit), 1);
+  env.write(reg::tenant(2, reg::kAgeLimit), 1);
+  // X and W fill the first half of way 0, so a sweeper stopped with most of
+  // them left stands there, ahead of Y
+  uint32_t count = static_cast<uint32_t>(idle.size() + aged.size() + hot.size());
+  uint32_t seen = count;
+  uint64_t waited = 0;
+  for (; waited < 2 * sweep; waited += 1024) {
+    env.run(1024);
+    uint32_t now = env.read(reg::kEntries, false);
+    if (now == seen && now < count) break;
+    seen = now;
+  }
+  uint32_t gone = count - seen;
+  env.checks.note("removals stopped after %u of %zu idle entries, %llu cycles after the event stream was held", gone,
+                  idle.size() + aged.size(), static_cast<unsigned long long>(waited));
+  env.checks.check(gone > 0 && 2 * gone <= idle.size() + aged.size(),
+                   "%u of %zu idle entries removed before the removals stopped with the event stream held: the "
+                   "sweeper did not stop in the first half of way 0",
+                   gone, idle.size() + aged.size());
+
+  // More than three sweeps' worth of cycles with no hit on Y
+  keep_looking(env, disabled, &next);
+  env.run(3 * sweep + sweep / 4);
+  uint32_t after = env.read(reg::kEntries, false);
+  env.checks.check(after == seen, "ENTRIES fell from %u to %u while the event stream was held with a removal waiting",
+                   seen, after);
+
+  env.event_ready_rate = 1;
+  keep_looking(env, both, &next);
+  env.wait_until([&] { return env.model.entries(0) == 0 && env.model.entries(2) == 0; }, 2 * sweep,
+                 "the idle entries to be removed after the release");
+  env.run(sweep / 2);
+  env.tick = nullptr;
+  env.drain();
+  env.checks.check(!hot_removed && env.model.entries(1) == hot.size(),
+                   "tenant 1's entries, hit in every sweep, lost %zu of %zu", hot.size() - env.model.entries(1),
+                   hot.size());
+  env.checks.check(removed.size() == idle.size() + aged.size() && repeated == 0,
+                   "%zu removals reported for %zu idle entries, %u reported twice", removed.size(),
+                   idle.size() + aged.size(), repeated);
+  for (unsigned t = 0; t < 3; t++) env.read_counter(reg::stat(t, StatAged));
+  check_counts(env);
+}
+
 }  // namespace
 
 const std::vector<TestCase>& test_cases() {
@@ -1617,6 +2194,10 @@ const std::vector<TestCase>& test_cases() {
       {"perf_latency", perf_latency},
       {"perf_insert_rate", perf_insert_rate},
       {"perf_lookup_share", perf_lookup_share},
+      {"cmd_full_table", cmd_full_table},
+      {"cmd_tenant_duplicates", cmd_tenant_duplicates},
+      {"tenant_shared_quota", tenant_shared_quota},
+      {"aging_sweep_pause", aging_sweep_pause},
   });
   return tests;
 }
