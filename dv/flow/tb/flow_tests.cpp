@@ -68,6 +68,20 @@ void aging_on(FlowEnv& env, unsigned interval) {
   env.write(reg::kCtrl, 1);
 }
 
+// Waits until the block has taken no command for 300 cycles, as it does once
+// its queue is full behind a held response stream
+void wait_intake_stop(FlowEnv& env) {
+  uint64_t last = 0;
+  uint64_t still = 0;
+  env.wait_until(
+      [&] {
+        still = env.commands_accepted == last ? still + 1 : 0;
+        last = env.commands_accepted;
+        return still > 300;
+      },
+      20000, "the command intake to stop");
+}
+
 // Chains built from single-bit keys. With the other rows zero every key sits
 // at index 0 of every way; keys 0 to 3 fill those slots and keys 5 to 8 make
 // the path (0,0) -> (1,1) -> (2,2) -> (3,3) -> (0,4) -> (1,5) of the search.
@@ -739,15 +753,7 @@ void f3_matrix_write_refused(FlowEnv& env) {
   // How many commands the block takes with the response stream stalled
   env.response_ready_rate = 0;
   for (unsigned k = 0; k < 48; k++) env.command(OpDelete, 0, random_key(env.rng()));
-  uint64_t last = 0;
-  uint64_t still = 0;
-  env.wait_until(
-      [&] {
-        still = env.commands_accepted == last ? still + 1 : 0;
-        last = env.commands_accepted;
-        return still > 300;
-      },
-      20000, "the command intake to stop");
+  wait_intake_stop(env);
   uint64_t capacity = env.commands_accepted;
   env.response_ready_rate = 1;
   env.drain();
@@ -949,18 +955,11 @@ uint64_t stall_capacity(FlowEnv& env, unsigned tenant) {
   env.response_ready_rate = 0;
   uint64_t start_count = env.commands_accepted;
   for (unsigned k = 0; k < 48; k++) env.command(OpDelete, tenant, random_key(env.rng()));
-  uint64_t last = 0;
-  uint64_t still = 0;
-  env.wait_until(
-      [&] {
-        still = env.commands_accepted == last ? still + 1 : 0;
-        last = env.commands_accepted;
-        return still > 300;
-      },
-      20000, "the command intake to stop");
+  wait_intake_stop(env);
+  uint64_t taken = env.commands_accepted - start_count;
   env.response_ready_rate = 1;
   env.drain();
-  return last - start_count;
+  return taken;
 }
 
 // A removal commits while an INSERT of the same key waits, its pass made,
@@ -1886,15 +1885,7 @@ void cmd_tenant_duplicates(FlowEnv& env) {
     unsigned tenant = k % 3;
     env.command(opcode, tenant, k % 2 ? key : random_key(env.rng()), 0x700 + k);
   }
-  uint64_t last = 0;
-  uint64_t still = 0;
-  env.wait_until(
-      [&] {
-        still = env.commands_accepted == last ? still + 1 : 0;
-        last = env.commands_accepted;
-        return still > 500;
-      },
-      20000, "the command intake to stop");
+  wait_intake_stop(env);
   uint64_t taken = env.commands_accepted - accepted;
   env.checks.check(taken == 10, "%llu commands taken with the response stream held, expected ten",
                    static_cast<unsigned long long>(taken));
