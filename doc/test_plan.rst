@@ -80,6 +80,20 @@ Top-level tests
        cycle in two, so the enabled tenant fills its contexts, and whenever
        it has eight lookups or more unanswered at most ``2T - 1`` results of
        other tenants may leave before its next one
+   * - ``decision_run``
+     - the last tenant sends one lookup at a time that needs no read, 50 to
+       350 cycles after its previous result and offered ahead of the other
+       tenants' requests, while every other tenant is backlogged with
+       lookups that each need exactly one primary read, whose bucket decides
+       them (four slots a family, of /16 to /32 and /40 to /128). The memory
+       draws a latency of 8 cycles, then of 8 to 64 with reads returned in
+       any order, ARREADY and TREADY are high and credits to spare, so read
+       outcomes decide lookups as often as the grant pacing lets them. Four
+       windows of 30,000 cycles: DEFAULT with the tenant's filter words zero,
+       then ERROR with the tenant disabled, at each latency. Each result must
+       be valid within 24 cycles of the request handshake, and the other
+       tenants must reach 90% of their memory bound with at most 256 AR beats
+       plus one burst in any 256 cycles. A known failure of the large build
    * - ``result_marks``
      - marked tenants among ready unmarked ones. Tenants ``T/2`` to ``T - 1``
        each queue 16 lookups behind TREADY and have two results taken, then
@@ -505,8 +519,9 @@ Known failures
 A failing top-level test stays in the suite and is named, with its reason,
 in ``dv/tb/known_failures.txt``, and a failing unit testbench run in
 ``dv/unit/known_failures.txt``. The top-level list names ``perf_latency``
-in both builds and ``fairness_weights`` and ``fairness_large_weights`` in
-the small build, and the unit list names none.
+in both builds, ``fairness_weights`` and ``fairness_large_weights`` in
+the small build and ``decision_run`` in the large build, and the unit list
+names none.
 
 The engine whose spare refusal counts every failure of the tenant, sampled
 in the first cycle in which the ADD is presented, passes

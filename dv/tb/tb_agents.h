@@ -71,6 +71,8 @@ class LookupDriver : public Agent {
   void reset() override;
 
   void push(const swl::LookupRequest& request) { queue_.push_back(request); }
+  // Offered ahead of every request already queued
+  void push_front(const swl::LookupRequest& request) { queue_.push_front(request); }
   size_t queued() const { return queue_.size() + (offering_ ? 1 : 0); }
   bool idle() const { return queue_.empty() && !offering_; }
 

@@ -291,6 +291,362 @@ void test_decision_wait(Bench& b) {
 
 namespace {
 
+// Cycles of a sorted list that lie in [from, to): how many, the longest run
+// of consecutive cycles, the cycle that run ends in, and the runs of at
+// least `long_run` cycles with the cycles in which the first and the last of
+// them reach that length
+struct Runs {
+  uint64_t count = 0;
+  uint64_t longest = 0;
+  uint64_t longest_end = 0;
+  uint64_t long_runs = 0;
+  uint64_t first_long = 0;
+  uint64_t last_long = 0;
+};
+
+Runs runs_in(const std::vector<uint64_t>& cycles, uint64_t from, uint64_t to, uint64_t long_run = 0) {
+  Runs runs;
+  uint64_t length = 0;
+  uint64_t previous = 0;
+  for (auto it = std::lower_bound(cycles.begin(), cycles.end(), from); it != cycles.end() && *it < to; ++it) {
+    runs.count++;
+    length = length && *it == previous + 1 ? length + 1 : 1;
+    previous = *it;
+    if (long_run && length == long_run) {
+      if (!runs.long_runs++) runs.first_long = *it;
+      runs.last_long = *it;
+    }
+    if (length > runs.longest) {
+      runs.longest = length;
+      runs.longest_end = *it;
+    }
+  }
+  return runs;
+}
+
+}  // namespace
+
+// The last tenant, under its share, sends one lookup at a time that needs no
+// read: DEFAULT with every filter word of its own zero, then ERROR with the
+// tenant disabled. Every other tenant is backlogged with lookups that each
+// need exactly one read, whose bucket decides them (one beat a read in the
+// large build). The memory answers after a short latency, 8 cycles and then
+// 8 to 64 in any order, with ARREADY high and a due beat returned in every
+// cycle, and TREADY and the credits are high, so read outcomes decide
+// lookups as often as the grant pacing lets them. Each lookup of the last
+// tenant must have its result valid within 24 cycles of its request
+// handshake. The test also counts the read outcomes (R beats with RLAST)
+// that came while it waited and their longest run in consecutive cycles.
+void test_decision_run(Bench& b) {
+  std::mt19937_64 rng(b.env.rng()());
+  const unsigned tenants = b.tenants();
+  const unsigned sparse = tenants - 1;
+  const uint64_t limit = 24;
+  const unsigned beats = b.params.beats_per_bucket;
+
+  // Four slots a family of lengths /16 to /32 and /40 to /128, so that a key
+  // under a route is rarely a candidate at a second length, BUDGET = B_MAX,
+  // a guarantee of C / T each and nothing shared, and a default route in
+  // both families of the last tenant
+  swl::RandomConfigOptions options;
+  options.v4_slots = 4;
+  options.v6_slots = 4;
+  options.table_log2 = 10;
+  options.budget = b.params.budget_max;
+  swl::Config config = swl::random_config(b.build, rng(), options);
+  for (unsigned t = 0; t < tenants; t++) {
+    config.tenant[t].guarantee = b.params.contexts / tenants;
+    config.tenant[t].shared_max = 0;
+    for (unsigned f = 0; f < 2; f++) {
+      std::vector<unsigned> lengths;
+      for (unsigned length = f ? 40 : 16; length <= (f ? 128u : 32u); length++) lengths.push_back(length);
+      std::shuffle(lengths.begin(), lengths.end(), rng);
+      lengths.resize(4);
+      std::sort(lengths.begin(), lengths.end(), std::greater<unsigned>());
+      for (swl::BankConfig& bank : config.tenant[t].bank) {
+        bank.family[f].lengths.fill(swl::kLenUnused);
+        for (unsigned slot = 0; slot < 4; slot++) bank.family[f].lengths[slot] = static_cast<uint8_t>(lengths[slot]);
+      }
+    }
+  }
+  for (swl::BankConfig& bank : config.tenant[sparse].bank) {
+    for (swl::FamilyConfig& family : bank.family) {
+      family.default_valid = true;
+      family.default_nexthop = 1 + static_cast<uint32_t>(rng() % 0xFFFFFE);
+    }
+  }
+  b.reset();
+  b.use_config(config);
+
+  // Routes and single false positives of the other tenants, then the keys
+  // among them that the model predicts to need exactly one primary read
+  std::vector<std::vector<LookupRequest>> pool(tenants);
+  std::vector<std::vector<std::pair<unsigned, swl::Key>>> drafts(tenants);
+  for (unsigned t = 0; t < tenants; t++) {
+    if (t == sparse) continue;
+    for (unsigned f = 0; f < 2; f++) {
+      const swl::FamilyConfig& fc = b.config.tenant[t].bank[b.config.tenant[t].active_bank].family[f];
+      std::vector<unsigned> lengths;
+      for (unsigned slot = 0; slot < b.params.banks; slot++) {
+        if (fc.lengths[slot] != swl::kLenUnused) lengths.push_back(fc.lengths[slot]);
+      }
+      for (unsigned i = 0; i < 40; i++) {
+        swl::Route route = swl::random_route(b.config, t, f, rng);
+        if (b.tables->add(route) != swl::AddStatus::Added) continue;
+        for (unsigned k = 0; k < 3; k++) drafts[t].emplace_back(f, swl::random_key_under(route, rng));
+      }
+      for (unsigned i = 0; i < 24 && !lengths.empty(); i++) {
+        swl::Key key = swl::random_key(f, rng);
+        b.tables->inject_false_positive(t, f, key, lengths[rng() % lengths.size()]);
+        drafts[t].emplace_back(f, key);
+      }
+    }
+  }
+  for (unsigned t = 0; t < tenants; t++) {
+    for (const auto& [family, key] : drafts[t]) {
+      LookupRequest request = b.request(t, family, key);
+      swl::Prediction prediction = swl::predict(b.config, b.tables->filters(), b.tables->memory(), request);
+      if (prediction.reads.size() == 1 && !prediction.reads[0].overflow) pool[t].push_back(request);
+    }
+    if (t != sparse) {
+      b.checks.check(pool[t].size() >= 32, "tenant %u has only %zu keys of one read", t, pool[t].size());
+    }
+  }
+  b.program(true);
+
+  auto set_memory = [&b](unsigned low, unsigned high) {
+    b.memory.options.latency_min = low;
+    b.memory.options.latency_max = high;
+    b.memory.options.arready_rate = 1.0;
+    b.memory.options.rvalid_gap = 0.0;
+    b.memory.options.reorder = low != high;
+    b.memory.options.interleave = true;
+  };
+  set_memory(8, 8);
+  b.lookups.respect_space = true;
+  b.lookups.gap = 0.0;
+  b.results.ready_rate = 1.0;
+  b.results.hold_low = false;
+  for (unsigned t = 0; t < tenants; t++) b.credits.grant(t, 4000);
+  b.env.wait_until([&b] { return b.credits.idle(); }, 10000, "credit transfers");
+
+  // Measurement state of the current phase
+  struct Figures {
+    uint64_t lookups = 0;         // of the other tenants, accepted in the window
+    uint64_t not_one_read = 0;    // of those, lookups not predicted to need one read
+    uint64_t results = 0;         // of the other tenants, taken in the window
+    uint64_t ars = 0;
+    uint64_t measured = 0;        // lookups of the last tenant
+    uint64_t with_reads = 0;      // of those, lookups predicted to need a read
+    uint64_t late = 0;
+    uint64_t worst = 0;
+    uint64_t worst_at = 0;
+    Runs worst_runs;
+    uint64_t total_wait = 0;
+  };
+  Figures fig;
+  uint64_t window_start = 0;
+  uint64_t window_end = 0;
+  auto in_window = [&](uint64_t cycle) { return cycle >= window_start && cycle < window_end; };
+  std::vector<uint64_t> outcome_cycles;  // cycles of every R beat with RLAST
+  std::vector<unsigned> queued(tenants, 0);
+  bool backlogged = false;
+  bool sending = false;
+  bool waiting = false;
+  uint64_t next_send = 0;
+  uint64_t accepted_at = 0;
+  const char* phase_name = "";
+
+  b.keep_records = true;
+  auto predict = b.lookups.on_accept;
+  auto check_result = b.results.on_result;
+  auto saved_ar = b.memory.on_ar;
+  auto saved_beat = b.memory.on_beat;
+  b.lookups.on_accept = [&](const LookupRequest& request, uint64_t cycle) {
+    predict(request, cycle);
+    LookupRecord record = b.accepted.back();
+    b.accepted.pop_back();
+    const std::vector<swl::BucketRead>& reads = record.prediction.reads;
+    if (request.tenant == sparse) {
+      accepted_at = cycle;
+      if (!reads.empty()) fig.with_reads++;
+      return;
+    }
+    if (queued[request.tenant] > 0) queued[request.tenant]--;
+    if (!in_window(cycle)) return;
+    fig.lookups++;
+    if (reads.size() != 1 || reads[0].overflow) fig.not_one_read++;
+  };
+  b.results.on_result = [&](uint64_t word, uint64_t cycle) {
+    check_result(word, cycle);
+    unsigned tenant = swl::Result::unpack(word).tenant;
+    if (tenant != sparse) {
+      if (in_window(cycle)) fig.results++;
+      return;
+    }
+    uint64_t valid = b.results.first_valid_cycle;
+    uint64_t took = valid - accepted_at;
+    Runs runs = runs_in(outcome_cycles, accepted_at, valid);
+    fig.measured++;
+    fig.total_wait += took;
+    if (took > limit) fig.late++;
+    if (took > fig.worst) {
+      fig.worst = took;
+      fig.worst_at = accepted_at;
+      fig.worst_runs = runs;
+    }
+    b.checks.check(took <= limit,
+                   "%s: tenant %u lookup accepted at cycle %llu without a read: result TVALID %llu cycles later, "
+                   "after %llu read outcomes (R beats with RLAST) with a longest run of %llu in a row ending in "
+                   "cycle %llu, limit %llu",
+                   phase_name, sparse, static_cast<unsigned long long>(accepted_at),
+                   static_cast<unsigned long long>(took), static_cast<unsigned long long>(runs.count),
+                   static_cast<unsigned long long>(runs.longest), static_cast<unsigned long long>(runs.longest_end),
+                   static_cast<unsigned long long>(limit));
+    waiting = false;
+    next_send = cycle + b.env.range(50, 350);
+  };
+  b.memory.on_ar = [&](const ArRecord& record) {
+    saved_ar(record);
+    if (in_window(record.cycle)) fig.ars++;
+  };
+  b.memory.on_beat = [&](unsigned id, uint64_t address, bool last, uint64_t cycle) {
+    if (saved_beat) saved_beat(id, address, last, cycle);
+    if (last) outcome_cycles.push_back(cycle);
+  };
+  b.env.tick = [&] {
+    for (unsigned t = 0; t < tenants; t++) {
+      while (backlogged && t != sparse && queued[t] < 2) {
+        LookupRequest request = pool[t][rng() % pool[t].size()];
+        request.tag = b.next_tag++;
+        b.send(request);
+        queued[t]++;
+      }
+    }
+    if (b.credits.idle()) {
+      for (unsigned t = 0; t < tenants; t++) {
+        if (b.credits.counter(t) < 2000) b.credits.grant(t, 4000);
+      }
+    }
+    if (sending && !waiting && b.env.cycle() >= next_send && b.env.cycle() < window_end) {
+      // Ahead of the others' requests, so that its handshake does not wait
+      // for a cycle in which no other tenant has ingress space
+      unsigned family = static_cast<unsigned>(rng() % 2);
+      b.lookups.push_front(b.request(sparse, family, swl::random_key(family, rng)));
+      waiting = true;
+    }
+  };
+
+  struct Phase {
+    const char* name;
+    bool disabled;
+    unsigned latency_min;
+    unsigned latency_max;
+  };
+  const Phase phases[] = {
+      {"DEFAULT, latency 8", false, 8, 8},
+      {"DEFAULT, latency 8 to 64", false, 8, 64},
+      {"ERROR of a disabled tenant, latency 8", true, 8, 8},
+      {"ERROR of a disabled tenant, latency 8 to 64", true, 8, 64},
+  };
+  const uint64_t window = 30000;
+  const double bound = 1.0 / beats;  // one read a lookup
+  uint64_t all_measured = 0;
+  uint64_t all_late = 0;
+  uint64_t all_worst = 0;
+  const char* all_worst_phase = "";
+  double lowest_rate = 1.0;
+  double highest_rate = 0.0;
+  backlogged = true;
+  for (const Phase& phase : phases) {
+    phase_name = phase.name;
+    set_memory(phase.latency_min, phase.latency_max);
+    if (phase.disabled && b.config.tenant[sparse].enable) write_enable(b, sparse, false);
+    fig = Figures{};
+    b.memory.clear_statistics();
+    window_start = b.env.cycle() + 2000;
+    window_end = window_start + window;
+    next_send = window_start;
+    sending = true;
+    b.env.run(window_end - b.env.cycle());
+    sending = false;
+    b.env.wait_until([&waiting] { return !waiting; }, 20000, "the last lookup of the light tenant");
+
+    const double cycles = static_cast<double>(window);
+    const double rate = static_cast<double>(fig.results) / cycles;
+    const Runs window_runs = runs_in(outcome_cycles, window_start, window_end, 16);
+    lowest_rate = std::min(lowest_rate, rate);
+    highest_rate = std::max(highest_rate, rate);
+    all_measured += fig.measured;
+    all_late += fig.late;
+    if (fig.worst > all_worst) {
+      all_worst = fig.worst;
+      all_worst_phase = phase.name;
+    }
+    b.checks.check(fig.measured >= 60, "%s: only %llu lookups of tenant %u measured", phase.name,
+                   static_cast<unsigned long long>(fig.measured), sparse);
+    b.checks.check(fig.with_reads == 0, "%s: %llu lookups of tenant %u predicted to need a read", phase.name,
+                   static_cast<unsigned long long>(fig.with_reads), sparse);
+    b.checks.check(fig.lookups > 0 && fig.not_one_read == 0,
+                   "%s: %llu of %llu lookups of the other tenants not predicted to need exactly one read",
+                   phase.name, static_cast<unsigned long long>(fig.not_one_read),
+                   static_cast<unsigned long long>(fig.lookups));
+    b.checks.check(rate >= 0.9 * bound,
+                   "%s: %u tenants backlogged at %.3f read-decided results per cycle, under 90%% of the memory "
+                   "bound %.3f",
+                   phase.name, tenants - 1, rate, bound);
+    b.checks.check(b.memory.span_peak <= 256 + beats, "%s: %llu AR beats in the 256 cycles up to cycle %llu, limit %u",
+                   phase.name, static_cast<unsigned long long>(b.memory.span_peak),
+                   static_cast<unsigned long long>(b.memory.span_peak_end), 256 + beats);
+    b.checks.note("%s: tenant %u %llu lookups, %llu over %llu cycles, worst %llu cycles (accepted at cycle %llu, "
+                  "%llu read outcomes meanwhile, %llu of them in a row), mean %.1f cycles",
+                  phase.name, sparse, static_cast<unsigned long long>(fig.measured),
+                  static_cast<unsigned long long>(fig.late), static_cast<unsigned long long>(limit),
+                  static_cast<unsigned long long>(fig.worst), static_cast<unsigned long long>(fig.worst_at),
+                  static_cast<unsigned long long>(fig.worst_runs.count),
+                  static_cast<unsigned long long>(fig.worst_runs.longest),
+                  fig.measured ? static_cast<double>(fig.total_wait) / static_cast<double>(fig.measured) : 0.0);
+    b.checks.note("%s: %u tenants backlogged at %.3f read-decided results per cycle (bound %.3f, grants paced at "
+                  "15/16 of the beats: %.3f), %.3f ARs and %.3f read outcomes per cycle, longest run of read "
+                  "outcomes in consecutive cycles %llu (ending in cycle %llu), %llu runs of 16 or more (cycles "
+                  "%llu to %llu), at most %llu AR beats in 256 cycles, window of %llu cycles from cycle %llu",
+                  phase.name, tenants - 1, rate, bound, bound * 15.0 / 16.0,
+                  static_cast<double>(fig.ars) / cycles, static_cast<double>(window_runs.count) / cycles,
+                  static_cast<unsigned long long>(window_runs.longest),
+                  static_cast<unsigned long long>(window_runs.longest_end),
+                  static_cast<unsigned long long>(window_runs.long_runs),
+                  static_cast<unsigned long long>(window_runs.first_long),
+                  static_cast<unsigned long long>(window_runs.last_long),
+                  static_cast<unsigned long long>(b.memory.span_peak), static_cast<unsigned long long>(window),
+                  static_cast<unsigned long long>(window_start));
+  }
+  b.checks.note("tenant %u without reads among %u backlogged tenants of one read a lookup: %llu lookups, %llu over "
+                "%llu cycles, worst %llu cycles (%s); read-decided results per cycle %.3f to %.3f",
+                sparse, tenants - 1, static_cast<unsigned long long>(all_measured),
+                static_cast<unsigned long long>(all_late), static_cast<unsigned long long>(limit),
+                static_cast<unsigned long long>(all_worst), all_worst_phase, lowest_rate, highest_rate);
+
+  backlogged = false;
+  b.env.tick = [&b, tenants] {
+    if (!b.credits.idle()) return;
+    for (unsigned t = 0; t < tenants; t++) {
+      if (b.credits.counter(t) < 2000) b.credits.grant(t, 4000);
+    }
+  };
+  b.drain();
+  b.env.tick = nullptr;
+  b.keep_records = false;
+  b.lookups.on_accept = predict;
+  b.results.on_result = check_result;
+  b.memory.on_ar = saved_ar;
+  b.memory.on_beat = saved_beat;
+  b.lookups.respect_space = false;
+  b.check_read_totals();
+  b.check_err_status();
+}
+
+namespace {
+
 // One pass: the unmarked tenants' lookups wait, each of them has its marks
 // cleared by two results, and then every marked tenant's only lookup is
 // decided before TREADY rises. The order of the results that follow is

@@ -4,4 +4,5 @@
 #include "tb_bench.h"
 
 void test_decision_wait(Bench& b);
+void test_decision_run(Bench& b);
 void test_result_marks(Bench& b);

@@ -3539,6 +3539,7 @@ const std::vector<TestCase> kTests = {
     {"credit_quota", test_credit_quota},
     {"completion_bound", test_completion_bound},
     {"decision_wait", test_decision_wait},
+    {"decision_run", test_decision_run},
     {"result_marks", test_result_marks},
     {"reset_first_cycle", test_reset_first_cycle},
     {"reset_mid_traffic", test_reset_mid_traffic},
