@@ -83,9 +83,11 @@ microarchitecture, `doc/design_review.rst` the review cases and
   tracking, 48-bit per-tenant statistics, error causes and the interrupt.
   `sw/swl_lpm_regs.h` gives the register map to software.
 - All three builds lint and elaborate. The large and small builds pass every
-  unit testbench and every top-level test but `perf_latency`, which measures
-  the latency target and is listed as a known failure (see Known issues),
-  and the reduced build passes the three top-level tests that CI runs on it.
+  unit testbench and every top-level test but the listed known failures
+  (see Known issues): `perf_latency` in both builds, `decision_run` in the
+  large build, and `fairness_weights` and `fairness_large_weights` in the
+  small build. The reduced build passes the three top-level tests that CI
+  runs on it.
 - The reduced build is laid out at both ASAP7 corners with every net
   routed, no DRC violation and positive slack, its synthesized and routed
   netlists are proved equal to the RTL, and its synthesized netlist passes
@@ -235,12 +237,20 @@ checks are incomplete for the LPM engine:
   loaded at 15/16 for the throughput target. A lookup of several rounds
   also spends about 9 cycles of its own between a round's last beat and the
   next round's AR.
-- A decision without a read (no candidate, or a disabled tenant) leaves
-  only in a cycle without a decision from a read outcome. It is taken
-  within `C + 1` such cycles, but while read outcomes decide a lookup in
-  every cycle it waits, and only the grant pacing of the reads bounds that
-  run. No test reaches such a run (`decision_wait` meets 24 cycles in both
-  builds).
+- A lookup decided without a read (no candidate, or a disabled tenant)
+  misses the 24 cycles of the latency target in the large build when read
+  outcomes decide lookups in most cycles. Its decision leaves only in a
+  cycle without a decision from a read outcome, and is taken within `C + 1`
+  such cycles, so a run of read outcomes holds it for the whole run. With
+  15 tenants backlogged on lookups of one read each and a memory latency
+  of 8 or of 8 to 64 cycles, 244 of 525 such lookups took more than 24
+  cycles, 149 at worst after 142 read outcomes in a row (`decision_run`, a
+  listed known failure of the large build). With the grants steady at 15/16
+  the worst was 28 cycles. The small build met 24 cycles (18 at worst),
+  because its two-beat reads leave every other cycle free. Closing this
+  needs a second decision port into completion or a way to hold back read
+  outcomes, and was not attempted. `decision_wait`, whose other tenants need
+  no read, meets 24 cycles in both builds.
 - In the small build, with four tenants and reads of two beats, the read
   shares miss 0.95 to 1.05 of the weight share in two cases: 0.949 for the
   tenant of weight 4 and 1.1 reads per lookup (`fairness_weights`), and
