@@ -3,8 +3,6 @@
 #include <algorithm>
 #include <array>
 #include <cstdio>
-#include <deque>
-#include <functional>
 #include <map>
 #include <set>
 #include <string>
@@ -28,7 +26,7 @@ bool placed(swl::AddStatus status) {
 // Backlogged tenants whose lookups differ in their reads. Each tenant has
 // its own slot counts, table sizes and overflow links, and filter bits set
 // beyond its routes' own at a density fitted on a sample of its lookups.
-class Mix {
+class Mix : public BacklogSource {
  public:
   struct Counts {
     uint64_t lookups = 0;
@@ -48,7 +46,6 @@ class Mix {
   // tenant to be loaded gets eight slots a family and 0.5 false-positive
   // reads a lookup, so that load() can raise them fourfold.
   Mix(Bench& bench, std::vector<uint32_t> weights, int sparse = -1, int loaded = -1);
-  ~Mix();
 
   // Reads and false-positive reads per lookup over the tenant's sample
   Figures figures(unsigned tenant) const;
@@ -56,27 +53,12 @@ class Mix {
   // lookup are factor times what they were; returns what they were
   double load(unsigned tenant, double factor);
   void start();
-  LookupRequest next_request(unsigned tenant) { return draw(tenant, rng); }
-  void run(uint64_t warmup, uint64_t cycles);
-  bool in_window(uint64_t cycle) const { return cycle >= window_start && cycle < window_end; }
-  double weight_share(unsigned tenant) const;
+  LookupRequest next_request(unsigned tenant) override { return draw(tenant, rng); }
   bool finish();
 
-  Bench& b;
-  std::mt19937_64 rng;
-  std::vector<uint32_t> weights;
-  std::vector<bool> backlogged;
   std::vector<Counts> counts;
   std::vector<double> density;
   std::vector<double> linked;
-  uint64_t window_start = 0;
-  uint64_t window_end = 0;
-
-  std::function<void()> on_tick;
-  std::function<void(const LookupRecord&, uint64_t)> on_accept;
-  std::function<void(const ArRecord&, int tenant)> on_ar;
-  std::function<void(unsigned id, bool last, uint64_t cycle)> on_beat;
-  std::function<void(uint64_t word, uint64_t cycle)> on_result;
 
  private:
   struct FilterWord {
@@ -88,35 +70,26 @@ class Mix {
   LookupRequest draw(unsigned tenant, std::mt19937_64& source);
   void set_density(unsigned tenant, double value);
   void fit(unsigned tenant, double target, bool false_reads);
+  void count_lookup(unsigned tenant, const LookupRecord& record) override;
+  void count_result(unsigned tenant, std::optional<uint64_t> lookup_cycles) override;
+  void count_read(const ArRecord& record, int tenant) override;
 
   std::vector<std::array<std::vector<Route>, 2>> routes_;
   std::vector<std::vector<FilterWord>> words_;
   std::vector<std::vector<LookupRequest>> samples_;
-  std::vector<unsigned> queued_;
-  std::vector<std::deque<uint64_t>> accept_cycles_;
-  bool hooked_ = false;
-  std::function<void(const LookupRequest&, uint64_t)> saved_accept_;
-  std::function<void(uint64_t, uint64_t)> saved_result_;
-  std::function<void(const ArRecord&)> saved_ar_;
-  std::function<void(unsigned, uint64_t, bool, uint64_t)> saved_beat_;
 };
 
 Mix::Mix(Bench& bench, std::vector<uint32_t> weights_in, int sparse, int loaded)
-    : b(bench), rng(bench.env.rng()()), weights(std::move(weights_in)) {
+    : BacklogSource(bench, std::move(weights_in), sparse) {
   const unsigned tenants = b.tenants();
   const swl::BuildParams& p = b.params;
   std::uniform_real_distribution<double> uniform(0.0, 1.0);
-  weights.resize(tenants, 1);
-  backlogged.assign(tenants, true);
-  if (sparse >= 0) backlogged[sparse] = false;
   counts.assign(tenants, Counts{});
   density.assign(tenants, 0.0);
   linked.assign(tenants, 0.0);
   routes_.resize(tenants);
   words_.resize(tenants);
   samples_.resize(tenants);
-  queued_.assign(tenants, 0);
-  accept_cycles_.resize(tenants);
 
   swl::RandomConfigOptions options;
   options.v4_slots = 8;
@@ -125,18 +98,7 @@ Mix::Mix(Bench& bench, std::vector<uint32_t> weights_in, int sparse, int loaded)
   options.budget = 4;
   swl::Config config = swl::random_config(b.build, rng(), options);
 
-  // Guarantees in proportion to the weights, nothing shared
-  uint64_t weight_sum = 0;
-  for (uint32_t weight : weights) weight_sum += std::max(weight, 1u);
-  unsigned given = 0;
-  for (unsigned t = 0; t < tenants; t++) {
-    swl::TenantConfig& tc = config.tenant[t];
-    tc.weight = weights[t];
-    tc.guarantee = static_cast<uint32_t>(p.contexts * std::max(weights[t], 1u) / weight_sum);
-    tc.shared_max = 0;
-    given += tc.guarantee;
-  }
-  for (unsigned t = 0; given < p.contexts; t = (t + 1) % tenants, given++) config.tenant[t].guarantee++;
+  share_contexts(config);
 
   // Slots, tables of 64 to 256 buckets and regions of 4 or 8 words. Both
   // tables of a tenant fit below 32 KiB of its window.
@@ -235,17 +197,6 @@ Mix::Mix(Bench& bench, std::vector<uint32_t> weights_in, int sparse, int loaded)
   if (loaded >= 0) fit(static_cast<unsigned>(loaded), 0.5, true);
 }
 
-Mix::~Mix() {
-  b.env.tick = nullptr;
-  if (!hooked_) return;
-  b.keep_records = false;
-  b.lookups.on_accept = saved_accept_;
-  b.results.on_result = saved_result_;
-  b.memory.on_ar = saved_ar_;
-  b.memory.on_beat = saved_beat_;
-  b.lookups.respect_space = false;
-}
-
 LookupRequest Mix::draw(unsigned tenant, std::mt19937_64& source) {
   std::uniform_real_distribution<double> uniform(0.0, 1.0);
   unsigned family = static_cast<unsigned>(source() % 2);
@@ -296,94 +247,29 @@ double Mix::load(unsigned tenant, double factor) {
   return before;
 }
 
-double Mix::weight_share(unsigned tenant) const {
-  double sum = 0;
-  for (unsigned t = 0; t < weights.size(); t++) {
-    if (backlogged[t]) sum += std::max(weights[t], 1u);
-  }
-  return std::max(weights[tenant], 1u) / sum;
-}
-
 void Mix::start() {
   b.program();
   b.memory.options = MemoryOptions{};
   b.memory.options.latency_min = 200;
   b.memory.options.latency_max = 400;
-  b.lookups.respect_space = true;
-  b.lookups.gap = 0.0;
-  b.results.ready_rate = 1.0;
-  b.results.hold_low = false;
-  for (unsigned t = 0; t < b.tenants(); t++) b.credits.grant(t, 4000);
-  b.env.wait_until([this] { return b.credits.idle(); }, 10000, "credit transfers");
-
-  hooked_ = true;
-  b.keep_records = true;
-  saved_accept_ = b.lookups.on_accept;
-  saved_result_ = b.results.on_result;
-  saved_ar_ = b.memory.on_ar;
-  saved_beat_ = b.memory.on_beat;
-
-  b.lookups.on_accept = [this](const LookupRequest& request, uint64_t cycle) {
-    saved_accept_(request, cycle);
-    LookupRecord record = b.accepted.back();
-    b.accepted.pop_back();
-    unsigned t = request.tenant;
-    if (backlogged[t] && queued_[t] > 0) queued_[t]--;
-    if (!record.prediction.dropped) accept_cycles_[t].push_back(cycle);
-    if (in_window(cycle)) {
-      Counts& c = counts[t];
-      c.lookups++;
-      c.reads += record.prediction.reads.size();
-      c.false_reads += swl::false_positive_reads(record.prediction);
-    }
-    if (on_accept) on_accept(record, cycle);
-  };
-  b.results.on_result = [this](uint64_t word, uint64_t cycle) {
-    saved_result_(word, cycle);
-    unsigned t = (word >> 16) & 0xF;
-    if (t < counts.size() && !accept_cycles_[t].empty()) {
-      uint64_t accepted = accept_cycles_[t].front();
-      accept_cycles_[t].pop_front();
-      if (in_window(cycle)) {
-        counts[t].results++;
-        counts[t].lookup_cycles += cycle - accepted;
-      }
-    }
-    if (on_result) on_result(word, cycle);
-  };
-  b.memory.on_ar = [this](const ArRecord& record) {
-    saved_ar_(record);
-    int t = swl::tenant_of_address(b.config, record.address);
-    if (t >= 0 && in_window(record.cycle)) counts[t].beats += record.beats;
-    if (on_ar) on_ar(record, t);
-  };
-  b.memory.on_beat = [this](unsigned id, uint64_t address, bool last, uint64_t cycle) {
-    if (saved_beat_) saved_beat_(id, address, last, cycle);
-    if (on_beat) on_beat(id, last, cycle);
-  };
-
-  // Two requests of every backlogged tenant wait at the source, so its
-  // ingress queue refills as soon as it has space
-  b.env.tick = [this] {
-    for (unsigned t = 0; t < b.tenants(); t++) {
-      while (backlogged[t] && queued_[t] < 2) {
-        b.send(next_request(t));
-        queued_[t]++;
-      }
-    }
-    if (b.credits.idle()) {
-      for (unsigned t = 0; t < b.tenants(); t++) {
-        if (b.credits.counter(t) < 2000) b.credits.grant(t, 4000);
-      }
-    }
-    if (on_tick) on_tick();
-  };
+  start_sources();
 }
 
-void Mix::run(uint64_t warmup, uint64_t cycles) {
-  window_start = b.env.cycle() + warmup;
-  window_end = window_start + cycles;
-  b.env.run(warmup + cycles);
+void Mix::count_lookup(unsigned tenant, const LookupRecord& record) {
+  Counts& c = counts[tenant];
+  c.lookups++;
+  c.reads += record.prediction.reads.size();
+  c.false_reads += swl::false_positive_reads(record.prediction);
+}
+
+void Mix::count_result(unsigned tenant, std::optional<uint64_t> lookup_cycles) {
+  if (!lookup_cycles) return;
+  counts[tenant].results++;
+  counts[tenant].lookup_cycles += *lookup_cycles;
+}
+
+void Mix::count_read(const ArRecord& record, int tenant) {
+  if (tenant >= 0 && in_window(record.cycle)) counts[tenant].beats += record.beats;
 }
 
 bool Mix::finish() {

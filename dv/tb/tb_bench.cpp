@@ -335,3 +335,120 @@ swl::LookupRequest Bench::request(unsigned tenant, unsigned family, const swl::K
   request.tag = next_tag++;
   return request;
 }
+
+BacklogSource::BacklogSource(Bench& bench, std::vector<uint32_t> weights_in, int idle)
+    : b(bench), rng(bench.env.rng()()), weights(std::move(weights_in)) {
+  const unsigned tenants = b.tenants();
+  weights.resize(tenants, 1);
+  backlogged.assign(tenants, true);
+  if (idle >= 0) backlogged[idle] = false;
+  queued_.assign(tenants, 0);
+  accept_cycles_.resize(tenants);
+}
+
+BacklogSource::~BacklogSource() {
+  b.env.tick = nullptr;
+  if (!hooked_) return;
+  b.keep_records = false;
+  b.lookups.on_accept = saved_accept_;
+  b.results.on_result = saved_result_;
+  b.memory.on_ar = saved_ar_;
+  b.memory.on_beat = saved_beat_;
+  b.lookups.respect_space = false;
+}
+
+void BacklogSource::share_contexts(swl::Config& config) const {
+  const unsigned tenants = b.tenants();
+  uint64_t weight_sum = 0;
+  for (unsigned t = 0; t < tenants; t++) weight_sum += std::max(weights[t], 1u);
+  unsigned given = 0;
+  for (unsigned t = 0; t < tenants; t++) {
+    swl::TenantConfig& tc = config.tenant[t];
+    tc.weight = weights[t];
+    tc.guarantee = static_cast<uint32_t>(b.params.contexts * std::max(weights[t], 1u) / weight_sum);
+    tc.shared_max = 0;
+    given += tc.guarantee;
+  }
+  for (unsigned t = 0; given < b.params.contexts; t = (t + 1) % tenants, given++) config.tenant[t].guarantee++;
+}
+
+void BacklogSource::start_sources() {
+  b.lookups.respect_space = true;
+  b.lookups.gap = 0.0;
+  b.results.ready_rate = 1.0;
+  b.results.hold_low = false;
+  for (unsigned t = 0; t < b.tenants(); t++) b.credits.grant(t, 4000);
+  b.env.wait_until([this] { return b.credits.idle(); }, 10000, "credit transfers");
+
+  hooked_ = true;
+  b.keep_records = true;
+  saved_accept_ = b.lookups.on_accept;
+  saved_result_ = b.results.on_result;
+  saved_ar_ = b.memory.on_ar;
+  saved_beat_ = b.memory.on_beat;
+
+  b.lookups.on_accept = [this](const swl::LookupRequest& request, uint64_t cycle) {
+    saved_accept_(request, cycle);
+    LookupRecord record = b.accepted.back();
+    b.accepted.pop_back();
+    unsigned t = request.tenant;
+    if (backlogged[t] && queued_[t] > 0) queued_[t]--;
+    if (!record.prediction.dropped) accept_cycles_[t].push_back(cycle);
+    if (in_window(cycle)) count_lookup(t, record);
+    if (on_accept) on_accept(record, cycle);
+  };
+  b.results.on_result = [this](uint64_t word, uint64_t cycle) {
+    saved_result_(word, cycle);
+    unsigned t = (word >> 16) & 0xF;
+    if (t < b.tenants()) {
+      std::optional<uint64_t> lookup_cycles;
+      if (!accept_cycles_[t].empty()) {
+        lookup_cycles = cycle - accept_cycles_[t].front();
+        accept_cycles_[t].pop_front();
+      }
+      if (in_window(cycle)) count_result(t, lookup_cycles);
+    }
+    if (on_result) on_result(word, cycle);
+  };
+  b.memory.on_ar = [this](const ArRecord& record) {
+    saved_ar_(record);
+    int t = swl::tenant_of_address(b.config, record.address);
+    count_read(record, t);
+    if (on_ar) on_ar(record, t);
+  };
+  b.memory.on_beat = [this](unsigned id, uint64_t address, bool last, uint64_t cycle) {
+    if (saved_beat_) saved_beat_(id, address, last, cycle);
+    if (last) count_last_beat(id, cycle);
+    if (on_beat) on_beat(id, last, cycle);
+  };
+
+  b.env.tick = [this] {
+    for (unsigned t = 0; t < b.tenants(); t++) {
+      while (backlogged[t] && queued_[t] < 2) {
+        b.send(next_request(t));
+        queued_[t]++;
+      }
+    }
+    if (b.credits.idle()) {
+      for (unsigned t = 0; t < b.tenants(); t++) {
+        if (b.credits.counter(t) < 2000) b.credits.grant(t, 4000);
+      }
+    }
+    sample();
+    if (on_tick) on_tick();
+  };
+}
+
+void BacklogSource::run(uint64_t warmup, uint64_t cycles) {
+  window_start = b.env.cycle() + warmup;
+  window_end = window_start + cycles;
+  b.env.run(warmup + cycles);
+}
+
+double BacklogSource::weight_share(unsigned tenant) const {
+  double sum = 0;
+  for (unsigned t = 0; t < weights.size(); t++) {
+    if (backlogged[t]) sum += std::max(weights[t], 1u);
+  }
+  return std::max(weights[tenant], 1u) / sum;
+}

@@ -2,10 +2,12 @@
 #pragma once
 
 #include <deque>
+#include <functional>
 #include <map>
 #include <set>
 #include <memory>
 #include <optional>
+#include <random>
 #include <string>
 #include <vector>
 
@@ -89,4 +91,59 @@ class Bench {
   std::vector<ArRecord> captured;
   bool capture = false;
   uint16_t next_tag = 0;
+};
+
+// Two requests of every backlogged tenant wait at the source, and credits
+// are topped up long before any tenant runs short. The owner counts inside
+// the measurement window through the count hooks, and the on_ hooks belong
+// to the measurement that owns the run.
+class BacklogSource {
+ public:
+  // Weights of zero act as one; idle names a tenant that is not backlogged
+  BacklogSource(Bench& b, std::vector<uint32_t> weights, int idle);
+  virtual ~BacklogSource();
+  BacklogSource(const BacklogSource&) = delete;
+  BacklogSource& operator=(const BacklogSource&) = delete;
+
+  virtual swl::LookupRequest next_request(unsigned tenant) = 0;
+  void run(uint64_t warmup, uint64_t cycles);
+  bool in_window(uint64_t cycle) const { return cycle >= window_start && cycle < window_end; }
+  double weight_share(unsigned tenant) const;
+
+  Bench& b;
+  std::mt19937_64 rng;
+  std::vector<uint32_t> weights;
+  std::vector<bool> backlogged;
+  uint64_t window_start = 0;
+  uint64_t window_end = 0;
+
+  std::function<void()> on_tick;
+  std::function<void(const LookupRecord&, uint64_t)> on_accept;
+  std::function<void(const ArRecord&, int tenant)> on_ar;
+  std::function<void(unsigned id, bool last, uint64_t cycle)> on_beat;
+  std::function<void(uint64_t word, uint64_t cycle)> on_result;
+
+ protected:
+  // Guarantees in proportion to the weights, nothing shared
+  void share_contexts(swl::Config& config) const;
+  // Once the configuration is programmed and the memory set up
+  void start_sources();
+
+  // Lookups and results inside the window, every AR and last R beat, and
+  // every cycle before on_tick. A result has its lookup's cycles only where
+  // an accepted lookup of its tenant was waiting.
+  virtual void count_lookup(unsigned tenant, const LookupRecord& record) = 0;
+  virtual void count_result(unsigned tenant, std::optional<uint64_t> lookup_cycles) = 0;
+  virtual void count_read(const ArRecord& record, int tenant) = 0;
+  virtual void count_last_beat(unsigned id, uint64_t cycle) {}
+  virtual void sample() {}
+
+ private:
+  std::vector<unsigned> queued_;
+  std::vector<std::deque<uint64_t>> accept_cycles_;
+  bool hooked_ = false;
+  std::function<void(const swl::LookupRequest&, uint64_t)> saved_accept_;
+  std::function<void(uint64_t, uint64_t)> saved_result_;
+  std::function<void(const ArRecord&)> saved_ar_;
+  std::function<void(unsigned, uint64_t, bool, uint64_t)> saved_beat_;
 };

@@ -2658,7 +2658,7 @@ struct Occupancy {
 
 // Keeps chosen tenants backlogged at 200 to 400 cycles of memory latency and
 // counts lookups, reads and results inside a measurement window
-class Backlog {
+class Backlog : public BacklogSource {
  public:
   struct Counts {
     uint64_t lookups = 0;
@@ -2676,82 +2676,47 @@ class Backlog {
   // shape may change the configuration before it is programmed.
   Backlog(Bench& b, std::vector<uint32_t> weights, int heavy = -1, int light = -1,
           const std::function<void(swl::Config&)>& shape = nullptr);
-  ~Backlog();
 
-  LookupRequest next_request(unsigned tenant);
-  void run(uint64_t warmup, uint64_t cycles);
-  bool in_window(uint64_t cycle) const { return cycle >= window_start && cycle < window_end; }
+  LookupRequest next_request(unsigned tenant) override;
   bool finish();
 
   uint64_t total(uint64_t Counts::*field, bool backlogged_only = true) const;
-  double weight_share(unsigned tenant) const;
   void note_occupancy(const char* name) const;
 
-  Bench& b;
-  std::mt19937_64 rng;
-  std::vector<uint32_t> weights;
-  std::vector<bool> backlogged;
   RouteSet routes;
   std::vector<std::vector<LookupRequest>> false_keys;
   std::vector<double> false_share;
-  std::vector<unsigned> queued;
   std::vector<Counts> counts;
-  uint64_t window_start = 0;
-  uint64_t window_end = 0;
   // Reads between AR and their last R beat, and reads whose data is due but
   // waits for the R channel, sampled every cycle of the window
   Occupancy reads_outstanding;
   Occupancy r_queue;
 
-  // Hooks of the measurement that owns the run
-  std::function<void()> on_tick;
-  std::function<void(const LookupRecord&, uint64_t)> on_accept;
-  std::function<void(const ArRecord&, int tenant)> on_ar;
-  std::function<void(unsigned id, bool last, uint64_t cycle)> on_beat;
-  std::function<void(uint64_t word, uint64_t cycle)> on_result;
-
  private:
+  void count_lookup(unsigned tenant, const LookupRecord& record) override;
+  void count_result(unsigned tenant, std::optional<uint64_t> lookup_cycles) override;
+  void count_read(const ArRecord& record, int tenant) override;
+  void count_last_beat(unsigned id, uint64_t cycle) override;
+  void sample() override;
+
   std::map<unsigned, std::pair<int, uint64_t>> open_reads_;
-  std::vector<std::deque<uint64_t>> accept_cycles_;
-  std::function<void(const LookupRequest&, uint64_t)> saved_accept_;
-  std::function<void(uint64_t, uint64_t)> saved_result_;
-  std::function<void(const ArRecord&)> saved_ar_;
-  std::function<void(unsigned, uint64_t, bool, uint64_t)> saved_beat_;
 };
 
 Backlog::Backlog(Bench& bench, std::vector<uint32_t> weights_in, int heavy, int light,
                  const std::function<void(swl::Config&)>& shape)
-    : b(bench), rng(bench.env.rng()()), weights(std::move(weights_in)) {
+    : BacklogSource(bench, std::move(weights_in), light) {
   const unsigned tenants = b.tenants();
-  weights.resize(tenants, 1);
-  backlogged.assign(tenants, true);
-  if (light >= 0) backlogged[light] = false;
-  queued.assign(tenants, 0);
   counts.assign(tenants, Counts{});
   false_share.assign(tenants, 0.05);
   false_keys.resize(tenants);
-  accept_cycles_.resize(tenants);
 
   swl::RandomConfigOptions options = default_options();
   options.table_log2 = 10;
   options.budget = b.params.budget_max;
   swl::Config config = swl::random_config(b.build, rng(), options);
 
-  // Guarantees in proportion to the weights and nothing shared, so that each
-  // tenant holds the contexts its share of reads needs and no more
-  uint64_t weight_sum = 0;
-  for (unsigned t = 0; t < tenants; t++) weight_sum += std::max(weights[t], 1u);
-  unsigned given = 0;
-  for (unsigned t = 0; t < tenants; t++) {
-    config.tenant[t].weight = weights[t];
-    config.tenant[t].guarantee =
-        static_cast<uint32_t>(b.params.contexts * std::max(weights[t], 1u) / weight_sum);
-    config.tenant[t].shared_max = 0;
-    given += config.tenant[t].guarantee;
-  }
-  for (unsigned t = 0; given < b.params.contexts; t = (t + 1) % tenants, given++) {
-    config.tenant[t].guarantee++;
-  }
+  // Each tenant holds the contexts its share of reads needs and no more
+  share_contexts(config);
   if (shape) shape(config);
   start(b, config);
 
@@ -2789,103 +2754,46 @@ Backlog::Backlog(Bench& bench, std::vector<uint32_t> weights_in, int heavy, int 
 
   b.program();
   measure_memory(b);
-  b.lookups.respect_space = true;
-  b.lookups.gap = 0.0;
-  b.results.ready_rate = 1.0;
-  b.results.hold_low = false;
-  plenty_of_credits(b);
-
-  // Hooks
-  b.keep_records = true;
-  saved_accept_ = b.lookups.on_accept;
-  saved_result_ = b.results.on_result;
-  saved_ar_ = b.memory.on_ar;
-  saved_beat_ = b.memory.on_beat;
-
-  b.lookups.on_accept = [this](const LookupRequest& request, uint64_t cycle) {
-    saved_accept_(request, cycle);
-    LookupRecord record = b.accepted.back();
-    b.accepted.pop_back();
-    unsigned t = request.tenant;
-    if (backlogged[t] && queued[t] > 0) queued[t]--;
-    if (!record.prediction.dropped) accept_cycles_[t].push_back(cycle);
-    if (in_window(cycle)) {
-      Counts& c = counts[t];
-      c.lookups++;
-      c.predicted_reads += record.prediction.reads.size();
-      for (const swl::BucketRead& read : record.prediction.reads) {
-        if (read.overflow) {
-          c.overflow_reads++;
-          continue;
-        }
-        for (const swl::Candidate& candidate : record.prediction.candidates) {
-          if (candidate.slot == read.slot && candidate.outcome == swl::Outcome::Miss) c.miss_reads++;
-        }
-      }
-    }
-    if (on_accept) on_accept(record, cycle);
-  };
-  b.results.on_result = [this](uint64_t word, uint64_t cycle) {
-    saved_result_(word, cycle);
-    unsigned t = (word >> 16) & 0xF;
-    if (t < counts.size() && !accept_cycles_[t].empty()) {
-      uint64_t accepted = accept_cycles_[t].front();
-      accept_cycles_[t].pop_front();
-      if (in_window(cycle)) counts[t].lookup_cycles += cycle - accepted;
-    }
-    if (in_window(cycle) && t < counts.size()) counts[t].results++;
-    if (on_result) on_result(word, cycle);
-  };
-  b.memory.on_ar = [this](const ArRecord& record) {
-    saved_ar_(record);
-    int t = swl::tenant_of_address(b.config, record.address);
-    if (t >= 0 && in_window(record.cycle)) counts[t].reads++;
-    open_reads_[record.id] = {t, record.cycle};
-    if (on_ar) on_ar(record, t);
-  };
-  b.memory.on_beat = [this](unsigned id, uint64_t address, bool last, uint64_t cycle) {
-    if (saved_beat_) saved_beat_(id, address, last, cycle);
-    if (last) {
-      auto it = open_reads_.find(id);
-      if (it != open_reads_.end()) {
-        auto [t, issued] = it->second;
-        if (t >= 0 && in_window(issued)) counts[t].read_cycles += cycle - issued;
-        open_reads_.erase(it);
-      }
-    }
-    if (on_beat) on_beat(id, last, cycle);
-  };
-
-  // Two requests per backlogged tenant wait at the source, and credits are
-  // topped up long before any tenant runs short
-  b.env.tick = [this] {
-    for (unsigned t = 0; t < b.tenants(); t++) {
-      while (backlogged[t] && queued[t] < 2) {
-        b.send(next_request(t));
-        queued[t]++;
-      }
-    }
-    if (b.credits.idle()) {
-      for (unsigned t = 0; t < b.tenants(); t++) {
-        if (b.credits.counter(t) < 2000) b.credits.grant(t, 4000);
-      }
-    }
-    if (in_window(b.env.cycle())) {
-      reads_outstanding.add(b.memory.outstanding());
-      r_queue.add(b.memory.waiting());
-    }
-    if (on_tick) on_tick();
-  };
+  start_sources();
 }
 
-Backlog::~Backlog() {
-  b.env.tick = nullptr;
-  b.keep_records = false;
-  b.lookups.on_accept = saved_accept_;
-  b.results.on_result = saved_result_;
-  b.memory.on_ar = saved_ar_;
-  b.memory.on_beat = saved_beat_;
-  b.lookups.respect_space = false;
+void Backlog::count_lookup(unsigned tenant, const LookupRecord& record) {
+  Counts& c = counts[tenant];
+  c.lookups++;
+  c.predicted_reads += record.prediction.reads.size();
+  for (const swl::BucketRead& read : record.prediction.reads) {
+    if (read.overflow) {
+      c.overflow_reads++;
+      continue;
+    }
+    for (const swl::Candidate& candidate : record.prediction.candidates) {
+      if (candidate.slot == read.slot && candidate.outcome == swl::Outcome::Miss) c.miss_reads++;
+    }
+  }
+}
+
+void Backlog::count_result(unsigned tenant, std::optional<uint64_t> lookup_cycles) {
+  if (lookup_cycles) counts[tenant].lookup_cycles += *lookup_cycles;
+  counts[tenant].results++;
+}
+
+void Backlog::count_read(const ArRecord& record, int tenant) {
+  if (tenant >= 0 && in_window(record.cycle)) counts[tenant].reads++;
+  open_reads_[record.id] = {tenant, record.cycle};
+}
+
+void Backlog::count_last_beat(unsigned id, uint64_t cycle) {
+  auto it = open_reads_.find(id);
+  if (it == open_reads_.end()) return;
+  auto [t, issued] = it->second;
+  if (t >= 0 && in_window(issued)) counts[t].read_cycles += cycle - issued;
+  open_reads_.erase(it);
+}
+
+void Backlog::sample() {
+  if (!in_window(b.env.cycle())) return;
+  reads_outstanding.add(b.memory.outstanding());
+  r_queue.add(b.memory.waiting());
 }
 
 LookupRequest Backlog::next_request(unsigned tenant) {
@@ -2900,12 +2808,6 @@ LookupRequest Backlog::next_request(unsigned tenant) {
   Key key = list && uniform(rng) < 0.9 ? swl::random_key_under((*list)[rng() % list->size()], rng)
                                        : swl::random_key(family, rng);
   return b.request(tenant, family, key);
-}
-
-void Backlog::run(uint64_t warmup, uint64_t cycles) {
-  window_start = b.env.cycle() + warmup;
-  window_end = window_start + cycles;
-  b.env.run(warmup + cycles);
 }
 
 bool Backlog::finish() {
@@ -2929,14 +2831,6 @@ void Backlog::note_occupancy(const char* name) const {
                 b.params.reads);
   b.checks.note("%s: reads due and waiting for the R channel %.1f on average, %llu at most", name,
                 r_queue.mean(), static_cast<unsigned long long>(r_queue.peak));
-}
-
-double Backlog::weight_share(unsigned tenant) const {
-  double sum = 0;
-  for (unsigned t = 0; t < weights.size(); t++) {
-    if (backlogged[t]) sum += std::max(weights[t], 1u);
-  }
-  return std::max(weights[tenant], 1u) / sum;
 }
 
 uint64_t percentile(std::vector<uint64_t> values, double fraction) {
