@@ -44,6 +44,26 @@ void write_enable(Bench& b, unsigned tenant, bool enable) {
           "TENANT_CTRL");
 }
 
+// Lookups measured and over the limit, and the worst wait with its request
+// handshake and the results of other tenants meanwhile
+struct WaitTally {
+  uint64_t measured = 0;
+  uint64_t late = 0;
+  uint64_t worst = 0;
+  uint64_t worst_at = 0;
+  uint64_t worst_others = 0;
+
+  void add(uint64_t took, uint64_t limit, uint64_t accepted, uint64_t others) {
+    measured++;
+    if (took > limit) late++;
+    if (took > worst) {
+      worst = took;
+      worst_at = accepted;
+      worst_others = others;
+    }
+  }
+};
+
 }  // namespace
 
 // A tenant with one lookup at a time among tenants that keep their ingress
@@ -94,11 +114,7 @@ void test_decision_wait(Bench& b) {
   uint64_t next_send = b.env.cycle() + 500;
   uint64_t accepted_at = 0;
   uint64_t others = 0;
-  uint64_t measured = 0;
-  uint64_t late = 0;
-  uint64_t worst = 0;
-  uint64_t worst_at = 0;
-  uint64_t worst_others = 0;
+  WaitTally waits;
   on_tick = [&] {
     if (!sending || waiting || b.env.cycle() < next_send) return;
     b.send(any_request(b, rng, sparse));
@@ -116,13 +132,7 @@ void test_decision_wait(Bench& b) {
       return;
     }
     uint64_t took = b.results.first_valid_cycle - accepted_at;
-    measured++;
-    if (took > limit) late++;
-    if (took > worst) {
-      worst = took;
-      worst_at = accepted_at;
-      worst_others = others;
-    }
+    waits.add(took, limit, accepted_at, others);
     b.checks.check(took <= limit,
                    "tenant %u lookup accepted at cycle %llu: result TVALID %llu cycles later, after %llu "
                    "results of other tenants, limit %u",
@@ -154,13 +164,14 @@ void test_decision_wait(Bench& b) {
     phase_results += b.results.received - received;
   }
   on_tick = nullptr;
-  b.checks.check(measured >= 80, "only %llu lookups of tenant %u measured", static_cast<unsigned long long>(measured),
-                 sparse);
+  b.checks.check(waits.measured >= 80, "only %llu lookups of tenant %u measured",
+                 static_cast<unsigned long long>(waits.measured), sparse);
   b.checks.note("tenant %u among %u backlogged tenants: %llu lookups, %llu over %u cycles, worst %llu cycles "
                 "(accepted at cycle %llu, %llu results of others meanwhile), %llu results in %llu cycles",
-                sparse, tenants - 1, static_cast<unsigned long long>(measured), static_cast<unsigned long long>(late),
-                limit, static_cast<unsigned long long>(worst), static_cast<unsigned long long>(worst_at),
-                static_cast<unsigned long long>(worst_others), static_cast<unsigned long long>(phase_results),
+                sparse, tenants - 1, static_cast<unsigned long long>(waits.measured),
+                static_cast<unsigned long long>(waits.late), limit, static_cast<unsigned long long>(waits.worst),
+                static_cast<unsigned long long>(waits.worst_at), static_cast<unsigned long long>(waits.worst_others),
+                static_cast<unsigned long long>(phase_results),
                 static_cast<unsigned long long>(phase_cycles));
 
   // Phase 2: every tenant backlogged and all but one disabled. The lookup
@@ -178,11 +189,7 @@ void test_decision_wait(Bench& b) {
   std::deque<std::pair<uint64_t, uint64_t>> open;  // request handshake, results of others by then
   uint64_t others_total = 0;
   uint64_t previous = 0;
-  uint64_t kept_results = 0;
-  uint64_t kept_late = 0;
-  uint64_t kept_worst = 0;
-  uint64_t kept_worst_at = 0;
-  uint64_t kept_worst_others = 0;
+  WaitTally kept_waits;
   on_accept = [&](unsigned tenant, uint64_t cycle) {
     if (tenant == kept) open.emplace_back(cycle, others_total);
   };
@@ -199,13 +206,7 @@ void test_decision_wait(Bench& b) {
     if (accepted < warm_up) return;
     uint64_t took = b.results.first_valid_cycle - from;
     uint64_t between = others_total - before;
-    kept_results++;
-    if (took > limit) kept_late++;
-    if (took > kept_worst) {
-      kept_worst = took;
-      kept_worst_at = accepted;
-      kept_worst_others = between;
-    }
+    kept_waits.add(took, limit, accepted, between);
     b.checks.check(took <= limit,
                    "tenant %u, enabled among disabled tenants, lookup accepted at cycle %llu and oldest from "
                    "cycle %llu: result TVALID %llu cycles later, %llu results of disabled tenants since its request, "
@@ -218,16 +219,17 @@ void test_decision_wait(Bench& b) {
   b.env.run(11000);
   for (unsigned t = 0; t < tenants; t++) backlogged[t] = false;
   b.drain();
-  b.checks.check(kept_results >= 100, "only %llu results of tenant %u measured among disabled tenants",
-                 static_cast<unsigned long long>(kept_results), kept);
+  b.checks.check(kept_waits.measured >= 100, "only %llu results of tenant %u measured among disabled tenants",
+                 static_cast<unsigned long long>(kept_waits.measured), kept);
   b.checks.check(b.memory.ar_count == 0, "%llu reads for lookups without a candidate",
                  static_cast<unsigned long long>(b.memory.ar_count));
   b.checks.note("tenant %u enabled among %u disabled tenants, all backlogged: %llu lookups, %llu over %u cycles, "
                 "worst %llu cycles (accepted at cycle %llu, %llu results of others meanwhile), %llu results in "
                 "%llu cycles",
-                kept, tenants - 1, static_cast<unsigned long long>(kept_results),
-                static_cast<unsigned long long>(kept_late), limit, static_cast<unsigned long long>(kept_worst),
-                static_cast<unsigned long long>(kept_worst_at), static_cast<unsigned long long>(kept_worst_others),
+                kept, tenants - 1, static_cast<unsigned long long>(kept_waits.measured),
+                static_cast<unsigned long long>(kept_waits.late), limit,
+                static_cast<unsigned long long>(kept_waits.worst), static_cast<unsigned long long>(kept_waits.worst_at),
+                static_cast<unsigned long long>(kept_waits.worst_others),
                 static_cast<unsigned long long>(b.results.received - received_before),
                 static_cast<unsigned long long>(b.env.cycle() - second_start));
 
