@@ -118,18 +118,35 @@ void cmd_weight_share(FlowEnv& env) {
 // 16 cycles, plus time for the pipeline and for a removal's turn
 uint64_t insert_bound(unsigned count) { return 16ull * count + 256; }
 
+// Tenant 0's entries age out after one sweep and tenant 1's are kept. The
+// event stream's removals of tenant 0's keys are recorded.
+struct IdleEntries {
+  FlowEnv& env;
+  std::vector<Key> keys;
+  std::set<Key> removed;
+  unsigned repeated = 0;
+
+  IdleEntries(FlowEnv& e, unsigned count) : env(e) {
+    bring_up(env, 2);
+    env.write(reg::tenant(0, reg::kAgeLimit), 1);
+    env.write(reg::tenant(1, reg::kAgeLimit), 0);
+    keys = insert_keys(env, 0, count);
+    env.on_event = [this](const Event& event) {
+      if (event.tenant == 0 && !removed.insert(event.key).second) repeated++;
+    };
+  }
+  ~IdleEntries() { env.on_event = nullptr; }
+
+  void check_reported() {
+    env.checks.check(removed.size() == keys.size() && repeated == 0,
+                     "%zu of %zu idle entries reported, %u reported twice", removed.size(), keys.size(), repeated);
+  }
+};
+
 // Tenant 0's idle entries wait for a held event stream; tenant 1's commands
 // must still be answered
 void event_hold_commands(FlowEnv& env) {
-  bring_up(env, 2);
-  env.write(reg::tenant(0, reg::kAgeLimit), 1);
-  env.write(reg::tenant(1, reg::kAgeLimit), 0);
-  std::vector<Key> idle = insert_keys(env, 0, 60);
-  std::set<Key> removed;
-  unsigned repeated = 0;
-  env.on_event = [&](const Event& event) {
-    if (event.tenant == 0 && !removed.insert(event.key).second) repeated++;
-  };
+  IdleEntries idle(env, 60);
 
   env.event_ready_rate = 0;
   aging_on(env, 4);
@@ -157,24 +174,14 @@ void event_hold_commands(FlowEnv& env) {
   env.checks.check(empty, "tenant 0 holds %u of its 60 idle entries %llu cycles after the event stream was released",
                    env.model.entries(0), static_cast<unsigned long long>(env.cycle() - released));
   env.drain();
-  env.checks.check(removed.size() == idle.size() && repeated == 0,
-                   "%zu of %zu idle entries reported, %u reported twice", removed.size(), idle.size(), repeated);
+  idle.check_reported();
   env.checks.check(env.model.entries(1) == 12, "tenant 1 holds %u entries, expected 12", env.model.entries(1));
-  env.on_event = nullptr;
 }
 
 // Tenant 1's commands wait for a held response stream; tenant 0's idle
 // entries must still be removed
 void response_hold_removals(FlowEnv& env) {
-  bring_up(env, 2);
-  env.write(reg::tenant(0, reg::kAgeLimit), 1);
-  env.write(reg::tenant(1, reg::kAgeLimit), 0);
-  std::vector<Key> idle = insert_keys(env, 0, 40);
-  std::set<Key> removed;
-  unsigned repeated = 0;
-  env.on_event = [&](const Event& event) {
-    if (event.tenant == 0 && !removed.insert(event.key).second) repeated++;
-  };
+  IdleEntries idle(env, 40);
 
   env.response_ready_rate = 0;
   uint64_t accepted = env.commands_accepted;
@@ -189,27 +196,25 @@ void response_hold_removals(FlowEnv& env) {
   // after the held responses of every command that committed before it.
   aging_on(env, 4);
   uint64_t sweep = env.model.sweep_cycles();
-  uint64_t bound = 2 * sweep + 1024 + 64 * idle.size();
+  uint64_t bound = 2 * sweep + 1024 + 64 * idle.keys.size();
   uint64_t events = env.events_seen;
   uint64_t begun = env.cycle();
-  run_until(env, [&] { return env.events_seen - events >= idle.size(); }, bound);
+  run_until(env, [&] { return env.events_seen - events >= idle.keys.size(); }, bound);
   uint64_t out = env.events_seen - events;
   env.checks.note("%llu of %zu idle entries removed in %llu cycles with the response stream held",
-                  static_cast<unsigned long long>(out), idle.size(),
+                  static_cast<unsigned long long>(out), idle.keys.size(),
                   static_cast<unsigned long long>(env.cycle() - begun));
-  env.checks.check(out == idle.size(),
+  env.checks.check(out == idle.keys.size(),
                    "%llu of %zu idle entries of AGE_LIMIT 1 removed in two sweeps (%llu cycles) while the response "
                    "stream was held",
-                   static_cast<unsigned long long>(out), idle.size(), static_cast<unsigned long long>(bound));
+                   static_cast<unsigned long long>(out), idle.keys.size(), static_cast<unsigned long long>(bound));
 
   // Release
   env.response_ready_rate = 1;
   run_until(env, [&] { return env.model.entries(0) == 0; }, 4 * sweep);
   env.drain();
-  env.checks.check(removed.size() == idle.size() && repeated == 0,
-                   "%zu of %zu idle entries reported, %u reported twice", removed.size(), idle.size(), repeated);
+  idle.check_reported();
   env.checks.check(env.model.entries(1) == 20, "tenant 1 holds %u entries, expected 20", env.model.entries(1));
-  env.on_event = nullptr;
 }
 
 // APB reset edge
