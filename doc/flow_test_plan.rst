@@ -581,7 +581,12 @@ target. Each harness is built with ``FLOW_JOBS`` jobs and as many tests run
 at a time, and we ran it with ``make flow-test-sim FLOW_JOBS=2`` on a
 machine shared with other work.
 
-On commit 5d1936e, which holds the sweeper change above, all 76 runs (38
+On commit a2d5d69, with the slot split and stream changes of this release
+and before the four newest tests, all 84 runs (42 tests in two builds)
+passed, none of them as a known failure, in 5 minutes 45 seconds with
+harness builds on a loaded machine. The check counts and figures were not
+compared with the first simulator's. On commit 5d1936e, which holds the
+sweeper change above, all 76 runs (38
 tests in two builds) passed, none of them as a known failure, so the
 known-failure list stays empty. The target took 3 minutes 39 seconds,
 harness builds included. Every figure of the performance tests, of

@@ -169,7 +169,7 @@ backlogged (4 in the small build) and a memory latency drawn uniformly from
 | the three mixes at one update per 32 lookups | none | `perf_update_double` 4,278 of 4,553 answered, fall 2.81% (large), 1,715 of 1,754, 1.99% (small); one tenant's replacements 3,804 of 4,569, 2.45% (large), 1,338 of 1,844, 1.51% (small); spread replacements 3,938 of 4,424, 2.46% (large), 1,864 of 2,295, 1.97% (small) | `make test` (`perf_update_double`, `perf_update_replace_one_tenant_double`, `perf_update_replace_spread_double`) |
 | line, branch and cover-point coverage, top-level tests, all builds merged | 90% | 99.66% of lines (1,455 of 1,460), 98.15% of branches (1,431 of 1,458), 6 of 6 cover points | `make coverage-gate` |
 | formal proofs | pass | 10 proofs pass, 9 of them unbounded and the update engine's response order bounded at 10 cycles, 2 cover runs reach their targets, and the properties pass in both simulators | `make formal` |
-| Murphi models of the update ordering and of the flow table's commit protocol | every normal run passes and every variant without a wait ends in a counterexample, each run within five minutes | update ordering: 58 of 58 runs as expected on the tree before this release, the longest 121 s; commit protocol: 12 of 12 with the commit turn that skips a side waiting for its stream, the longest 172 s | `make model` |
+| Murphi models of the update ordering and of the flow table's commit protocol | every normal run passes and every variant without a wait ends in a counterexample, each run within five minutes | update ordering: 58 of 58 runs as expected, the longest 74 s; commit protocol: 12 of 12 with the commit turn that skips a side waiting for its stream, the longest 68 s; on this RTL, one run at a time on a loaded machine | `make model` |
 | mutants killed or proved equivalent | 30, at most two waived | 77 drawn, 65 count (12 lines gone, 5 of them with the read arbitration change): 60 killed, 3 proved equivalent (m03, m50, m65), 2 waived (m12, m23), no survivor | `make mutants` |
 | CI in a fresh clone with an empty HOME, both blocks side by side | about 30 minutes each, the whole run within 45 minutes | 40 min 4 s (2,404 s) on 8 cores for commit 44d9bb6, passing, with every check of both blocks, while the flow table's full-size synthesis ran beside it for its first 20 minutes; the run before it failed on `aging_marks_race`, whose model expected `STATUS.CMD_IDLE` during sweeping, fixed before this one | `.ci/run` (`make ci`) |
 
@@ -454,7 +454,7 @@ The lookup figures hold with every tenant sending and holding credits.
 | formal proofs | pass | 9 proofs pass, the longest in 120 s (`cmd_bmc`): completion's order (8 entries), stream, credits and releases, admission's slot split and drain cycles, and the hit-mark buffer unbounded; completion's order and progress at 32 entries bounded at 11 cycles, the command engine at 10 (commits whenever either side can), admission's quotas and the command turn kept through gaps at 16 and its lookup order at 12; a cover run fills and refills the 8-entry buffer; the properties pass in both simulators | `make flow-formal` |
 | planted proof faults | each fails its proof | 22 rows: pf17 to pf22, added with the commit turn and slot split changes, each failed its proof on those changes; the other 16 were not run again on this RTL | `make flow-formal-faults` |
 | mutants killed or proved equivalent | 30, at most two waived | 30 drawn, 29 count (m03's line is gone): 25 killed, 2 proved equivalent (m05, m13), 2 waived (m01, m30), no survivor | `make flow-mutants` |
-| top-level tests in the second simulator, on the release 1.0 RTL | pass | 76 of 76 runs (38 tests, large and small builds), in about 7 minutes with two at a time; not run on this RTL | `make flow-test-sim` |
+| top-level tests in the second simulator | pass | 84 of 84 runs (42 tests, large and small builds) on this RTL, in 5 minutes 45 seconds with two at a time on a loaded machine; the four tests added last (`cmd_full_table`, `cmd_tenant_duplicates`, `tenant_shared_quota`, `aging_sweep_pause`) were not in that run | `make flow-test-sim` |
 | large build, synthesis estimate | met at 3,125 ps | met with 131 ps to spare; unbuffered path report +193.2 ps; 398,783 cells, 90,786 registers | `make flow-synth` |
 | small build, synthesis estimate | met at 3,125 ps | met with 146 ps to spare; unbuffered path report +181.9 ps; 249,587 cells, 59,142 registers | `make flow-synth` |
 | reduced build, synthesis estimate | met at 3,125 ps | met with 101 ps to spare; unbuffered path report +441.6 ps; 264,830 cells, 65,037 registers | `make flow-synth` |
@@ -520,6 +520,7 @@ incomplete:
   up to 256 slots into debt, which the command side takes back first when
   it resumes, so for a while afterwards the lookups fall by more than the
   share.
-- The second simulator ran the whole top-level list on the release 1.0 RTL
-  (76 of 76 runs), not on this RTL. It warns 40 times a build that a loop
-  index is wider than the range it selects.
+- The second simulator ran the top-level list on this RTL before the four
+  newest tests were added (84 of 84 runs), and has not run those four. It
+  warns 40 times a build that a loop index is wider than the range it
+  selects.
