@@ -925,25 +925,29 @@ the row a survivor. m01 and m30 are waived in
 ``dv/flow/mutants/waivers.tsv``, each with its reason, and
 ``dv/flow/mutants/known.tsv`` lists no survivor.
 
-The table was last run whole on the RTL of commit 68dc8ed, after its lines
-had been set to that RTL. m05, m12 to m15 and m18 have texts that occur
-more than once in their files, so the run placed them only at the exact
-line. Their lines were traced back through the file history to the lines
-they were drawn from, and all six ran. ``make flow-mutants MUTANTS_JOBS=2``
-took 1871 s (31 minutes) with a load average of 14 to 31 on the eight
-cores, because other builds shared the machine. It gave 25 killed, 2 proved
-equivalent, 2 waived and 1 survivor.
+The table has 31 rows from two draws. The first drew m01 to m30 with seed
+20261220. The flow admission's deficit change (commit 349b68b) removed the
+slots-left count, so the line of m03 is gone, and m03 is marked ``line
+gone`` in the removed column and no longer counts. One row, m31, was then
+drawn from ``rtl/flow/*.sv`` with seed 20261222 (``draw.py --append --count
+1``), a datapath row because 15 of the 29 counting rows were in control
+logic. It names ``apb_reset_edge``, whose accesses start in and right after a
+reset. 30 rows count.
 
-The survivor was m05. Its proof had passed before the age RAM write timing
-change, which gave the sweeper three more input ports for the older write
-(``older_we_i``, ``older_index_i`` and ``older_data_i``). The miter left
-them open, so each copy saw its own free values, and the base case failed
-at step 3 for that reason alone. With the ports driven by the miter the
-proof passes, and it still fails on a copy with the m06 fault, which the
-tests catch. ``make flow-mutants MUTANTS=m05 MUTANTS_JOBS=2`` then proved
-m05 equivalent in 128 s at a load average of 17. The table therefore
-stands at 25 killed, 3 proved equivalent and 2 waived, with no survivor
-and no row removed.
+The table was last run whole on the RTL of commit a2d5d69, where every
+counting row is at its line with the same text. ``make flow-mutants
+MUTANTS_JOBS=2`` took 567 s with a load average of 22 to 27 on the eight
+cores, because other builds shared the machine. It gave 25 killed, 3 proved
+equivalent (m05, m13 and m31) and 2 waived, with no survivor and one row
+removed (m03).
+
+An earlier whole run, on the RTL of commit 68dc8ed, left m05 a survivor. Its
+proof had passed before the age RAM write timing change, which gave the
+sweeper three more input ports for the older write (``older_we_i``,
+``older_index_i`` and ``older_data_i``). The miter left them open, so each
+copy saw its own free values, and the base case failed at step 3 for that
+reason alone. With the ports driven by the miter the proof passes, and it
+still fails on a copy with the m06 fault, which the tests catch.
 
 .. list-table::
    :header-rows: 1
@@ -955,39 +959,39 @@ and no row removed.
    * - m01
      - ``reg_counters``
      - waived
-     - 2.6 s
+     - 2.4 s
    * - m02
      - ``tenant_quota_edge``
      - killed, 41 lookups enter where 40 may
-     - 0.8 s
+     - 0.7 s
    * - m03
      - ``perf_lookup_share``
-     - proved equivalent, proof ``m03``
-     - 13.8 s, proof 136 s
+     - removed, line gone
+     - not run
    * - m04
      - ``f1_hot_key_aging``
      - killed, ``PendingBounded`` of the marks fails
-     - 2.8 s
+     - 2.5 s
    * - m05
      - ``aging_bounds``
      - proved equivalent, proof ``m05``
-     - 3.2 s, proof 2 s
+     - 4.4 s, proof 1 s
    * - m06
      - ``aging_bounds``
      - killed, an entry hit within the interval is removed
-     - 6.5 s
+     - 4.1 s
    * - m07
      - ``random_traffic``
      - killed, ``TenantInRange`` of the hash fails
-     - 31.5 s
+     - 13.0 s
    * - m08
      - ``random_traffic``
      - killed, a response with no command outstanding
-     - 22.5 s
+     - 11.5 s
    * - m09
      - ``f3_matrix_write_refused``
      - killed, PSLVERR on a write that the test expects to be taken
-     - 12.1 s
+     - 6.0 s
    * - m10
      - ``move_zero_slot``
      - killed, the level-1 INSERT answers FULL
@@ -995,47 +999,47 @@ and no row removed.
    * - m11
      - ``move_chains_random``
      - killed, the table never fills within the test's cycle limit
-     - 65.4 s
+     - 25.0 s
    * - m12
      - ``move_chains_random``
      - killed, ``ResponseRoom`` of the command engine fails
-     - 56.2 s
+     - 22.1 s
    * - m13
      - ``move_chains_random``
      - proved equivalent, proof ``m13``
-     - 6.9 s, proof 36 s
+     - 3.2 s, proof 27 s
    * - m14
      - ``move_chains_random``
      - killed, the table never fills within the test's cycle limit
-     - 102.6 s
+     - 30.4 s
    * - m15
      - ``move_chains_random``
      - killed, an INSERT is placed at the wrong way and index
-     - 4.6 s
+     - 1.2 s
    * - m16
      - ``move_chains_random``
      - killed, a lookup misses a key that is held
-     - 6.9 s
+     - 2.0 s
    * - m17
      - ``f4_moved_idle_aging``
      - killed, a moved idle entry is not removed
-     - 32.0 s
+     - 6.5 s
    * - m18
      - ``move_chains_random``
      - killed, an INSERT answers FULL where one move would place it
-     - 7.1 s
+     - 2.1 s
    * - m19
      - ``tenant_no_credits``
      - killed, a result is offered without a credit
-     - 1.7 s
+     - 1.0 s
    * - m20
      - completion unit run
      - killed, the overflow tenant differs from the model
-     - 1.7 s
+     - 1.0 s
    * - m21
      - ``reg_access``
      - killed, PSLVERR on an allowed write
-     - 0.3 s
+     - 0.2 s
    * - m22
      - ``reg_access``
      - killed, PSLVERR on an allowed write
@@ -1043,7 +1047,7 @@ and no row removed.
    * - m23
      - ``reg_access``
      - killed, ``CommitMatchesAnswer`` of the registers fails
-     - 0.4 s
+     - 0.1 s
    * - m24
      - ``reg_access``
      - killed, ``CommitMatchesAnswer`` of the registers fails
@@ -1052,15 +1056,15 @@ and no row removed.
      - ``reg_reset_values``
      - killed, a tenant register reads 0x00000010 after reset, not
        0x00400010
-     - 0.3 s
+     - 0.2 s
    * - m26
      - ``reg_counters``
      - killed, a counter reads one too high
-     - 1.4 s
+     - 1.6 s
    * - m27
      - ``reg_counters``
      - killed, a counter's HI half is wrong
-     - 3.2 s
+     - 1.2 s
    * - m28
      - ``reg_reset_values``
      - killed, a counter's HI word reads 0x0000ffff after reset
@@ -1068,28 +1072,46 @@ and no row removed.
    * - m29
      - ``random_traffic``
      - killed, ``MarkOnlyForHit`` of the table fails
-     - 7.1 s
+     - 4.7 s
    * - m30
      - ``random_traffic``
      - waived
-     - 2.9 s
+     - 3.3 s
+   * - m31
+     - ``apb_reset_edge``
+     - proved equivalent, proof ``m31``
+     - 0.4 s, proof 244 s
 
 The run column gives the wall-clock time of the row's test and, where the
-row survived it, of its proof, both on the loaded machine. m05 is given
-from its second run. Every mutant build took 51 to 115 s.
+row survived it, of its proof, both on the loaded machine. Every mutant
+build took 6 to 35 s, since the runner shares compiled objects through
+ccache.
 
-m03 holds because a turn with no slot left and a turn with one slot left
-both end at their next slot, and a cycle without a slot loads the quantum,
-so 0 acts as 1 wherever it is read. The cancel flag of m05 is cleared in the
-data cycle of every visit before the commit can read it. The group count of
+m03 held, while its line was there, because a turn with no slot left and a
+turn with one slot left both ended at their next slot, and a cycle without
+a slot loaded the quantum, so 0 acted as 1 wherever it was read. Its proof
+stays in ``dv/flow/mutants/proofs`` but no longer runs. The cancel flag of
+m05 is cleared in the data cycle of every visit before the commit can read
+it. The group count of
 m13 is cleared by every search start and moves only while a search runs,
 the only time it is read. In the m13 proof the group RAM, the parent RAM and
 the meta FIFO return data that is free but the same in both copies, which is
 what two copies with the same contents return for the same inputs, and the
 miter asserts that every write, read and push of the two copies agrees.
+The write flag of m31 is read only while an access is decoded (the
+commit, the answer and the counter read all take the first access cycle),
+and the decoded flag is set only by the capture, which loads the write flag
+from ``PWRITE`` in the same cycle, so the flag's reset value never reaches
+an output, whenever the reset falls, and no test can kill it. The small
+build with m31 also passes ``first_cycle_access``, ``reset_mid_traffic``,
+the four ``reg_`` tests, ``f3_matrix_write_refused`` and the register
+file's unit run, besides ``apb_reset_edge``. Its miter holds the whole register file and
+its statistics counters, asserts every flop equal and the write flag equal
+while an access is decoded, and closes in one step of k-induction.
 Each proof was also run on a copy with a fault that can be seen (a
 slots-left reset value of 2, the m06 fault in the sweeper, a search that
-starts with a full group count), and each of those fails.
+starts with a full group count, a decoded flag that leaves reset set), and
+each of those fails.
 
 Sign-off
 --------
