@@ -940,7 +940,8 @@ the interface specification.
        every mutant proof runs ``check -assert`` after elaboration, so an
        open port stops it with an error.
      - ``make flow-mutants``: every row runs, 25 killed, 3 proved
-       equivalent, 2 waived.
+       equivalent (m05, m13 and m31, drawn after m03's line went), 2
+       waived.
    * - F15
      - ``CMD_WEIGHT`` above about eight had no effect. With both sides
        backlogged the commands got 0.111 slots a cycle at 64/64 and 0.031

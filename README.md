@@ -367,9 +367,9 @@ The flow table is release 1.0, and its ID register reads 1.0. Since 0.1:
 - Proofs of the hit-mark buffer (unbounded) and of the command engine
   (bounded), completion's order proof unbounded at 8 result entries,
   admission proofs with quotas that change as the register file allows, and
-  16 planted proof faults, each caught (`make flow-formal-faults`).
+  22 planted proof faults, each caught (`make flow-formal-faults`).
 - Tests that kill the former survivors m02 (`tenant_quota_edge`) and m10
-  (`move_zero_slot`), miter proofs of m03, m05 and m13, and the age test
+  (`move_zero_slot`), miter proofs of m05, m13 and m31, and the age test
   of a move that copies a slot whose hit mark still waits in the buffer
   (`aging_moved_marked` and the age unit's `copy_marked` run).
 - The whole top-level list in the second simulator (`make flow-test-sim`).
@@ -452,8 +452,8 @@ The lookup figures hold with every tenant sending and holding credits.
 | aging | the bounds of the specification, every removal reported once | within the bounds for every entry, each removal once, with entries hit every cycle, moved by other tenants' INSERTs and held by a full event stream | `make flow-test` (`aging_bounds`, `f1_hot_key_aging`, `f4_moved_idle_aging`, `aging_event_stall`, `aging_moved_marked`) |
 | line, branch and cover-point coverage, top-level tests of both builds | 90% | 100.00% of lines (885), 98.67% of branches (816 of 827), 23 of 23 test plan cover points | `make flow-coverage-gate` |
 | formal proofs | pass | 9 proofs pass, the longest in 120 s (`cmd_bmc`): completion's order (8 entries), stream, credits and releases, admission's slot split and drain cycles, and the hit-mark buffer unbounded; completion's order and progress at 32 entries bounded at 11 cycles, the command engine at 10 (commits whenever either side can), admission's quotas and the command turn kept through gaps at 16 and its lookup order at 12; a cover run fills and refills the 8-entry buffer; the properties pass in both simulators | `make flow-formal` |
-| planted proof faults | each fails its proof | 22 rows: pf17 to pf22, added with the commit turn and slot split changes, each failed its proof on those changes; the other 16 were not run again on this RTL | `make flow-formal-faults` |
-| mutants killed or proved equivalent | 30, at most two waived | 30 drawn, 29 count (m03's line is gone): 25 killed, 2 proved equivalent (m05, m13), 2 waived (m01, m30), no survivor | `make flow-mutants` |
+| planted proof faults | each fails its proof | 22 of 22 fail their proofs on this RTL, in 6 minutes with two at a time on a loaded machine | `make flow-formal-faults` |
+| mutants killed or proved equivalent | 30, at most two waived | 31 drawn, 30 count (m03's line is gone, m31 drawn in its place): 25 killed, 3 proved equivalent (m05, m13, m31), 2 waived (m01, m30), no survivor | `make flow-mutants` |
 | top-level tests in the second simulator | pass | 84 of 84 runs (42 tests, large and small builds) on this RTL, in 5 minutes 45 seconds with two at a time on a loaded machine; the four tests added last (`cmd_full_table`, `cmd_tenant_duplicates`, `tenant_shared_quota`, `aging_sweep_pause`) were not in that run | `make flow-test-sim` |
 | large build, synthesis estimate | met at 3,125 ps | met with 131 ps to spare; unbuffered path report +193.2 ps; 398,783 cells, 90,786 registers | `make flow-synth` |
 | small build, synthesis estimate | met at 3,125 ps | met with 146 ps to spare; unbuffered path report +181.9 ps; 249,587 cells, 59,142 registers | `make flow-synth` |
@@ -501,8 +501,8 @@ incomplete:
   stream (`CmdTurnKept`) is checked only by that bounded proof, because PDR
   did not close it in 30 minutes, and the order of results across streams
   is not checked by a proof.
-- The mutant table counts 29 of its 30 rows, because the slot split change
-  removed m03's line, and no row has been drawn in its place. The miters
+- The slot split change removed m03's line, so the mutant table counts 30
+  of its 31 rows, with m31 drawn in its place. The miters
   start both copies with equal flops where there is no reset, and the m05
   proof runs on the small build only.
 - `shared_in_use` follows a quota change two cycles late, by design.
