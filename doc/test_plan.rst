@@ -551,7 +551,16 @@ an hour (``TB_SIM_TIMEOUT``) instead of the 900 s of ``make test``. Every
 run below used two jobs (``TB_JOBS=2``) on a machine shared with other
 work.
 
-The final run is on commit 5d1936e, with the update engine that refuses a
+The latest run is on commit a2d5d69, with the decision, read arbitration,
+result mark and APB changes of this release, before ``decision_run`` was
+added. It ran as ``make test-sim TB_JOBS=2`` in 51 minutes 41 seconds on a
+loaded machine. 173 of the 177 runs passed (86 of 87 large, 84 of 87
+small, 3 of 3 reduced), and the other four were the listed known failures
+(``perf_latency`` in both builds, ``fairness_weights`` and
+``fairness_large_weights`` in the small build), each with the figures of
+its entry. The longest run was ``perf_fairness`` of the large build, 366 s.
+
+The run before it is on commit 5d1936e, with the update engine that refuses a
 spare ADD after any failure of its tenant that had not responded when the
 ADD was first presented, and with the scoreboard of that rule. It ran as
 ``make test-sim TB_JOBS=2 TB_BUILDS="small reduced large"`` with
