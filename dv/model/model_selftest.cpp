@@ -782,6 +782,20 @@ void test_registers() {
     config.tenant[0].bank[0].family[1].region_base = config.tenant[0].bank[0].family[0].region_base;
     config.tenant[0].bank[0].family[1].table_log2 = 40;
     check(bank_passes(config, 0, 0), "family without slots is not checked");
+
+    // A misaligned window base fails the window rule alone while the tables
+    // lie in the window with the base's low bits cleared
+    Config shifted = random_config(build, 9);
+    shifted.tenant[0].window_base += 64;
+    CheckOutcome outcome = enable_checks(shifted, 0, 0);
+    check(outcome.status == (kCheckWindow | kCheckTenantWindow | (1u << 24)),
+          "misaligned window base sets WINDOW alone of the configuration bits");
+    shifted.tenant[0].window_log2 = 12;
+    shifted.tenant[0].bank[0].family[0].table_base = shifted.tenant[0].window_base - 64 + 4096;
+    shifted.tenant[0].bank[0].family[0].table_log2 = 0;
+    outcome = enable_checks(shifted, 0, 0);
+    check((outcome.status & 0x3FF) == (kCheckWindow | kCheckTable),
+          "table past the aligned window, inside the misaligned one");
     Config small = random_config(Build::Small, 9);
     small.tenant[0].bank[0].family[0].lengths[20] = 3;
     check(bank_passes(small, 0, 0), "slots past NB do not exist in the small build");

@@ -131,6 +131,14 @@ Span window_span(const TenantConfig& tc) {
   return {tc.window_base, Wide{tc.window_base} + (Wide{1} << tc.window_log2)};
 }
 
+// Tables must lie in the window with the base bits below its size cleared,
+// so that a misaligned base fails the window rule alone
+Span placement_span(const TenantConfig& tc) {
+  const Wide size = Wide{1} << tc.window_log2;
+  const Wide first = Wide{tc.window_base} & ~(size - 1);
+  return {first, first + size};
+}
+
 // Regions of the families with a valid slot in the bank
 std::vector<Span> counting_regions(const Config& config, unsigned tenant, unsigned bank) {
   std::vector<Span> regions;
@@ -158,7 +166,7 @@ uint32_t config_bits(const Config& config, unsigned tenant, unsigned bank, std::
   } else if (!aligned(tc.window_base, tc.window_log2)) {
     fail(kCheckWindow, "window base not aligned to its size");
   }
-  const Span window = window_span(tc);
+  const Span window = placement_span(tc);
 
   // Families
   bool has_slot[2] = {false, false};
