@@ -115,8 +115,31 @@ Top-level tests
    * - ``registers``
      - programming from reset, every register, the statistics space and
        every PSLVERR case, with ``CHECK_STATUS`` read after each group
+   * - ``error_status``
+     - every ``ERR_STATUS`` cause alone (``BAD_TENANT`` in the small build
+       only), with its tenant in ``ERR_TENANT`` and ``irq_o`` against
+       ``IRQ_MASK``. A read, a write of zero and a write of ones to every
+       other bit, reserved bits included, leave the cause, and its own clear
+       removes it without changing ``ERR_TENANT``. A command's read error
+       raises ``UPDATE`` alone, and a refused command of an absent tenant
+       records that tenant. Then every cause at once, cleared one bit at a
+       time in a random order. Last, ``UPDATE`` cleared with a saturating
+       credit transfer 12 cycles before to 12 cycles after the clear's
+       first access cycle, and ``CREDIT_OVERFLOW`` cleared with a refused
+       command answered 35 cycles before to 28 cycles after it. The other
+       cause must be set every time
    * - ``statistics``
      - the per-tenant counters from a random start state, listed below
+   * - ``statistics_scope``
+     - a tenant whose result waits for a credit gets none from transfers
+       naming each other tenant number from 0 to 15 and keeps one credit
+       stall every cycle. Requests of the tenants from ``T`` to 15 (small
+       build) change no counter, ``CHARGED`` or ``SHARED_IN_USE``. ADD,
+       next-hop change, DELETE, FILTER_WRITE, refused commands, a DELETE
+       with a read error and an EPOCH_SWITCH of every tenant leave all five
+       counters of every tenant at zero. Then 12 serial lookups per tenant
+       between serial commands, the last tenant disabled, give exactly the
+       model's lookups, reads and false-positive reads and no stall
    * - ``perf_throughput``
      - lookups per cycle against the memory bound, listed below
    * - ``perf_fairness``
@@ -807,6 +830,19 @@ beside each run under Model runs.
        the window, spare outside the window or in a table, filter word
        outside the regions, length, full buckets, entry not found, drain
        busy, configuration check, read error responses
+   * - ``update_check_rows``
+     - the checks at a command's start with several rows failing at once,
+       where the first decides (length before window, window before spare
+       and filter word, spare before filter word, opcode before all), and
+       fields that a row does not name for the operation: a DELETE with a
+       spare outside the window or in a table, FILTER_WRITE and
+       EPOCH_SWITCH with every route field wrong, ADD and DELETE with a
+       filter word outside the regions and ``filter_valid`` clear. Spares one
+       bucket below and in the last bucket of the window, in the shadow
+       bank's IPv4 table (refused) and in a table of a family without slots
+       (taken). A word that an ADD without ``filter_valid`` or a switch
+       carries is not written, and one of a FILTER_WRITE without
+       ``filter_valid`` is, each shown by a lookup of a key probing it
    * - ``update_write_errors``
      - SLVERR on every write of ADD, spare and DELETE: status, step, later
        writes and the filter word skipped, then a retry
@@ -1357,6 +1393,21 @@ must be accepted.
        after each round holds the enabling write's refusal, and
        ``TENANT_CTRL`` of tenant 1 stays clear. A switch with the APB port
        idle is timed for reference
+   * - ``check_status_bits``
+     - ``CHECK_STATUS`` of refused enabling writes of tenant 1. A 1 MiB
+       window based one bucket above its alignment with the IPv4 table at
+       the aligned base sets ``WINDOW`` alone, and with a table of one
+       bucket in the last 64 bytes of the misaligned window also ``TABLE``,
+       like a table just past an aligned window. The window overlap takes
+       the base as written, so a misaligned 4 GiB window that reaches 64
+       bytes into tenant 2's sets ``WINDOW`` and ``TENANT_WINDOW`` and names
+       tenant 2. A 32-byte window, lengths out of order, an IPv6 region
+       misaligned on the IPv4 one and budget 0 set bits 0 to 5 together. The
+       window of the last tenant and the region of tenant 2, and the other
+       way round, set ``TABLE``, ``TENANT_REGION`` and ``TENANT_WINDOW`` and
+       name tenant 2. An IPv6 family without slots
+       whose region and table break every rule passes, and the accepted
+       write leaves ``CHECK_STATUS`` as it was
 
 The first five tests and ``registers`` pass in both builds with the register
 file and update engine that make the isolation checks, and so does every
@@ -1366,6 +1417,15 @@ that design. On the design before, ``isolation_enable``,
 the small build, the third with tenant 0's lookups falling to the default
 route once tenant 1's word was written. ``isolation_neighbours`` passed
 there as well, since it sends only commands that software may send.
+
+``check_status_bits`` passes in both builds. Before it, the register model
+placed the tables against a misaligned window base itself and expected
+``TABLE`` beside ``WINDOW`` for a table at the aligned base. The interface
+specification places them against the base with its bits below the window
+size cleared, and the model now does too. No earlier test read
+``CHECK_STATUS`` after such a refusal that could tell the two apart, since
+the tables of ``isolation_random`` start at or above the window base, where
+both placements give the same bits.
 
 The bound of ``4T + 40`` cycles in ``isolation_enable_retry`` covers the
 switch's own checks, the check of one enabling write ahead of it and the

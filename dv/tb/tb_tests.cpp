@@ -2640,6 +2640,134 @@ void test_isolation_random(Bench& b) {
                 enables, refusals, bits_seen.size(), tenant_window, tenant_region, b.apb.longest_enable_wait);
 }
 
+// CHECK_STATUS of refused enabling writes of tenant 1 with several rules
+// failing at once, configuration and isolation bits together, and
+// misaligned window bases, against which the tables are placed with the
+// base's bits below the window size cleared. A family without slots is not
+// judged, and an accepted write leaves CHECK_STATUS as it was.
+void test_check_status_bits(Bench& b) {
+  std::mt19937_64 rng(b.env.rng()());
+  const swl::BuildParams& p = b.params;
+  b.reset();
+  b.use_config(swl::Config(b.build));
+  swl::RegisterModel model(b.build);
+  auto write = [&](uint16_t address, uint32_t data, const std::string& what) {
+    swl::ApbResponse want = model.write(address, data);
+    std::string reason = want.slverr ? " (" + model.last_error() + ")" : "";
+    b.write(address, data, want.slverr, what + reason);
+  };
+  swl::Config config = swl::random_config(b.build, rng(), default_options());
+  for (const swl::ApbWrite& programming : swl::program_writes(config)) {
+    write(programming.address, programming.data, "programming");
+  }
+
+  const unsigned t = 1;
+  const unsigned window_owner = p.tenants - 1;
+  const unsigned region_owner = 2;
+  const unsigned bank = model.config().tenant[t].active_bank;
+  const uint16_t ctrl = swl::reg::tenant(t, swl::reg::kTenantCtrl);
+  write(ctrl, bank << 1, "disable tenant 1");
+  const swl::Config good = model.config();
+  const swl::TenantConfig& tc = good.tenant[t];
+  const swl::FamilyConfig& v4 = tc.bank[bank].family[0];
+  const swl::FamilyConfig& v6 = tc.bank[bank].family[1];
+  b.checks.check(tc.window_log2 == 32 && v4.table_base == tc.window_base && v6.table_base < tc.window_base + 8192,
+                 "tenant 1's window and tables as random_config lays them out");
+
+  struct Change {
+    uint16_t address;
+    uint32_t value;
+  };
+  uint32_t status = b.read(swl::reg::kCheckStatus, 0u, false, "CHECK_STATUS after programming");
+  auto attempt = [&](const std::vector<Change>& changes, std::optional<uint32_t> refusal, const std::string& what) {
+    std::vector<Change> saved;
+    for (const Change& change : changes) {
+      uint32_t old_value = 0;
+      swl::config_register(model.config(), change.address, old_value);
+      saved.push_back({change.address, old_value});
+      write(change.address, change.value, what);
+    }
+    const uint32_t enable = 1 | (bank << 1);
+    b.write(ctrl, enable, refusal.has_value(), "ENABLE with " + what);
+    model.write(ctrl, enable);
+    if (refusal) status = *refusal | (t << swl::kCheckTenantShift);
+    b.checks.check(model.check_status() == status, "register model CHECK_STATUS %s after %s, expected %s",
+                   swl::check_status_string(model.check_status()).c_str(), what.c_str(),
+                   swl::check_status_string(status).c_str());
+    const uint32_t got = b.read(swl::reg::kCheckStatus, {}, false, "CHECK_STATUS");
+    b.checks.check(got == status, "CHECK_STATUS %s after %s, expected %s", swl::check_status_string(got).c_str(),
+                   what.c_str(), swl::check_status_string(status).c_str());
+    if (model.config().tenant[t].enable) write(ctrl, bank << 1, "disable again");
+    for (auto it = saved.rbegin(); it != saved.rend(); ++it) write(it->address, it->value, "mend " + what);
+  };
+
+  const uint16_t window_lo = swl::reg::tenant(t, swl::reg::kWindowLo);
+  const uint16_t window_hi = swl::reg::tenant(t, swl::reg::kWindowHi);
+  const uint16_t window_log2 = swl::reg::tenant(t, swl::reg::kWindowLog2);
+  const uint16_t v4_table_lo = swl::reg::family(t, bank, 0, swl::reg::kTableLo);
+  const uint16_t v4_table_log2 = swl::reg::family(t, bank, 0, swl::reg::kTableLog2);
+  const uint32_t base_lo = static_cast<uint32_t>(tc.window_base);
+  const uint32_t past_1m = static_cast<uint32_t>(tc.window_base + (1u << 20));
+
+  // Misaligned window bases
+  attempt({{window_log2, 20}, {window_lo, base_lo | 0x40}}, swl::kCheckWindow,
+          "a 1 MiB window based one bucket above its alignment, the IPv4 table below that base");
+  attempt({{window_log2, 20}, {v4_table_lo, past_1m}, {v4_table_log2, 0}}, swl::kCheckTable,
+          "an aligned 1 MiB window and an IPv4 table of one bucket just past it");
+  attempt({{window_log2, 20}, {window_lo, base_lo | 0x40}, {v4_table_lo, past_1m}, {v4_table_log2, 0}},
+          swl::kCheckWindow | swl::kCheckTable,
+          "the misaligned 1 MiB window and an IPv4 table of one bucket in its last 64 bytes");
+  // The overlap of windows takes the base as written, so this one reaches
+  // 64 bytes into tenant 2's window
+  attempt({{window_lo, base_lo | 0x40}}, swl::kCheckWindow | swl::kCheckTenantWindow | (2u << swl::kCheckOtherShift),
+          "its 4 GiB window based one bucket above its alignment");
+
+  // Every configuration rule at once
+  uint32_t lengths = 0;
+  swl::config_register(model.config(), swl::reg::family(t, bank, 0, swl::reg::kLengths), lengths);
+  const uint32_t swapped = (lengths & 0xFFFF0000u) | ((lengths & 0xFF) << 8) | ((lengths >> 8) & 0xFF);
+  attempt({{window_log2, 5},
+           {swl::reg::family(t, bank, 0, swl::reg::kLengths), swapped},
+           {swl::reg::family(t, bank, 1, swl::reg::kRegion), (v4.region_base + 1) | (v4.region_log2 << 16)},
+           {swl::reg::budget(t, bank), 0}},
+          swl::kCheckWindow | swl::kCheckLengths | swl::kCheckRegion | swl::kCheckTable | swl::kCheckFamilyOverlap |
+              swl::kCheckBudget,
+          "a 32-byte window, lengths out of order, an IPv6 region misaligned on the IPv4 one and budget 0");
+
+  // Isolation bits beside a table bit, and the lowest other tenant
+  const swl::TenantConfig& owner = good.tenant[window_owner];
+  attempt({{window_hi, static_cast<uint32_t>(owner.window_base >> 32)},
+           {swl::reg::family(t, bank, 0, swl::reg::kRegion),
+            good.tenant[region_owner].bank[good.tenant[region_owner].active_bank].family[0].region_base |
+                (v4.region_log2 << 16)}},
+          swl::kCheckTable | swl::kCheckTenantRegion | swl::kCheckTenantWindow |
+              (region_owner << swl::kCheckOtherShift),
+          "the window of the last tenant and the IPv4 region of tenant 2");
+  const swl::TenantConfig& low_owner = good.tenant[region_owner];
+  attempt({{window_hi, static_cast<uint32_t>(low_owner.window_base >> 32)},
+           {swl::reg::family(t, bank, 0, swl::reg::kRegion),
+            good.tenant[window_owner].bank[good.tenant[window_owner].active_bank].family[0].region_base |
+                (v4.region_log2 << 16)}},
+          swl::kCheckTable | swl::kCheckTenantRegion | swl::kCheckTenantWindow |
+              (region_owner << swl::kCheckOtherShift),
+          "the window of tenant 2 and the IPv4 region of the last tenant");
+
+  // A family without slots is not judged, and the accepted write leaves
+  // CHECK_STATUS alone
+  std::vector<Change> no_slots;
+  for (unsigned w = 0; w < p.banks / 4; w++) {
+    no_slots.push_back({static_cast<uint16_t>(swl::reg::family(t, bank, 1, swl::reg::kLengths) + 4 * w), 0xFFFFFFFFu});
+  }
+  no_slots.push_back({swl::reg::family(t, bank, 1, swl::reg::kRegion), 15u << 16});
+  no_slots.push_back({swl::reg::family(t, bank, 1, swl::reg::kTableLog2), 40});
+  no_slots.push_back({swl::reg::family(t, bank, 1, swl::reg::kTableLo), 0x1040});
+  attempt(no_slots, std::nullopt, "no IPv6 slot and an IPv6 region and table that break every rule");
+
+  write(ctrl, 1 | (bank << 1), "ENABLE with the good configuration");
+  b.read(swl::reg::kCheckStatus, status, false, "CHECK_STATUS after an accepted enabling write");
+  b.read(ctrl, 1 | (bank << 1), false, "TENANT_CTRL enabled");
+}
+
 // Performance measurements
 
 // Running maximum and mean of a per-cycle count
@@ -3546,6 +3674,7 @@ const std::vector<TestCase> kTests = {
     {"registers", test_registers},
     {"isolation_enable", test_isolation_enable},
     {"isolation_random", test_isolation_random},
+    {"check_status_bits", test_check_status_bits},
     {"statistics", test_statistics, true},
     {"quota_changes", test_quota_changes},
     {"perf_throughput", test_perf_throughput},
@@ -3599,6 +3728,9 @@ const std::vector<TestCase> kTests = {
     {"update_errors", test_update_errors},
     {"update_write_errors", test_update_write_errors},
     {"update_rsp_backpressure", test_update_rsp_backpressure},
+    {"update_check_rows", test_update_check_rows},
+    {"error_status", test_error_status},
+    {"statistics_scope", test_statistics_scope},
     {"isolation_switch", test_isolation_switch},
     {"isolation_filter_words", test_isolation_filter_words},
     {"isolation_neighbours", test_isolation_neighbours},

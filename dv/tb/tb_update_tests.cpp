@@ -4610,3 +4610,694 @@ void test_update_spare_after_failed_check(Bench& b) {
   }
   u.finish();
 }
+
+namespace {
+
+constexpr uint32_t kEveryCause = 0x3F;
+
+std::string cause_name(uint32_t cause) {
+  static const char* const kNames[] = {"CREDIT_OVERFLOW", "READ_RESP", "OVERFLOW_WINDOW", "DRAIN_DONE", "UPDATE",
+                                       "BAD_TENANT"};
+  for (unsigned bit = 0; bit < 6; bit++) {
+    if (cause == 1u << bit) return kNames[bit];
+  }
+  return "causes 0x" + std::to_string(cause);
+}
+
+void expect_irq(Bench& b, bool high, const std::string& what) {
+  b.env.run(4);
+  b.checks.check(b.env.pins().irq == high, "irq_o %d %s, expected %d", b.env.pins().irq, what.c_str(), high);
+}
+
+// A key that is a candidate at every length of the tenant's family without
+// a route, and the primary bucket of its longest candidate
+struct FalseKey {
+  Key key;
+  uint64_t bucket = 0;
+  bool ready = false;
+};
+
+FalseKey false_key(Bench& b, unsigned tenant, unsigned family, std::mt19937_64& rng) {
+  FalseKey found;
+  for (unsigned attempt = 0; attempt < 100 && !found.ready; attempt++) {
+    found.key = swl::random_key(family, rng);
+    LookupRequest request;
+    request.key = found.key;
+    request.tenant = tenant;
+    request.family = family;
+    if (swl::predict(b.config, b.tables->filters(), b.tables->memory(), request).result.status == swl::Status::Hit) {
+      continue;
+    }
+    b.tables->inject_all_false_positives(tenant, family, found.key);
+    swl::Prediction prediction = swl::predict(b.config, b.tables->filters(), b.tables->memory(), request);
+    if (prediction.reads.empty()) continue;
+    found.bucket = prediction.reads.front().address;
+    found.ready = true;
+  }
+  b.checks.check(found.ready, "no false-positive key for tenant %u", tenant);
+  return found;
+}
+
+}  // namespace
+
+// ERR_STATUS cause by cause: each one alone with its tenant in ERR_TENANT and
+// irq_o under IRQ_MASK, reads that leave it, clears of other bits, of
+// reserved bits and of nothing that leave it, and its own clear. Then every
+// cause at once cleared one bit at a time, and a clear of one cause at every
+// offset around the arrival of another, which must survive.
+void test_error_status(Bench& b) {
+  Updates u(b);
+  u.start(swl::random_config(b.build, u.rng(), update_options(b, 4)));
+  add_initial_routes(b, 4, u.rng);
+  const unsigned tenants = b.tenants();
+  const unsigned credit_tenant = 1 % tenants;
+  const unsigned read_tenant = 2 % tenants;
+  const unsigned window_tenant = 3 % tenants;
+  const unsigned update_tenant = tenants - 1;
+  const unsigned drain_tenant = 0;
+  const unsigned absent_tenant = tenants + 5;
+
+  // A read error on the longest candidate of one key, an overflow pointer
+  // past the window on that of another
+  FalseKey read_key = false_key(b, read_tenant, 0, u.rng);
+  FalseKey window_key = false_key(b, window_tenant, 1, u.rng);
+  if (!read_key.ready || !window_key.ready) return;
+  const swl::TenantConfig& wc = b.config.tenant[window_tenant];
+  b.tables->mark_error(read_key.bucket);
+  b.tables->link(window_key.bucket, wc.window_base + (uint64_t{1} << wc.window_log2));
+  u.starved[credit_tenant] = true;
+  u.take_tables();
+  measure_memory(b);
+  for (const auto& [key, tenant, family, cause] :
+       {std::make_tuple(read_key.key, read_tenant, 0u, swl::kErrReadResp),
+        std::make_tuple(window_key.key, window_tenant, 1u, swl::kErrOverflowWindow)}) {
+    LookupRequest request;
+    request.key = key;
+    request.tenant = tenant;
+    request.family = family;
+    swl::Prediction prediction = swl::predict(b.config, u.model->filters(), u.model->memory(), request);
+    b.checks.check(prediction.err_causes == cause && prediction.result.status == swl::Status::Error,
+                   "tenant %u key predicted causes 0x%x (%s), expected 0x%x alone", tenant, prediction.err_causes,
+                   swl::to_string(prediction.result).c_str(), cause);
+  }
+
+  // The credit tenant's counter at 65,535 exactly, which is no overflow
+  b.credits.grant(credit_tenant, 65535);
+  b.env.wait_until([&b] { return b.credits.idle(); }, 4000, "credit transfers");
+  b.read(swl::reg::kErrStatus, 0u, false, "ERR_STATUS after programming");
+  b.read(swl::reg::kErrTenant, 0u, false, "ERR_TENANT after programming");
+
+  Route doomed = b.tables->routes().front();
+  for (const Route& route : b.tables->routes()) {
+    if (route.tenant == update_tenant) doomed = route;
+  }
+  auto bad_opcode = [&](unsigned tenant) {
+    UpdateCommand command = u.software->epoch_switch(0);
+    command.op = 0;
+    command.tenant = tenant;
+    return command;
+  };
+  auto raise = [&](uint32_t cause, bool by_read = false) -> unsigned {
+    switch (cause) {
+      case swl::kErrCreditOverflow:
+        b.credits.push(credit_tenant, 1);
+        b.env.wait_until([&b] { return b.credits.idle(); }, 100, "saturating credit transfer");
+        return credit_tenant;
+      case swl::kErrReadResp:
+        u.lookup(read_tenant, 0, read_key.key, "lookup with a read error");
+        return read_tenant;
+      case swl::kErrOverflowWindow:
+        u.lookup(window_tenant, 1, window_key.key, "lookup with an overflow pointer past the window");
+        return window_tenant;
+      case swl::kErrDrainDone:
+        u.run(u.software->epoch_switch(drain_tenant));
+        wait_drain(u, drain_tenant);
+        return drain_tenant;
+      case swl::kErrUpdate:
+        if (by_read) {
+          // A command's read error is no lookup read error
+          const uint64_t primary = u.primary(doomed) << 6;
+          u.memory.mark_error(primary);
+          u.model->memory().mark_error(primary);
+          auto response = u.run(u.remove(doomed));
+          if (response) u.expect(*response, UpdateStatus::ReadResp, UpdateStep::PrimaryRead, "DELETE with a read error");
+          u.memory.clear_error(primary);
+          u.model->memory().clear_error(primary);
+        } else {
+          u.run(bad_opcode(update_tenant));
+        }
+        return update_tenant;
+      default:
+        b.send(b.request(absent_tenant, 1, swl::random_key(1, u.rng)));
+        b.env.wait_until([&b] { return b.lookups.idle(); }, 1000, "request of an absent tenant");
+        return absent_tenant;
+    }
+  };
+
+  // Each cause alone
+  std::vector<uint32_t> causes = {swl::kErrCreditOverflow, swl::kErrReadResp, swl::kErrOverflowWindow,
+                                  swl::kErrDrainDone, swl::kErrUpdate};
+  if (tenants < 16) causes.push_back(swl::kErrBadTenant);
+  auto alone = [&](uint32_t cause, unsigned tenant, const std::string& name) {
+    b.env.run(64);
+    b.read(swl::reg::kErrStatus, cause, false, name + " alone");
+    b.read(swl::reg::kErrStatus, cause, false, name + " read a second time");
+    b.read(swl::reg::kErrTenant, tenant, false, name + ": ERR_TENANT");
+    expect_irq(b, false, "for " + name + " with IRQ_MASK clear");
+    b.write(swl::reg::kIrqMask, kEveryCause & ~cause, false, "IRQ_MASK without " + name);
+    expect_irq(b, false, "for " + name + " with every other cause unmasked");
+    b.write(swl::reg::kIrqMask, cause, false, "IRQ_MASK of " + name);
+    expect_irq(b, true, "for " + name + " unmasked");
+    b.write(swl::reg::kErrStatus, ~cause, false, "clear of every other bit");
+    b.read(swl::reg::kErrStatus, cause, false, name + " after a clear of every other bit and the reserved bits");
+    b.write(swl::reg::kErrStatus, 0, false, "clear of nothing");
+    b.read(swl::reg::kErrStatus, cause, false, name + " after a write of zero");
+    expect_irq(b, true, "for " + name + " after clears of other bits");
+    b.write(swl::reg::kErrStatus, cause, false, "clear of " + name);
+    b.read(swl::reg::kErrStatus, 0u, false, name + " after its clear");
+    expect_irq(b, false, "after the clear of " + name);
+    b.read(swl::reg::kErrTenant, tenant, false, name + ": ERR_TENANT after the clear");
+    b.write(swl::reg::kIrqMask, 0, false, "IRQ_MASK clear");
+  };
+  for (uint32_t cause : causes) {
+    unsigned tenant = raise(cause);
+    alone(cause, tenant, cause_name(cause));
+  }
+  alone(swl::kErrUpdate, raise(swl::kErrUpdate, true), "UPDATE from a command read error");
+  if (tenants < 16) {
+    u.run(bad_opcode(tenants + 2));
+    alone(swl::kErrUpdate, tenants + 2, "UPDATE of a command of an absent tenant");
+  }
+
+  // Every cause at once, cleared one at a time in a random order
+  std::vector<uint32_t> order = causes;
+  std::shuffle(order.begin(), order.end(), u.rng);
+  unsigned last_tenant = 0;
+  for (uint32_t cause : order) last_tenant = raise(cause);
+  b.env.run(64);
+  uint32_t remaining = 0;
+  for (uint32_t cause : causes) remaining |= cause;
+  b.read(swl::reg::kErrStatus, remaining, false, "every cause");
+  b.read(swl::reg::kErrTenant, last_tenant, false, "ERR_TENANT after every cause");
+  std::shuffle(order.begin(), order.end(), u.rng);
+  for (uint32_t cause : order) {
+    b.write(swl::reg::kIrqMask, cause, false, "IRQ_MASK of one cause");
+    expect_irq(b, true, "before the clear of " + cause_name(cause) + " among others");
+    b.write(swl::reg::kErrStatus, cause, false, "clear of one cause");
+    remaining &= ~cause;
+    b.read(swl::reg::kErrStatus, remaining, false, "after the clear of " + cause_name(cause));
+    expect_irq(b, false, "after the clear of " + cause_name(cause) + " among others");
+  }
+  b.write(swl::reg::kIrqMask, 0, false, "IRQ_MASK clear");
+  b.read(swl::reg::kErrTenant, last_tenant, false, "ERR_TENANT after every clear");
+
+  // UPDATE cleared while a saturating credit transfer arrives, the transfer
+  // at every offset from 12 cycles before the clear's first access cycle to
+  // 12 cycles after it
+  int low = 1000;
+  int high = -1000;
+  for (int offset = -12; offset <= 12; offset++) {
+    u.run(bad_opcode(update_tenant));
+    b.env.run(32);
+    b.read(swl::reg::kErrStatus, swl::kErrUpdate, false, "UPDATE before its clear");
+    if (!b.credits.idle() || !b.apb.idle()) b.checks.fail("credit or APB port busy before a timed clear");
+    uint64_t first_access = 0;
+    uint64_t transfer = 0;
+    ApbOp clear;
+    clear.write = true;
+    clear.address = swl::reg::kErrStatus;
+    clear.data = swl::kErrUpdate;
+    clear.expect_error = false;
+    clear.what = "clear of UPDATE beside a credit overflow";
+    clear.done = [&](bool, uint32_t) { first_access = b.env.cycle() - 1; };
+    const uint64_t transfers = b.credits.transfers;
+    for (int step = 0; step < 40; step++) {
+      if (step == 12) b.apb.push(clear);
+      if (step == 13 + offset) b.credits.push(credit_tenant, 1);
+      b.env.step();
+      if (!transfer && b.credits.transfers != transfers) transfer = b.env.cycle() - 1;
+    }
+    const int measured = static_cast<int>(transfer) - static_cast<int>(first_access);
+    low = std::min(low, measured);
+    high = std::max(high, measured);
+    b.env.run(64);
+    b.read(swl::reg::kErrStatus, swl::kErrCreditOverflow, false,
+           "CREDIT_OVERFLOW arriving " + std::to_string(measured) + " cycles after the first access cycle of a "
+           "clear of UPDATE");
+    b.read(swl::reg::kErrTenant, credit_tenant, false, "ERR_TENANT after the timed credit overflow");
+    b.write(swl::reg::kErrStatus, swl::kErrCreditOverflow, false, "clear of CREDIT_OVERFLOW");
+  }
+  b.checks.note("credit transfers from %d to %d cycles after the first access cycle of a clear of UPDATE", low, high);
+
+  // CREDIT_OVERFLOW cleared while a refused command retires, the command
+  // offered from 40 cycles before the clear to 23 cycles after it
+  int response_low = 1000;
+  int response_high = -1000;
+  for (int delay = 0; delay < 64; delay++) {
+    raise(swl::kErrCreditOverflow);
+    b.env.run(32);
+    b.read(swl::reg::kErrStatus, swl::kErrCreditOverflow, false, "CREDIT_OVERFLOW before its clear");
+    uint64_t first_access = 0;
+    uint64_t response = 0;
+    ApbOp clear;
+    clear.write = true;
+    clear.address = swl::reg::kErrStatus;
+    clear.data = swl::kErrCreditOverflow;
+    clear.expect_error = false;
+    clear.what = "clear of CREDIT_OVERFLOW beside a refused command";
+    clear.done = [&](bool, uint32_t) { first_access = b.env.cycle() - 1; };
+    u.on_response = [&](const UpdateResponse&, const UpdateCommand&) { response = b.env.cycle(); };
+    for (int step = 0; step < 160; step++) {
+      if (step == 40) b.apb.push(clear);
+      if (step == delay) u.send(bad_opcode(update_tenant));
+      b.env.step();
+    }
+    u.on_response = nullptr;
+    u.wait_responses();
+    const int measured = static_cast<int>(response) - static_cast<int>(first_access);
+    response_low = std::min(response_low, measured);
+    response_high = std::max(response_high, measured);
+    b.env.run(64);
+    b.read(swl::reg::kErrStatus, swl::kErrUpdate, false,
+           "UPDATE of a command answered " + std::to_string(measured) + " cycles after the first access cycle of "
+           "a clear of CREDIT_OVERFLOW");
+    b.read(swl::reg::kErrTenant, update_tenant, false, "ERR_TENANT after the timed refusal");
+    b.write(swl::reg::kErrStatus, swl::kErrUpdate, false, "clear of UPDATE");
+  }
+  b.checks.note("refused commands answered from %d to %d cycles after the first access cycle of a clear of "
+                "CREDIT_OVERFLOW", response_low, response_high);
+  b.checks.check(response_low < -4 && response_high > 4, "timed clears cover only %d to %d cycles around the response",
+                 response_low, response_high);
+
+  b.read(swl::reg::kErrStatus, 0u, false, "ERR_STATUS at the end");
+  u.expected_errors = 0;
+  u.drain_done_expected = false;
+  u.finish();
+}
+
+namespace {
+
+// A key whose longest slot is no candidate yet, with the filter word and bits
+// that would make it one
+struct SlotProbe {
+  Key key;
+  unsigned word = 0;
+  uint64_t mask = 0;
+};
+
+SlotProbe slot_probe(Updates& u, unsigned tenant, unsigned family) {
+  const swl::TenantConfig& tc = u.b.config.tenant[tenant];
+  const swl::FamilyConfig& fc = tc.bank[tc.active_bank & 1].family[family];
+  SlotProbe probe;
+  for (unsigned attempt = 0; attempt < 1000; attempt++) {
+    probe.key = swl::random_key(family, u.rng);
+    const uint64_t hash = swl::lpm_hash(u.b.config.matrix, probe.key, fc.lengths[0], family, fc.salt);
+    const swl::FilterProbe position = swl::filter_probe(hash, fc);
+    probe.word = position.word;
+    probe.mask = position.mask();
+    if ((u.model->filters().word(0, position.word) & probe.mask) != probe.mask) return probe;
+  }
+  u.b.checks.fail("no key of tenant %u without a candidate at slot 0", tenant);
+  return probe;
+}
+
+}  // namespace
+
+// The checks at a command's start with several rows failing at once, where
+// the first row decides, and with fields that a row does not name for the
+// operation, which must not refuse it: spares of DELETEs, route fields of
+// FILTER_WRITE and EPOCH_SWITCH, filter words of commands without
+// filter_valid. Spares in the shadow bank's tables and at the window's
+// edges. A filter word carried without filter_valid, or by a switch, must not
+// be written, and a FILTER_WRITE without filter_valid must be.
+void test_update_check_rows(Bench& b) {
+  Updates u(b);
+  swl::Config config = swl::random_config(b.build, u.rng(), update_options(b, 4));
+  const unsigned tenant = 1 % b.tenants();
+  const unsigned switcher = 2 % b.tenants();
+
+  // Tenant 1's shadow bank has its IPv4 table in the upper half of the
+  // window and no IPv6 slot, with its IPv6 table above the IPv4 one
+  swl::BankConfig& shadow = config.tenant[tenant].bank[1];
+  const uint64_t upper = config.tenant[tenant].window_base + (uint64_t{1} << (config.tenant[tenant].window_log2 - 1));
+  shadow.family[0].table_base = upper;
+  shadow.family[1].lengths.fill(swl::kLenUnused);
+  shadow.family[1].table_base = upper + (uint64_t{64} << shadow.family[0].table_log2);
+  u.start(config);
+  add_initial_routes(b, 4, u.rng);
+  u.take_tables();
+  measure_memory(b);
+
+  const swl::TenantConfig& tc = b.config.tenant[tenant];
+  const swl::FamilyConfig& v4 = tc.bank[0].family[0];
+  const uint64_t window_first = tc.window_base >> 6;
+  const uint64_t window_last = ((tc.window_base + (uint64_t{1} << tc.window_log2)) >> 6) - 1;
+  const unsigned outside_word = (v4.region_base + (1u << v4.region_log2)) % b.params.bank_words;
+  const uint64_t active_table = (v4.table_base >> 6) + 1;
+  const uint64_t shadow_v4_table = (tc.bank[1].family[0].table_base >> 6) + 3;
+  const uint64_t shadow_v6_table = (tc.bank[1].family[1].table_base >> 6) + 5;
+
+  std::vector<Route> present;
+  for (const Route& route : b.tables->routes()) {
+    if (route.tenant == tenant && u.model->route(tenant, route.family, route.length, route.prefix)) {
+      present.push_back(route);
+    }
+  }
+  if (!b.checks.check(present.size() >= 3, "tenant %u has %zu routes", tenant, present.size())) return;
+
+  auto expect = [&](const UpdateCommand& command, UpdateStatus status, UpdateStep step, const char* what) {
+    auto response = u.run(command);
+    if (response) u.expect(*response, status, step, what);
+  };
+  auto fresh_add = [&](unsigned family) {
+    UpdateCommand command = u.add(swl::random_route(b.config, tenant, family, u.rng));
+    command.spare_valid = false;
+    return command;
+  };
+  auto garbage = [&](UpdateCommand command) {
+    command.prefix = swl::random_key(1, u.rng);
+    command.length = 200;
+    command.nexthop = 0xABCDEF;
+    command.bucket = window_last + 1;
+    command.spare_valid = true;
+    command.spare_bucket = window_first - 1;
+    return command;
+  };
+
+  // Several rows failing, the first one decides
+  UpdateCommand command = fresh_add(0);
+  command.length = 33;
+  command.bucket = window_last + 1;
+  expect(command, UpdateStatus::Config, UpdateStep::Check, "ADD with length 33 and a bucket past the window");
+  command = u.remove(swl::random_route(b.config, tenant, 1, u.rng));
+  command.length = 129;
+  command.bucket = window_first - 1;
+  command.filter_valid = true;
+  command.filter_word = outside_word;
+  expect(command, UpdateStatus::Config, UpdateStep::Check, "DELETE with length 129, a bucket below the window and a "
+         "filter word outside the regions");
+  command = fresh_add(0);
+  command.bucket = window_last + 1;
+  command.spare_valid = true;
+  command.spare_bucket = window_last + 1;
+  command.filter_valid = true;
+  command.filter_word = outside_word;
+  expect(command, UpdateStatus::Window, UpdateStep::Check, "ADD with its bucket, spare and filter word outside");
+  command = fresh_add(0);
+  command.spare_valid = true;
+  command.spare_bucket = active_table;
+  command.filter_valid = true;
+  command.filter_word = outside_word;
+  expect(command, UpdateStatus::Spare, UpdateStep::Check, "ADD with a spare in a table and a filter word outside");
+  command = garbage(fresh_add(0));
+  command.op = 6;
+  command.filter_valid = true;
+  command.filter_word = outside_word;
+  expect(command, UpdateStatus::Opcode, UpdateStep::Check, "opcode 6 with every other field wrong");
+
+  // Spares at the window's edges and in the shadow bank's tables
+  command = fresh_add(0);
+  command.spare_valid = true;
+  command.spare_bucket = window_first - 1;
+  expect(command, UpdateStatus::Spare, UpdateStep::Check, "ADD with a spare one bucket below the window");
+  command = fresh_add(1);
+  command.spare_valid = true;
+  command.spare_bucket = shadow_v4_table;
+  expect(command, UpdateStatus::Spare, UpdateStep::Check, "ADD with a spare in the shadow bank's IPv4 table");
+  command = fresh_add(1);
+  command.spare_valid = true;
+  command.spare_bucket = shadow_v6_table;
+  expect(command, UpdateStatus::Ok, UpdateStep::None, "ADD with a spare in a table of a family without slots");
+  command = fresh_add(0);
+  command.spare_valid = true;
+  command.spare_bucket = window_last;
+  expect(command, UpdateStatus::Ok, UpdateStep::None, "ADD with a spare in the last bucket of the window");
+
+  // Buckets at the window's edges are in the window
+  command = fresh_add(0);
+  command.bucket = window_last;
+  if (!u.model->memory().contains(window_last << 6)) {
+    expect(command, UpdateStatus::Full, UpdateStep::Check, "ADD into the unwritten last bucket of the window");
+  }
+  command = u.remove(swl::random_route(b.config, tenant, 0, u.rng));
+  command.bucket = window_first;
+  command.filter_valid = false;
+  expect(command, UpdateStatus::NotFound, UpdateStep::Check, "DELETE of an absent route in the first bucket of the "
+         "window");
+
+  // Spares of DELETEs are no spares
+  command = u.remove(present[0]);
+  command.spare_valid = true;
+  command.spare_bucket = window_last + 1;
+  expect(command, UpdateStatus::Ok, UpdateStep::None, "DELETE with a spare outside the window");
+  command = u.remove(present[1]);
+  command.spare_valid = true;
+  command.spare_bucket = active_table;
+  expect(command, UpdateStatus::Ok, UpdateStep::None, "DELETE with a spare in a table");
+
+  // Filter words without filter_valid are neither checked nor written
+  command = fresh_add(0);
+  command.filter_valid = false;
+  command.filter_bank = 31;
+  command.filter_word = outside_word;
+  expect(command, UpdateStatus::Ok, UpdateStep::None, "ADD with a filter word outside the regions, not valid");
+  command = u.remove(swl::random_route(b.config, tenant, 1, u.rng));
+  command.filter_valid = false;
+  command.filter_word = outside_word;
+  expect(command, UpdateStatus::NotFound, UpdateStep::Check, "DELETE with a filter word outside the regions, not "
+         "valid");
+  SlotProbe unwritten = slot_probe(u, tenant, 0);
+  command = fresh_add(0);
+  command.filter_valid = false;
+  command.filter_bank = 0;
+  command.filter_word = unwritten.word;
+  command.filter_data = u.model->filters().word(0, unwritten.word) | unwritten.mask;
+  expect(command, UpdateStatus::Ok, UpdateStep::None, "ADD carrying a filter word, not valid");
+  u.lookup(tenant, 0, unwritten.key, "key of the word an ADD carried without filter_valid");
+
+  // FILTER_WRITE ignores filter_valid and every route field, but not its
+  // own check
+  SlotProbe written = slot_probe(u, tenant, 0);
+  command = garbage(u.software->filter_write(tenant, 0, 0, written.word,
+                                             u.model->filters().word(0, written.word) | written.mask));
+  command.filter_valid = false;
+  expect(command, UpdateStatus::Ok, UpdateStep::None, "FILTER_WRITE with filter_valid clear and every route field "
+         "wrong");
+  u.lookup(tenant, 0, written.key, "key of the word a FILTER_WRITE wrote without filter_valid");
+  command = u.software->filter_write(tenant, 0, 0, outside_word, 0);
+  command.filter_valid = false;
+  expect(command, UpdateStatus::FilterRegion, UpdateStep::Check, "FILTER_WRITE outside the regions with filter_valid "
+         "clear");
+
+  // EPOCH_SWITCH ignores every other field and writes no filter word
+  SlotProbe switched = slot_probe(u, switcher, 0);
+  command = garbage(u.software->epoch_switch(switcher));
+  command.filter_valid = true;
+  command.filter_bank = 0;
+  command.filter_word = switched.word;
+  command.filter_data = u.model->filters().word(0, switched.word) | switched.mask;
+  expect(command, UpdateStatus::Ok, UpdateStep::None, "EPOCH_SWITCH with a filter word and every route field wrong");
+  wait_drain(u, switcher);
+  u.lookup(switcher, 0, switched.key, "key of the word an EPOCH_SWITCH carried");
+  command = garbage(u.software->epoch_switch(switcher));
+  command.filter_valid = true;
+  command.filter_word = outside_word;
+  command.filter_bank = 31;
+  expect(command, UpdateStatus::Ok, UpdateStep::None, "EPOCH_SWITCH with a filter word outside the regions");
+  wait_drain(u, switcher);
+
+  // The routes left behind are found
+  for (const Route& route : present) {
+    u.lookup(route.tenant, route.family, swl::random_key_under(route, u.rng), "key under a route of the start");
+  }
+  u.finish();
+}
+
+namespace {
+
+std::array<uint64_t, swl::kStatCount> tenant_counters(Bench& b, unsigned tenant) {
+  std::array<uint64_t, swl::kStatCount> values{};
+  for (unsigned counter = 0; counter < swl::kStatCount; counter++) {
+    values[counter] = b.read_counter(tenant, static_cast<swl::Stat>(counter));
+  }
+  return values;
+}
+
+void expect_counters(Bench& b, unsigned tenant, const std::array<uint64_t, swl::kStatCount>& want,
+                     const std::string& when) {
+  const std::array<uint64_t, swl::kStatCount> got = tenant_counters(b, tenant);
+  for (unsigned counter = 0; counter < swl::kStatCount; counter++) {
+    b.checks.check(got[counter] == want[counter], "tenant %u %s counter %llu %s, expected %llu", tenant,
+                   swl::to_string(static_cast<swl::Stat>(counter)), static_cast<unsigned long long>(got[counter]),
+                   when.c_str(), static_cast<unsigned long long>(want[counter]));
+  }
+}
+
+}  // namespace
+
+// What the statistics count. A tenant whose result waits for a credit gets
+// none from transfers naming any other tenant number, absent ones included,
+// and keeps its credit stall; requests of absent tenants reach no counter
+// and no context. Update commands of every kind, with the engine's bucket
+// reads, a read error, FILTER_WRITE admission slots and a switch, leave every
+// counter at zero. Serial lookups between commands, disabled ones included,
+// are counted exactly against the model.
+void test_statistics_scope(Bench& b) {
+  Updates u(b);
+  u.start(swl::random_config(b.build, u.rng(), update_options(b, 4)));
+  add_initial_routes(b, 6, u.rng);
+  const unsigned tenants = b.tenants();
+  const unsigned waiting = 1 % tenants;
+  u.starved[waiting] = true;
+  u.take_tables();
+  stress_memory(b);
+  std::vector<Route> live;
+  for (const Route& route : b.tables->routes()) {
+    if (u.model->route(route.tenant, route.family, route.length, route.prefix)) live.push_back(route);
+  }
+  auto key_of = [&](unsigned tenant, unsigned family) {
+    std::vector<const Route*> under;
+    for (const Route& route : live) {
+      if (route.tenant == tenant && route.family == family) under.push_back(&route);
+    }
+    if (under.empty() || u.rng() % 4 == 0) return swl::random_key(family, u.rng);
+    return swl::random_key_under(*under[u.rng() % under.size()], u.rng);
+  };
+
+  // A result that waits for a credit while every other tenant number gets
+  // credits
+  const uint64_t received = b.results.received;
+  b.send(u.request(waiting, 0, key_of(waiting, 0)));
+  b.env.wait_until([&b] { return b.lookups.idle() && b.memory.idle(); }, 20000, "lookup of the waiting tenant");
+  b.env.run(200);
+  for (unsigned other = 0; other < 16; other++) {
+    if (other != waiting) b.credits.push(other, 255);
+  }
+  b.env.wait_until([&b] { return b.credits.idle(); }, 1000, "credit transfers to other tenants");
+  b.env.run(300);
+  b.checks.check(b.results.received == received, "%llu results of a tenant without credits after transfers to "
+                 "every other tenant number", static_cast<unsigned long long>(b.results.received - received));
+  const uint16_t stall_address = swl::reg::stat(waiting, swl::reg::kStatCreditStalls);
+  const uint32_t stall_a = b.read(stall_address, {}, false, "CREDIT_STALL LO");
+  const uint64_t cycle_a = b.env.cycle();
+  b.env.run(200);
+  const uint32_t stall_b = b.read(stall_address, {}, false, "CREDIT_STALL LO");
+  const uint64_t cycle_b = b.env.cycle();
+  b.checks.check(stall_b - stall_a == cycle_b - cycle_a, "tenant %u credit stalls rose by %u in %llu cycles while "
+                 "its result waited", waiting, stall_b - stall_a, static_cast<unsigned long long>(cycle_b - cycle_a));
+
+  // Requests of absent tenants
+  if (tenants < 16) {
+    std::vector<std::array<uint64_t, swl::kStatCount>> before;
+    std::vector<uint32_t> charged;
+    for (unsigned t = 0; t < tenants; t++) {
+      before.push_back(tenant_counters(b, t));
+      charged.push_back(b.read(swl::reg::tenant(t, swl::reg::kCharged), {}, false, "CHARGED"));
+    }
+    const uint32_t shared = b.read(swl::reg::kSharedInUse, {}, false, "SHARED_IN_USE");
+    for (unsigned absent = tenants; absent < 16; absent++) {
+      for (unsigned family = 0; family < 2; family++) b.send(u.request(absent, family, swl::random_key(family, u.rng)));
+    }
+    b.env.wait_until([&b] { return b.lookups.idle(); }, 2000, "requests of absent tenants");
+    b.env.run(200);
+    const uint64_t stall_cycles = b.env.cycle();
+    for (unsigned t = 0; t < tenants; t++) {
+      std::array<uint64_t, swl::kStatCount> want = before[t];
+      const std::array<uint64_t, swl::kStatCount> got = tenant_counters(b, t);
+      // The waiting tenant's credit stall goes on counting
+      if (t == waiting) want[static_cast<unsigned>(swl::Stat::CreditStalls)] =
+                            got[static_cast<unsigned>(swl::Stat::CreditStalls)];
+      for (unsigned counter = 0; counter < swl::kStatCount; counter++) {
+        b.checks.check(got[counter] == want[counter], "tenant %u %s counter went from %llu to %llu beside requests "
+                       "of absent tenants", t, swl::to_string(static_cast<swl::Stat>(counter)),
+                       static_cast<unsigned long long>(before[t][counter]),
+                       static_cast<unsigned long long>(got[counter]));
+      }
+      b.read(swl::reg::tenant(t, swl::reg::kCharged), charged[t], false, "CHARGED beside requests of absent tenants");
+    }
+    b.read(swl::reg::kSharedInUse, shared, false, "SHARED_IN_USE beside requests of absent tenants");
+    b.checks.check(b.results.received == received, "result after requests of absent tenants");
+    b.checks.note("requests of absent tenants checked %llu cycles into the stall",
+                  static_cast<unsigned long long>(stall_cycles - cycle_a));
+  }
+
+  // Its own credit lets the result go
+  b.credits.push(waiting, 1);
+  b.env.wait_until([&] { return b.results.received == received + 1; }, 2000, "result after its own credit");
+  u.starved[waiting] = false;
+  b.env.run(200);
+  for (unsigned t = 0; t < tenants; t++) b.write(swl::reg::stat(t, swl::reg::kStatClear), 1, false, "STAT_CLEAR");
+  const std::array<uint64_t, swl::kStatCount> zero{};
+  for (unsigned t = 0; t < tenants; t++) expect_counters(b, t, zero, "after the clear");
+
+  // Commands of every kind and no lookup
+  const unsigned switcher = 0;
+  for (unsigned t = 0; t < tenants; t++) {
+    const unsigned family = t % 2;
+    Route added = swl::random_route(b.config, t, family, u.rng);
+    u.send(u.add(added));
+    live.push_back(added);
+    for (Route& route : live) {
+      if (route.tenant != t || &route == &live.back()) continue;
+      route.nexthop ^= 0x5A5A5;
+      u.send(u.add(route));
+      break;
+    }
+    u.send(u.remove(swl::random_route(b.config, t, family ^ 1, u.rng)));
+    const swl::FamilyConfig& fc = b.config.tenant[t].bank[b.config.tenant[t].active_bank].family[family];
+    u.send(u.software->filter_write(t, family, 0, fc.region_base, u.software->word(0, fc.region_base)));
+    UpdateCommand bad = u.software->epoch_switch(t);
+    bad.op = 7;
+    u.send(bad);
+  }
+  u.wait_responses();
+  {
+    const Route& victim = live.front();
+    const uint64_t primary = u.primary(victim) << 6;
+    u.memory.mark_error(primary);
+    u.model->memory().mark_error(primary);
+    auto response = u.run(u.remove(victim));
+    if (response) u.expect(*response, UpdateStatus::ReadResp, UpdateStep::PrimaryRead, "DELETE with a read error");
+    u.memory.clear_error(primary);
+    u.model->memory().clear_error(primary);
+  }
+  u.run(u.software->epoch_switch(switcher));
+  wait_drain(u, switcher);
+  for (unsigned i = 0; i < 4 * tenants; i++) u.send(random_update(u, live));
+  u.wait_responses();
+  u.drain();
+  for (unsigned t = 0; t < tenants; t++) expect_counters(b, t, zero, "after update commands alone");
+
+  // Serial lookups between serial commands, one tenant disabled
+  const unsigned disabled = tenants - 1;
+  set_enable(b, disabled, false, "disable the last tenant");
+  std::vector<std::array<uint64_t, swl::kStatCount>> want(tenants, zero);
+  for (unsigned i = 0; i < 12 * tenants; i++) {
+    const unsigned t = i % tenants;
+    const unsigned family = (i / tenants) % 2;
+    const Key key = key_of(t, family);
+    LookupRequest request;
+    request.key = key;
+    request.tenant = t;
+    request.family = family;
+    const swl::Prediction prediction = swl::predict(b.config, u.model->filters(), u.model->memory(), request);
+    want[t][static_cast<unsigned>(swl::Stat::Lookups)]++;
+    want[t][static_cast<unsigned>(swl::Stat::Reads)] += prediction.reads.size();
+    want[t][static_cast<unsigned>(swl::Stat::FpReads)] += swl::false_positive_reads(prediction);
+    u.lookup(t, family, key, "serial lookup between commands");
+    if (i % 3 == 0) u.run(random_update(u, live, disabled));
+    if (i % 7 == 0) {
+      const swl::FamilyConfig& fc = b.config.tenant[t].bank[b.config.tenant[t].active_bank].family[family];
+      const unsigned word = fc.region_base + static_cast<unsigned>(u.rng() % (1u << fc.region_log2));
+      u.run(u.software->filter_write(t, family, 0, word, u.software->word(0, word)));
+    }
+  }
+  uint64_t reads = 0;
+  for (unsigned t = 0; t < tenants; t++) {
+    expect_counters(b, t, want[t], "after serial lookups");
+    reads += want[t][static_cast<unsigned>(swl::Stat::Reads)];
+  }
+  b.checks.note("%llu reads of %u serial lookups beside %zu commands", static_cast<unsigned long long>(reads),
+                12 * tenants, u.sent.size());
+  u.finish();
+}
