@@ -139,7 +139,10 @@ Top-level tests
        with a read error and an EPOCH_SWITCH of every tenant leave all five
        counters of every tenant at zero. Then 12 serial lookups per tenant
        between serial commands, the last tenant disabled, give exactly the
-       model's lookups, reads and false-positive reads and no stall
+       model's lookups, reads and false-positive reads and no stall. Last,
+       60 lookups per tenant beside one command per four lookups: every
+       lookup count is exact, and every read count equals the ARs in the
+       tenant's window less the reads of its commands' plans
    * - ``perf_throughput``
      - lookups per cycle against the memory bound, listed below
    * - ``perf_fairness``

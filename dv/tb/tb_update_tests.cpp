@@ -5141,7 +5141,8 @@ void expect_counters(Bench& b, unsigned tenant, const std::array<uint64_t, swl::
 // and no context. Update commands of every kind, with the engine's bucket
 // reads, a read error, FILTER_WRITE admission slots and a switch, leave every
 // counter at zero. Serial lookups between commands, disabled ones included,
-// are counted exactly against the model.
+// are counted exactly against the model, and lookups beside commands are
+// counted exactly with the reads that are not the commands' own.
 void test_statistics_scope(Bench& b) {
   Updates u(b);
   u.start(swl::random_config(b.build, u.rng(), update_options(b, 4)));
@@ -5299,5 +5300,43 @@ void test_statistics_scope(Bench& b) {
   }
   b.checks.note("%llu reads of %u serial lookups beside %zu commands", static_cast<unsigned long long>(reads),
                 12 * tenants, u.sent.size());
+
+  // Lookups and commands at once. The ARs in a tenant's window less the
+  // reads of its commands' plans are its lookups' reads.
+  for (unsigned t = 0; t < tenants; t++) b.write(swl::reg::stat(t, swl::reg::kStatClear), 1, false, "STAT_CLEAR");
+  const std::vector<uint64_t> reads_before = u.reads_seen;
+  const size_t plans_before = u.board->plans().size();
+  std::vector<uint64_t> accepted(tenants, 0);
+  u.on_accept = [&](const LookupRequest& request, uint64_t) {
+    if (request.tenant < tenants) accepted[request.tenant]++;
+  };
+  b.lookups.gap = 0.3;
+  std::vector<Route> targets = live;
+  for (unsigned i = 0; i < 60 * tenants; i++) {
+    const Route& route = targets[u.rng() % targets.size()];
+    b.send(u.request(route.tenant, route.family, u.rng() % 4 ? swl::random_key_under(route, u.rng)
+                                                             : swl::random_key(route.family, u.rng)));
+    if (i % 4 == 0) u.send(random_update(u, live, disabled));
+  }
+  u.wait_responses();
+  u.drain();
+  u.on_accept = nullptr;
+  std::vector<uint64_t> command_reads(tenants, 0);
+  for (size_t i = plans_before; i < u.board->plans().size(); i++) {
+    for (uint64_t address : u.board->plans()[i].reads) {
+      const int owner = swl::tenant_of_address(b.config, address);
+      if (owner >= 0) command_reads[static_cast<unsigned>(owner)]++;
+    }
+  }
+  for (unsigned t = 0; t < tenants; t++) {
+    const std::array<uint64_t, swl::kStatCount> got = tenant_counters(b, t);
+    const uint64_t lookup_reads = u.reads_seen[t] - reads_before[t] - command_reads[t];
+    b.checks.check(got[0] == accepted[t], "tenant %u LOOKUPS %llu beside commands, %llu accepted", t,
+                   static_cast<unsigned long long>(got[0]), static_cast<unsigned long long>(accepted[t]));
+    b.checks.check(got[1] == lookup_reads, "tenant %u READS %llu beside commands, %llu ARs of its lookups", t,
+                   static_cast<unsigned long long>(got[1]), static_cast<unsigned long long>(lookup_reads));
+    b.checks.check(got[2] <= got[1], "tenant %u FP_READS %llu above READS %llu", t,
+                   static_cast<unsigned long long>(got[2]), static_cast<unsigned long long>(got[1]));
+  }
   u.finish();
 }
