@@ -1408,9 +1408,9 @@ must be accepted.
        misaligned on the IPv4 one and budget 0 set bits 0 to 5 together. The
        window of the last tenant and the region of tenant 2, and the other
        way round, set ``TABLE``, ``TENANT_REGION`` and ``TENANT_WINDOW`` and
-       name tenant 2. An IPv6 family without slots
-       whose region and table break every rule passes, and the accepted
-       write leaves ``CHECK_STATUS`` as it was
+       name tenant 2. An IPv6 family without slots whose region and table
+       break every rule passes, and the accepted write leaves
+       ``CHECK_STATUS`` as it was
 
 The first five tests and ``registers`` pass in both builds with the register
 file and update engine that make the isolation checks, and so does every
