@@ -578,9 +578,9 @@ run below used two jobs (``TB_JOBS=2``) on a machine shared with other
 work.
 
 The latest run is on commit a2d5d69, with the decision, read arbitration,
-result mark and APB changes of this release, before ``decision_run`` was
-added. It ran as ``make test-sim TB_JOBS=2`` in 51 minutes 41 seconds on a
-loaded machine. 173 of the 177 runs passed (86 of 87 large, 84 of 87
+result mark and APB changes of this release, before the five newest
+tests were added. It ran as ``make test-sim TB_JOBS=2`` in 51 minutes 41
+seconds on a loaded machine. 173 of the 177 runs passed (86 of 87 large, 84 of 87
 small, 3 of 3 reduced), and the other four were the listed known failures
 (``perf_latency`` in both builds, ``fairness_weights`` and
 ``fairness_large_weights`` in the small build), each with the figures of

@@ -217,9 +217,9 @@ synchronizer or a tie cell through buffers and inverters only, and finds
 none through logic. `tools/README.rst` gives the details.
 
 The top-level list ran in the second simulator (`make test-sim`) on this
-RTL before `decision_run` was added: 173 of 177 runs passed and the other
-four were the listed known failures, with the same figures as in the first
-simulator.
+RTL before the five newest tests were added: 173 of 177 runs passed, and
+the other four were the listed known failures, with the same figures as
+in the first simulator.
 
 ## Known issues
 
@@ -304,7 +304,9 @@ checks are incomplete for the LPM engine:
   flops to the large build, mostly in the 32 bank instances.
 - Only the reduced build's netlists are proved equivalent and simulated,
   and only the synthesized one is simulated, not the routed one.
-- `decision_run` has not run in the second simulator.
+- The five newest top-level tests (`decision_run`, `error_status`,
+  `update_check_rows`, `statistics_scope`, `check_status_bits`) have not
+  run in the second simulator.
 - Mutant m59 is killed only when `update_random` reaches its cycle limit.
   That took 301 s of wall time under load, and the runner stops a test at
   300 processor seconds, so on a slower machine it can end as a time-out
