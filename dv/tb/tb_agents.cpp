@@ -513,6 +513,42 @@ void UpdateResponseMonitor::reset() {
   was_taken_ = false;
 }
 
+// Update progress
+
+void UpdateWatchdog::sample(const Pins&) {
+  const uint64_t now = env_.cycle();
+  const uint64_t accepted = driver_.accepted - accepted_;
+  const uint64_t answered = responses_.received - received_;
+  accepted_ = driver_.accepted;
+  received_ = responses_.received;
+
+  const bool first = outstanding_ == 0 && accepted > 0;
+  if (answered > 0 && outstanding_ > 0) {
+    longest_wait = std::max(longest_wait, now - since_);
+  }
+  outstanding_ = outstanding_ + accepted - std::min(answered, outstanding_ + accepted);
+  if (outstanding_ == 0 || answered > 0 || first) {
+    since_ = now;
+    return;
+  }
+  if (held && held()) {
+    since_ = now;
+    return;
+  }
+  if (now - since_ >= limit && !fired_) {
+    fired_ = true;
+    env_.checks().fail("update watchdog: %llu commands outstanding and no response for %llu cycles",
+                       static_cast<unsigned long long>(outstanding_), static_cast<unsigned long long>(limit));
+    env_.hung = true;
+  }
+}
+
+void UpdateWatchdog::reset() {
+  accepted_ = driver_.accepted;
+  received_ = responses_.received;
+  outstanding_ = 0;
+}
+
 // Memory writes
 
 void AxiWriteMemory::take_beat(Write& write, const Beat& beat) {

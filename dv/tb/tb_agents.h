@@ -273,6 +273,37 @@ class UpdateResponseMonitor : public Agent {
   uint32_t last_word_ = 0;
 };
 
+// Update progress. While commands are accepted and not yet answered, a
+// response must arrive within limit cycles or the test fails and stops. A
+// cycle in which held() is true starts the count again, because a test that
+// holds a port or a tenant's credits can stall the engine for as long as it
+// likes.
+class UpdateWatchdog : public Agent {
+ public:
+  UpdateWatchdog(Env& env, const UpdateDriver& driver, const UpdateResponseMonitor& responses)
+      : env_(env), driver_(driver), responses_(responses) {}
+  void drive(Pins&) override {}
+  void sample(const Pins& pins) override;
+  void reset() override;
+
+  // A DELETE waits for a drain of its tenant's lookups, which has no fixed
+  // bound under traffic, so the limit is several times the longest wait that
+  // the update tests show.
+  uint64_t limit = 100000;
+  std::function<bool()> held;
+  uint64_t longest_wait = 0;
+
+ private:
+  Env& env_;
+  const UpdateDriver& driver_;
+  const UpdateResponseMonitor& responses_;
+  uint64_t accepted_ = 0;
+  uint64_t received_ = 0;
+  uint64_t outstanding_ = 0;
+  uint64_t since_ = 0;
+  bool fired_ = false;
+};
+
 // AXI4 write subordinate. Each 32-byte half of a write reaches the image at
 // its own cycle between the last W beat and BVALID, under WSTRB byte by byte.
 struct WriteOptions {

@@ -89,6 +89,7 @@ bool Env::wait_until(const std::function<bool()>& done, uint64_t limit, const ch
   uint64_t start = cycle_;
   last_progress_ = cycle_;
   while (!done()) {
+    if (hung) return false;
     if (cycle_ - last_progress_ >= watchdog) {
       checks_.fail("watchdog: nothing completed for %llu cycles while waiting for %s",
                    static_cast<unsigned long long>(watchdog), what);

@@ -55,7 +55,8 @@ class Env {
   void step();
   void run(uint64_t cycles);
   // Runs until done() holds. Fails and returns false when no transfer has
-  // completed for watchdog cycles or after limit cycles in total.
+  // completed for watchdog cycles or after limit cycles in total, and
+  // returns false once an agent has set hung.
   bool wait_until(const std::function<bool()>& done, uint64_t limit, const char* what);
   void progress() { last_progress_ = cycle_; }
 

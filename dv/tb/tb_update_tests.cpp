@@ -57,6 +57,7 @@ class Updates {
   std::mt19937_64 rng;
   UpdateDriver driver;
   UpdateResponseMonitor responses;
+  UpdateWatchdog watchdog;
   AxiWriteMemory writes;
   swl::MemoryImage memory;
   std::unique_ptr<swl::UpdateModel> model;
@@ -88,9 +89,15 @@ class Updates {
 };
 
 Updates::Updates(Bench& bench)
-    : b(bench), rng(bench.env.rng()()), driver(bench.env), responses(bench.env), writes(bench.env, bench.params) {
+    : b(bench),
+      rng(bench.env.rng()()),
+      driver(bench.env),
+      responses(bench.env),
+      watchdog(bench.env, driver, responses),
+      writes(bench.env, bench.params) {
   b.env.add(&driver);
   b.env.add(&responses);
+  b.env.add(&watchdog);
   b.env.add(&writes);
   b.ports.update_agents = true;
   b.env.watchdog = 20000;
@@ -110,6 +117,11 @@ Updates::Updates(Bench& bench)
       b.checks.check(message.empty(), "%s", message.c_str());
     }
     if (on_result) on_result(word, cycle);
+  };
+  watchdog.held = [this] {
+    bool starving = std::find(starved.begin(), starved.end(), true) != starved.end();
+    return starving || responses.hold_low || writes.hold_awready || writes.hold_wready || writes.hold_bvalid ||
+           b.memory.hold_arready || b.results.hold_low;
   };
   b.memory.on_ar = [this](const ArRecord& record) {
     int tenant = swl::tenant_of_address(b.config, record.address);
@@ -154,6 +166,8 @@ Updates::Updates(Bench& bench)
 }
 
 Updates::~Updates() {
+  b.checks.note("longest wait for an update response: %llu cycles",
+                static_cast<unsigned long long>(watchdog.longest_wait));
   b.env.tick = nullptr;
   b.apb.switch_in_flight = nullptr;
   b.lookups.on_accept = saved_accept_;
