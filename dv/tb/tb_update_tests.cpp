@@ -1042,6 +1042,7 @@ void test_update_epoch_credits(Bench& b) {
     if (route.tenant != held) others.push_back(route);
   }
   size_t before = u.received.size();
+  size_t sent_before = u.sent.size();
   for (unsigned i = 0; i < 120; i++) {
     UpdateCommand command = random_update(u, others);
     if (command.tenant == held) continue;
@@ -1061,8 +1062,9 @@ void test_update_epoch_credits(Bench& b) {
         return others_done && b.lookups.idle() && u.board->pending_updates() == 0;
       },
       2000000, "other tenants while one drains without credits");
-  b.checks.check(done && u.received.size() > before + 100, "%zu of the other tenants' updates answered",
-                 u.received.size() - before);
+  b.checks.check(done && u.received.size() - before == u.sent.size() - sent_before,
+                 "%zu of the other tenants' %zu updates answered", u.received.size() - before,
+                 u.sent.size() - sent_before);
   b.read(swl::reg::kDrainBusy, 1u << held, false, "DRAIN_BUSY still without credits");
 
   // A second switch while draining
