@@ -618,6 +618,13 @@ around a write. A test can pick those cycles for one bucket (upper half at
 the AR, header half last), and it can answer any chosen write with SLVERR,
 which then changes nothing.
 
+The update harness fails and stops a test when commands are outstanding
+and no update response has arrived for 100,000 cycles, not counting the
+cycles in which the test holds a port or a tenant's credits. The longest
+wait over the update tests on their fixed seeds and on seeds 1 to 4 was
+13,582 cycles (``update_random`` in the large build, a DELETE waiting for
+its tenant's drain).
+
 The update model (``dv/model/swl_model_update.cpp``) applies each command
 when its response arrives, in command order, to its own memory image, the
 filter words, the trie and the active bank. It gives the expected status
@@ -1715,11 +1722,12 @@ The rows are settled by these tests:
 
 Every test runs in the small build unless named otherwise. Most tests
 fail within a few seconds, and the longest besides m59 were m74 (73 s),
-m20 (66 s) and m01 (62 s). m59 is caught only by the cycle limit of
-``update_random``, 4,000,000 cycles, which took 301 s of wall-clock time
-under this load. That is close to the runner's limit of 300 processor
-seconds a test, so on a slower machine m59 could end as a time-out and
-fail the table.
+m20 (66 s) and m01 (62 s). m59 makes the last write of a command start
+again after its response, so the command never responds while the repeated
+writes still count as progress for the general watchdog. It used to run
+into the cycle limit of ``update_random`` (301 s, close to the runner's
+limit of 300 processor seconds a test) and is now killed by the update
+response watchdog at cycle 101,976, after 3.3 s.
 
 In m47 the completion arbiter's round-robin pointer also moves on early
 picks, so the unmarked tenant it points at loses its turn.
