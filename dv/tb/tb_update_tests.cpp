@@ -57,6 +57,7 @@ class Updates {
   std::mt19937_64 rng;
   UpdateDriver driver;
   UpdateResponseMonitor responses;
+  UpdateWatchdog watchdog;
   AxiWriteMemory writes;
   swl::MemoryImage memory;
   std::unique_ptr<swl::UpdateModel> model;
@@ -88,9 +89,15 @@ class Updates {
 };
 
 Updates::Updates(Bench& bench)
-    : b(bench), rng(bench.env.rng()()), driver(bench.env), responses(bench.env), writes(bench.env, bench.params) {
+    : b(bench),
+      rng(bench.env.rng()()),
+      driver(bench.env),
+      responses(bench.env),
+      watchdog(bench.env, driver, responses),
+      writes(bench.env, bench.params) {
   b.env.add(&driver);
   b.env.add(&responses);
+  b.env.add(&watchdog);
   b.env.add(&writes);
   b.ports.update_agents = true;
   b.env.watchdog = 20000;
@@ -110,6 +117,11 @@ Updates::Updates(Bench& bench)
       b.checks.check(message.empty(), "%s", message.c_str());
     }
     if (on_result) on_result(word, cycle);
+  };
+  watchdog.held = [this] {
+    bool starving = std::find(starved.begin(), starved.end(), true) != starved.end();
+    return starving || responses.hold_low || writes.hold_awready || writes.hold_wready || writes.hold_bvalid ||
+           b.memory.hold_arready || b.results.hold_low;
   };
   b.memory.on_ar = [this](const ArRecord& record) {
     int tenant = swl::tenant_of_address(b.config, record.address);
@@ -154,6 +166,8 @@ Updates::Updates(Bench& bench)
 }
 
 Updates::~Updates() {
+  b.checks.note("longest wait for an update response: %llu cycles",
+                static_cast<unsigned long long>(watchdog.longest_wait));
   b.env.tick = nullptr;
   b.apb.switch_in_flight = nullptr;
   b.lookups.on_accept = saved_accept_;
@@ -1028,6 +1042,7 @@ void test_update_epoch_credits(Bench& b) {
     if (route.tenant != held) others.push_back(route);
   }
   size_t before = u.received.size();
+  size_t sent_before = u.sent.size();
   for (unsigned i = 0; i < 120; i++) {
     UpdateCommand command = random_update(u, others);
     if (command.tenant == held) continue;
@@ -1047,8 +1062,9 @@ void test_update_epoch_credits(Bench& b) {
         return others_done && b.lookups.idle() && u.board->pending_updates() == 0;
       },
       2000000, "other tenants while one drains without credits");
-  b.checks.check(done && u.received.size() > before + 100, "%zu of the other tenants' updates answered",
-                 u.received.size() - before);
+  b.checks.check(done && u.received.size() - before == u.sent.size() - sent_before,
+                 "%zu of the other tenants' %zu updates answered", u.received.size() - before,
+                 u.sent.size() - sent_before);
   b.read(swl::reg::kDrainBusy, 1u << held, false, "DRAIN_BUSY still without credits");
 
   // A second switch while draining
