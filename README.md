@@ -307,12 +307,8 @@ checks are incomplete for the LPM engine:
 - The five newest top-level tests (`decision_run`, `error_status`,
   `update_check_rows`, `statistics_scope`, `check_status_bits`) have not
   run in the second simulator.
-- Mutant m59 is killed only when `update_random` reaches its cycle limit.
-  That took 301 s of wall time under load, and the runner stops a test at
-  300 processor seconds, so on a slower machine it can end as a time-out
-  and fail the table (in the landed run it took 166 s). Mutant m20 fires
-  assertions that do not stop the simulation, and its log grows to
-  millions of lines.
+- Mutant m20 fires assertions that do not stop the simulation, and its log
+  grows to millions of lines.
 - No counter reaches bit 32 in the top-level tests. The statistics unit
   testbench forces the counters near the carry to check it.
 
