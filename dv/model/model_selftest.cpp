@@ -945,14 +945,40 @@ void test_updates() {
   const std::string first = board.result(result_word(Status::Hit, 16, 1));
   check(first.empty(), "beside updates: the route before both", first);
   check(board.result(result_word(Status::Hit, 24, 2)).empty(), "beside updates: the route after the ADD");
-  check(!board.result(result_word(Status::Default, 0, 7)).empty(), "beside updates: a DELETE seen without the ADD");
+  // The ADD may still fail, so a DELETE seen without it waits for the ADD's
+  // response, which fails it once the ADD succeeded
+  check(board.result(result_word(Status::Default, 0, 7)).empty(),
+        "beside updates: a DELETE seen without an ADD in flight waits for the ADD");
   check(!board.result(result_word(Status::Hit, 24, 3)).empty(), "beside updates: a next hop never written");
   const uint32_t ok = add.tag | (static_cast<uint32_t>(UpdateStatus::Ok) << 20);
-  check(board.update_response(ok).empty(), "ADD response");
+  check(board.update_response(ok).size() == 1, "beside updates: a DELETE seen without the ADD that succeeded");
   check(!board.update_response(remove.tag | (static_cast<uint32_t>(UpdateStatus::NotFound) << 20)).empty(),
         "DELETE response with a wrong status");
   board.lookup_accepted(request);
   check(!board.result(result_word(Status::Hit, 16, 1)).empty(), "no overlap: only the tables as they are");
+
+  // The same pair with an ADD that fails: a failed command changes nothing,
+  // so the DELETE alone is the table after both
+  {
+    UpdateModel failing_model(config);
+    failing_model.load(tables);
+    UpdateScoreboard failing(failing_model);
+    failing.contexts.resize(2);
+    failing.contexts[0].failing_write = 0;
+    for (unsigned i = 0; i < 3; ++i) failing.lookup_accepted(request);
+    failing.update_accepted(add);
+    failing.update_accepted(remove);
+    check(failing.result(result_word(Status::Default, 0, 7)).empty(),
+          "failed ADD: a DELETE seen without the ADD waits for the ADD");
+    const uint32_t write_error = add.tag | (static_cast<uint32_t>(UpdateStatus::WriteResp) << 20) |
+                                 (static_cast<uint32_t>(UpdateStep::EntryWrite) << 24);
+    check(failing.update_response(write_error).empty(), "failed ADD: the DELETE seen alone is allowed");
+    const uint32_t removed = remove.tag | (static_cast<uint32_t>(UpdateStatus::Ok) << 20);
+    check(failing.update_response(removed).empty(), "failed ADD: DELETE response");
+    check(failing.result(result_word(Status::Default, 0, 7)).empty(),
+          "failed ADD: after both responses, the DELETE alone");
+    check(!failing.result(result_word(Status::Hit, 24, 2)).empty(), "failed ADD: its route never in the table");
+  }
 }
 
 // Isolation checks between tenants and CHECK_STATUS

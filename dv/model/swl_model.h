@@ -913,6 +913,13 @@ class UpdateScoreboard {
     UpdateCommand command;
     uint64_t responded_at_present = 0;
   };
+  // A result allowed only if the ADDs of one assumption fail
+  struct Deferred {
+    std::string message;
+    std::vector<std::vector<uint64_t>> assumptions;
+  };
+  std::vector<std::string> resolve_deferred();
+  std::vector<Deferred> deferred_;
 
   UpdateModel& model_;
   std::vector<std::deque<LookupState>> lookups_;

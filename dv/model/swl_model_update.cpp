@@ -587,11 +587,17 @@ std::string UpdateScoreboard::result(uint64_t word) {
   }
   overlapped_++;
 
-  // Route changes of the overlapping updates that cover the key
+  // Route changes of the overlapping updates that cover the key. A command
+  // that failed changes no route (interface specification, "Checks and
+  // statuses" and the spare refusal of "Update ordering rules"), so an ADD
+  // known to have failed is left out, and one that has not responded yet
+  // may still fail.
   struct Change {
     unsigned length;
     std::optional<uint32_t> nexthop;
     bool remove;
+    uint64_t sequence;
+    bool outcome_unknown;  // an ADD without its response yet
   };
   bool switched = false;
   unsigned same_tenant = 0;
@@ -605,13 +611,20 @@ std::string UpdateScoreboard::result(uint64_t word) {
     if ((op != UpdateOp::Add && op != UpdateOp::Delete) || (c.family & 1) != family) continue;
     if (c.length > 128 || state.request.key.masked(c.length) != c.prefix.masked(c.length)) continue;
     const bool remove = op == UpdateOp::Delete;
-    changes.push_back({c.length, remove ? std::nullopt : std::optional<uint32_t>(c.nexthop & 0xFFFFFF), remove});
+    const bool responded = i < plans_.size();
+    if (!remove && responded && plans_[i].status != UpdateStatus::Ok) continue;
+    changes.push_back({c.length, remove ? std::nullopt : std::optional<uint32_t>(c.nexthop & 0xFFFFFF), remove, i,
+                       !remove && !responded});
   }
 
   // Each change may or may not be seen, except that a lookup that sees a
   // DELETE also sees every earlier change of the tenant, since a DELETE waits
-  // until those have retired and for the lookups admitted before then
+  // until those have retired and for the lookups admitted before then. With
+  // failures, each held ADD whose outcome is not known yet may also have
+  // changed nothing; such states are tried only when no other one matches,
+  // and the sequences that they take as failed are kept with them.
   std::vector<std::map<unsigned, std::optional<uint32_t>>> states;
+  std::vector<std::pair<std::map<unsigned, std::optional<uint32_t>>, std::vector<uint64_t>>> failure_states;
   if (changes.size() <= 12) {
     for (uint32_t mask = 0; mask < (1u << changes.size()); ++mask) {
       bool closed = true;
@@ -621,10 +634,28 @@ std::string UpdateScoreboard::result(uint64_t word) {
       }
       if (!closed) continue;
       std::map<unsigned, std::optional<uint32_t>> routes = state.routes;
+      std::vector<size_t> unknown;
       for (size_t i = 0; i < changes.size(); ++i) {
         if ((mask >> i) & 1) routes[changes[i].length] = changes[i].nexthop;
+        if (((mask >> i) & 1) && changes[i].outcome_unknown) unknown.push_back(i);
       }
       states.push_back(routes);
+      if (unknown.empty() || unknown.size() > 8) continue;
+      for (uint32_t failed = 1; failed < (1u << unknown.size()); ++failed) {
+        std::map<unsigned, std::optional<uint32_t>> partial = state.routes;
+        std::vector<uint64_t> assumed;
+        for (size_t i = 0, u = 0; i < changes.size(); ++i) {
+          if (!((mask >> i) & 1)) continue;
+          if (u < unknown.size() && unknown[u] == i) {
+            if ((failed >> u++) & 1) {
+              assumed.push_back(changes[i].sequence);
+              continue;
+            }
+          }
+          partial[changes[i].length] = changes[i].nexthop;
+        }
+        failure_states.push_back({partial, assumed});
+      }
     }
   } else {
     // Too many to enumerate: every length takes any of its values alone
@@ -643,28 +674,29 @@ std::string UpdateScoreboard::result(uint64_t word) {
   std::vector<Result> allowed;
   std::vector<unsigned> banks{state.admission.bank};
   if (switched && !state.admitted) banks.push_back(state.admission.bank ^ 1);
+  auto longest = [&](unsigned bank, const std::map<unsigned, std::optional<uint32_t>>& routes) {
+    const FamilyConfig& fc = config.tenant[tenant].bank[bank].family[family];
+    Result option = got;
+    option.status = fc.default_valid ? Status::Default : Status::Miss;
+    option.length = 0;
+    option.nexthop = fc.default_valid ? fc.default_nexthop & 0xFFFFFF : 0;
+    for (unsigned slot = 0; slot < config.p().banks; ++slot) {
+      const unsigned length = fc.lengths[slot];
+      if (length == kLenUnused) continue;
+      auto known = routes.find(length);
+      if (known == routes.end() || !known->second) continue;
+      option.status = Status::Hit;
+      option.length = length;
+      option.nexthop = *known->second;
+      break;
+    }
+    return option;
+  };
   if (!state.admission.enabled) {
     allowed.push_back(state.before.result);
   } else {
     for (unsigned bank : banks) {
-      const FamilyConfig& fc = config.tenant[tenant].bank[bank].family[family];
-      for (const auto& routes : states) {
-        Result option = got;
-        option.status = fc.default_valid ? Status::Default : Status::Miss;
-        option.length = 0;
-        option.nexthop = fc.default_valid ? fc.default_nexthop & 0xFFFFFF : 0;
-        for (unsigned slot = 0; slot < config.p().banks; ++slot) {
-          const unsigned length = fc.lengths[slot];
-          if (length == kLenUnused) continue;
-          auto known = routes.find(length);
-          if (known == routes.end() || !known->second) continue;
-          option.status = Status::Hit;
-          option.length = length;
-          option.nexthop = *known->second;
-          break;
-        }
-        allowed.push_back(option);
-      }
+      for (const auto& routes : states) allowed.push_back(longest(bank, routes));
     }
   }
 
@@ -699,7 +731,55 @@ std::string UpdateScoreboard::result(uint64_t word) {
     message += " [" + std::string(to_string(option.status)) + " /" + std::to_string(option.length) + " " +
                std::to_string(option.nexthop) + "]";
   }
+
+  // A result that only the failure of ADDs still in flight explains waits
+  // for their responses
+  if (state.admission.enabled) {
+    Deferred deferred;
+    for (unsigned bank : banks) {
+      for (const auto& [routes, assumed] : failure_states) {
+        if (longest(bank, routes).pack() == word) deferred.assumptions.push_back(assumed);
+      }
+    }
+    if (!deferred.assumptions.empty()) {
+      deferred.message = message + " (unless ADDs still in flight fail)";
+      deferred_.push_back(deferred);
+      return "";
+    }
+  }
   return message;
+}
+
+// A deferred result passes once every ADD of one of its assumptions has
+// failed, and fails once each assumption holds an ADD that succeeded
+std::vector<std::string> UpdateScoreboard::resolve_deferred() {
+  std::vector<std::string> messages;
+  for (auto it = deferred_.begin(); it != deferred_.end();) {
+    bool satisfied = false;
+    bool open = false;
+    for (const std::vector<uint64_t>& assumed : it->assumptions) {
+      bool refuted = false;
+      bool known = true;
+      for (uint64_t sequence : assumed) {
+        if (sequence >= plans_.size()) {
+          known = false;
+        } else if (plans_[sequence].status == UpdateStatus::Ok) {
+          refuted = true;
+        }
+      }
+      if (!refuted && known) satisfied = true;
+      if (!refuted && !known) open = true;
+    }
+    if (satisfied) {
+      it = deferred_.erase(it);
+    } else if (!open) {
+      messages.push_back(it->message + ", and they succeeded");
+      it = deferred_.erase(it);
+    } else {
+      ++it;
+    }
+  }
+  return messages;
 }
 
 void UpdateScoreboard::update_accepted(const UpdateCommand& command) {
@@ -735,6 +815,7 @@ std::vector<std::string> UpdateScoreboard::update_response(uint32_t word, const 
   }
   model_.apply(command, plan);
   plans_.push_back(plan);
+  if (!deferred_.empty()) messages = resolve_deferred();
 
   const Config& config = model_.config();
   for (uint64_t address : plan.reads) {
