@@ -2567,8 +2567,18 @@ void test_isolation_random(Bench& b) {
   swl::Config config = swl::random_config(b.build, rng(), default_options());
   for (const swl::ApbWrite& write : swl::program_writes(config)) access(true, write.address, write.data, "programming");
 
+  // The floor of isolation refusals below is a property of the stimulus,
+  // which the register model alone decides, and 3,000 steps over the small
+  // build's four tenants miss it on some seeds. The steps therefore go on,
+  // up to twice their number, until both floors are reached.
   const unsigned steps = b.build == swl::Build::Large ? 4000 : 3000;
-  for (unsigned i = 0; i < steps; i++) {
+  const unsigned refusal_floor = 20;
+  unsigned tenant_window = 0;
+  unsigned tenant_region = 0;
+  unsigned steps_made = 0;
+  auto short_of_floor = [&] { return tenant_window < refusal_floor || tenant_region < refusal_floor; };
+  for (unsigned i = 0; i < steps || (i < 2 * steps && short_of_floor()); i++) {
+    steps_made++;
     const unsigned tenant = static_cast<unsigned>(rng() % p.tenants);
     const swl::TenantConfig& tc = model.config().tenant[tenant];
     const unsigned bank = rng() % 4 ? tc.active_bank : tc.active_bank ^ 1;
@@ -2617,27 +2627,27 @@ void test_isolation_random(Bench& b) {
         access(true, ctrl, 1 | (tc.active_bank << 1), "ENABLE");
         if (!model.config().tenant[tenant].enable) {
           refusals++;
-          bits_seen[model.check_status() & 0x3FF]++;
+          const uint32_t bits = model.check_status() & 0x3FF;
+          bits_seen[bits]++;
+          if (bits & swl::kCheckTenantWindow) tenant_window++;
+          if (bits & swl::kCheckTenantRegion) tenant_region++;
         }
       }
       access(false, swl::reg::kCheckStatus, 0, "CHECK_STATUS");
     }
   }
 
-  unsigned tenant_window = 0;
-  unsigned tenant_region = 0;
-  for (const auto& [bits, count] : bits_seen) {
-    if (bits & swl::kCheckTenantWindow) tenant_window += count;
-    if (bits & swl::kCheckTenantRegion) tenant_region += count;
-  }
   for (const auto& [bits, count] : bits_seen) {
     b.checks.note("%4u refusals with %s", count, swl::check_status_string(bits).c_str());
   }
-  b.checks.check(tenant_window > 20 && tenant_region > 20, "too few isolation refusals: %u window, %u region",
-                 tenant_window, tenant_region);
-  b.checks.note("%u enabling writes, %u refused, %zu combinations of check bits, %u with TENANT_WINDOW, %u with "
-                "TENANT_REGION, PREADY at most in access cycle %u",
-                enables, refusals, bits_seen.size(), tenant_window, tenant_region, b.apb.longest_enable_wait);
+  // At least 20 of each, as the test plan states
+  b.checks.check(tenant_window >= refusal_floor && tenant_region >= refusal_floor,
+                 "too few isolation refusals in %u steps: %u window, %u region", steps_made, tenant_window,
+                 tenant_region);
+  b.checks.note("%u steps, %u enabling writes, %u refused, %zu combinations of check bits, %u with TENANT_WINDOW, "
+                "%u with TENANT_REGION, PREADY at most in access cycle %u",
+                steps_made, enables, refusals, bits_seen.size(), tenant_window, tenant_region,
+                b.apb.longest_enable_wait);
 }
 
 // Performance measurements
