@@ -57,10 +57,31 @@ std::vector<std::vector<Key>> held_keys(FlowEnv& env) {
 }
 
 void check_counts(FlowEnv& env) {
+  // While the sweeper runs, a removal commits in the block, and leaves the
+  // ENTRIES counts, before its event is handed over and the model applies
+  // it (flow interface specification, Aging: a removal commits like a
+  // command and sends one event; STATUS.CMD_IDLE is clear while it is under
+  // way). The sweeper is therefore stopped for the counts, which are read
+  // once no removal is under way and every event is in, and started again.
+  const bool sweeping = env.model.sweep_enable();
+  if (sweeping) {
+    const double event_ready = env.event_ready_rate;
+    env.event_ready_rate = 1.0;
+    env.write(reg::kCtrl, 0);
+    for (unsigned attempt = 0; attempt < 1000; attempt++) {
+      const uint64_t events = env.events_seen;
+      const bool idle = (env.read(reg::kStatus, false) & 2) != 0;
+      env.run(64);
+      if (idle && !env.pins().event_valid && env.events_seen == events) break;
+    }
+    env.drain();
+    env.event_ready_rate = event_ready;
+  }
   env.read(reg::kEntries);
   for (unsigned t = 0; t < env.params.tenants; t++) env.read(reg::tenant(t, reg::kTenantEntries));
   env.read(reg::kStatus);
   env.checks.check(env.model.consistent(), "model ways and dictionaries disagree");
+  if (sweeping) env.write(reg::kCtrl, 1);
 }
 
 void aging_on(FlowEnv& env, unsigned interval) {
