@@ -1223,13 +1223,22 @@ void test_update_errors(Bench& b) {
 
     // Entry not found, in the primary and with the overflow read
     refused(u.remove(routes[next]), UpdateStatus::NotFound, std::nullopt, "DELETE of an absent route");
+    // The DELETE names a tenant that holds no route of this length and
+    // prefix itself. Short random routes can coincide between tenants, and
+    // a DELETE removes its own tenant's entry of the same length and prefix.
     Route other = routes[0];
-    other.tenant = (tenant + 1) % b.tenants();
-    UpdateCommand foreign = u.remove(routes[0]);
-    foreign.tenant = other.tenant;
-    foreign.bucket = u.software->bucket_index(other, 0);
-    foreign.filter_valid = false;
-    refused(foreign, UpdateStatus::NotFound, std::nullopt, "DELETE of another tenant's route");
+    bool absent = false;
+    for (unsigned step = 1; step < b.tenants() && !absent; step++) {
+      other.tenant = (tenant + step) % b.tenants();
+      absent = !u.model->route(other.tenant, other.family, other.length, other.prefix);
+    }
+    if (absent) {
+      UpdateCommand foreign = u.remove(routes[0]);
+      foreign.tenant = other.tenant;
+      foreign.bucket = u.software->bucket_index(other, 0);
+      foreign.filter_valid = false;
+      refused(foreign, UpdateStatus::NotFound, std::nullopt, "DELETE of another tenant's route");
+    }
   }
 
   // Linked overflow pointer outside the window
