@@ -309,6 +309,13 @@ checks are incomplete for the LPM engine:
   run in the second simulator.
 - Mutant m20 fires assertions that do not stop the simulation, and its log
   grows to millions of lines.
+- On seeds other than the fixed ones, `update_delete_past_add` fails on
+  large seed 4. Its setup finds no route apart from the others in four
+  rounds and reports it as a failure, and in the first of them its DELETE
+  wrote 7 cycles after the read of the ADD it should not wait for had
+  returned. The fixed seeds of both builds pass. Whether that first round
+  shows a design fault or only the setup's fallback route has not been
+  looked into.
 - No counter reaches bit 32 in the top-level tests. The statistics unit
   testbench forces the counters near the carry to check it.
 
