@@ -1171,7 +1171,7 @@ ccache.
 m03 held, while its line was there, because a turn with no slot left and a
 turn with one slot left both ended at their next slot, and a cycle without
 a slot loaded the quantum, so 0 acted as 1 wherever it was read. Its proof
-stays in ``dv/flow/mutants/proofs`` but no longer runs. The cancel flag of
+went with its line. The cancel flag of
 m05 is cleared in the data cycle of every visit before the commit can read
 it. The group count of
 m13 is cleared by every search start and moves only while a search runs,
