@@ -1379,7 +1379,9 @@ must be accepted.
        tenant 1 holds it; a region under another tenant's family without
        slots. ``CHECK_STATUS`` is read after every refusal
    * - ``isolation_random``
-     - 3,000 (small) or 4,000 (large) random steps over every tenant:
+     - at least 3,000 (small) or 4,000 (large) random steps over every
+       tenant, and up to twice as many until both refusal floors below are
+       reached:
        regions in the first 512 words, windows of 1 to 16 MiB in the first
        512 MiB with the tables inside, families with and without slots,
        bank changes, disables and enabling writes, a few values out of
