@@ -749,54 +749,57 @@ properties are:
    * - ``marks_prove``
      - mark buffer: size, slots, how a mark leaves and its bound
      - unbounded (k-induction, depth 4)
-     - 38 s
+     - 20 s
      - pf01, pf02
    * - ``cmd_bmc``
      - all of the command engine
      - bounded, 10 cycles
-     - 120 s
+     - 56 s
      - pf08, pf09, pf10, pf13, pf17 to pf20
    * - ``completion_credits``
      - stream hold, credits, releases
      - unbounded (PDR)
-     - 8 s
+     - 4 s
      - pf07
    * - ``completion_bmc``
      - all of completion, order and progress included, 32 entries
      - bounded, 11 cycles
-     - 118 s
+     - 67 s
      - pf06
    * - ``completion_order``
      - order, loss and duplication, 8 entries, one tag bit, credits free
      - unbounded (k-induction, depth 2)
-     - 42 s
+     - 25 s
      - pf14, pf15
    * - ``completion_fill``
      - cover of the order model: full buffer, then refilled
      - cover, reached at cycles 10 and 12
-     - 4 s
+     - 2 s
      - none (a cover)
    * - ``admission_slots``
      - slot split and drain cycles, weights up to 3, except that a command
        turn keeps its weight in slots through gaps of the engine's stream
      - unbounded (PDR)
-     - 36 s
+     - 11 s
      - pf04
    * - ``admission_quota``
      - quotas, slot split and drain cycles, any weight, and the command turn
        kept through gaps (``CmdTurnKept``), which PDR did not close in 30
        minutes
      - bounded, 16 cycles
-     - 23 s
+     - 13 s
      - pf03, pf21, pf22
    * - ``admission_order``
      - all of admission, lookup order included, keys of 4 bits
      - bounded, 12 cycles
-     - 69 s
+     - 37 s
      - pf05
 
 The times are from the ``make flow-formal`` of this release's CI run, with
-two proofs at a time beside the other checks. The quota properties with changing quotas are also
+two proofs at a time beside the other checks. The PDR proofs run as
+``abc pdr -l``, which takes back the time-driven schedule that SymbiYosys
+gives ABC's PDR, because with it one model took from 9 s to more than 15
+minutes from run to run. The quota properties with changing quotas are also
 proved unbounded by PDR with weights up to 3 (task ``quotapdr`` of the
 admission proof), which took 717 s once by hand and is not part of the
 target. With the quotas changing, the quota bound fell from 20 to 16 cycles

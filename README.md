@@ -171,7 +171,7 @@ backlogged (4 in the small build) and a memory latency drawn uniformly from
 | formal proofs | pass | 10 proofs pass, 9 of them unbounded and the update engine's response order bounded at 10 cycles, 2 cover runs reach their targets, and the properties pass in both simulators | `make formal` |
 | Murphi models of the update ordering and of the flow table's commit protocol | every normal run passes and every variant without a wait ends in a counterexample, each run within five minutes | update ordering: 58 of 58 runs as expected, the longest 74 s; commit protocol: 12 of 12 with the commit turn that skips a side waiting for its stream, the longest 68 s; on this RTL, one run at a time on a loaded machine | `make model` |
 | mutants killed or proved equivalent | 30, at most two waived | 77 drawn, 65 count (12 lines gone, 5 of them with the read arbitration change): 60 killed, 3 proved equivalent (m03, m50, m65), 2 waived (m12, m23), no survivor | `make mutants` |
-| CI in a fresh clone with an empty HOME, both blocks side by side | about 30 minutes each, the whole run within 45 minutes | 40 min 4 s (2,404 s) on 8 cores for commit 44d9bb6, passing, with every check of both blocks, while the flow table's full-size synthesis ran beside it for its first 20 minutes; the run before it failed on `aging_marks_race`, whose model expected `STATUS.CMD_IDLE` during sweeping, fixed before this one | `.ci/run` (`make ci`) |
+| CI in a fresh clone with an empty HOME, both blocks side by side | about 30 minutes each, the whole run within 45 minutes | 27 min 3 s (1,623 s) on 8 cores for commit a4f3725, passing, with every check of both blocks, with `TERM=dumb` and a seed sweep of up to three test runs at a time beside it for its first 25 minutes; the LPM engine's side ended after 1,607 s and the flow table's after 1,623 s | `.ci/run` (`make ci`) |
 
 The latency figure is the block's own time as the interface specification
 defines it under "Performance targets": from the request handshake to
@@ -458,7 +458,7 @@ The lookup figures hold with every tenant sending and holding credits.
 | commands with the event stream held, and removals with the response stream held | neither stream holds the other's traffic | 12 of 12 INSERTs answered in 37 cycles; 40 of 40 idle entries removed, both builds | `make flow-test` (`event_hold_commands`, `response_hold_removals`) |
 | aging | the bounds of the specification, every removal reported once | within the bounds for every entry, each removal once, with entries hit every cycle, moved by other tenants' INSERTs and held by a full event stream | `make flow-test` (`aging_bounds`, `f1_hot_key_aging`, `f4_moved_idle_aging`, `aging_event_stall`, `aging_moved_marked`) |
 | line, branch and cover-point coverage, top-level tests of both builds | 90% | 100.00% of lines (885), 98.67% of branches (816 of 827), 23 of 23 test plan cover points | `make flow-coverage-gate` |
-| formal proofs | pass | 9 proofs pass, the longest in 120 s (`cmd_bmc`): completion's order (8 entries), stream, credits and releases, admission's slot split and drain cycles, and the hit-mark buffer unbounded; completion's order and progress at 32 entries bounded at 11 cycles, the command engine at 10 (commits whenever either side can), admission's quotas and the command turn kept through gaps at 16 and its lookup order at 12; a cover run fills and refills the 8-entry buffer; the properties pass in both simulators | `make flow-formal` |
+| formal proofs | pass | 9 proofs pass, the longest in 67 s (`completion_bmc`): completion's order (8 entries), stream, credits and releases, admission's slot split and drain cycles, and the hit-mark buffer unbounded; completion's order and progress at 32 entries bounded at 11 cycles, the command engine at 10 (commits whenever either side can), admission's quotas and the command turn kept through gaps at 16 and its lookup order at 12; a cover run fills and refills the 8-entry buffer; the properties pass in both simulators | `make flow-formal` |
 | planted proof faults | each fails its proof | 22 of 22 fail their proofs on this RTL, in 6 minutes with two at a time on a loaded machine | `make flow-formal-faults` |
 | mutants killed or proved equivalent | 30, at most two waived | 31 drawn, 30 count (m03's line is gone, m31 drawn in its place): 25 killed, 3 proved equivalent (m05, m13, m31), 2 waived (m01, m30), no survivor | `make flow-mutants` |
 | top-level tests in the second simulator | pass | 84 of 84 runs (42 tests, large and small builds) on this RTL, in 5 minutes 45 seconds with two at a time on a loaded machine; the four tests added last (`cmd_full_table`, `cmd_tenant_duplicates`, `tenant_shared_quota`, `aging_sweep_pause`) were not in that run | `make flow-test-sim` |
