@@ -1715,10 +1715,11 @@ rows now name those lines and count again. On the same RTL 48 more rows
 had moved with their text unique in the file. The run found each of them,
 and the table now names their current lines.
 
-On the RTL of commit 68dc8ed, ``make mutants MUTANTS_JOBS=2`` ran the whole
-table in 4756 s (79 minutes) and passed. Other builds shared the eight
-cores, and the load average stayed between 12 and 26 during the run. Each
-mutant build took 10 to 193 s.
+The read arbitration change of this release removed the lines of m15 to
+m17, m19 and m51 in the DRR, so with the seven above 12 of the 77 rows no
+longer count and 65 do. In this release's CI run, on commit
+a4f3725, the mutant table ran beside the other checks in 1,607 s and
+passed. Each mutant build took 5 to 143 s.
 
 .. list-table::
    :header-rows: 1
@@ -1726,7 +1727,7 @@ mutant build took 10 to 193 s.
    * - outcome
      - rows
    * - killed
-     - 65
+     - 60
    * - proved equivalent
      - 3 (m03 by EQY in 742 s, m50 by SymbiYosys in 72 s, m65 by
        SymbiYosys in 6 s)
@@ -1735,7 +1736,7 @@ mutant build took 10 to 193 s.
    * - known survivors
      - none
    * - no longer counted
-     - 7
+     - 12
 
 The rows are settled by these tests:
 
@@ -1785,7 +1786,7 @@ The rows are settled by these tests:
      - m08
      - m50 proved
    * - probe_sched unit testbench
-     - m10, m11, m13 to m17, m19, m51, m52, m60, m62, m76
+     - m10, m11, m13, m14, m52, m60, m62, m76
      - m12 waived
    * - regs_stats unit testbench
      - m41, m42
