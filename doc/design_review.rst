@@ -689,6 +689,9 @@ calls it a listed known failure.
        read decisions fill every cycle, which only the grant pacing ends.
      - Top-level test ``decision_wait`` in both builds, the priority select
        testbench's overload phase and the assertion ``PendingTakenInTime``.
+       ``decision_run`` keeps read decisions coming in most cycles and
+       still fails in the large build (149 cycles at worst, a listed known
+       failure).
    * - 47
      - Read-beat shares follow the reads a tenant has queued. With weights
        1 to 4 a tenant whose contexts all waited on memory found its read
