@@ -317,28 +317,32 @@ tenant back from idle, are:
      - 2 cycles
 
 A lookup with one needed read therefore finishes 17 cycles after the memory
-has answered, and 21 at worst while no other participant is served early,
-and a lookup of eight reads issued back to back finishes within 24 when it
-waits nowhere. Beyond eight reads the spread alone takes the lookup over the
-target, by ``n - 8`` cycles or more when its last read is also the last to
-return. A key that is a candidate at every length of its family, for
+has answered, and 21 at worst while no other participant is served early.
+In the large build a lookup of eight reads issued back to back finishes
+within 24 when it waits nowhere, and beyond eight reads the spread alone
+takes it over the target, by ``n - 8`` cycles or more when its last read is
+also the last to return. In the small build the ``2n`` beats of ``n`` reads
+also queue on the R channel, so a lookup of five or more reads misses 24
+cycles even with an empty pipeline. A key that is a candidate at every length of its family, for
 example, needs a read per valid slot, up to 32 in the large build.
 
-In ``perf_latency``, with every other tenant backlogged and the latency
-target measured against the latency that the memory drew, lookups of up to
-eight needed reads took up to 77 cycles of the block's own time in the large
-build and 98 in the small one, against 24. Most of that is the wait of a
-needed read for the R channel behind the other tenants' reads once the
-memory has it ready, up to 49 and 81 cycles. The grant budget keeps the
-channel loaded at 15/16 for the throughput target, so that wait cannot be
-avoided, and a lookup of several rounds also spends about 9 cycles of its
-own between a round's last beat and the next round's AR. The fixed path
+With every other tenant backlogged and the latency target measured
+against the latency that the memory drew, a lookup of a tenant under its
+share misses 24 cycles of its own time in both builds (``perf_latency``).
+Most of that is the wait of a needed read for the R channel once the memory
+has it ready, behind the other tenants' reads. The grant budget keeps the
+channel loaded at 15/16 for the throughput target, and the order in which
+the memory returns ready reads sets how long a read waits, so the block puts
+no bound on that wait. A lookup of several rounds also spends about 9 cycles
+of its own between a round's last beat and the next round's AR. The fixed path
 itself never exceeded 10 and 7 cycles. With an empty pipeline and every read
-of the same latency, a lookup of one read per bank takes at most
-``16 + n`` cycles in the large build, 48 with 32 reads, and
-``16 + n + (n - 8)`` in the small one, 40 with 16, where the grant budget
-paces the reads beyond the eighth. The ``latency`` test's lookups took 48
-and 36 cycles.
+of the same latency returned in order, a lookup of ``n`` reads takes
+``16 + n`` cycles in the large build, 24 with eight reads and 48 with 32.
+In the small build it takes ``15 + 2n``, 31 with eight reads and 47 with
+16, because the reads' beats wait for the R channel one after another.
+The ``latency`` test takes the time from each read's AR to its last beat
+as the memory's, which leaves out that wait, and its lookups took 48 and
+36 cycles by that measure.
 
 Deficit round robin
 -------------------
