@@ -94,6 +94,21 @@ Top-level tests
        be valid within 24 cycles of the request handshake, and the other
        tenants must reach 90% of their memory bound with at most 256 AR beats
        plus one burst in any 256 cycles. A known failure of the large build
+   * - ``decision_loaded``
+     - tenant 0 sends one IPv4 lookup at a time, 50 to 350 cycles after its
+       previous result, while every other tenant keeps its ingress queue
+       full for 40,000 cycles. Every tenant has one IPv4 slot (/24),
+       ``BUDGET`` 1, a table of 16 empty buckets, a filter region of one
+       word, ``GUARANTEE`` 32 and ``SHARED_MAX`` 0. The word is all ones for
+       the other tenants, so each of their lookups makes one read that
+       misses and decides it DEFAULT, and zero for tenant 0, whose lookups
+       are decided DEFAULT at arrival. The memory draws a latency of 200 to
+       400 cycles for every read and returns due reads in any order, one
+       beat a cycle, with TREADY high and credits to spare. The latency
+       target of a tenant under its share allows the memory latency plus 24
+       cycles, and a lookup of tenant 0 has no memory latency, so its result
+       must be valid within 24 cycles of the request handshake. A known
+       failure of the large build
    * - ``result_marks``
      - marked tenants among ready unmarked ones. Tenants ``T/2`` to ``T - 1``
        each queue 16 lookups behind TREADY and have two results taken, then
@@ -168,6 +183,17 @@ Top-level tests
        different numbers of reads, listed below
    * - ``sparse_service``
      - a tenant under its share against the AR channel's rate, listed below
+
+Every test also checks RREADY at the memory model. After reset RREADY may
+be low only in single cycles, never in two cycles in a row and in at most
+one of any four consecutive cycles, and only while a lookup that the
+reference model predicts to need no read is between its request handshake
+and its result TVALID. A beat presented while RREADY is low must keep
+RVALID, RID, RDATA, RRESP and RLAST until it is taken. The closing note of
+every test gives the number of cycles with RREADY low. The update tests
+predict their lookups with the update model, which gives no read count to
+this check, so a low cycle beside only such lookups is counted apart as not
+checked.
 
 Statistics
 ----------
@@ -546,8 +572,8 @@ A failing top-level test stays in the suite and is named, with its reason,
 in ``dv/tb/known_failures.txt``, and a failing unit testbench run in
 ``dv/unit/known_failures.txt``. The top-level list names ``perf_latency``
 in both builds, ``fairness_weights`` and ``fairness_large_weights`` in
-the small build and ``decision_run`` in the large build, and the unit list
-names none.
+the small build and ``decision_run`` and ``decision_loaded`` in the large
+build, and the unit list names none.
 
 The engine whose spare refusal counts every failure of the tenant, sampled
 in the first cycle in which the ADD is presented, passes

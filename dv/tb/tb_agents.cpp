@@ -96,6 +96,42 @@ bool ApbDriver::enabling(const ApbOp& op) const {
   return tenant < tenants_ && offset % swl::reg::kTenantStride == swl::reg::kTenantCtrl && !enabled_[tenant];
 }
 
+// Lookup windows
+
+void LookupWindows::accepted(unsigned tenant) {
+  if (tenant >= open_.size()) return;
+  open_[tenant].push_back(-1);
+  unknown_++;
+}
+
+void LookupWindows::predicted(unsigned tenant, size_t reads) {
+  if (tenant >= open_.size() || open_[tenant].empty() || open_[tenant].back() >= 0) return;
+  open_[tenant].back() = static_cast<int>(reads);
+  unknown_--;
+  if (reads == 0) readless_++;
+}
+
+void LookupWindows::result_valid(unsigned tenant, uint64_t cycle) {
+  if (tenant >= open_.size() || open_[tenant].empty()) return;
+  int reads = open_[tenant].front();
+  open_[tenant].pop_front();
+  if (reads < 0) {
+    unknown_--;
+    unknown_closed_ = cycle;
+  } else if (reads == 0) {
+    readless_--;
+    readless_closed_ = cycle;
+  }
+}
+
+void LookupWindows::clear() {
+  for (auto& windows : open_) windows.clear();
+  readless_ = 0;
+  unknown_ = 0;
+  readless_closed_ = ~uint64_t{0};
+  unknown_closed_ = ~uint64_t{0};
+}
+
 // Lookup requests
 
 void LookupDriver::drive(Pins& pins) {
@@ -139,6 +175,7 @@ void LookupDriver::sample(const Pins& pins) {
     accepted++;
     offering_ = false;
     env_.progress();
+    if (windows) windows->accepted(current_.tenant);
     if (on_accept) on_accept(current_, env_.cycle());
   }
 }
@@ -146,6 +183,7 @@ void LookupDriver::sample(const Pins& pins) {
 void LookupDriver::reset() {
   queue_.clear();
   offering_ = false;
+  if (windows) windows->clear();
 }
 
 // Credits
@@ -223,6 +261,7 @@ void ResultMonitor::sample(const Pins& pins) {
     unsigned tenant = (pins.result_data >> 16) & 0xF;
     if (!was_valid_ || was_taken_) {
       first_valid_cycle = env_.cycle();
+      if (windows) windows->result_valid(tenant, env_.cycle());
       if (tenant >= tenants_) {
         checks.fail("result of tenant %u, above the build's tenants", tenant);
       } else if (credits_.counter(tenant) == 0) {
@@ -374,12 +413,42 @@ void AxiMemory::sample(const Pins& pins) {
     pending_address_ = pins.araddr;
   }
 
+  // A beat kept through RREADY low must not change
+  if (held_ && open) {
+    bool same = pins.rvalid && pins.rid == held_->id && pins.rdata == held_->data && pins.rresp == held_->resp &&
+                pins.rlast == held_->last;
+    checks.check(same, "R beat of RID %u changed while RREADY was low: RVALID %d RID %u RLAST %d RRESP %u%s",
+                 held_->id, pins.rvalid, pins.rid, pins.rlast, pins.rresp,
+                 pins.rdata == held_->data ? "" : ", RDATA changed");
+  }
+  held_.reset();
   if (presenting_ >= 0 && !pins.rready && open) {
     r_stall_cycles++;
     r_stalls.push_back(now);
+    held_ = Beat{pins.rid, pins.rdata, pins.rresp, pins.rlast};
   }
-  if (ports_open(env_) && !pins.rready) {
-    checks.fail("RREADY low %llu edges after reset", static_cast<unsigned long long>(env_.edges_since_reset()));
+
+  // RREADY low only beside a lookup without a read, and never often
+  if (open && !pins.rready) {
+    rready_low_cycles++;
+    if (rready_low_seen_ && now - last_rready_low_ == 1) {
+      checks.fail("RREADY low in cycles %llu and %llu, two in a row", static_cast<unsigned long long>(now - 1),
+                  static_cast<unsigned long long>(now));
+    } else if (rready_low_seen_ && now - last_rready_low_ < 4) {
+      checks.fail("RREADY low in cycles %llu and %llu, two in four consecutive cycles",
+                  static_cast<unsigned long long>(last_rready_low_), static_cast<unsigned long long>(now));
+    }
+    bool readless = windows && windows->readless_open(now);
+    bool unknown = windows && windows->unknown_open(now);
+    if (!readless && unknown) {
+      rready_low_unchecked++;
+    } else if (!readless) {
+      checks.fail("RREADY low in cycle %llu (%llu edges after reset) with no lookup predicted to need no read "
+                  "between its request handshake and its result TVALID",
+                  static_cast<unsigned long long>(now), static_cast<unsigned long long>(env_.edges_since_reset()));
+    }
+    rready_low_seen_ = true;
+    last_rready_low_ = now;
   }
   if (presenting_ >= 0 && pins.rready && open) {
     Read& read = reads_[presenting_];
@@ -411,6 +480,8 @@ void AxiMemory::clear_statistics() {
 void AxiMemory::reset() {
   reads_.clear();
   presenting_ = -1;
+  held_.reset();
+  rready_low_seen_ = false;
   ar_pending_ = false;
   span_ars_.clear();
   span_beats_ = 0;

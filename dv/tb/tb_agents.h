@@ -62,6 +62,31 @@ class ApbDriver : public Agent {
   uint64_t completed_ = 0;
 };
 
+// Lookups from their request handshake to their result TVALID, each with
+// the reads the model predicts for it once the bench has predicted it. A
+// lookup that no prediction reached counts as unknown.
+class LookupWindows {
+ public:
+  explicit LookupWindows(unsigned tenants) : open_(tenants) {}
+  void accepted(unsigned tenant);
+  void predicted(unsigned tenant, size_t reads);
+  void result_valid(unsigned tenant, uint64_t cycle);
+  void clear();
+
+  // A lookup predicted to need no read, or one of unknown reads, is open in
+  // this cycle; a window closing in this cycle still counts
+  bool readless_open(uint64_t cycle) const { return readless_ > 0 || readless_closed_ == cycle; }
+  bool unknown_open(uint64_t cycle) const { return unknown_ > 0 || unknown_closed_ == cycle; }
+
+ private:
+  // Predicted reads of each tenant's open lookups, -1 until predicted
+  std::vector<std::deque<int>> open_;
+  uint64_t readless_ = 0;
+  uint64_t unknown_ = 0;
+  uint64_t readless_closed_ = ~uint64_t{0};
+  uint64_t unknown_closed_ = ~uint64_t{0};
+};
+
 // Lookup request source
 class LookupDriver : public Agent {
  public:
@@ -80,6 +105,7 @@ class LookupDriver : public Agent {
   bool respect_space = false;  // offer a tenant only while its ingress has space
   std::function<void(const swl::LookupRequest&, uint64_t cycle)> on_accept;
   uint64_t accepted = 0;
+  LookupWindows* windows = nullptr;
 
  private:
   Env& env_;
@@ -135,6 +161,7 @@ class ResultMonitor : public Agent {
   std::function<void(uint64_t word, uint64_t cycle)> on_result;
   uint64_t received = 0;
   uint64_t first_valid_cycle = 0;  // cycle TVALID was first seen for the current result
+  LookupWindows* windows = nullptr;
 
  private:
   Env& env_;
@@ -192,6 +219,13 @@ class AxiMemory : public Agent {
   uint64_t first_arvalid_cycle = 0;  // first cycle of the current ARVALID
   size_t peak_outstanding = 0;
 
+  // RREADY low after reset, counted over the whole test. Each low cycle
+  // needs an open window of a lookup predicted to need no read; one with
+  // only windows of unknown reads open cannot be checked and is counted.
+  const LookupWindows* windows = nullptr;
+  uint64_t rready_low_cycles = 0;
+  uint64_t rready_low_unchecked = 0;
+
   // R channel and AR beat statistics since the last clear
   void clear_statistics();
   uint64_t ar_beats = 0;
@@ -228,6 +262,16 @@ class AxiMemory : public Agent {
   bool arready_ = false;
   std::deque<std::pair<uint64_t, unsigned>> span_ars_;
   uint64_t span_beats_ = 0;
+  uint64_t last_rready_low_ = 0;
+  bool rready_low_seen_ = false;
+  // The beat presented in a cycle with RREADY low
+  struct Beat {
+    unsigned id;
+    std::array<uint32_t, 16> data;
+    unsigned resp;
+    bool last;
+  };
+  std::optional<Beat> held_;
 };
 
 // Update command source

@@ -355,7 +355,10 @@ void test_fairness_large_weights(Bench& b) {
 // others are backlogged. Each of its lookups of up to eight needed reads
 // must keep the block's own time (request handshake to the AR of the last
 // needed read, plus that read's last R beat to result TVALID) within 24
-// cycles. RREADY never falls, which the memory checks on its own.
+// cycles. The last needed beat counts from its handshake, so a cycle with
+// RREADY low that holds it is charged to the memory, not to the block. The
+// memory lets RREADY fall only as the interface specification ("Read
+// requests") allows.
 void test_sparse_service(Bench& b) {
   const unsigned sparse = b.tenants() - 1;
   Mix mix(b, std::vector<uint32_t>(b.tenants(), 1), static_cast<int>(sparse));

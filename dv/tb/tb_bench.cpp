@@ -14,6 +14,7 @@ Bench::Bench(Dut& dut, Checks& checks_in, swl::Build build_in, uint64_t seed)
       apb(env, params.tenants),
       memory(env, params),
       ports(env),
+      windows(params.tenants),
       config(build_in),
       reads_seen(params.tenants, 0) {
   // Results sample before credits, so the credit check sees the count
@@ -24,6 +25,9 @@ Bench::Bench(Dut& dut, Checks& checks_in, swl::Build build_in, uint64_t seed)
   env.add(&apb);
   env.add(&memory);
   env.add(&ports);
+  lookups.windows = &windows;
+  results.windows = &windows;
+  memory.windows = &windows;
 
   scoreboard.reset(new swl::Scoreboard(params.tenants));
   tables.reset(new swl::TableBuilder(config));
@@ -34,6 +38,7 @@ Bench::Bench(Dut& dut, Checks& checks_in, swl::Build build_in, uint64_t seed)
     record.prediction = swl::predict(config, tables->filters(), tables->memory(), request);
     record.accept_cycle = cycle;
     scoreboard->expect(record.prediction);
+    if (!record.prediction.dropped) windows.predicted(request.tenant, record.prediction.reads.size());
     expected_errors |= record.prediction.err_causes;
     for (const swl::BucketRead& read : record.prediction.reads) read_balance[read.address]++;
     if (keep_records) accepted.push_back(record);

@@ -74,6 +74,7 @@ class Bench {
   ApbDriver apb;
   AxiMemory memory;
   PortMonitor ports;
+  LookupWindows windows;
 
   swl::Config config;
   std::unique_ptr<swl::TableBuilder> tables;

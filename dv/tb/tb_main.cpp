@@ -53,8 +53,11 @@ int main(int argc, char** argv) {
     Bench bench(dut, checks, build, seed);
     if (const char* value = plusarg(argc, argv, "+trace=")) bench.env.trace_cycles = std::strtoull(value, nullptr, 0);
     test->run(bench);
-    checks.note("%llu cycles, seed %llu", static_cast<unsigned long long>(bench.env.cycle()),
-                static_cast<unsigned long long>(seed));
+    checks.note("%llu cycles, seed %llu, RREADY low in %llu cycles (%llu of them beside lookups of unknown reads "
+                "only, not checked)",
+                static_cast<unsigned long long>(bench.env.cycle()), static_cast<unsigned long long>(seed),
+                static_cast<unsigned long long>(bench.memory.rready_low_cycles),
+                static_cast<unsigned long long>(bench.memory.rready_low_unchecked));
   }
   dut.finish();
   if (const char* path = plusarg(argc, argv, "+cov=")) dut.write_coverage(path);

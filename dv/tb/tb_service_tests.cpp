@@ -44,6 +44,25 @@ void write_enable(Bench& b, unsigned tenant, bool enable) {
           "TENANT_CTRL");
 }
 
+// Every read one latency drawn from [low, high], ARREADY high and a due
+// beat returned in every cycle
+void set_memory(Bench& b, unsigned low, unsigned high) {
+  b.memory.options.latency_min = low;
+  b.memory.options.latency_max = high;
+  b.memory.options.arready_rate = 1.0;
+  b.memory.options.rvalid_gap = 0.0;
+  b.memory.options.reorder = low != high;
+  b.memory.options.interleave = true;
+}
+
+// Keeps every tenant's credit counter above 2,000
+void top_up_credits(Bench& b) {
+  if (!b.credits.idle()) return;
+  for (unsigned t = 0; t < b.tenants(); t++) {
+    if (b.credits.counter(t) < 2000) b.credits.grant(t, 4000);
+  }
+}
+
 // Lookups measured and over the limit, and the worst wait with its request
 // handshake and the results of other tenants meanwhile
 struct WaitTally {
@@ -416,15 +435,7 @@ void test_decision_run(Bench& b) {
   }
   b.program(true);
 
-  auto set_memory = [&b](unsigned low, unsigned high) {
-    b.memory.options.latency_min = low;
-    b.memory.options.latency_max = high;
-    b.memory.options.arready_rate = 1.0;
-    b.memory.options.rvalid_gap = 0.0;
-    b.memory.options.reorder = low != high;
-    b.memory.options.interleave = true;
-  };
-  set_memory(8, 8);
+  set_memory(b, 8, 8);
   b.lookups.respect_space = true;
   b.lookups.gap = 0.0;
   b.results.ready_rate = 1.0;
@@ -525,11 +536,7 @@ void test_decision_run(Bench& b) {
         queued[t]++;
       }
     }
-    if (b.credits.idle()) {
-      for (unsigned t = 0; t < tenants; t++) {
-        if (b.credits.counter(t) < 2000) b.credits.grant(t, 4000);
-      }
-    }
+    top_up_credits(b);
     if (sending && !waiting && b.env.cycle() >= next_send && b.env.cycle() < window_end) {
       // Ahead of the others' requests, so that its handshake does not wait
       // for a cycle in which no other tenant has ingress space
@@ -562,7 +569,7 @@ void test_decision_run(Bench& b) {
   backlogged = true;
   for (const Phase& phase : phases) {
     phase_name = phase.name;
-    set_memory(phase.latency_min, phase.latency_max);
+    set_memory(b, phase.latency_min, phase.latency_max);
     if (phase.disabled && b.config.tenant[sparse].enable) write_enable(b, sparse, false);
     fig = Figures{};
     b.memory.clear_statistics();
@@ -629,18 +636,197 @@ void test_decision_run(Bench& b) {
                 static_cast<unsigned long long>(all_worst), all_worst_phase, lowest_rate, highest_rate);
 
   backlogged = false;
-  b.env.tick = [&b, tenants] {
-    if (!b.credits.idle()) return;
-    for (unsigned t = 0; t < tenants; t++) {
-      if (b.credits.counter(t) < 2000) b.credits.grant(t, 4000);
-    }
-  };
+  b.env.tick = [&b] { top_up_credits(b); };
   b.drain();
   b.env.tick = nullptr;
   b.keep_records = false;
   b.lookups.on_accept = predict;
   b.results.on_result = check_result;
   b.memory.on_ar = saved_ar;
+  b.memory.on_beat = saved_beat;
+  b.lookups.respect_space = false;
+  b.check_read_totals();
+  b.check_err_status();
+}
+
+// Tenant 0 sends one IPv4 lookup at a time, 50 to 350 cycles after its
+// previous result, while every other tenant keeps its ingress queue full.
+// Each tenant has one IPv4 slot (/24), BUDGET 1, a table of 16 empty buckets
+// and a filter region of one word. That word is all ones for the busy
+// tenants, so each of their lookups makes one read, which misses and decides
+// it DEFAULT, and zero for tenant 0, whose lookups are decided DEFAULT at
+// arrival. The memory draws a latency of 200 to 400 cycles for every read.
+// A lookup of tenant 0 has no memory latency, so its result must be valid
+// within 24 cycles of the request handshake.
+void test_decision_loaded(Bench& b) {
+  std::mt19937_64 rng(b.env.rng()());
+  const unsigned tenants = b.tenants();
+  const unsigned light = 0;
+  const uint64_t limit = 24;
+  const uint64_t window = 40000;
+
+  swl::RandomConfigOptions options;
+  options.v4_slots = 1;
+  options.v6_slots = 0;
+  options.table_log2 = 4;
+  options.budget = 1;
+  swl::Config config = swl::random_config(b.build, rng(), options);
+  config.enable = true;
+  for (swl::TenantConfig& tenant : config.tenant) {
+    tenant.enable = true;
+    tenant.guarantee = 32;
+    tenant.shared_max = 0;
+    uint32_t nexthop = 1 + static_cast<uint32_t>(rng() % 0xFFFFFE);
+    for (swl::BankConfig& bank : tenant.bank) {
+      for (swl::FamilyConfig& family : bank.family) {
+        family.lengths.fill(swl::kLenUnused);
+        family.region_log2 = 0;
+      }
+      bank.family[swl::kFamilyV4].lengths[0] = 24;
+      bank.family[swl::kFamilyV4].default_valid = true;
+      bank.family[swl::kFamilyV4].default_nexthop = nexthop;
+    }
+  }
+  b.reset();
+  b.use_config(config);
+  for (unsigned t = 0; t < tenants; t++) {
+    if (t == light) continue;
+    const swl::TenantConfig& tc = b.config.tenant[t];
+    b.tables->filters().set_word(0, tc.bank[tc.active_bank].family[swl::kFamilyV4].region_base, ~uint64_t{0});
+  }
+  b.program(true);
+
+  set_memory(b, 200, 400);
+  b.lookups.respect_space = true;
+  b.lookups.gap = 0.0;
+  b.results.ready_rate = 1.0;
+  b.results.hold_low = false;
+  for (unsigned t = 0; t < tenants; t++) b.credits.grant(t, 4000);
+  b.env.wait_until([&b] { return b.credits.idle(); }, 10000, "credit transfers");
+
+  // Measurement state
+  uint64_t window_start = 0;
+  uint64_t window_end = 0;
+  auto in_window = [&](uint64_t cycle) { return cycle >= window_start && cycle < window_end; };
+  std::vector<unsigned> queued(tenants, 0);
+  std::vector<uint64_t> outcome_cycles;  // cycles of every R beat with RLAST
+  uint64_t busy_lookups = 0;
+  uint64_t busy_not_one_read = 0;
+  uint64_t busy_results = 0;
+  uint64_t light_with_reads = 0;
+  uint64_t total_wait = 0;
+  uint64_t worst_outcomes = 0;
+  uint64_t worst_run = 0;
+  WaitTally waits;
+  bool backlogged = true;
+  bool sending = false;
+  bool waiting = false;
+  uint64_t next_send = 0;
+  uint64_t accepted_at = 0;
+
+  b.keep_records = true;
+  auto predict = b.lookups.on_accept;
+  auto check_result = b.results.on_result;
+  auto saved_beat = b.memory.on_beat;
+  b.lookups.on_accept = [&](const LookupRequest& request, uint64_t cycle) {
+    predict(request, cycle);
+    LookupRecord record = b.accepted.back();
+    b.accepted.pop_back();
+    const std::vector<swl::BucketRead>& reads = record.prediction.reads;
+    if (request.tenant == light) {
+      accepted_at = cycle;
+      if (!reads.empty()) light_with_reads++;
+      return;
+    }
+    if (queued[request.tenant] > 0) queued[request.tenant]--;
+    if (!in_window(cycle)) return;
+    busy_lookups++;
+    if (reads.size() != 1 || reads[0].overflow) busy_not_one_read++;
+  };
+  b.results.on_result = [&](uint64_t word, uint64_t cycle) {
+    check_result(word, cycle);
+    if (swl::Result::unpack(word).tenant != light) {
+      if (in_window(cycle)) busy_results++;
+      return;
+    }
+    uint64_t valid = b.results.first_valid_cycle;
+    uint64_t took = valid - accepted_at;
+    Runs runs = runs_in(outcome_cycles, accepted_at, valid);
+    if (took > waits.worst) {
+      worst_outcomes = runs.count;
+      worst_run = runs.longest;
+    }
+    waits.add(took, limit, accepted_at, runs.count);
+    total_wait += took;
+    b.checks.check(took <= limit,
+                   "tenant %u lookup accepted at cycle %llu without a read: result TVALID %llu cycles later, "
+                   "after %llu read outcomes (R beats with RLAST) with a longest run of %llu in a row, limit %llu",
+                   light, static_cast<unsigned long long>(accepted_at), static_cast<unsigned long long>(took),
+                   static_cast<unsigned long long>(runs.count), static_cast<unsigned long long>(runs.longest),
+                   static_cast<unsigned long long>(limit));
+    waiting = false;
+    next_send = cycle + b.env.range(50, 350);
+  };
+  b.memory.on_beat = [&](unsigned id, uint64_t address, bool last, uint64_t cycle) {
+    if (saved_beat) saved_beat(id, address, last, cycle);
+    if (last) outcome_cycles.push_back(cycle);
+  };
+  b.env.tick = [&] {
+    for (unsigned t = 0; t < tenants; t++) {
+      while (backlogged && t != light && queued[t] < 2) {
+        unsigned family = swl::kFamilyV4;
+        b.send(b.request(t, family, swl::random_key(family, rng)));
+        queued[t]++;
+      }
+    }
+    top_up_credits(b);
+    if (sending && !waiting && b.env.cycle() >= next_send && b.env.cycle() < window_end) {
+      // Ahead of the busy tenants' requests, as in decision_run
+      unsigned family = swl::kFamilyV4;
+      b.lookups.push_front(b.request(light, family, swl::random_key(family, rng)));
+      waiting = true;
+    }
+  };
+
+  // The memory pipeline fills over the first reads' latency
+  window_start = b.env.cycle() + 2000;
+  window_end = window_start + window;
+  next_send = window_start;
+  sending = true;
+  b.env.run(window_end - b.env.cycle());
+  sending = false;
+  b.env.wait_until([&waiting] { return !waiting; }, 20000, "the last lookup of tenant 0");
+  backlogged = false;
+
+  const double rate = static_cast<double>(busy_results) / static_cast<double>(window);
+  const Runs window_runs = runs_in(outcome_cycles, window_start, window_end);
+  b.checks.check(waits.measured >= 80, "only %llu lookups of tenant %u measured",
+                 static_cast<unsigned long long>(waits.measured), light);
+  b.checks.check(light_with_reads == 0, "%llu lookups of tenant %u predicted to need a read",
+                 static_cast<unsigned long long>(light_with_reads), light);
+  b.checks.check(busy_lookups > 0 && busy_not_one_read == 0,
+                 "%llu of %llu lookups of the busy tenants not predicted to need exactly one read",
+                 static_cast<unsigned long long>(busy_not_one_read), static_cast<unsigned long long>(busy_lookups));
+  b.checks.note("tenant %u without reads among %u backlogged tenants of one read a lookup, latency 200 to 400: "
+                "%llu lookups, %llu over %llu cycles, worst %llu cycles (accepted at cycle %llu, %llu read outcomes "
+                "meanwhile, %llu of them in a row), mean %.1f cycles",
+                light, tenants - 1, static_cast<unsigned long long>(waits.measured),
+                static_cast<unsigned long long>(waits.late), static_cast<unsigned long long>(limit),
+                static_cast<unsigned long long>(waits.worst), static_cast<unsigned long long>(waits.worst_at),
+                static_cast<unsigned long long>(worst_outcomes), static_cast<unsigned long long>(worst_run),
+                waits.measured ? static_cast<double>(total_wait) / static_cast<double>(waits.measured) : 0.0);
+  b.checks.note("busy tenants: %.3f results per cycle, %.3f read outcomes per cycle, longest run of read outcomes "
+                "in consecutive cycles %llu, at most %zu reads outstanding, window of %llu cycles from cycle %llu",
+                rate, static_cast<double>(window_runs.count) / static_cast<double>(window),
+                static_cast<unsigned long long>(window_runs.longest), b.memory.peak_outstanding,
+                static_cast<unsigned long long>(window), static_cast<unsigned long long>(window_start));
+
+  b.env.tick = [&b] { top_up_credits(b); };
+  b.drain();
+  b.env.tick = nullptr;
+  b.keep_records = false;
+  b.lookups.on_accept = predict;
+  b.results.on_result = check_result;
   b.memory.on_beat = saved_beat;
   b.lookups.respect_space = false;
   b.check_read_totals();

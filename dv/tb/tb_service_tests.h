@@ -5,4 +5,5 @@
 
 void test_decision_wait(Bench& b);
 void test_decision_run(Bench& b);
+void test_decision_loaded(Bench& b);
 void test_result_marks(Bench& b);

@@ -3572,6 +3572,7 @@ const std::vector<TestCase> kTests = {
     {"completion_bound", test_completion_bound},
     {"decision_wait", test_decision_wait},
     {"decision_run", test_decision_run},
+    {"decision_loaded", test_decision_loaded},
     {"result_marks", test_result_marks},
     {"reset_first_cycle", test_reset_first_cycle},
     {"reset_mid_traffic", test_reset_mid_traffic},
