@@ -426,6 +426,7 @@ void AxiMemory::sample(const Pins& pins) {
     r_stall_cycles++;
     r_stalls.push_back(now);
     held_ = Beat{pins.rid, pins.rdata, pins.rresp, pins.rlast};
+    if (on_stall) on_stall(reads_[presenting_].id, reads_[presenting_].address, now);
   }
 
   // RREADY low only beside a lookup without a read, and never often
@@ -442,6 +443,9 @@ void AxiMemory::sample(const Pins& pins) {
     bool unknown = windows && windows->unknown_open(now);
     if (!readless && unknown) {
       rready_low_unchecked++;
+      checks.fail("RREADY low in cycle %llu (%llu edges after reset) with only lookups of unknown reads between "
+                  "their request handshake and their result TVALID, so the rule could not be checked",
+                  static_cast<unsigned long long>(now), static_cast<unsigned long long>(env_.edges_since_reset()));
     } else if (!readless) {
       checks.fail("RREADY low in cycle %llu (%llu edges after reset) with no lookup predicted to need no read "
                   "between its request handshake and its result TVALID",

@@ -215,13 +215,16 @@ class AxiMemory : public Agent {
       plan_halves;
   std::function<void(const ArRecord&)> on_ar;
   std::function<void(unsigned id, uint64_t address, bool last, uint64_t cycle)> on_beat;
+  // A beat presented in a cycle with RREADY low
+  std::function<void(unsigned id, uint64_t address, uint64_t cycle)> on_stall;
   uint64_t ar_count = 0;
   uint64_t first_arvalid_cycle = 0;  // first cycle of the current ARVALID
   size_t peak_outstanding = 0;
 
   // RREADY low after reset, counted over the whole test. Each low cycle
-  // needs an open window of a lookup predicted to need no read; one with
-  // only windows of unknown reads open cannot be checked and is counted.
+  // needs an open window of a lookup predicted to need no read. A cycle with
+  // only windows of unknown reads open cannot be checked, so it is counted
+  // and fails the test.
   const LookupWindows* windows = nullptr;
   uint64_t rready_low_cycles = 0;
   uint64_t rready_low_unchecked = 0;

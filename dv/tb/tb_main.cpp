@@ -54,7 +54,7 @@ int main(int argc, char** argv) {
     if (const char* value = plusarg(argc, argv, "+trace=")) bench.env.trace_cycles = std::strtoull(value, nullptr, 0);
     test->run(bench);
     checks.note("%llu cycles, seed %llu, RREADY low in %llu cycles (%llu of them beside lookups of unknown reads "
-                "only, not checked)",
+                "only, which could not be checked and fail)",
                 static_cast<unsigned long long>(bench.env.cycle()), static_cast<unsigned long long>(seed),
                 static_cast<unsigned long long>(bench.memory.rready_low_cycles),
                 static_cast<unsigned long long>(bench.memory.rready_low_unchecked));

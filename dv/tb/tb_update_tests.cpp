@@ -105,9 +105,18 @@ Updates::Updates(Bench& bench)
   saved_result_ = b.results.on_result;
   saved_ar_ = b.memory.on_ar;
 
+  // Reads of each lookup for the RREADY check, from the tables as they
+  // stand at its acceptance: the update model's once it holds them, before
+  // that the bench's
   b.lookups.on_accept = [this](const LookupRequest& request, uint64_t cycle) {
     lookups_accepted++;
     if (board) board->lookup_accepted(request);
+    if (request.tenant < b.tenants()) {
+      swl::Prediction prediction =
+          model ? swl::predict(b.config, model->filters(), model->memory(), request)
+                : swl::predict(b.config, b.tables->filters(), b.tables->memory(), request);
+      b.windows.predicted(request.tenant, prediction.reads.size());
+    }
     if (on_accept) on_accept(request, cycle);
   };
   b.results.on_result = [this](uint64_t word, uint64_t cycle) {
