@@ -355,10 +355,10 @@ void test_fairness_large_weights(Bench& b) {
 // others are backlogged. Each of its lookups of up to eight needed reads
 // must keep the block's own time (request handshake to the AR of the last
 // needed read, plus that read's last R beat to result TVALID) within 24
-// cycles. The last needed beat counts from its handshake, so a cycle with
-// RREADY low that holds it is charged to the memory, not to the block. The
-// memory lets RREADY fall only as the interface specification ("Read
-// requests") allows.
+// cycles. A cycle in which a beat of a needed read is presented with RREADY
+// low is the block's, as the latency measure of the interface specification
+// ("Performance targets") counts it, so such cycles between the AR and the
+// last beat of that read are added to the block's time.
 void test_sparse_service(Bench& b) {
   const unsigned sparse = b.tenants() - 1;
   Mix mix(b, std::vector<uint32_t>(b.tenants(), 1), static_cast<int>(sparse));
@@ -369,6 +369,7 @@ void test_sparse_service(Bench& b) {
     uint64_t address = 0;
     uint64_t ar = 0;
     uint64_t last_beat = 0;
+    std::vector<uint64_t> stalls;
   };
   struct Lookup {
     uint64_t accept = 0;
@@ -417,6 +418,12 @@ void test_sparse_service(Bench& b) {
       if (read.id == id && !read.last_beat) read.last_beat = cycle;
     }
   };
+  b.memory.on_stall = [&](unsigned id, uint64_t, uint64_t cycle) {
+    if (!in_flight) return;
+    for (Read& read : current.reads) {
+      if (read.id == id && !read.last_beat) read.stalls.push_back(cycle);
+    }
+  };
   mix.on_result = [&](uint64_t word, uint64_t cycle) {
     if (((word >> 16) & 0xF) != sparse) return;
     in_flight = false;
@@ -425,11 +432,13 @@ void test_sparse_service(Bench& b) {
 
     // The needed read whose last beat came last
     std::multiset<uint64_t> unmatched = current.needed;
+    std::vector<const Read*> needed_reads;
     const Read* last = nullptr;
     for (const Read& read : current.reads) {
       auto it = unmatched.find(read.address);
       if (it == unmatched.end()) continue;
       unmatched.erase(it);
+      needed_reads.push_back(&read);
       if (!last || read.last_beat > last->last_beat) last = &read;
     }
     if (!b.checks.check(unmatched.empty() && last && last->last_beat,
@@ -441,20 +450,27 @@ void test_sparse_service(Bench& b) {
     uint64_t valid = b.results.first_valid_cycle;
     int64_t to_ar = static_cast<int64_t>(last->ar - current.accept);
     int64_t to_result = static_cast<int64_t>(valid - last->last_beat);
-    int64_t own = to_ar + to_result;
+    int64_t stalled = 0;
+    for (const Read* read : needed_reads) {
+      stalled += std::count_if(read->stalls.begin(), read->stalls.end(),
+                               [&](uint64_t at) { return at >= last->ar && at < last->last_beat; });
+    }
+    int64_t own = to_ar + to_result + stalled;
     size_t needed = current.needed.size();
     own_times.push_back(own);
     auto& [lookups, worst] = by_needed[needed];
     worst = lookups++ ? std::max(worst, own) : own;
     if (needed > 8) return;
     b.checks.check(own <= 24, "tenant %u lookup of %zu needed reads (%zu made): request at cycle %llu, last needed "
-                   "AR at %llu, its last R beat at %llu, result TVALID at %llu: %lld cycles of the block's own, "
-                   "limit 24", sparse, needed, current.reads.size(), static_cast<unsigned long long>(current.accept),
-                   static_cast<unsigned long long>(last->ar), static_cast<unsigned long long>(last->last_beat),
-                   static_cast<unsigned long long>(valid), static_cast<long long>(own));
+                   "AR at %llu, its last R beat at %llu, result TVALID at %llu, %lld cycles of a needed beat held by "
+                   "RREADY low: %lld cycles of the block's own, limit 24", sparse, needed, current.reads.size(),
+                   static_cast<unsigned long long>(current.accept), static_cast<unsigned long long>(last->ar),
+                   static_cast<unsigned long long>(last->last_beat), static_cast<unsigned long long>(valid),
+                   static_cast<long long>(stalled), static_cast<long long>(own));
   };
 
   mix.run(4000, 100000);
+  b.memory.on_stall = nullptr;
   b.checks.check(own_times.size() >= 50, "only %zu lookups of tenant %u measured", own_times.size(), sparse);
   int64_t worst = own_times.empty() ? 0 : *std::max_element(own_times.begin(), own_times.end());
   std::string per_count;

@@ -800,10 +800,14 @@ void test_latency(Bench& b) {
   plenty_of_credits(b);
   measure_memory(b);
 
+  // A cycle in which the read's beat waits on RREADY low is the block's, so
+  // the return side starts that many cycles before the last beat is taken
   uint64_t last_beat = 0;
   b.memory.on_beat = [&last_beat](unsigned, uint64_t, bool last, uint64_t cycle) {
     if (last) last_beat = cycle;
   };
+  std::vector<uint64_t> stalls;
+  b.memory.on_stall = [&stalls](unsigned, uint64_t, uint64_t cycle) { stalls.push_back(cycle); };
   StageMonitor stages(b.env);
   b.env.add(&stages);
 
@@ -838,6 +842,7 @@ void test_latency(Bench& b) {
     if (prediction.reads.size() != 1) continue;
     uint64_t ar_before = b.memory.ar_count;
     stages.clear();
+    stalls.clear();
     auto record = b.serial(request);
     if (!record) break;
     if (b.memory.ar_count != ar_before + 1) continue;
@@ -846,8 +851,9 @@ void test_latency(Bench& b) {
                         static_cast<unsigned long long>(record->accept_cycle))) {
       continue;
     }
+    uint64_t return_start = last_beat - stalls.size();
     std::array<uint64_t, 10> at = {record->accept_cycle, stages.first[0], stages.first[1], stages.first[2],
-                                   stages.first[3], b.memory.first_arvalid_cycle, last_beat, stages.first[4],
+                                   stages.first[3], b.memory.first_arvalid_cycle, return_start, stages.first[4],
                                    stages.first[5], b.results.first_valid_cycle};
     for (unsigned s = 0; s < path.size(); s++) {
       unsigned from = s < 5 ? s : s + 1;
@@ -857,7 +863,7 @@ void test_latency(Bench& b) {
       path[s].worst = std::max(path[s].worst, static_cast<unsigned>(std::max<int64_t>(cycles, 0)));
     }
     unsigned to_request = static_cast<unsigned>(b.memory.first_arvalid_cycle - record->accept_cycle);
-    unsigned to_result = static_cast<unsigned>(b.results.first_valid_cycle - last_beat);
+    unsigned to_result = static_cast<unsigned>(b.results.first_valid_cycle - return_start);
     worst_request = std::max(worst_request, to_request);
     worst_return = std::max(worst_return, to_result);
     b.checks.check(to_request <= request_limit, "request handshake to ARVALID: %u cycles, limit %u", to_request,
@@ -904,6 +910,7 @@ void test_latency(Bench& b) {
   size_t wide_reads = 0;
   for (const LookupRequest& request : wide) {
     last_beat_of.clear();
+    stalls.clear();
     auto record = b.serial(request);
     if (!b.checks.check(record && !b.captured.empty(), "lookup of every length: no reads seen")) continue;
     const ArRecord* last = nullptr;
@@ -911,8 +918,11 @@ void test_latency(Bench& b) {
       if (!last || last_beat_of[read.id] > last_beat_of[last->id]) last = &read;
     }
     size_t n = b.captured.size();
+    int64_t stalled = std::count_if(stalls.begin(), stalls.end(), [&](uint64_t at) {
+      return at >= last->cycle && at < last_beat_of[last->id];
+    });
     int64_t own = static_cast<int64_t>(b.results.first_valid_cycle - record->accept_cycle) -
-                  static_cast<int64_t>(last_beat_of[last->id] - last->cycle);
+                  static_cast<int64_t>(last_beat_of[last->id] - last->cycle) + stalled;
     int64_t bound = static_cast<int64_t>(request_limit + return_limit - 1 + n);
     if (b.params.beats_per_bucket > 1 && n > 8) bound += static_cast<int64_t>(n - 8);
     b.checks.check(own <= bound, "lookup of %zu reads: %lld cycles of the block's own, bound %lld", n,
@@ -925,6 +935,7 @@ void test_latency(Bench& b) {
                  wide.size());
   b.checks.note("lookups of %zu reads: %lld cycles of the block's own at worst", wide_reads,
                 static_cast<long long>(wide_worst));
+  b.memory.on_stall = nullptr;
 }
 
 // Admission and result rates with zero-latency memory
