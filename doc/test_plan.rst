@@ -40,7 +40,9 @@ Top-level tests
      - every stage of the fixed path with an empty pipeline: 10 cycles from
        request to AR and 7 from the last R beat to the result, and lookups
        that read every bank of a family within ``16 + n`` cycles of the
-       block's own (one more per read beyond eight in the small build)
+       block's own (one more per read beyond eight in the small build). A
+       cycle in which a beat of the lookup waits on RREADY low is added to
+       the return side
    * - ``throughput``
      - one lookup and one result per cycle without reads, and with one read
        per lookup at least 90% of one result every ``beats_per_bucket``
@@ -191,9 +193,11 @@ reference model predicts to need no read is between its request handshake
 and its result TVALID. A beat presented while RREADY is low must keep
 RVALID, RID, RDATA, RRESP and RLAST until it is taken. The closing note of
 every test gives the number of cycles with RREADY low. The update tests
-predict their lookups with the update model, which gives no read count to
-this check, so a low cycle beside only such lookups is counted apart as not
-checked.
+take each lookup's read count from the update model at its acceptance (from
+the bench's tables before the model holds them). A low cycle with only
+lookups of unknown read count open cannot be checked, so it fails the test.
+Note that a lookup that overlaps an update of its own tenant is checked
+against its read count at acceptance, although the update may change it.
 
 Statistics
 ----------
@@ -287,7 +291,8 @@ runs each test on its fixed seed, and ``ARGS=+seed=N`` runs another.
        overflow bucket and about six candidates per lookup. For each lookup
        with up to eight needed reads, the cycles from the request handshake
        to the AR of the last needed read plus those from that read's last R
-       beat to result TVALID
+       beat to result TVALID, plus the cycles between that AR and that beat
+       in which a beat of a needed read was presented with RREADY low
      - at most 24 cycles, the fixed path of 10 and 7 cycles and one cycle
        for each needed read after the first
    * - ``perf_update``
@@ -336,7 +341,11 @@ rounds, of the memory latency of the needed read of that round that would
 end last. The needed reads are the primaries of every candidate up to the
 one that decides the lookup, and they are matched to the light tenant's ARs
 by bucket address. The rest of the time from the request handshake to
-result TVALID is the block's own.
+result TVALID is the block's own, including every cycle in which a needed
+beat is presented while RREADY is low. ``perf_latency`` subtracts only the
+drawn latencies, and ``decision_run`` and ``decision_loaded`` measure lookups
+without reads, so these tests count such cycles as the block's by
+construction.
 
 For example, a lookup accepted in cycle 1,000 makes three reads in its first
 round, with ARs in cycles 1,010 to 1,012 and memory latencies of 250, 390
