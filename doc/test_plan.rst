@@ -163,7 +163,7 @@ Top-level tests
      - read-beat shares against the weights, listed below
    * - ``perf_latency``
      - a tenant under its share against the memory latency, listed below
-   * - ``fairness_weights``, ``fairness_large_weights``
+   * - ``fairness_weights``, ``fairness_large_weights``, ``fairness_heavy``
      - read-beat shares against the weights when the tenants' lookups make
        different numbers of reads, listed below
    * - ``sparse_service``
@@ -254,6 +254,14 @@ runs each test on its fixed seed, and ``ARGS=+seed=N`` runs another.
        255
      - as above. The loaded tenant must show at least four times the
        false-positive reads per lookup that its sample showed before the load
+   * - ``fairness_heavy``
+     - the same with the read means spread from 0.94 to 2.45 reads per
+       lookup, ``UPDATE_WEIGHT`` of 0 or 255 and no update command. In the
+       large build the weights are drawn from 40 to 255 and the tenant of the
+       largest weight gets the fewest reads. In the small build one weight
+       from 64 to 255 is drawn for all four tenants and tenant 0 is loaded as
+       in ``fairness_large_weights``
+     - as above
    * - ``sparse_service``
      - the other tenants backlogged with weight 1 and the read mix below, the
        last tenant sending one lookup at a time 100 to 300 cycles after its

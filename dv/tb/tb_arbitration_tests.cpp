@@ -18,6 +18,15 @@ constexpr double kReadsLow = 1.1;
 constexpr double kReadsHigh = 2.6;
 constexpr unsigned kSampleLookups = 1500;
 
+// Reads a lookup that the backlogged tenants' fits are spread over. The
+// tenant named by fewest, if any, takes the low end and the rest follow in a
+// random order.
+struct ReadSpread {
+  double low = kReadsLow;
+  double high = kReadsHigh;
+  int fewest = -1;
+};
+
 bool placed(swl::AddStatus status) {
   return status == swl::AddStatus::Added || status == swl::AddStatus::AddedOverflow ||
          status == swl::AddStatus::Replaced;
@@ -45,7 +54,7 @@ class Mix : public BacklogSource {
   // family, no overflow bucket and about six candidates a lookup. The
   // tenant to be loaded gets eight slots a family and 0.5 false-positive
   // reads a lookup, so that load() can raise them fourfold.
-  Mix(Bench& bench, std::vector<uint32_t> weights, int sparse = -1, int loaded = -1);
+  Mix(Bench& bench, std::vector<uint32_t> weights, int sparse = -1, int loaded = -1, const ReadSpread& spread = {});
 
   // Reads and false-positive reads per lookup over the tenant's sample
   Figures figures(unsigned tenant) const;
@@ -79,7 +88,7 @@ class Mix : public BacklogSource {
   std::vector<std::vector<LookupRequest>> samples_;
 };
 
-Mix::Mix(Bench& bench, std::vector<uint32_t> weights_in, int sparse, int loaded)
+Mix::Mix(Bench& bench, std::vector<uint32_t> weights_in, int sparse, int loaded, const ReadSpread& spread)
     : BacklogSource(bench, std::move(weights_in), sparse) {
   const unsigned tenants = b.tenants();
   const swl::BuildParams& p = b.params;
@@ -180,7 +189,7 @@ Mix::Mix(Bench& bench, std::vector<uint32_t> weights_in, int sparse, int loaded)
     }
   }
 
-  // Targets spread evenly over 1.1 to 2.6 reads a lookup in a random order
+  // Targets spread evenly over the reads a lookup of the spread
   std::mt19937_64 sample_rng(rng());
   std::vector<unsigned> order;
   for (unsigned t = 0; t < tenants; t++) {
@@ -188,10 +197,14 @@ Mix::Mix(Bench& bench, std::vector<uint32_t> weights_in, int sparse, int loaded)
     if (backlogged[t]) order.push_back(t);
   }
   order.erase(std::remove(order.begin(), order.end(), static_cast<unsigned>(loaded)), order.end());
+  if (spread.fewest >= 0) {
+    order.erase(std::remove(order.begin(), order.end(), static_cast<unsigned>(spread.fewest)), order.end());
+  }
   std::shuffle(order.begin(), order.end(), rng);
+  if (spread.fewest >= 0) order.insert(order.begin(), static_cast<unsigned>(spread.fewest));
   for (size_t rank = 0; rank < order.size(); rank++) {
     double step = order.size() > 1 ? static_cast<double>(rank) / static_cast<double>(order.size() - 1) : 0.5;
-    fit(order[rank], kReadsLow + (kReadsHigh - kReadsLow) * step, false);
+    fit(order[rank], spread.low + (spread.high - spread.low) * step, false);
   }
   if (sparse >= 0) fit(static_cast<unsigned>(sparse), 6.0, false);
   if (loaded >= 0) fit(static_cast<unsigned>(loaded), 0.5, true);
@@ -289,9 +302,11 @@ bool Mix::finish() {
 // Weight shares
 
 // Every backlogged tenant's share of the AR beats over its weight share
-void share_case(Bench& b, const std::string& name, const std::vector<uint32_t>& weights, int loaded = -1) {
-  Mix mix(b, weights, -1, loaded);
+void share_case(Bench& b, const std::string& name, const std::vector<uint32_t>& weights, int loaded = -1,
+                const ReadSpread& spread = {}, uint32_t update_weight = 1) {
+  Mix mix(b, weights, -1, loaded, spread);
   double unloaded = loaded >= 0 ? mix.load(static_cast<unsigned>(loaded), 4.5) : 0.0;
+  b.config.update_weight = update_weight;
   mix.start();
   mix.run(4000, 100000);
 
@@ -308,10 +323,11 @@ void share_case(Bench& b, const std::string& name, const std::vector<uint32_t>& 
     low = std::min(low, ratio);
     high = std::max(high, ratio);
     double latency = c.results ? static_cast<double>(c.lookup_cycles) / static_cast<double>(c.results) : 0.0;
+    double open = static_cast<double>(c.lookup_cycles) / static_cast<double>(mix.window_end - mix.window_start);
     b.checks.note("%s: tenant %2u weight %3u, %.3f reads and %.3f false-positive reads a lookup, %u contexts, "
-                  "%.0f cycles a lookup, %llu beats, beat share over weight share %.3f", name.c_str(), t,
-                  mix.weights[t], c.reads / lookups, c.false_reads / lookups, b.config.tenant[t].guarantee, latency,
-                  static_cast<unsigned long long>(c.beats), ratio);
+                  "%.0f cycles a lookup, %.1f lookups open, %llu beats, beat share over weight share %.3f",
+                  name.c_str(), t, mix.weights[t], c.reads / lookups, c.false_reads / lookups,
+                  b.config.tenant[t].guarantee, latency, open, static_cast<unsigned long long>(c.beats), ratio);
     b.checks.check(ratio >= 0.95 && ratio <= 1.05,
                    "%s: tenant %u weight %u (%.3f reads a lookup) has %.4f of the beats, weight share %.4f, "
                    "ratio %.3f outside 0.95 to 1.05", name.c_str(), t, mix.weights[t], c.reads / lookups, share,
@@ -347,6 +363,30 @@ void test_fairness_large_weights(Bench& b) {
   share_case(b, "weight 250, tenant 0 loaded", weights, 0);
   for (uint32_t& weight : weights) weight = static_cast<uint32_t>(b.env.range(40, 255));
   share_case(b, "weights 40 to 255", weights);
+}
+
+// The heaviest tenant makes the fewest reads a lookup, so its guarantee must
+// carry the most lookups at once. With four tenants one weight is drawn for
+// all and tenant 0 is loaded instead.
+void test_fairness_heavy(Bench& b) {
+  const unsigned tenants = b.tenants();
+  ReadSpread spread;
+  spread.low = 0.94;
+  spread.high = 2.45;
+  const uint32_t update_weight = b.env.range(0, 1) ? 255 : 0;
+  std::vector<uint32_t> weights(tenants);
+
+  if (tenants <= 4) {
+    std::fill(weights.begin(), weights.end(), static_cast<uint32_t>(b.env.range(64, 255)));
+    share_case(b, "weight " + std::to_string(weights[0]) + ", tenant 0 loaded", weights, 0, spread, update_weight);
+    return;
+  }
+
+  for (uint32_t& weight : weights) weight = static_cast<uint32_t>(b.env.range(40, 255));
+  spread.fewest = static_cast<int>(std::max_element(weights.begin(), weights.end()) - weights.begin());
+  b.checks.note("tenant %d has the largest weight, %u, and the fewest reads; UPDATE_WEIGHT %u", spread.fewest,
+                weights[spread.fewest], update_weight);
+  share_case(b, "weights 40 to 255, heaviest with fewest reads", weights, -1, spread, update_weight);
 }
 
 // Early service

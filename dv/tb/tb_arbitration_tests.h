@@ -5,5 +5,6 @@
 
 void test_fairness_weights(Bench& b);
 void test_fairness_large_weights(Bench& b);
+void test_fairness_heavy(Bench& b);
 void test_sparse_service(Bench& b);
 void test_apb_reset_edge(Bench& b);

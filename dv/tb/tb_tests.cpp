@@ -3586,6 +3586,7 @@ const std::vector<TestCase> kTests = {
     {"perf_fairness", test_perf_fairness},
     {"fairness_weights", test_fairness_weights},
     {"fairness_large_weights", test_fairness_large_weights},
+    {"fairness_heavy", test_fairness_heavy},
     {"sparse_service", test_sparse_service},
     {"apb_reset_edge", test_apb_reset_edge},
     {"perf_latency", test_perf_latency},
