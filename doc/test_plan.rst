@@ -255,12 +255,13 @@ runs each test on its fixed seed, and ``ARGS=+seed=N`` runs another.
      - as above. The loaded tenant must show at least four times the
        false-positive reads per lookup that its sample showed before the load
    * - ``fairness_heavy``
-     - the same with the read means spread from 0.94 to 2.45 reads per
-       lookup, ``UPDATE_WEIGHT`` of 0 or 255 and no update command. In the
-       large build the weights are drawn from 40 to 255 and the tenant of the
-       largest weight gets the fewest reads. In the small build one weight
-       from 64 to 255 is drawn for all four tenants and tenant 0 is loaded as
-       in ``fairness_large_weights``
+     - the same in three draws, with the read means spread from 0.94 to 2.45
+       reads per lookup, ``UPDATE_WEIGHT`` of 0 or 255 and no update
+       command. In the large build the weights are drawn from 40 to 255, and
+       the largest goes to the tenant whose routes' own filter bits give the
+       fewest reads, which then takes the low end of the spread. In the small
+       build one weight from 64 to 255 is drawn for all four tenants and
+       tenant 0 is loaded as in ``fairness_large_weights``
      - as above
    * - ``sparse_service``
      - the other tenants backlogged with weight 1 and the read mix below, the
@@ -304,7 +305,12 @@ own, with ``BUDGET`` 4:
 The loaded tenant of ``fairness_large_weights`` has eight slots per family
 and is first fitted to 0.5 false-positive reads per lookup, then loaded to
 4.5 times that on its sample. Each test prints every tenant's weight,
-reads and false-positive reads per lookup, beats and ratio.
+guarantee, reads and false-positive reads per lookup, beats and ratio. It
+also prints the mean cycles from request to result, the lookups open on
+average (those cycles summed over the window's results, divided by the
+window) and the mean cycles from AR to last R beat, which tell whether a
+tenant below its share was held by its contexts, by the read grant or by
+the memory.
 
 Latency measure
 ~~~~~~~~~~~~~~~

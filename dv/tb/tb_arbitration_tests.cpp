@@ -18,13 +18,12 @@ constexpr double kReadsLow = 1.1;
 constexpr double kReadsHigh = 2.6;
 constexpr unsigned kSampleLookups = 1500;
 
-// Reads a lookup that the backlogged tenants' fits are spread over. The
-// tenant named by fewest, if any, takes the low end and the rest follow in a
-// random order.
+// Reads a lookup that the backlogged tenants' fits are spread over, in a
+// random order unless the heaviest tenant is to make the fewest
 struct ReadSpread {
   double low = kReadsLow;
   double high = kReadsHigh;
-  int fewest = -1;
+  bool heaviest_fewest = false;
 };
 
 bool placed(swl::AddStatus status) {
@@ -44,6 +43,8 @@ class Mix : public BacklogSource {
     uint64_t beats = 0;
     uint64_t results = 0;
     uint64_t lookup_cycles = 0;
+    uint64_t reads_returned = 0;
+    uint64_t read_cycles = 0;
   };
   struct Figures {
     double reads = 0;
@@ -82,10 +83,13 @@ class Mix : public BacklogSource {
   void count_lookup(unsigned tenant, const LookupRecord& record) override;
   void count_result(unsigned tenant, std::optional<uint64_t> lookup_cycles) override;
   void count_read(const ArRecord& record, int tenant) override;
+  void count_last_beat(unsigned id, uint64_t cycle) override;
 
   std::vector<std::array<std::vector<Route>, 2>> routes_;
   std::vector<std::vector<FilterWord>> words_;
   std::vector<std::vector<LookupRequest>> samples_;
+  // Tenant and AR cycle of every read in flight, by ID
+  std::map<unsigned, std::pair<int, uint64_t>> open_reads_;
 };
 
 Mix::Mix(Bench& bench, std::vector<uint32_t> weights_in, int sparse, int loaded, const ReadSpread& spread)
@@ -189,7 +193,7 @@ Mix::Mix(Bench& bench, std::vector<uint32_t> weights_in, int sparse, int loaded,
     }
   }
 
-  // Targets spread evenly over the reads a lookup of the spread
+  // Targets spread evenly over the spread's reads a lookup
   std::mt19937_64 sample_rng(rng());
   std::vector<unsigned> order;
   for (unsigned t = 0; t < tenants; t++) {
@@ -197,11 +201,22 @@ Mix::Mix(Bench& bench, std::vector<uint32_t> weights_in, int sparse, int loaded,
     if (backlogged[t]) order.push_back(t);
   }
   order.erase(std::remove(order.begin(), order.end(), static_cast<unsigned>(loaded)), order.end());
-  if (spread.fewest >= 0) {
-    order.erase(std::remove(order.begin(), order.end(), static_cast<unsigned>(spread.fewest)), order.end());
-  }
   std::shuffle(order.begin(), order.end(), rng);
-  if (spread.fewest >= 0) order.insert(order.begin(), static_cast<unsigned>(spread.fewest));
+
+  // Density only adds reads, so a tenant can be held to the fewest only if
+  // its routes' own filter bits already give it the fewest. That tenant
+  // takes the largest weight and the low end.
+  if (spread.heaviest_fewest && !order.empty()) {
+    std::vector<double> own(tenants, 0.0);
+    for (unsigned t : order) own[t] = figures(t).reads;
+    auto fewest =
+        std::min_element(order.begin(), order.end(), [&](unsigned x, unsigned y) { return own[x] < own[y]; });
+    auto heaviest = std::max_element(order.begin(), order.end(),
+                                     [&](unsigned x, unsigned y) { return weights[x] < weights[y]; });
+    std::swap(weights[*fewest], weights[*heaviest]);
+    std::iter_swap(order.begin(), fewest);
+    share_contexts(b.config);
+  }
   for (size_t rank = 0; rank < order.size(); rank++) {
     double step = order.size() > 1 ? static_cast<double>(rank) / static_cast<double>(order.size() - 1) : 0.5;
     fit(order[rank], spread.low + (spread.high - spread.low) * step, false);
@@ -283,6 +298,17 @@ void Mix::count_result(unsigned tenant, std::optional<uint64_t> lookup_cycles) {
 
 void Mix::count_read(const ArRecord& record, int tenant) {
   if (tenant >= 0 && in_window(record.cycle)) counts[tenant].beats += record.beats;
+  open_reads_[record.id] = {tenant, record.cycle};
+}
+
+void Mix::count_last_beat(unsigned id, uint64_t cycle) {
+  auto it = open_reads_.find(id);
+  if (it == open_reads_.end()) return;
+  auto [tenant, ar] = it->second;
+  open_reads_.erase(it);
+  if (tenant < 0 || !in_window(cycle)) return;
+  counts[tenant].reads_returned++;
+  counts[tenant].read_cycles += cycle - ar;
 }
 
 bool Mix::finish() {
@@ -324,10 +350,13 @@ void share_case(Bench& b, const std::string& name, const std::vector<uint32_t>& 
     high = std::max(high, ratio);
     double latency = c.results ? static_cast<double>(c.lookup_cycles) / static_cast<double>(c.results) : 0.0;
     double open = static_cast<double>(c.lookup_cycles) / static_cast<double>(mix.window_end - mix.window_start);
+    double read_time =
+        c.reads_returned ? static_cast<double>(c.read_cycles) / static_cast<double>(c.reads_returned) : 0.0;
     b.checks.note("%s: tenant %2u weight %3u, %.3f reads and %.3f false-positive reads a lookup, %u contexts, "
-                  "%.0f cycles a lookup, %.1f lookups open, %llu beats, beat share over weight share %.3f",
-                  name.c_str(), t, mix.weights[t], c.reads / lookups, c.false_reads / lookups,
-                  b.config.tenant[t].guarantee, latency, open, static_cast<unsigned long long>(c.beats), ratio);
+                  "%.0f cycles a lookup, %.1f lookups open, %.0f cycles from AR to last beat, %llu beats, "
+                  "beat share over weight share %.3f", name.c_str(), t, mix.weights[t], c.reads / lookups,
+                  c.false_reads / lookups, b.config.tenant[t].guarantee, latency, open, read_time,
+                  static_cast<unsigned long long>(c.beats), ratio);
     b.checks.check(ratio >= 0.95 && ratio <= 1.05,
                    "%s: tenant %u weight %u (%.3f reads a lookup) has %.4f of the beats, weight share %.4f, "
                    "ratio %.3f outside 0.95 to 1.05", name.c_str(), t, mix.weights[t], c.reads / lookups, share,
@@ -373,20 +402,24 @@ void test_fairness_heavy(Bench& b) {
   ReadSpread spread;
   spread.low = 0.94;
   spread.high = 2.45;
-  const uint32_t update_weight = b.env.range(0, 1) ? 255 : 0;
-  std::vector<uint32_t> weights(tenants);
+  spread.heaviest_fewest = tenants > 4;
 
-  if (tenants <= 4) {
-    std::fill(weights.begin(), weights.end(), static_cast<uint32_t>(b.env.range(64, 255)));
-    share_case(b, "weight " + std::to_string(weights[0]) + ", tenant 0 loaded", weights, 0, spread, update_weight);
-    return;
+  for (unsigned draw = 1; draw <= 3; draw++) {
+    const uint32_t update_weight = b.env.range(0, 1) ? 255 : 0;
+    std::vector<uint32_t> weights(tenants);
+    std::string name = "draw " + std::to_string(draw);
+    if (tenants > 4) {
+      for (uint32_t& weight : weights) weight = static_cast<uint32_t>(b.env.range(40, 255));
+      name += ", heaviest with fewest reads";
+      b.checks.note("%s: UPDATE_WEIGHT %u", name.c_str(), update_weight);
+      share_case(b, name, weights, -1, spread, update_weight);
+    } else {
+      std::fill(weights.begin(), weights.end(), static_cast<uint32_t>(b.env.range(64, 255)));
+      name += ", weight " + std::to_string(weights[0]) + ", tenant 0 loaded";
+      b.checks.note("%s: UPDATE_WEIGHT %u", name.c_str(), update_weight);
+      share_case(b, name, weights, 0, spread, update_weight);
+    }
   }
-
-  for (uint32_t& weight : weights) weight = static_cast<uint32_t>(b.env.range(40, 255));
-  spread.fewest = static_cast<int>(std::max_element(weights.begin(), weights.end()) - weights.begin());
-  b.checks.note("tenant %d has the largest weight, %u, and the fewest reads; UPDATE_WEIGHT %u", spread.fewest,
-                weights[spread.fewest], update_weight);
-  share_case(b, "weights 40 to 255, heaviest with fewest reads", weights, -1, spread, update_weight);
 }
 
 // Early service
