@@ -404,7 +404,13 @@ void test_fairness_heavy(Bench& b) {
   spread.high = 2.45;
   spread.heaviest_fewest = tenants > 4;
 
-  for (unsigned draw = 1; draw <= 3; draw++) {
+  // Each draw starts from its own seed, so that a change in the design
+  // leaves the later draws' weights and tables as they were. The small
+  // build fails on fewer draws and runs faster, so it runs more of them.
+  const uint64_t base = b.env.rng()();
+  const unsigned draws = tenants > 4 ? 3 : 6;
+  for (unsigned draw = 1; draw <= draws; draw++) {
+    b.env.rng().seed(base + draw);
     const uint32_t update_weight = b.env.range(0, 1) ? 255 : 0;
     std::vector<uint32_t> weights(tenants);
     std::string name = "draw " + std::to_string(draw);
