@@ -255,13 +255,15 @@ runs each test on its fixed seed, and ``ARGS=+seed=N`` runs another.
      - as above. The loaded tenant must show at least four times the
        false-positive reads per lookup that its sample showed before the load
    * - ``fairness_heavy``
-     - the same in three draws, with the read means spread from 0.94 to 2.45
-       reads per lookup, ``UPDATE_WEIGHT`` of 0 or 255 and no update
-       command. In the large build the weights are drawn from 40 to 255, and
-       the largest goes to the tenant whose routes' own filter bits give the
-       fewest reads, which then takes the low end of the spread. In the small
-       build one weight from 64 to 255 is drawn for all four tenants and
-       tenant 0 is loaded as in ``fairness_large_weights``
+     - the same with the read means spread from 0.94 to 2.45 reads per
+       lookup, ``UPDATE_WEIGHT`` of 0 or 255 and no update command. The
+       large build runs three draws of weights from 40 to 255, and the
+       largest goes to the tenant whose routes' own filter bits give the
+       fewest reads, which then takes the low end of the spread. The small
+       build runs six draws of one weight from 64 to 255 for all four
+       tenants, with tenant 0 loaded as in ``fairness_large_weights``. Each
+       draw starts from its own seed, so a design change leaves the later
+       draws' weights and tables as they were
      - as above
    * - ``sparse_service``
      - the other tenants backlogged with weight 1 and the read mix below, the
@@ -559,9 +561,19 @@ Known failures
 A failing top-level test stays in the suite and is named, with its reason,
 in ``dv/tb/known_failures.txt``, and a failing unit testbench run in
 ``dv/unit/known_failures.txt``. The top-level list names ``perf_latency``
-in both builds, ``fairness_weights`` and ``fairness_large_weights`` in
-the small build and ``decision_run`` in the large build, and the unit list
-names none.
+and ``fairness_heavy`` in both builds, ``fairness_weights`` and
+``fairness_large_weights`` in the small build and ``decision_run`` in the
+large build, and the unit list names none.
+
+``fairness_heavy`` was run on its fixed seed and on seeds 1 to 3 in both
+builds. In the large build it fails on every draw, with the heaviest tenant
+at 0.711 to 0.919 of its weight share. Those tenants make 0.94 to 0.97
+reads per lookup and hold every context of their guarantee, yet their
+lookups take 599 to 756 cycles for reads of about 305 cycles from AR to
+last beat. In the small build it fails on the fixed seed (0.911) and on
+seed 3 (0.865), each time on the tenant of the fewest reads, and passes on
+seeds 1 and 2 at 0.990 or more. A large run takes about 57 s and a small
+run about 45 s.
 
 The engine whose spare refusal counts every failure of the tenant, sampled
 in the first cycle in which the ADD is presented, passes
