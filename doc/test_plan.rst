@@ -561,19 +561,19 @@ Known failures
 A failing top-level test stays in the suite and is named, with its reason,
 in ``dv/tb/known_failures.txt``, and a failing unit testbench run in
 ``dv/unit/known_failures.txt``. The top-level list names ``perf_latency``
-and ``fairness_heavy`` in both builds, ``fairness_weights`` and
-``fairness_large_weights`` in the small build and ``decision_run`` in the
-large build, and the unit list names none.
+in both builds, ``fairness_weights`` and ``fairness_large_weights`` in
+the small build and ``decision_run`` in the large build, and the unit list
+names none.
 
-``fairness_heavy`` was run on its fixed seed and on seeds 1 to 3 in both
-builds. In the large build it fails on every draw, with the heaviest tenant
-at 0.711 to 0.919 of its weight share. Those tenants make 0.94 to 0.97
-reads per lookup and hold every context of their guarantee, yet their
-lookups take 599 to 756 cycles for reads of about 305 cycles from AR to
-last beat. In the small build it fails on the fixed seed (0.911) and on
-seed 3 (0.865), each time on the tenant of the fewest reads, and passes on
-seeds 1 and 2 at 0.990 or more. A large run takes about 57 s and a small
-run about 45 s.
+The top-level list also names ``fairness_heavy`` in both builds. It was run
+on its fixed seed and on seeds 1 to 3 in both builds. In the large build it
+fails on every draw, with the heaviest tenant at 0.711 to 0.919 of its
+weight share. Those tenants make 0.94 to 0.97 reads per lookup and hold
+every context of their guarantee, yet their lookups take 599 to 756 cycles
+for reads of about 305 cycles from AR to last beat. In the small build it
+fails on the fixed seed (0.911) and on seed 3 (0.865), each time on the
+tenant of the fewest reads, and passes on seeds 1 and 2 at 0.990 or more. A
+large run takes about 57 s and a small run about 45 s.
 
 The engine whose spare refusal counts every failure of the tenant, sampled
 in the first cycle in which the ADD is presented, passes
