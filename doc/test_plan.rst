@@ -180,7 +180,7 @@ Top-level tests
      - read-beat shares against the weights, listed below
    * - ``perf_latency``
      - a tenant under its share against the memory latency, listed below
-   * - ``fairness_weights``, ``fairness_large_weights``
+   * - ``fairness_weights``, ``fairness_large_weights``, ``fairness_heavy``
      - read-beat shares against the weights when the tenants' lookups make
        different numbers of reads, listed below
    * - ``sparse_service``
@@ -284,6 +284,17 @@ runs each test on its fixed seed, and ``ARGS=+seed=N`` runs another.
        255
      - as above. The loaded tenant must show at least four times the
        false-positive reads per lookup that its sample showed before the load
+   * - ``fairness_heavy``
+     - the same with the read means spread from 0.94 to 2.45 reads per
+       lookup, ``UPDATE_WEIGHT`` of 0 or 255 and no update command. The
+       large build runs three draws of weights from 40 to 255, and the
+       largest goes to the tenant whose routes' own filter bits give the
+       fewest reads, which then takes the low end of the spread. The small
+       build runs six draws of one weight from 64 to 255 for all four
+       tenants, with tenant 0 loaded as in ``fairness_large_weights``. Each
+       draw starts from its own seed, so a design change leaves the later
+       draws' weights and tables as they were
+     - as above
    * - ``sparse_service``
      - the other tenants backlogged with weight 1 and the read mix below, the
        last tenant sending one lookup at a time 100 to 300 cycles after its
@@ -327,7 +338,12 @@ own, with ``BUDGET`` 4:
 The loaded tenant of ``fairness_large_weights`` has eight slots per family
 and is first fitted to 0.5 false-positive reads per lookup, then loaded to
 4.5 times that on its sample. Each test prints every tenant's weight,
-reads and false-positive reads per lookup, beats and ratio.
+guarantee, reads and false-positive reads per lookup, beats and ratio. It
+also prints the mean cycles from request to result, the lookups open on
+average (those cycles summed over the window's results, divided by the
+window) and the mean cycles from AR to last R beat, which tell whether a
+tenant below its share was held by its contexts, by the read grant or by
+the memory.
 
 Latency measure
 ~~~~~~~~~~~~~~~
@@ -583,6 +599,16 @@ in ``dv/tb/known_failures.txt``, and a failing unit testbench run in
 in both builds, ``fairness_weights`` and ``fairness_large_weights`` in
 the small build and ``decision_run`` and ``decision_loaded`` in the large
 build, and the unit list names none.
+
+The top-level list also names ``fairness_heavy`` in both builds. It was run
+on its fixed seed and on seeds 1 to 3 in both builds. In the large build it
+fails on every draw, with the heaviest tenant at 0.711 to 0.919 of its
+weight share. Those tenants make 0.94 to 0.97 reads per lookup and hold
+every context of their guarantee, yet their lookups take 599 to 756 cycles
+for reads of about 305 cycles from AR to last beat. In the small build it
+fails on the fixed seed (0.911) and on seed 3 (0.865), each time on the
+tenant of the fewest reads, and passes on seeds 1 and 2 at 0.990 or more. A
+large run takes about 57 s and a small run about 45 s.
 
 The engine whose spare refusal counts every failure of the tenant, sampled
 in the first cycle in which the ADD is presented, passes
