@@ -1,12 +1,14 @@
 // Deficit round robin on read beats for the probe scheduler. A round gives
 // every active participant its quantum, and an active participant keeps the
-// credit it could not spend, up to two quanta or CreditReads reads, so that
-// a participant whose reads all wait at the memory sends its share when they
-// come back. Grants rotate over the eligible participants whose credit covers
-// a read, and the next round starts only when none of them has credit left,
-// in the same cycle as its first grant. A participant back from idle, with nothing queued here
-// or waiting ahead of the scheduler, is served early while it may borrow.
-// Overflow hops always go, and every grant is charged.
+// credit it could not spend, up to two quanta or CreditReads reads a unit of
+// weight, so that a participant whose reads all wait at the memory sends its
+// share when they come back. Grants go to the eligible participants whose
+// credit covers a read, highest credit band first (the top set bit of the
+// credit) and in rotation within the band, and the next round starts only
+// when none of them has credit left, in the same cycle as its first grant. A
+// participant back from idle, with nothing queued here or waiting ahead of
+// the scheduler, is served early while it may borrow. Overflow hops always
+// go, and every grant is charged.
 module swl_probe_sched_drr
   import swl_lpm_pkg::*;
 #(
@@ -56,15 +58,22 @@ module swl_probe_sched_drr
   // one read for every slot that holds a primary
   localparam int signed DebtLimit = DeficitFloor - int'(HopReads * Cost);
 
-  // Credit kept from round to round: two quanta, but never less than
-  // CreditReads reads, and the part of a read that a round may leave. With
-  // small weights a round lasts a few cycles, far less than the memory
-  // latency for which a busy participant's list can stay empty, so two
-  // quanta alone would let it lose most of its share.
-  localparam int signed CreditFloor = int'(CreditReads * Cost);
+  // Credit kept from round to round: two quanta, or CreditReads reads for
+  // each unit of weight up to the largest two quanta, and the part of a read
+  // that a round may leave. With small weights a round lasts a few cycles,
+  // far less than the memory latency for which a busy participant's list can
+  // stay empty, so two quanta alone would let it lose most of its share. The
+  // kept credit follows the weight, so every participant can cover the same
+  // number of rounds.
+  localparam int signed CreditUnit = int'(CreditReads * Cost);
   localparam int signed TwoQuantaMax = 2 * (2 ** WeightW - 1);
-  localparam int signed CapMax = ((TwoQuantaMax > CreditFloor) ? TwoQuantaMax : CreditFloor) +
-      int'(Cost) - 1;
+  localparam int signed KeptReset = (CreditUnit < TwoQuantaMax) ? CreditUnit : TwoQuantaMax;
+  localparam int signed CapReset = ((KeptReset > 2) ? KeptReset : 2) + int'(Cost) - 1;
+  localparam int signed CapMax = TwoQuantaMax + int'(Cost) - 1;
+
+  // Credit bands 1 and up, band b holding credit of 2**b or more. Band 0
+  // holds every funded participant, so it orders nothing.
+  localparam int unsigned BandCount = $clog2(CapMax + 1);
 
   typedef logic signed [DeficitW-1:0] deficit_t;
   typedef logic signed [DeficitW+1:0] deficit_wide_t;
@@ -94,6 +103,11 @@ module swl_probe_sched_drr
   logic [N-1:0] fresh_req;
   logic fresh;
   logic [N-1:0] credit_req;
+  logic [N-1:0][BandCount-1:1] band_q;
+  logic [N-1:0][BandCount-1:1] band_d;
+  logic [BandCount-1:1] band_used;
+  logic [N-1:0] top_band;
+  logic [N-1:0] top_req;
   logic [N-1:0] round_req;
   logic [N-1:0] spare_req;
   logic [N-1:0] above_last;
@@ -139,17 +153,21 @@ module swl_probe_sched_drr
   // round test is one compare
   for (genvar p = 0; p < N; p++) begin : gen_quantum
     deficit_t two_quanta;
+    deficit_t kept;
     deficit_t cap;
+    logic [DeficitW+WeightW-1:0] product;
 
     assign quantum[p] = (weight_i[p] == '0) ? deficit_t'(1) : deficit_t'({1'b0, weight_i[p]});
     assign two_quanta = quantum[p] + quantum[p];
-    assign cap = ((two_quanta > deficit_t'(CreditFloor)) ? two_quanta : deficit_t'(CreditFloor)) +
-        deficit_t'(Cost) - deficit_t'(1);
+    assign product = (DeficitW + WeightW)'(quantum[p]) * (DeficitW + WeightW)'(CreditUnit);
+    assign kept = (product > (DeficitW + WeightW)'(TwoQuantaMax)) ? deficit_t'(TwoQuantaMax) :
+        deficit_t'(product);
+    assign cap = ((two_quanta > kept) ? two_quanta : kept) + deficit_t'(Cost) - deficit_t'(1);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         quantum_q[p]   <= deficit_t'(1);
-        cap_q[p]       <= deficit_t'(CreditFloor + int'(Cost) - 1);
+        cap_q[p]       <= deficit_t'(CapReset);
         threshold_q[p] <= deficit_wide_t'(Cost) - deficit_wide_t'(1);
       end else begin
         quantum_q[p]   <= quantum[p];
@@ -192,13 +210,31 @@ module swl_probe_sched_drr
   assign credit_req = eligible_i & funded;
   assign round_req = eligible_i & funded_round;
   assign spare_req = eligible_i & (hop_ready_i | borrow_ok);
-  assign credit_pick = rotate_first(credit_req, above_last);
+  assign credit_pick = rotate_first(top_req, above_last);
   assign round_pick = rotate_first(round_req, above_last);
   assign spare_pick = rotate_first(spare_req, above_last);
   assign held = |(backlogged_i & funded);
   assign normal = enable_i && !early;
   assign new_round = normal && !held && (|eligible_i);
   assign gain = new_round ? member : '0;
+
+  // Highest credit band among the requests. A participant is in it when it
+  // holds every band that some request holds, the bands being thermometer
+  // coded.
+  for (genvar b = 1; b < BandCount; b++) begin : gen_band_used
+    logic [N-1:0] holders;
+
+    for (genvar p = 0; p < N; p++) begin : gen_holder
+      assign holders[p] = band_q[p][b];
+    end
+    assign band_used[b] = |(credit_req & holders);
+  end
+
+  for (genvar p = 0; p < N; p++) begin : gen_top
+    assign top_band[p] = (band_used & ~band_q[p]) == '0;
+  end
+
+  assign top_req = credit_req & top_band;
 
   always_comb begin
     if (early) begin
@@ -257,17 +293,25 @@ module swl_probe_sched_drr
       end else if (grant_o[p] && early_q[p] != '0) begin
         early_d[p] = early_q[p] - ArriveW'(1);
       end
+
+      // Credit band of the next cycle, registered to keep the top set bit
+      // off the grant path
+      for (int b = 1; b < BandCount; b++) begin
+        band_d[p][b] = !deficit_d[p][DeficitW-1] && (|(deficit_d[p][DeficitW-2:0] >> b));
+      end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       deficit_q <= '0;
+      band_q <= '0;
       early_q <= '0;
       last_q <= N'(1);
       early_last_q <= N'(1);
     end else begin
       deficit_q <= deficit_d;
+      band_q <= band_d;
       early_q <= early_d;
       last_q <= last_d;
       early_last_q <= early_last_d;
@@ -287,10 +331,13 @@ module swl_probe_sched_drr
   `SWL_ASSERT(HopsAlwaysGo, enable_i && (|(eligible_i & hop_ready_i)) |-> grant_valid_o)
   // Credit that covers an eligible read is spent before the next round
   `SWL_ASSERT(RoundOnlyWithoutCredit, new_round |-> credit_req == '0)
-  `SWL_ASSERT(CreditFirst, normal && (|credit_req) |-> (grant_o & credit_req) != '0)
+  `SWL_ASSERT(CreditFirst, normal && (|credit_req) |-> (grant_o & top_req) != '0)
   `SWL_ASSERT(RoundGrants, new_round && (|round_req) |-> (grant_o & round_req) != '0)
   for (genvar p = 0; p < N; p++) begin : gen_assert
     `SWL_ASSERT(DeficitAboveLimit, deficit_q[p] >= deficit_t'(DebtLimit))
+    for (genvar b = 1; b < BandCount; b++) begin : gen_band_assert
+      `SWL_ASSERT(BandOfCredit, band_q[p][b] == (deficit_q[p] >= deficit_t'(2 ** b)))
+    end
     // A participant under the floor sends no primary until its debt is repaid
     `SWL_ASSERT(PrimaryAboveFloor,
                 grant_o[p] && !hop_ready_i[p] |-> deficit_d[p] >= deficit_t'(DeficitFloor))

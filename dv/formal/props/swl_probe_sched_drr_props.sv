@@ -43,22 +43,32 @@ module swl_probe_sched_drr_props
   logic [N-1:0] capped;
   logic [N-1:0] above_limit;
 
+  // Position of the top set bit of a positive credit, -1 for none
+  function automatic int top_bit(logic signed [11:0] deficit);
+    top_bit = -1;
+    for (int b = 0; b < 11; b++) begin
+      if (deficit[b] && !deficit[11]) begin
+        top_bit = b;
+      end
+    end
+  endfunction
+
   assign hop_eligible = |(eligible_i & hop_ready_i);
   assign slots_out = (eligible_i & ~hop_ready_i) == '0;
 
   // Credit that covers a read, and credit within two quanta or CreditReads
-  // reads and what a round may leave. Weights are steady wherever this is
-  // checked.
+  // reads a unit of weight (at most 510 beats) and what a round may leave.
+  // Weights are steady wherever this is checked.
   for (genvar p = 0; p < N; p++) begin : gen_credit
     logic signed [11:0] deficit;
     int quantum;
+    int kept;
 
     assign deficit = $signed(deficit_q[p]);
     assign quantum = (weight_i[p] == '0) ? 1 : int'(weight_i[p]);
     assign funded[p] = deficit >= $signed(12'(Cost));
-    assign capped[p] = int'(deficit) <=
-        ((2 * quantum > int'(CreditReads * Cost)) ? 2 * quantum : int'(CreditReads * Cost)) +
-        int'(Cost) - 1;
+    assign kept = (quantum * int'(CreditReads * Cost) < 510) ? quantum * int'(CreditReads * Cost) : 510;
+    assign capped[p] = int'(deficit) <= ((2 * quantum > kept) ? 2 * quantum : kept) + int'(Cost) - 1;
     assign above_limit[p] = int'(deficit) >= -int'((DebtReads + HopReads) * Cost);
   end
 
@@ -87,6 +97,18 @@ module swl_probe_sched_drr_props
              !(enable_i && !early && ((eligible_i & funded) != '0)) ||
              ((grant_o & eligible_i & funded) != '0))
   `SWL_PROVE(CreditCapped, capped == '1)
+
+  // Credit is granted by band, the top set bit of the credit, so no request
+  // holds a higher band than the one granted
+  for (genvar p = 0; p < N; p++) begin : gen_order
+    for (genvar q = 0; q < N; q++) begin : gen_other
+      if (p != q) begin : gen_pair
+        `SWL_PROVE(CreditByBand,
+                   !(enable_i && !early && grant_o[p] && eligible_i[q] && funded[q]) ||
+                   (top_bit(deficit_q[q]) <= top_bit(deficit_q[p])))
+      end
+    end
+  end
 
   // A fresh grant never goes to a participant with work waiting ahead
   `SWL_PROVE(FreshOnlyFromIdle, !fresh_go_o || ((grant_o & waiting_i) == '0))

@@ -1194,6 +1194,29 @@ module tb_swl_probe_sched #(
       drain("busy");
     end
 
+    // Tenant 0 has the largest weight and one read a round, and every tenant
+    // has contexts in proportion to its weight. Its reads must wait less than
+    // the others' to reach its share.
+    if (phase_on("heavy")) begin
+      int weights_sum;
+
+      weights_sum = 0;
+      for (int t = 0; t < T; t++) begin
+        tenant_cfg[t].weight = (t == 0) ? 8'd226 : weight_t'(urange(40, 198));
+        weights_sum += int'(tenant_cfg[t].weight);
+      end
+      for (int t = 0; t < T; t++) begin
+        ctx_limit[t] = C * int'(tenant_cfg[t].weight) / weights_sum;
+        round_cap[t] = (t == 0) ? 1 : 0;
+      end
+      ph = p;
+      feeding = 1'b1;
+      repeat (4000) step();
+      measure(40000);
+      check_shares("heavy", 1'b0, 1'b0);
+      drain("heavy");
+    end
+
     // Busy tenants with few contexts against tenant 0, which comes back from
     // idle with rounds of several reads. A busy tenant whose list has run
     // empty still has lookups waiting, so it never goes ahead of tenant 0's
