@@ -373,30 +373,62 @@ each registered:
        tracker slot
      - the same, always with a slot
 
-Grants rotate over the eligible participants whose deficit covers a read,
-one read each, starting after the participant granted last. When none of
-them has credit left, a round starts: every active participant gains its
-quantum, and the grant of that cycle goes to the first eligible participant
-that the new credit covers. Rounds therefore pace every participant to its
-quantum, however many reads it has queued. For example, with weights of
-250 a tenant with a hundred reads queued and one with two both send 250
-beats per round, the second one as its reads come back from the memory.
+Grants go to the eligible participants whose deficit covers a read, one
+read each, and the participant with the most credit goes first. Credit is
+sorted into bands by its top set bit (band 7 holds 128 to 255 beats, for
+example), and the rotation runs within the highest band that holds an
+eligible participant, starting after the participant granted last. When
+none of them has credit left, a round starts: every active participant
+gains its quantum, and the grant of that cycle goes to the first eligible
+participant that the new credit covers. Rounds therefore pace every
+participant to its quantum, however many reads it has queued. For example,
+with weights of 250 a tenant with a hundred reads queued and one with two
+both send 250 beats per round, the second one as its reads come back from
+the memory.
+
+The bands decide whose reads wait. A tenant's beats are bounded by its
+contexts over the time a lookup takes, so a tenant with a large weight or
+few reads per lookup needs its reads granted with less wait than the others
+to reach its share. A plain rotation made every funded participant wait
+alike, and with weights from 40 to 255 a tenant of weight 226 and 0.94
+reads per lookup got only 0.805 of its share. With the bands a heavy
+participant is served ahead of lighter ones until its credit falls to
+theirs, and a participant whose reads were at the memory still holds credit
+in a high band when they return, so they go out at once.
+
+Consider three backlogged tenants of weights 226, 100 and 40 at the start of
+a round, with nothing left over. The first one takes every grant it has a
+read for until its credit is below 128 beats. It then shares band 6 (64 to
+127 beats) with the second one, and the two alternate until both are below
+64. From there all three take turns in band 5, and so on down. A tenant
+whose list is empty for a while simply keeps its band, and its next read
+goes ahead of the tenants that have spent more.
+
+The band of every participant is registered from its next deficit, so the
+pick only masks the funded requests with the highest band that one of them
+holds before the rotation.
 
 An active participant keeps the credit that it could not spend, because its
 list can run empty for a while even under a full backlog, when every lookup
 it holds waits for the memory or for its own earlier reads. The credit is
-capped at two quanta or 32 reads (``CreditReads``), whichever is more, plus
-``beats_per_bucket - 1``, the part of a read that a round may leave. Over a
+capped at two quanta or 32 reads (``CreditReads``) for each unit of weight,
+whichever is more, plus ``beats_per_bucket - 1``, the part of a read that a
+round may leave. The second figure stops at 510 beats, the largest two
+quanta, so the cap is at most ``510 + beats_per_bucket - 1``. Over a
 measurement a participant's beats differ from its weight share by its
 credit at the two ends and by the credit cut at the cap. A round takes the
 sum of the active quanta in beats. With large weights it is longer than the
 memory latency (over 3,000 cycles with 16 weights of 200), so a backlogged
-tenant always has reads again before the next round and two quanta are
-never reached. With small weights a round lasts only a few cycles, while a
+tenant always has reads again before the next round and the cap is never
+reached. With small weights a round lasts only a few cycles, while a
 tenant with one read per lookup can find its list empty for most of a
-memory latency, so it keeps up to 32 reads of credit and sends them when
-its reads come back. No participant can save up a burst of more than the
-cap.
+memory latency, so it keeps up to 32 reads of credit per unit of weight
+and sends them when its reads come back. The cap follows the weight so
+that every participant can make up the same number of rounds. With one cap
+of 32 reads for all, a tenant of weight 1 in the small build could make up
+64 rounds and one of weight 4 only 16, and in ``fairness_weights`` the
+tenant of weight 4 got as little as 0.935 of its share. No participant can
+save up a burst of more than the cap.
 
 Credit that covers a read but waits for a tracker slot also holds back the
 next round. A primary or update read can be issued only when a slot is

@@ -697,16 +697,24 @@ calls it a listed known failure.
        1 to 4 a tenant whose contexts all waited on memory found its read
        list empty at its turn and lost it (0.947 of its share), and with a
        weight of 250 every tenant sent only what it had queued (0.74 to 1.64
-       of the share with weights drawn from 40 to 255).
+       of the share with weights drawn from 40 to 255). Once rounds kept
+       credit, the rotation still made every funded tenant's reads wait
+       alike, so a heavy tenant with few reads per lookup could not turn its
+       contexts into its share (0.805 with a weight of 226 and 0.94 reads a
+       lookup, large build). In the small build a tenant of 1.1 reads a
+       lookup got 0.949 with weights 1 to 4 and 0.923 with weights of 250.
      - high
      - A round gives every active participant (one that holds a lookup or
        has one queued) its quantum, and an active participant keeps unspent
-       credit up to two quanta. Grants rotate over the eligible participants
-       whose credit covers a read, and the next round starts only when none
-       has credit, in the same cycle as its first grant.
-     - Top-level tests ``fairness_weights`` and ``fairness_large_weights``
-       in both builds, the scheduler testbench's ``busy`` phase and the
-       deficit round robin proof.
+       credit up to two quanta or 32 reads per unit of weight, at most 510
+       beats. Grants go to the eligible participants whose credit covers a
+       read, in the highest credit band first (the top set bit of the
+       registered credit) and in rotation within it. The next round starts
+       only when none has credit, in the same cycle as its first grant.
+     - Top-level tests ``fairness_heavy``, ``fairness_weights`` and
+       ``fairness_large_weights`` in both builds, the scheduler testbench's
+       ``busy`` and ``heavy`` phases and the deficit round robin proof,
+       with ``CreditByBand``.
    * - 48
      - A backlogged tenant whose read list had just run empty was served as
        if back from idle, ahead of an under-share tenant's queued reads. In
