@@ -129,6 +129,7 @@ module swl_lpm
   logic outcome_valid;
   outcome_t outcome;
   logic decision_valid;
+  logic skip_beat;
   decision_t decision;
   logic sent_valid;
   ctx_t sent_ctx;
@@ -303,6 +304,7 @@ module swl_lpm
       .outcome_i(outcome),
       .decision_valid_o(decision_valid),
       .decision_o(decision),
+      .skip_beat_o(skip_beat),
       .sent_valid_i(sent_valid),
       .sent_ctx_i(sent_ctx),
       .release_valid_o(release_valid),
@@ -359,6 +361,7 @@ module swl_lpm
       .slot_wr_id_i(slot_wr_id),
       .slot_wr_i(slot_wr),
       .m_axi_rvalid_i(m_axi_rvalid_i),
+      .skip_beat_i(skip_beat),
       .m_axi_rready_o(m_axi_rready_o),
       .m_axi_rid_i(m_axi_rid_i),
       .m_axi_rdata_i(m_axi_rdata_i),

@@ -31,6 +31,7 @@ module swl_prio_select
 
     output logic decision_valid_o,
     output decision_t decision_o,
+    output logic skip_beat_o,
 
     input logic sent_valid_i,
     input ctx_t sent_ctx_i,
@@ -475,7 +476,8 @@ module swl_prio_select
       .arrival_ctx_i(cand_i.ctx),
       .arrival_error_i(!cand_i.enabled),
       .decision_valid_o(decision_valid_o),
-      .decision_o(decision_o)
+      .decision_o(decision_o),
+      .skip_beat_o(skip_beat_o)
   );
 
   // Next round, registered before it meets the arrivals

@@ -4,6 +4,8 @@
 // queue and leave in cycles without an outcome decision, so they need no
 // queue that could overflow. Pending bits are taken in round-robin order over
 // the groups of 32 contexts and within each group, which bounds their wait.
+// Under a steady stream of outcome decisions we ask the read tracker to skip
+// one R beat, which opens a free cycle here six cycles later.
 module swl_prio_select_decisions
   import swl_lpm_pkg::*;
 #(
@@ -23,7 +25,10 @@ module swl_prio_select_decisions
     input logic arrival_error_i,
 
     output logic decision_valid_o,
-    output decision_t decision_o
+    output decision_t decision_o,
+
+    // Hold RREADY low for one cycle
+    output logic skip_beat_o
 );
 
   `include "swl_assert.svh"
@@ -301,6 +306,51 @@ module swl_prio_select_decisions
   assign decision_valid_o = decision_valid_q;
   assign decision_o = decision_q;
 
+  // Beat skips. A request in cycle t keeps RREADY low in t + 2, and the beat
+  // not taken then leaves no outcome decision in t + 6 (read tracker beat,
+  // compare and resolve stages, outcome flop, then stage 1 here). We ask on
+  // every arrival decision, and again while the queue is blocked and holds
+  // more decisions than there are skips on their way. Requests are at least
+  // four cycles apart, which caps the R channel we take at a quarter, and an
+  // arrival that finds no room keeps its request until there is.
+  localparam int unsigned SkipTrail = 6;
+  localparam int unsigned SkipSpacing = 4;
+
+  logic [SkipTrail-1:0] skip_trail_q;
+  logic skip_d;
+  logic arrival_owed_q;
+  logic skip_room;
+  logic hold_blocked_q;
+  logic hold_behind;
+  logic [HoldCountW-1:0] skips_coming;
+
+  assign skip_room = (skip_trail_q[SkipSpacing-2:0] == '0);
+
+  always_comb begin
+    skips_coming = '0;
+    for (int unsigned i = 0; i < SkipTrail; i++) begin
+      skips_coming += HoldCountW'(skip_trail_q[i]);
+    end
+  end
+
+  assign hold_behind = hold_blocked_q && (hold_count_q > skips_coming);
+  assign skip_d = skip_room && (arrival_valid_i || arrival_owed_q || hold_behind);
+
+  // The blocked flag is one cycle old, so outcome_valid_i stays off the request
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_blocked_q <= 1'b0;
+      arrival_owed_q <= 1'b0;
+      skip_trail_q <= '0;
+    end else begin
+      hold_blocked_q <= (hold_count_q != '0) && outcome_valid_i;
+      arrival_owed_q <= (arrival_valid_i || arrival_owed_q) && !skip_d;
+      skip_trail_q <= {skip_trail_q[SkipTrail-2:0], skip_d};
+    end
+  end
+
+  assign skip_beat_o = skip_trail_q[0];
+
   if (Groups * GroupW != C) begin : gen_size_check
     $error("context count must be a multiple of 32");
   end
@@ -316,6 +366,10 @@ module swl_prio_select_decisions
   `SWL_ASSERT(GroupChosen, pending_q != '0 |-> group_valid)
   `SWL_ASSERT(GroupKept, group_valid_q && hold_full |=> $stable(group_q) && group_valid_q)
   `SWL_ASSERT_ONEHOT0(TakeOneHot, take_bit)
+  `SWL_ASSERT(SkipSpaced, skip_beat_o |=> !skip_beat_o [* SkipSpacing - 1])
+  `SWL_ASSERT(SkipWhilePending,
+              skip_d |-> arrival_valid_i || arrival_owed_q || hold_count_q != '0)
+  `SWL_ASSERT(SkipsCounted, skips_coming <= HoldCountW'(2))
 
 `ifndef SYNTHESIS
   // Wait bound. A pending context is taken within C + 1 cycles in which the

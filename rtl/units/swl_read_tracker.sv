@@ -25,6 +25,9 @@ module swl_read_tracker
     input rslot_t slot_wr_id_i,
     input rslot_entry_t slot_wr_i,
 
+    // One cycle of RREADY low, asked by priority select
+    input logic skip_beat_i,
+
     // AXI4 read data
     input logic m_axi_rvalid_i,
     output logic m_axi_rready_o,
@@ -184,12 +187,12 @@ module swl_read_tracker
   assign slot_id_o = rslot_t'(free_id);
   assign release_valid = outcome_valid_q || upd_valid_q;
 
-  // R channel, always ready after reset
+  // R channel, ready after reset but for the skipped cycles
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rready_q <= 1'b0;
     end else begin
-      rready_q <= 1'b1;
+      rready_q <= !skip_beat_i;
     end
   end
 
@@ -502,7 +505,9 @@ module swl_read_tracker
       };
 
   // Interface checks
-  `SWL_ASSERT(RreadyAfterReset, $past(rst_ni) |-> m_axi_rready_o)
+  `SWL_ASSERT(RreadyUnlessSkipped, $past(rst_ni) |-> m_axi_rready_o == !$past(skip_beat_i))
+  `SWL_ASSERT(RreadyLowAlone, $past(rst_ni) && !m_axi_rready_o |=> m_axi_rready_o [* 3])
+  `SWL_ASSERT_KNOWN(SkipKnown, skip_beat_i)
   `SWL_ASSERT_HANDSHAKE(SlotOfferStable, slot_avail_o, slot_take_i, slot_id_o)
   `SWL_ASSERT(TakeOnlyOffered, slot_take_i |-> slot_avail_o)
   `SWL_ASSERT(FreeCountCoversOffer, slot_avail_o |-> free_count != '0)

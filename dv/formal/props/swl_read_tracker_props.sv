@@ -14,6 +14,7 @@ module swl_read_tracker_props
     input logic slot_take_i,
     input logic slot_wr_valid_i,
     input rslot_t slot_wr_id_i,
+    input logic skip_beat_i,
     input logic m_axi_rvalid_i,
     input logic m_axi_rready_o,
     input logic [IdW-1:0] m_axi_rid_i,
@@ -201,6 +202,30 @@ module swl_read_tracker_props
       !(final_q[0] && final_q[1] && (final_id_q[0] == final_id_q[1])) && !(final_q[0] && final_q[2] && (final_id_q[0] == final_id_q[2])) && !(final_q[1] && final_q[2] && (final_id_q[1] == final_id_q[2])))
   `SWL_PROVE(HopFlags, hop_q == hop_expected)
   `SWL_PROVE(StageTwoHop, !final_q[1] || (s2_hop == hop_q[s2_rid]))
+
+  // RREADY follows the skip asked one cycle earlier, and priority select asks
+  // at most once in any four cycles
+  localparam int unsigned SkipSpacing = 4;
+
+  logic out_of_reset_q;
+  logic [SkipSpacing-2:0] skip_past_q;
+  logic [SkipSpacing-2:0] low_past_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_of_reset_q <= 1'b0;
+      skip_past_q <= '0;
+      low_past_q <= '0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+      skip_past_q <= {skip_past_q[SkipSpacing-3:0], skip_beat_i};
+      low_past_q <= {low_past_q[SkipSpacing-3:0], out_of_reset_q && !m_axi_rready_o};
+    end
+  end
+
+  `SWL_ASSUME(SkipSpaced, !skip_beat_i || (skip_past_q == '0))
+  `SWL_PROVE(RreadyAsAsked, !out_of_reset_q || (m_axi_rready_o == !skip_past_q[0]))
+  `SWL_PROVE(RreadyLowSpaced, !out_of_reset_q || m_axi_rready_o || (low_past_q == '0))
 
   // A hop keeps its slot and is taken once per slot
   `SWL_PROVE(HopOnce, !ovf_valid_o || !hopped_q[hop_id])

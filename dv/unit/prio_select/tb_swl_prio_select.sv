@@ -15,6 +15,10 @@ module tb_swl_prio_select #(
   localparam int CycleLimit = 300000;
   localparam int DrainLimit = 20000;
   localparam int CandDecisionLimit = 16;
+  // Under a flood of outcome decisions a decision without reads leaves 7
+  // cycles after its cand, and 4 more for every other one waiting with it
+  localparam int FloodAlone = 7;
+  localparam int FloodEach = 4;
   // A decision without reads leaves within C + 6 cycles of its cand, plus one
   // cycle for every decision from an outcome in that time
   localparam int PendingBound = C + 6;
@@ -23,6 +27,10 @@ module tb_swl_prio_select #(
   localparam int StallMax = 16;
   // Arrivals that meet a stalled round port wait inside the unit, at most this many
   localparam int WaitingMax = 16;
+  // A skip asked in cycle n keeps RREADY low in n + 1, so the read tracker has
+  // no outcome in n + 4
+  localparam int SkipDelay = 4;
+  localparam int SkipSpacing = 4;
   localparam string Name = "prio_select";
 
   // DUT
@@ -41,6 +49,7 @@ module tb_swl_prio_select #(
   outcome_t outcome;
   logic decision_valid;
   decision_t decision;
+  logic skip_beat;
   logic sent_valid;
   ctx_t sent_ctx;
   logic [1:0] release_valid;
@@ -62,6 +71,7 @@ module tb_swl_prio_select #(
     .outcome_i(outcome),
     .decision_valid_o(decision_valid),
     .decision_o(decision),
+    .skip_beat_o(skip_beat),
     .sent_valid_i(sent_valid),
     .sent_ctx_i(sent_ctx),
     .release_valid_o(release_valid),
@@ -96,12 +106,14 @@ module tb_swl_prio_select #(
     int outstanding;
     bit decided;
     bit decided_at_cand;
+    int others;
     int decided_cycle;
     int outcome_decisions_at_cand;
     status_e status;
     len_t dec_length;
     nexthop_t dec_nexthop;
     bit decision_seen;
+    int seen_cycle;
     bit sent;
     bit released;
   endclass
@@ -193,6 +205,15 @@ module tb_swl_prio_select #(
   int worst_pending_wait;
   bit victim_due;
   int next_victim;
+  int skip_due[$];
+  int last_skip = -SkipSpacing;
+  int skips;
+  int skips_wasted;
+  int cand_decisions;
+  int worst_alone_wait;
+  int worst_flood_excess = -100;
+  bit flood;
+  int worst_cand_wait;
 
   // Previous cycle of the round port
   logic prev_round_valid;
@@ -253,7 +274,14 @@ module tb_swl_prio_select #(
     l.outcome_decisions_at_cand = outcome_decisions;
     // A lookup without reads has no latency target, so it gets a loose bound only
     if (l.decided_at_cand) begin
-      if (!ph.overload) cand_deadlines.push_back('{deadline: cycle + CandDecisionLimit, lookup: l});
+      l.others = 0;
+      foreach (held[c]) begin
+        if (held[c] != null && held[c] != l && held[c].decided_at_cand && !held[c].decision_seen) begin
+          l.others++;
+          held[c].others++;
+        end
+      end
+      if (!ph.overload && !flood) cand_deadlines.push_back('{deadline: cycle + CandDecisionLimit, lookup: l});
     end else begin
       deadlines.push_back('{deadline: cycle + 2, lookup: l});
     end
@@ -346,6 +374,7 @@ module tb_swl_prio_select #(
     int pick;
     read_t r;
     Lookup l;
+    bit skip_now;
 
     cand_valid = 1'b0;
     cand = '0;
@@ -414,7 +443,12 @@ module tb_swl_prio_select #(
         else outcome_pool.push_back(r);
       end
     end
-    if (outcome_pool.size() > 0 && chance(ph.outcome_pct)) begin
+    skip_now = skip_due.size() > 0 && skip_due[0] == cycle;
+    if (skip_now) void'(skip_due.pop_front());
+    if (skip_now && outcome_pool.size() > 0) skips_wasted--;
+    if (skip_now) begin
+      // No beat, so no outcome
+    end else if (outcome_pool.size() > 0 && chance(ph.outcome_pct)) begin
       pick = urange(0, outcome_pool.size() - 1);
       r = outcome_pool[pick];
       outcome_pool.delete(pick);
@@ -535,6 +569,25 @@ module tb_swl_prio_select #(
                       d.lookup.ctx, d.lookup.decided_cycle, d.deadline));
     end
 
+    // Beat skips: spaced, and only while a lookup decided at its cand waits
+    if (skip_beat) begin
+      bit waiting = 1'b0;
+      foreach (held[c]) begin
+        // A skip asked as the decision leaves is seen with it
+        if (held[c] != null && held[c].decided_at_cand &&
+            (!held[c].decision_seen || held[c].seen_cycle == cycle)) begin
+          waiting = 1'b1;
+        end
+      end
+      check(cycle - last_skip >= SkipSpacing, "skips spaced",
+            $sformatf("skip %0d cycles after the last", cycle - last_skip));
+      check(waiting, "skip only for a waiting decision", "skip with no decision without reads waiting");
+      last_skip = cycle;
+      skips++;
+      skips_wasted++;
+      skip_due.push_back(cycle + SkipDelay);
+    end
+
     if (sent_valid) begin
       sent_cycles++;
       l = held[sent_ctx];
@@ -618,6 +671,7 @@ module tb_swl_prio_select #(
       return;
     end
     l.decision_seen = 1'b1;
+    l.seen_cycle = cycle;
     if (!l.decided) begin
       fail("decision only once every longer candidate missed",
            $sformatf("ctx %0d decided %s early (cand %h, resolved %h)",
@@ -634,6 +688,16 @@ module tb_swl_prio_select #(
       check(latency <= bound, "decision without reads within its bound",
             $sformatf("ctx %0d: cand in cycle %0d, decision %0d cycles later, bound %0d",
                       l.ctx, l.decided_cycle, latency, bound));
+      cand_decisions++;
+      if (latency > worst_cand_wait) worst_cand_wait = latency;
+      if (l.others == 0 && latency > worst_alone_wait) worst_alone_wait = latency;
+      if (flood) begin
+        int allowed = FloodAlone + FloodEach * l.others;
+        if (latency - allowed > worst_flood_excess) worst_flood_excess = latency - allowed;
+        check(latency <= allowed, "decision without reads in a flood of outcomes",
+              $sformatf("ctx %0d: cand in cycle %0d, decision %0d cycles later with %0d others, bound %0d",
+                        l.ctx, l.decided_cycle, latency, l.others, allowed));
+      end
       if (ph.overload && l.ctx == Victim) begin
         victims_decided++;
         if (latency > worst_victim_wait) worst_victim_wait = latency;
@@ -734,6 +798,8 @@ module tb_swl_prio_select #(
              max_decision_latency, max_cand_decision_latency);
     $display("decisions without reads: at most %0d cycles besides outcome decisions, bound %0d",
              worst_pending_wait, PendingBound);
+    $display("beat skips %0d for %0d decisions without reads, %0d met no outcome to hold back",
+             skips, cand_decisions, skips_wasted);
     close_checks(name);
   endtask
 
@@ -819,6 +885,31 @@ module tb_swl_prio_select #(
           hit_pct: 15, error_pct: 45, disabled_pct: 2, empty_pct: 2, stall_pct: 0, stall_max: 1,
           max_cands: 0, overload: 1'b0};
     if (phase_on("errors")) run_phase("errors", p);
+
+    // Outcome flood: reads return late enough that an outcome is ready in
+    // every cycle, and a few lookups are decided at their cand. Only the beat
+    // skips open cycles for those.
+    p = '{lookups: 6000, admit_pct: 100, ready_pct: 100, issue_pct: 100, hop_pct: 0,
+          lat_min: 200, lat_max: 400, outcome_pct: 100, sent_min: 1, sent_max: 3, sent_pct: 100,
+          budget_min: 1, budget_max: BMax, single_cand: 1'b1, all_miss_pct: 0,
+          hit_pct: 50, error_pct: 5, disabled_pct: 2, empty_pct: 3, stall_pct: 0, stall_max: 1,
+          max_cands: 0, overload: 1'b0};
+    if (phase_on("flood")) begin
+      int skips_before = skips;
+      int cand_before = cand_decisions;
+      outcome_cycles = 0;
+      worst_alone_wait = 0;
+      worst_cand_wait = 0;
+      full_start = cycle;
+      flood = 1'b1;
+      run_phase("outcome flood", p);
+      flood = 1'b0;
+      $display("outcome flood: %0d outcomes in %0d cycles, %0d decisions without reads, worst %0d cycles (%0d alone, %0d against the bound), %0d beat skips",
+               outcome_cycles, cycle - full_start, cand_decisions - cand_before, worst_cand_wait,
+               worst_alone_wait, worst_flood_excess, skips - skips_before);
+      check(skips - skips_before <= cand_decisions - cand_before, "one skip per decision without reads",
+            $sformatf("%0d skips for %0d decisions", skips - skips_before, cand_decisions - cand_before));
+    end
 
     // Full rate: one cand, one outcome and one sent per cycle
     p = '{lookups: 4000, admit_pct: 100, ready_pct: 100, issue_pct: 100, hop_pct: 0,
