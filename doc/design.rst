@@ -928,6 +928,37 @@ outcomes keep deciding lookups, pending decisions can pile up well beyond
 what a small queue would hold. One bit per context bounds them by the
 context count without any backpressure.
 
+Stage 1 can decide in every cycle for as long as the R channel brings a
+deciding beat in every cycle, and under full load such a run lasts hundreds
+of cycles. We therefore make free cycles on purpose. RREADY is the only
+backpressure into stage 1, because a beat that the read tracker does not
+take in cycle ``n`` leaves no stage 1 decision in cycle ``n + 4`` (beat
+register, compare, resolve into the outcome flop, then stage 1). The
+decision unit asks the read tracker, through the registered ``skip_beat``,
+to hold RREADY low for one cycle. A request in cycle ``t`` keeps RREADY low
+in ``t + 2`` and leaves stage 1 empty in ``t + 6``, and a pending decision
+takes that cycle as any other free one.
+
+A request is made in the cycle a lookup is decided at arrival. A second rule
+keeps progress from depending on the first free cycle reaching the right
+decision: when stage 1 blocked the queue in the previous cycle and the queue
+holds more decisions than requests made in the last six cycles, we ask
+again. Requests are at least four cycles apart. An arrival that comes too
+soon after the last request keeps its request until the spacing allows it.
+For example, under a steady stream of stage 1 decisions, a lookup without
+candidates that arrives in cycle 0 asks in cycle 0, enters the queue in
+cycle 4 and takes the free cycle 6, and its DEFAULT is in the decision
+register in cycle 7.
+
+The cost is one R beat for each lookup decided at arrival, since the memory
+keeps the beat and presents it again a cycle later, and no more than one
+cycle in four however many such lookups arrive. A request is made only while
+a decision without reads waits in the unit, or in the cycle it leaves for
+the decision register, which is several cycles before its result leaves the
+block. RREADY is therefore low only between such a lookup's request and its
+result, as Read requests in the interface specification requires. An
+assertion checks the spacing.
+
 A pending context's group is loaded at least once in every ``C / 32``
 loads, and within the group the pointer passes each of the other 31
 contexts at most once before it reaches the waiting one. A lower context
@@ -937,21 +968,36 @@ the queue fills only behind stage 1 decisions. A decision without reads
 reaches the decision register at most ``C + 6`` cycles after its candidate
 vector, plus one cycle for each stage 1 decision in that time. While no
 outcome decides a lookup, that is 518 cycles in the large build and 262 in
-the small one. In the small build a bucket takes two beats, so stage 1
-decides at most every second cycle and the bound is at most doubled. In the
-large build stage 1 can decide in every cycle for as long as the R channel
-brings a deciding beat in every cycle. Grants run below the beat rate (see
-Deficit round robin), so such a run ends once the reads that the memory
-holds have returned, but under full load that can take thousands of
-cycles. Stage 1 keeps its priority,
-because a lookup of eight reads uses the whole latency target and a stage 1
-decision that waited would need a store of ``C`` decisions. An assertion in
-``swl_prio_select_decisions`` follows up to four pending contexts at a time
-and checks the ``C + 1`` bound. The priority select testbench checks every
-decision without reads against the cycle bound. In its overload phase,
-context 31 waited at most 74 cycles (large) and 56 cycles (small) behind
-lower contexts that kept arriving and outcomes that decided a lookup in
-every second cycle on average.
+the small one. Stage 1 keeps its priority, because a lookup of eight reads
+uses the whole latency target and a stage 1 decision that waited would need
+a store of ``C`` decisions.
+
+The skipped beats keep this wait short in practice. Under a stage 1 decision
+in every cycle, a lone decision without reads reaches the decision register
+7 cycles after its candidate vector, against 5 with no stage 1 decisions,
+and every other decision without reads that waits at the same time adds at
+most 4 cycles. With the pipeline table under Latency budget, a lone lookup decided
+at arrival therefore has its result 15 cycles after its request, and two
+others waiting with it bring that to 23. A burst of more such lookups from
+different tenants waits longer, at one decision in four cycles. In the
+top-level test ``decision_run`` of the large build, with 15 tenants
+backlogged, such lookups took at most 15 cycles from request to result in
+three of its four phases, and 45 in the fourth, against 149 before the
+skipped beats. In that phase the memory latency is 8 cycles and the other
+tenants' admissions held one such lookup for 13 cycles before it reached
+priority select, so the phase still misses 24 (a listed known failure).
+
+An assertion in ``swl_prio_select_decisions`` follows up to four pending
+contexts at a time and checks the ``C + 1`` bound. The priority select
+testbench checks every decision without reads against the cycle bound. In
+its overload phase, context 31 waited at most 74 cycles (large) and 56
+cycles (small) behind lower contexts that kept arriving and outcomes that
+decided a lookup in every second cycle on average. Its outcome flood phase
+offers an outcome in every cycle, models the skipped beats and checks the
+7 and 4 cycles above for each decision without reads. With seeds 1, 2 and
+7 in both builds the worst case met that bound exactly, and the skips never
+outnumbered the lookups decided at arrival (957 skips for 961 such lookups
+at the closest).
 
 The flags are written one cycle late from a registered row and column
 decode of the context number, as in admission. Each read compares its
@@ -1044,7 +1090,9 @@ the small build one. Tenant, length and prefix matches are registered
 without the valid bits. In the resolve stage the matches are qualified with
 the header, the lowest matching entry wins, and the outcome, overflow hop or
 update data is registered to the outputs. The result leaves three cycles
-after the last beat, and the slot is released in that cycle.
+after the last beat, and the slot is released in that cycle. RREADY is a
+flop, low in reset and high after it except in the cycle after priority
+select asks for a skipped beat (see Priority select).
 
 .. list-table::
    :header-rows: 1

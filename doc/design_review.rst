@@ -681,17 +681,21 @@ calls it a listed known failure.
        lowest context first within a group of 32, so a high context waited
        while lower ones kept arriving, up to 75 cycles and once 39,712.
      - high
-     - Partly landed. Each group keeps a pointer and the first pending
-       context at or after it leaves, and the group register holds its group
-       while the two-entry queue is full, so a pending decision is taken
-       within ``C + 1`` cycles in which the queue has room. Decisions of
-       stage 1 keep their priority, so a pending decision still waits while
-       read decisions fill every cycle, which only the grant pacing ends.
-     - Top-level test ``decision_wait`` in both builds, the priority select
-       testbench's overload phase and the assertion ``PendingTakenInTime``.
-       ``decision_run`` keeps read decisions coming in most cycles and
-       still fails in the large build (149 cycles at worst, a listed known
-       failure).
+     - Landed. Each group keeps a pointer and the first pending context at
+       or after it leaves, and the group register holds its group while the
+       two-entry queue is full, so a pending decision is taken within
+       ``C + 1`` cycles in which the queue has room. Decisions of stage 1
+       keep their priority, and priority select asks the read tracker to
+       hold RREADY low for one cycle when a lookup is decided at arrival and
+       while its queue stays blocked, at most once in four cycles. The
+       skipped beat leaves stage 1 empty six cycles after the request, and
+       the pending decision leaves in that cycle.
+     - Top-level test ``decision_run`` in both builds, ``decision_wait``,
+       the priority select testbench's overload and outcome flood phases and
+       the assertions ``PendingTakenInTime`` and ``SkipSpaced``. In the large
+       build the worst case of ``decision_run`` fell from 149 cycles to 45.
+       What remains is a wait in admission at a memory latency of 8 cycles
+       (a listed known failure).
    * - 47
      - Read-beat shares follow the reads a tenant has queued. With weights
        1 to 4 a tenant whose contexts all waited on memory found its read
