@@ -389,10 +389,8 @@ the memory.
 The bands decide whose reads wait. A tenant's beats are bounded by its
 contexts over the time a lookup takes, so a tenant with a large weight or
 few reads per lookup needs its reads granted with less wait than the others
-to reach its share. A plain rotation made every funded participant wait
-alike, and with weights from 40 to 255 a tenant of weight 226 and 0.94
-reads per lookup got only 0.805 of its share. With the bands a heavy
-participant is served ahead of lighter ones until its credit falls to
+to reach its share, which a rotation that makes every funded participant
+wait alike does not give it. With the bands a heavy participant is served ahead of lighter ones until its credit falls to
 theirs, and a participant whose reads were at the memory still holds credit
 in a high band when they return, so they go out at once.
 
@@ -424,11 +422,10 @@ reached. With small weights a round lasts only a few cycles, while a
 tenant with one read per lookup can find its list empty for most of a
 memory latency, so it keeps up to 32 reads of credit per unit of weight
 and sends them when its reads come back. The cap follows the weight so
-that every participant can make up the same number of rounds. With one cap
-of 32 reads for all, a tenant of weight 1 in the small build could make up
-64 rounds and one of weight 4 only 16, and in ``fairness_weights`` the
-tenant of weight 4 got as little as 0.935 of its share. No participant can
-save up a burst of more than the cap.
+that every participant can make up the same number of rounds, where one
+cap of 32 reads for all would let a tenant of weight 1 in the small build
+make up 64 rounds and one of weight 4 only 16. No participant can save up a
+burst of more than the cap.
 
 Credit that covers a read but waits for a tracker slot also holds back the
 next round. A primary or update read can be issued only when a slot is

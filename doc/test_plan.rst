@@ -1971,8 +1971,10 @@ in simulation, it is asserted, so the real neighbours are held to it.
      - Grants go only to eligible participants, one at a time, and only
        while grants or early grants are enabled. A round starts only when no
        eligible participant has credit for a read, credit that covers an
-       eligible read is granted before anything else but an early grant, and
-       no participant's credit exceeds its cap. A fresh grant goes only to a
+       eligible read is granted before anything else but an early grant, a
+       credit grant never passes an eligible funded participant whose credit
+       has a higher top set bit, and no participant's credit exceeds its cap
+       (two quanta or 32 reads a unit of weight, at most 510 beats). A fresh grant goes only to a
        participant with nothing waiting ahead of the scheduler. Whenever
        grants are enabled and a hop is ready, something is granted, and when
        no primary can get a tracker slot a hop is granted. These hold from

@@ -261,12 +261,17 @@ checks are incomplete for the LPM engine:
   of the small build. Its read list stays empty for longer than the credit
   it keeps covers. The large build's shares are within 0.963 and 1.005 in
   every case.
-- A lookup of more than eight reads exceeds the latency target even with
-  an empty pipeline, because the AR channel takes one address a cycle: its
-  block time is at most `16 + n` cycles for `n` reads in the large build
-  and `16 + n + (n - 8)` in the small one, where the grant budget paces the
-  reads beyond the eighth, so 48 cycles for 32 reads (large) and 40 for 16
-  (small). The `latency` test measured 48 and 36 (`make test`).
+- A lookup of several reads can miss the latency target even with an
+  empty pipeline, because the AR channel takes one address a cycle and, in
+  the small build, the R channel takes two beats a read. With every read of
+  the same latency and returned in order, its block time by the interface
+  specification's measure is `16 + n` cycles for `n` reads in the large
+  build (24 at eight reads, 48 at 32) and `15 + 2n` in the small one (31 at
+  eight, 47 at sixteen), so in the small build lookups of five to sixteen
+  reads miss 24 cycles. The `latency` test measures from each read's AR to
+  its last beat as the memory's time, which leaves out the wait of the
+  beats for the R channel, and gave 48 (32 reads, large) and 36 (16 reads,
+  small) by that measure (`make test`).
 - At twice the target's update rate the replacement mixes trail by several
   hundred commands in both builds (no target is set for that rate).
 - A spare ADD is refused after any failure of its tenant that had not
