@@ -976,7 +976,11 @@ A request is made in the cycle a lookup is decided at arrival. A second rule
 keeps progress from depending on the first free cycle reaching the right
 decision: when stage 1 blocked the queue in the previous cycle and the queue
 holds more decisions than requests made in the last six cycles, we ask
-again. Requests are at least four cycles apart. An arrival that comes too
+again. With two beats a bucket (small and reduced builds) stage 1 rarely
+decides in two cycles running, because each decision takes two beats and
+only interleaved beats of different reads bring two together. There we make
+no request on arrival and ask only after the queue was blocked in two
+cycles in a row, so these builds skip a beat only under such a run. Requests are at least four cycles apart. An arrival that comes too
 soon after the last request keeps its request until the spacing allows it.
 For example, under a steady stream of stage 1 decisions, a lookup without
 candidates that arrives in cycle 0 asks in cycle 0, enters the queue in

@@ -312,16 +312,22 @@ module swl_prio_select_decisions
   // every arrival decision, and again while the queue is blocked and holds
   // more decisions than there are skips on their way. Requests are at least
   // four cycles apart, which caps the R channel we take at a quarter, and an
-  // arrival that finds no room keeps its request until there is.
+  // arrival that finds no room keeps its request until there is. With two
+  // beats a bucket, stage 1 seldom decides in two cycles running, so we ask
+  // only after the queue was blocked twice in a row and never on arrival,
+  // which keeps those builds from skipping beats for nothing.
   localparam int unsigned SkipTrail = 6;
   localparam int unsigned SkipSpacing = 4;
+  localparam bit SkipOnArrival = (Cfg.beats_per_bucket == 1);
+  localparam int unsigned BlockedRun = SkipOnArrival ? 1 : 2;
 
   logic [SkipTrail-1:0] skip_trail_q;
   logic skip_d;
   logic arrival_owed_q;
   logic skip_room;
-  logic hold_blocked_q;
+  logic [BlockedRun-1:0] hold_blocked_q;
   logic hold_behind;
+  logic arrival_skip;
   logic [HoldCountW-1:0] skips_coming;
 
   assign skip_room = (skip_trail_q[SkipSpacing-2:0] == '0);
@@ -333,18 +339,19 @@ module swl_prio_select_decisions
     end
   end
 
-  assign hold_behind = hold_blocked_q && (hold_count_q > skips_coming);
-  assign skip_d = skip_room && (arrival_valid_i || arrival_owed_q || hold_behind);
+  assign hold_behind = (&hold_blocked_q) && (hold_count_q > skips_coming);
+  assign arrival_skip = SkipOnArrival && (arrival_valid_i || arrival_owed_q);
+  assign skip_d = skip_room && (arrival_skip || hold_behind);
 
   // The blocked flag is one cycle old, so outcome_valid_i stays off the request
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      hold_blocked_q <= 1'b0;
+      hold_blocked_q <= '0;
       arrival_owed_q <= 1'b0;
       skip_trail_q <= '0;
     end else begin
-      hold_blocked_q <= (hold_count_q != '0) && outcome_valid_i;
-      arrival_owed_q <= (arrival_valid_i || arrival_owed_q) && !skip_d;
+      hold_blocked_q <= BlockedRun'({hold_blocked_q, (hold_count_q != '0) && outcome_valid_i});
+      arrival_owed_q <= SkipOnArrival && (arrival_valid_i || arrival_owed_q) && !skip_d;
       skip_trail_q <= {skip_trail_q[SkipTrail-2:0], skip_d};
     end
   end
