@@ -16,8 +16,10 @@ module tb_swl_prio_select #(
   localparam int DrainLimit = 20000;
   localparam int CandDecisionLimit = 16;
   // Under a flood of outcome decisions a decision without reads leaves 7
-  // cycles after its cand, and 4 more for every other one waiting with it
-  localparam int FloodAlone = 7;
+  // cycles after its cand, and 4 more for every other one waiting with it.
+  // With two beats a bucket the skip is asked only after two blocked cycles,
+  // six cycles later.
+  localparam int FloodAlone = (Cfg.beats_per_bucket == 1) ? 7 : 13;
   localparam int FloodEach = 4;
   // A decision without reads leaves within C + 6 cycles of its cand, plus one
   // cycle for every decision from an outcome in that time
