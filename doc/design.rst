@@ -278,12 +278,14 @@ robin).
 
 A tenant under its share has nothing queued when its lookup arrives, so
 each arbiter on the path treats it as back from idle and serves it ahead of
-its round robin. The other tenants are backlogged. Admission and completion
-treat a backlogged tenant that way only when its queue has just run empty,
-and the scheduler never does, since its ingress queue still holds lookups
-when its list runs empty. The
-waits of such a lookup, with the bounds that hold while it is the only
-tenant back from idle, are:
+its round robin. For admission the tenant must also hold no context, which
+is the case once its previous lookup has been released. The other tenants
+are backlogged. Completion treats a backlogged tenant that way only when its
+queue has just run empty. Admission never does, because such a tenant still
+holds the contexts of its last admissions, and neither does the scheduler,
+since the tenant's ingress queue still holds lookups when its list runs
+empty. The waits of such a lookup, with the bounds that hold while it is the
+only tenant back from idle, are:
 
 .. list-table::
    :header-rows: 1
@@ -613,8 +615,9 @@ tenant can be admitted on consecutive cycles.
 
 Round robin alone makes a tenant that has been idle wait behind every
 eligible tenant between the pointer and itself, up to ``T - 1`` admissions.
-A lookup that finds its tenant's queue empty therefore marks the tenant, and
-a second ``swl_rr_arb`` over the marked eligible tenants picks ahead of the
+A lookup that finds its tenant's queue empty while the tenant holds no
+context (both in-flight counts zero) therefore marks the tenant, and a
+second ``swl_rr_arb`` over the marked eligible tenants picks ahead of the
 pointer. The mark is cleared when the tenant is admitted, so each idle period
 buys one early turn. The pointer's round robin sees only the unmarked
 eligible tenants, and a flag records whether the tenant admitted last was
@@ -636,10 +639,21 @@ For example, with 15 tenants backlogged a lookup of the sixteenth tenant
 waits for at most one other admission, where round robin alone allowed 15.
 Both bounds count admissions while the tenant stays eligible.
 
+The context condition keeps backlogged tenants out of the early turns. Their
+queues run empty now and then, for example while the request stream carries
+other tenants' lookups, but they still hold the contexts of their last
+admissions, so they wait for the pointer. Without the condition such a
+tenant could be admitted twice in a row, once by the pointer and once early,
+and with 15 tenants backlogged a lookup of the sixteenth waited behind the
+marks of the others for as long as 13 cycles. Note that a tenant under its
+share whose previous lookup still holds a context is not marked either, and
+it waits in the round robin like an unmarked tenant.
+
 Such a lookup need not wait in the queue at all. When its tenant's queue is
-empty, a context can be charged to the tenant, and no other marked tenant is
-eligible, the request is admitted in its handshake cycle, straight from the
-port into the broadcast register, and counts as an early pick. Apart from
+empty, the tenant holds no context, a context can be charged to it, and no
+other marked tenant is eligible, the request is admitted in its handshake
+cycle, straight from the port into the broadcast register, and counts as an
+early pick. Apart from
 the tenant select, the test uses registered state only, so the port's path
 stays short. A request that cannot bypass enters the queue and is marked as
 before.
@@ -1017,11 +1031,10 @@ at arrival therefore has its result 15 cycles after its request, and two
 others waiting with it bring that to 23. A burst of more such lookups from
 different tenants waits longer, at one decision in four cycles. In the
 top-level test ``decision_run`` of the large build, with 15 tenants
-backlogged, such lookups took at most 15 cycles from request to result in
-three of its four phases, and 45 in the fourth, against 149 before the
-skipped beats. In that phase the memory latency is 8 cycles and the other
-tenants' admissions held one such lookup for 13 cycles before it reached
-priority select, so the phase still misses 24 (a listed known failure).
+backlogged, such lookups take at most 15 cycles from request to result in
+all four phases, against 149 before the skipped beats. The last 45 came
+from admission, where the other tenants' early turns held one such lookup
+for 13 cycles (see Admission).
 
 An assertion in ``swl_prio_select_decisions`` follows up to four pending
 contexts at a time and checks the ``C + 1`` bound. The priority select

@@ -30,7 +30,7 @@ EPOCH_SWITCH in the middle of a group. Only the spare refusal gave failing
 cases. Each of the other cases has a top-level test of its own, listed in
 the test plan under Updates.
 
-Cases 46 to 52 come from traffic driven at the ports of release 1.0 against
+Cases 46 to 53 come from traffic driven at the ports of release 1.0 against
 the requirements' targets and the interface specification, and from a
 reading of the constraints and of the latency measure.
 
@@ -693,9 +693,8 @@ calls it a listed known failure.
      - Top-level test ``decision_run`` in both builds, ``decision_wait``,
        the priority select testbench's overload and outcome flood phases and
        the assertions ``PendingTakenInTime`` and ``SkipSpaced``. In the large
-       build the worst case of ``decision_run`` fell from 149 cycles to 45.
-       What remains is a wait in admission at a memory latency of 8 cycles
-       (a listed known failure).
+       build the worst case of ``decision_run`` fell from 149 cycles to 45,
+       and to 15 with the fix of row 53.
    * - 47
      - Read-beat shares follow the reads a tenant has queued. With weights
        1 to 4 a tenant whose contexts all waited on memory found its read
@@ -771,6 +770,22 @@ calls it a listed known failure.
        and with no wait exempt, and the target is missed.
      - Top-level test ``perf_latency`` in both builds, a listed known
        failure.
+   * - 53
+     - A backlogged tenant whose ingress queue had just run empty was marked
+       as back from idle in admission and taken early, often right after its
+       turn of the round robin. With 15 tenants backlogged on lookups of one
+       read and a memory latency of 8 cycles, the marks held a lookup of the
+       sixteenth tenant decided without a read for up to 13 cycles before its
+       admission, and 22 of 137 such lookups took over 24 cycles, 45 at
+       worst. With a latency of 200 to 400 cycles the first lookup of a
+       window took 27 and 28 cycles on two seeds.
+     - medium
+     - A lookup marks its tenant, or bypasses the queue, only when the
+       queue is empty and the tenant holds no context. A tenant under its
+       share that still holds a context waits in the round robin.
+     - Top-level tests ``decision_run`` and ``decision_loaded`` in both
+       builds, and the assertions ``EarlyOnlyFromIdle`` and
+       ``BypassOnlyFromIdle``.
 
 Flow table
 ----------

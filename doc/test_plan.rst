@@ -95,7 +95,7 @@ Top-level tests
        then ERROR with the tenant disabled, at each latency. Each result must
        be valid within 24 cycles of the request handshake, and the other
        tenants must reach 90% of their memory bound with at most 256 AR beats
-       plus one burst in any 256 cycles. A known failure of the large build
+       plus one burst in any 256 cycles
    * - ``decision_loaded``
      - tenant 0 sends one IPv4 lookup at a time, 50 to 350 cycles after its
        previous result, while every other tenant keeps its ingress queue
@@ -109,8 +109,7 @@ Top-level tests
        beat a cycle, with TREADY high and credits to spare. The latency
        target of a tenant under its share allows the memory latency plus 24
        cycles, and a lookup of tenant 0 has no memory latency, so its result
-       must be valid within 24 cycles of the request handshake. A known
-       failure of the large build
+       must be valid within 24 cycles of the request handshake
    * - ``result_marks``
      - marked tenants among ready unmarked ones. Tenants ``T/2`` to ``T - 1``
        each queue 16 lookups behind TREADY and have two results taken, then
@@ -596,9 +595,8 @@ Known failures
 A failing top-level test stays in the suite and is named, with its reason,
 in ``dv/tb/known_failures.txt``, and a failing unit testbench run in
 ``dv/unit/known_failures.txt``. The top-level list names ``perf_latency``
-in both builds, ``fairness_weights`` and ``fairness_large_weights`` in
-the small build and ``decision_run`` and ``decision_loaded`` in the large
-build, and the unit list names none.
+in both builds and ``fairness_weights`` and ``fairness_large_weights`` in
+the small build, and the unit list names none.
 
 The top-level list also names ``fairness_heavy`` in both builds. It was run
 on its fixed seed and on seeds 1 to 3 in both builds. In the large build it

@@ -1,9 +1,9 @@
 // Lookup admission. Requests wait in a four-deep queue per tenant, and each
 // cycle we pick one tenant among those with a queued lookup and a context they
 // may take, then allocate the context and broadcast the lookup. The pick is
-// round robin, except that a tenant whose lookup found its queue empty goes
-// first once. Such a lookup is admitted straight from the port when it would
-// be the early pick anyway. The charge (guarantee or shared pool) and the bank
+// round robin, except that a tenant whose lookup found its queue empty while
+// it held no context goes first once, straight from the port when it would be
+// the early pick anyway. The charge (guarantee or shared pool) and the bank
 // are kept per context, so that a release returns them to the right counters.
 module swl_admission
   import swl_lpm_pkg::*;
@@ -223,11 +223,15 @@ module swl_admission
     end
   end
 
-  // Early turns. A lookup that finds its tenant's queue empty marks the
-  // tenant, and a marked tenant is picked ahead of the round robin once. The
+  // Early turns. A lookup that finds its tenant's queue empty while the
+  // tenant holds no context marks the tenant, and a marked tenant is picked
+  // ahead of the round robin once. We ask for no context because a
+  // backlogged tenant's queue can run empty for a moment, and such a tenant
+  // would then take an early turn right after its round robin turn. The
   // round robin sees only unmarked tenants, and a marked pick never follows
-  // another while an unmarked tenant is eligible, so the round robin keeps at
-  // least every other admission.
+  // another while an unmarked tenant is eligible, so it keeps at least every
+  // other admission.
+  logic [T-1:0] idle_tenant;
   logic [T-1:0] early_q;
   logic [T-1:0] early_d;
   logic early_last_q;
@@ -236,6 +240,10 @@ module swl_admission
   logic early_valid;
   logic plain_valid;
   logic use_early;
+
+  for (genvar t = 0; t < T; t++) begin : gen_idle
+    assign idle_tenant[t] = (bank_count_q[t] == '0);
+  end
 
   assign early_eligible = eligible & early_q;
   assign plain_eligible = eligible & ~early_q;
@@ -293,10 +301,11 @@ module swl_admission
   assign grant_valid = early_valid || plain_valid;
 
   // Bypass of an empty queue. The request is taken as the early pick of this
-  // cycle, so it needs the same room: no other marked tenant eligible and no
-  // early pick just before while an unmarked tenant waits. Everything but the
-  // tenant select comes from flops, which keeps the port's path short.
-  assign bypass_ready = ~queue_valid & chargeable;
+  // cycle, so it needs what a mark needs and the same room: no other marked
+  // tenant eligible and no early pick just before while an unmarked tenant
+  // waits. Everything but the tenant select comes from flops, which keeps the
+  // port's path short.
+  assign bypass_ready = ~queue_valid & idle_tenant & chargeable;
   assign bypass_open = ready_q && ctx_valid && (owed_q == '0) && (early_eligible == '0) &&
       !(early_last_q && plain_valid);
   assign bypass = s_lookup_tvalid_i && !in_bad && bypass_open && bypass_ready[in_index];
@@ -313,7 +322,7 @@ module swl_admission
   always_comb begin
     early_d = early_q;
     for (int unsigned t = 0; t < T; t++) begin
-      if (queue_push[t] && !queue_valid[t]) begin
+      if (queue_push[t] && !queue_valid[t] && idle_tenant[t]) begin
         early_d[t] = 1'b1;
       end
       if (queue_pop[t]) begin
@@ -603,6 +612,8 @@ module swl_admission
   `SWL_ASSERT(NoAdmitWhileOwed, adm_valid_o |-> $past(owed_q) == '0)
   `SWL_ASSERT(ReleasesDiffer, &release_valid_i |-> release_ctx_i[0] != release_ctx_i[1])
   `SWL_ASSERT(EarlyOnlyWhenQueued, (early_q & ~queue_valid) == '0)
+  `SWL_ASSERT(EarlyOnlyFromIdle, (early_d & ~early_q & ~idle_tenant) == '0)
+  `SWL_ASSERT(BypassOnlyFromIdle, bypass |-> idle_tenant[in_index])
   `SWL_ASSERT(EarlyNotTwice,
               admit && (use_early || bypass) && early_last_q |-> (eligible & ~early_q) == '0)
   `SWL_ASSERT(PlainPickUnmarked, admit_queued && !use_early |-> (queue_pop & early_q) == '0)

@@ -84,9 +84,8 @@ microarchitecture, `doc/design_review.rst` the review cases and
   `sw/swl_lpm_regs.h` gives the register map to software.
 - All three builds lint and elaborate. The large and small builds pass every
   unit testbench and every top-level test but the listed known failures
-  (see Known issues): `perf_latency` in both builds, `decision_run` in the
-  large build, and `fairness_weights` and `fairness_large_weights` in the
-  small build. The reduced build passes the three top-level tests that CI
+  (see Known issues): `perf_latency` in both builds, and `fairness_weights`
+  and `fairness_large_weights` in the small build. The reduced build passes the three top-level tests that CI
   runs on it.
 - The reduced build is laid out at both ASAP7 corners with every net
   routed, no DRC violation and positive slack, its synthesized and routed
