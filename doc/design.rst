@@ -653,9 +653,8 @@ Such a lookup need not wait in the queue at all. When its tenant's queue is
 empty, the tenant holds no context, a context can be charged to it, and no
 other marked tenant is eligible, the request is admitted in its handshake
 cycle, straight from the port into the broadcast register, and counts as an
-early pick. Apart from
-the tenant select, the test uses registered state only, so the port's path
-stays short. A request that cannot bypass enters the queue and is marked as
+early pick. Apart from the tenant select, the test uses registered state
+only, so the port's path stays short. A request that cannot bypass enters the queue and is marked as
 before.
 
 The pool is ``C`` minus the sum over the tenants of the larger of guarantee
