@@ -1026,15 +1026,16 @@ The skipped beats keep this wait short in practice. Under a stage 1 decision
 in every cycle, a lone decision without reads reaches the decision register
 7 cycles after its candidate vector, against 5 with no stage 1 decisions,
 and every other decision without reads that waits at the same time adds at
-most 4 cycles. With the pipeline table under Latency budget, a lone lookup decided
-at arrival therefore has its result 15 cycles after its request, and two
-others waiting with it bring that to 23. A burst of more such lookups from
-different tenants waits longer, at one decision in four cycles. In the
-top-level test ``decision_run`` of the large build, with 15 tenants
-backlogged, such lookups take at most 15 cycles from request to result in
-all four phases, against 149 before the skipped beats. The last 45 came
-from admission, where the other tenants' early turns held one such lookup
-for 13 cycles (see Admission).
+most 4 cycles. With the pipeline table under Latency budget, a lone lookup
+decided at arrival therefore has its result 15 cycles after its request,
+and two others waiting with it bring that to 23. A burst of more such
+lookups from different tenants waits longer, at one decision in four
+cycles. In the top-level tests ``decision_run`` and ``decision_loaded``,
+with 15 tenants backlogged (3 in the small build), such lookups take at
+most 15 cycles from request to result. With two beats a bucket the
+skip comes six cycles later (13 cycles from the candidate vector to the
+decision register under a flood of stage 1 decisions), and such a flood
+needs the memory to interleave the beats of many reads.
 
 An assertion in ``swl_prio_select_decisions`` follows up to four pending
 contexts at a time and checks the ``C + 1`` bound. The priority select
@@ -1043,10 +1044,9 @@ its overload phase, context 31 waited at most 74 cycles (large) and 56
 cycles (small) behind lower contexts that kept arriving and outcomes that
 decided a lookup in every second cycle on average. Its outcome flood phase
 offers an outcome in every cycle, models the skipped beats and checks the
-7 and 4 cycles above for each decision without reads. With seeds 1, 2 and
-7 in both builds the worst case met that bound exactly, and the skips never
-outnumbered the lookups decided at arrival (957 skips for 961 such lookups
-at the closest).
+7 and 4 cycles above (13 and 4 with two beats a bucket) for each decision
+without reads, and that the skips never outnumber the lookups decided at
+arrival.
 
 The flags are written one cycle late from a registered row and column
 decode of the context number, as in admission. Each read compares its

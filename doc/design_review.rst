@@ -680,6 +680,10 @@ calls it a listed known failure.
        tenant 0 sends one lookup at a time. Pending arrival decisions left
        lowest context first within a group of 32, so a high context waited
        while lower ones kept arriving, up to 75 cycles and once 39,712.
+       A pending decision also left only in a cycle without a stage 1
+       decision, so when tenants 1 to 15 made one read a lookup it waited
+       for whole runs of read outcomes, up to 311 cycles with a memory
+       latency of 200 to 400.
      - high
      - Landed. Each group keeps a pointer and the first pending context at
        or after it leaves, and the group register holds its group while the
@@ -692,9 +696,8 @@ calls it a listed known failure.
        the pending decision leaves in that cycle.
      - Top-level test ``decision_run`` in both builds, ``decision_wait``,
        the priority select testbench's overload and outcome flood phases and
-       the assertions ``PendingTakenInTime`` and ``SkipSpaced``. In the large
-       build the worst case of ``decision_run`` fell from 149 cycles to 45,
-       and to 15 with the fix of row 53.
+       the assertions ``PendingTakenInTime`` and ``SkipSpaced``, with the
+       fix of row 53 also ``decision_loaded``.
    * - 47
      - Read-beat shares follow the reads a tenant has queued. With weights
        1 to 4 a tenant whose contexts all waited on memory found its read
