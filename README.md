@@ -53,11 +53,13 @@ microarchitecture, `doc/design_review.rst` the review cases and
   hashing of every active length in one pass, Bloom banks, probe rounds by
   the tenant's budget, longest-first issue with deficit round robin on read
   beats at 15/16 of the R channel's rate, in which a busy tenant keeps the
-  credit it could not spend, and a reserve for tenants back from idle,
-  overflow hops charged to their tenant, out-of-order and interleaved read
-  returns, decisions that wait for every longer candidate, per-tenant
-  in-order results with credits, and marked tenants kept apart in the
-  result order.
+  credit it could not spend (up to 32 reads a unit of weight) and the
+  tenant with the most credit goes first, and a reserve for tenants back
+  from idle, overflow hops charged to their tenant, out-of-order and
+  interleaved read returns, decisions that wait for every longer candidate,
+  a skipped R beat that frees a decision cycle for a lookup decided without
+  a read, per-tenant in-order results with credits, and marked tenants kept
+  apart in the result order.
 - The update engine: ADD (with next-hop replacement, overflow search and
   spare overflow buckets), DELETE, FILTER_WRITE and EPOCH_SWITCH, up to 32
   ADDs and DELETEs holding update contexts, per-bucket serialization, ordered publishing through
@@ -84,9 +86,8 @@ microarchitecture, `doc/design_review.rst` the review cases and
   `sw/swl_lpm_regs.h` gives the register map to software.
 - All three builds lint and elaborate. The large and small builds pass every
   unit testbench and every top-level test but the listed known failures
-  (see Known issues): `perf_latency` in both builds, and `fairness_weights`
-  and `fairness_large_weights` in the small build. The reduced build passes the three top-level tests that CI
-  runs on it.
+  (see Known issues): `perf_latency` in both builds. The reduced build
+  passes the three top-level tests that CI runs on it.
 - The reduced build is laid out at both ASAP7 corners with every net
   routed, no DRC violation and positive slack, its synthesized and routed
   netlists are proved equal to the RTL, and its synthesized netlist passes
@@ -154,13 +155,16 @@ backlogged (4 in the small build) and a memory latency drawn uniformly from
 | request handshake to ARVALID, empty pipeline, budget of at least the candidates | at most 17 cycles together with the next row | 10, both builds | `make test` (`latency`) |
 | last R beat to result TVALID | | 7, both builds | `make test` (`latency`) |
 | lookups admitted per cycle, no reads | 1 | 1.000, both builds | `make test` (`throughput`) |
-| lookups per cycle against the memory bound | at least 90% of the bound | 0.427 at a bound of 0.455, 94% (large); 0.245 at 0.262, 94% (small) | `make test` (`perf_throughput`) |
+| lookups per cycle against the memory bound | at least 90% of the bound | 0.428 at a bound of 0.456, 94% (large); 0.244 at 0.261, 93% (small) | `make test` (`perf_throughput`) |
 | read-beat share over weight share, 100,000 cycles, equal, unequal and fault-loaded weights of 1 to 16 with equal reads per lookup | 0.95 to 1.05 | 1.000 in every case, both builds | `make test` (`perf_fairness`) |
-| the same with reads per lookup of 1.1 to 2.6 by tenant, weights 1 to 4 repeating and equal | 0.95 to 1.05 | 0.998 to 1.002 and 1.000 (large); 0.949 to 1.044, missed, and 0.972 to 1.012 (small) | `make test` (`fairness_weights`) |
-| the same with weights of 250, 250 with tenant 0 loaded to 4.6 times its false positives, and 40 to 255 | 0.95 to 1.05 | 0.963 to 1.004, 0.997 to 1.005 and 0.981 to 1.003 (large); 0.962 to 1.013, 0.923 to 1.029, missed, and 1.000 to 1.001 (small) | `make test` (`fairness_large_weights`) |
-| block's own time of a lookup of a tenant under its share, up to eight needed reads, against the memory latency as the memory drew it, every round counted | at most 24 cycles | 77 at worst, 48 of 125 lookups over (large); 98, 96 of 142 over (small); missed | `make test` (`perf_latency`) |
-| block's own time of such a lookup without the memory's response time (request to the last needed AR, and last beat to TVALID) | at most 24 cycles | 24 (large) and 23 (small) at worst | `make test` (`sparse_service`) |
-| result of a lookup with no read among backlogged tenants | at most 24 cycles | 13 at worst, both builds | `make test` (`decision_wait`) |
+| the same with reads per lookup of 1.1 to 2.6 by tenant, weights 1 to 4 repeating and equal | 0.95 to 1.05 | 1.000 and 0.999 to 1.001 (large); 0.994 to 1.007 and 0.992 to 1.007 (small) | `make test` (`fairness_weights`) |
+| the same with weights of 250, 250 with tenant 0 loaded to 4.6 times its false positives, and 40 to 255 | 0.95 to 1.05 | 0.996 to 1.001, 0.994 to 1.001 and 0.989 to 1.003 (large); 0.998 to 1.001, 1.000 and 1.000 to 1.001 (small) | `make test` (`fairness_large_weights`) |
+| the same with weights of 40 to 255, guarantees in proportion, the heaviest tenant making the fewest reads (0.94 to 0.97 a lookup), three draws; small build: one weight of 64 to 255 for all, tenant 0 loaded, six draws | 0.95 to 1.05 | 0.995 to 1.005 (large); 0.996 to 1.003 (small) | `make test` (`fairness_heavy`) |
+| block's own time of a lookup of a tenant under its share, up to eight needed reads, against the memory latency as the memory drew it, every round counted | at most 24 cycles | missed, with no bound in the block (see Known issues); worst of a run 70 to 135 cycles over seeds 1 to 20 (large), 85 to 180 (small); fixed seed 92, 53 of 124 lookups over (large), and 130, 79 of 137 over (small) | `make test` (`perf_latency`); `make test-one TEST=perf_latency ARGS=+seed=N` |
+| block's own time of such a lookup without the memory's response time (request to the last needed AR, and last beat to TVALID) | at most 24 cycles | 24 at worst, both builds | `make test` (`sparse_service`) |
+| result of a lookup with no read among backlogged tenants whose lookups need none | at most 24 cycles | 13 (large) and 12 (small) at worst | `make test` (`decision_wait`) |
+| result of a lookup with no read among backlogged tenants whose lookups each need one read, memory latency 8 and 8 to 64 cycles | at most 24 cycles | 15 (large) and 19 (small) at worst | `make test` (`decision_run`) |
+| the same with a memory latency of 200 to 400 cycles | at most 24 cycles | 15 (large) and 16 (small) at worst | `make test` (`decision_loaded`) |
 | lookup rate fall against the memory bound, one update per 64 lookups | at most the update share (5.88% large, 20% small) | 1.51% (large), 1.12% (small) | `make test` (`perf_update`) |
 | commands answered against commands offered in the same run | all, within `U` | 2,091 of 2,090 (large); 922 of 926 (small) | `make test` (`perf_update`) |
 | route replacements, an ADD and a DELETE in turn, in one tenant, at one update per 64 lookups | pace and fall as above | 2,228 of 2,229 answered, fall 1.36% (large); 884 of 885, 0.96% (small) | `make test` (`perf_update_replace_one_tenant`) |
@@ -176,12 +180,12 @@ The latency figure is the block's own time as the interface specification
 defines it under "Performance targets": from the request handshake to
 result TVALID, less the memory latency that the memory drew for the last
 needed read of each round, plus one cycle a beat. A wait of a needed read
-for the R channel counts as the block's. In the same run the lookups'
-memory latency was 410 cycles on average over all their rounds (large; 405
-small), a needed read waited for the R channel up to 49 cycles past its
-memory latency (81 small), the backlogged tenants reached 0.433 lookups per
-cycle against a bound of 0.466 (large) and 0.221 against 0.237 (small), and
-the ARs asked for at most 246 and 250 beats in any 256 cycles, within the
+for the R channel counts as the block's. In the fixed-seed run the lookups'
+memory latency was 408 cycles on average over all their rounds (large; 417
+small), a needed read waited for the R channel up to 43 cycles past its
+memory latency (99 small), the backlogged tenants reached 0.434 lookups per
+cycle against a bound of 0.467 (large) and 0.220 against 0.236 (small), and
+the ARs asked for at most 248 and 250 beats in any 256 cycles, within the
 limit of 256 plus one burst.
 
 ### Timing, layout and sign-off
@@ -196,12 +200,12 @@ on the inputs and a load on the outputs (`syn/swl_lpm.sdc`).
 
 | figure | requirement | measured | make target |
 |---|---|---|---|
-| reduced build, routed: worst setup and hold slack, slow corner (WC) | no negative slack at 3,125 ps | +650.4 ps setup, +40.6 ps hold | `make pnr` |
-| reduced build, routed: worst setup and hold slack, fast corner (BC) | no negative slack | +1,006.9 ps setup, +7.4 ps hold | `make pnr` |
-| reduced build, routing | every net routed, no DRC violation | 359,270 nets routed, 0 violations; 363,848 cells, 54,742 um2 of cells (8,708 um2 of macros) in a 90,810 um2 core, 60.3% | `make pnr` |
-| reduced build, synthesis estimate of the same netlist | | met with 193 ps to spare; unbuffered path report +231.2 ps; 245,956 cells, 52,912 registers | `make synth` |
-| large build, synthesis estimate | met at 3,125 ps | met with 82 ps to spare; unbuffered path report -252.4 ps (completion's pick into its output register); 737,377 cells, 133,206 registers, 479,311 um2 | `make synth` |
-| small build, synthesis estimate | met at 3,125 ps | met with 36 ps to spare; unbuffered path report +373.7 ps; 311,060 cells, 60,387 registers, 97,839 um2 | `make synth` |
+| reduced build, routed: worst setup and hold slack, slow corner (WC) | no negative slack at 3,125 ps | +480.3 ps setup, +39.8 ps hold | `make pnr` |
+| reduced build, routed: worst setup and hold slack, fast corner (BC) | no negative slack | +915.0 ps setup, +5.2 ps hold | `make pnr` |
+| reduced build, routing | every net routed, no DRC violation | 354,717 nets routed, 0 violations; 359,329 cells, 54,302 um2 of cells (8,708 um2 of macros) in a 90,810 um2 core, 59.8% | `make pnr` |
+| reduced build, synthesis estimate of the same netlist | | met with 436 ps to spare; unbuffered path report +563.8 ps; 245,834 cells, 52,939 registers | `make synth` |
+| large build, synthesis estimate | met at 3,125 ps | met with 57 ps to spare; unbuffered path report +148.4 ps; 739,406 cells, 133,351 registers, 479,569 um2 | `make synth` |
+| small build, synthesis estimate | met at 3,125 ps | met with 18 ps to spare; unbuffered path report +271.9 ps; 311,103 cells, 60,426 registers, 97,960 um2 | `make synth` |
 | small build, routed, on an earlier RTL and the earlier port constraints | no negative slack | every net routed (523,980), 0 violations; WC +181.7 ps setup, +33.0 ps hold; BC +794.5 ps setup, -5.9 ps hold, missed | `make pnr PNR_BUILD=small` |
 | reduced build, synthesized netlist against the RTL | equivalent | equivalent, whole design, macros at their pins, 420 s | `make equivalence` |
 | reduced build, routed netlist against the RTL | equivalent | equivalent, whole design, 355 s | `make equivalence` |
@@ -215,10 +219,10 @@ every clear and preset pin of the netlists back to `rst_ni`, the
 synchronizer or a tie cell through buffers and inverters only, and finds
 none through logic. `tools/README.rst` gives the details.
 
-The top-level list ran in the second simulator (`make test-sim`) on this
-RTL before the five newest tests were added: 173 of 177 runs passed, and
-the other four were the listed known failures, with the same figures as
-in the first simulator.
+The top-level list last ran in the second simulator (`make test-sim`) on
+the RTL before the skipped R beats, the credit bands and the admission
+mark (commit a2d5d69): 173 of 177 runs passed, and the other four were the
+listed known failures of that RTL. It has not run on this RTL.
 
 ## Known issues
 
@@ -226,40 +230,48 @@ The LPM engine is release 1.0, and its ID register reads 1.0. No data
 corruption or hang is known in either block. These targets are missed or
 checks are incomplete for the LPM engine:
 
-- The latency target is missed. Measured as the requirements state it, with
-  the latency that the memory drew for each round's last needed read as
-  the memory's share and every other cycle the block's, lookups of up to
-  eight needed reads of a tenant under its share took up to 77 cycles of
-  the block's own in the large build (48 of 125 over 24) and 98 in the small
-  one (96 of 142), and lookups with one read up to 32 and 98 (`make test`,
-  `perf_latency`, a listed known failure). Most of it is the wait of a
-  needed read for the R channel behind the other tenants' reads, up to 49
-  cycles (large) and 81 (small), since the grant budget keeps the channel
-  loaded at 15/16 for the throughput target. A lookup of several rounds
-  also spends about 9 cycles of its own between a round's last beat and the
-  next round's AR.
+- The latency target is missed when the other tenants are backlogged.
+  Measured as the requirements state it, with the latency that the memory
+  drew for each round's last needed read as the memory's share and every
+  other cycle the block's, lookups of up to eight needed reads of a tenant
+  under its share take more than 24 cycles of the block's own
+  (`perf_latency`, a listed known failure). Most of the excess is the wait
+  of a needed read for the R channel behind the other tenants' reads once
+  the memory has it ready. The grant budget keeps the channel loaded at
+  15/16 for the throughput target, and the order in which the memory
+  returns its ready reads sets how long a read waits, so the block puts no
+  bound on that wait. As examples, over seeds 1 to 20 of `perf_latency`
+  (`make test-one TEST=perf_latency BUILD=large ARGS=+seed=N`, and the same
+  with `BUILD=small`) the worst lookup of a run took 70 to 135 cycles of the
+  block's own in the large build and 85 to 180 in the small one, lookups
+  with one read up to 84 and 104, and a needed read waited up to 115 and
+  142 cycles for the R channel. A lookup of several rounds also spends
+  about 9 cycles of its own between a round's last beat and the next
+  round's AR.
+- A tenant under its share whose previous lookup still holds its context
+  (a read of it still outstanding) is not taken early by admission, and its
+  next lookup waits in the round robin for up to `2T - 1` admissions.
+  Admission marks only a tenant that holds no context, because backlogged
+  tenants whose queues ran empty for a moment took early turns ahead of the
+  tenant under its share. `sparse_service` meets 24 cycles at its limit in
+  both builds, but this wait is not bounded in the latency budget.
 - A lookup decided without a read (no candidate, or a disabled tenant)
-  misses the 24 cycles of the latency target in the large build when read
-  outcomes decide lookups in most cycles. Its decision leaves only in a
-  cycle without a decision from a read outcome, and is taken within `C + 1`
-  such cycles, so a run of read outcomes holds it for the whole run. With
-  15 tenants backlogged on lookups of one read each and a memory latency
-  of 8 or of 8 to 64 cycles, 244 of 525 such lookups took more than 24
-  cycles, 149 at worst after 142 read outcomes in a row (`decision_run`, a
-  listed known failure of the large build). With the grants steady at 15/16
-  the worst was 28 cycles. The small build met 24 cycles (18 at worst),
-  because its two-beat reads leave every other cycle free. Closing this
-  needs a second decision port into completion or a way to hold back read
-  outcomes, and was not attempted. `decision_wait`, whose other tenants need
-  no read, meets 24 cycles in both builds.
-- In the small build, with four tenants and reads of two beats, the read
-  shares miss 0.95 to 1.05 of the weight share in two cases: 0.949 for the
-  tenant of weight 4 and 1.1 reads per lookup (`fairness_weights`), and
-  0.923 for a tenant of 1.1 reads per lookup with weights of 250 and
-  tenant 0 loaded (`fairness_large_weights`), both listed known failures
-  of the small build. Its read list stays empty for longer than the credit
-  it keeps covers. The large build's shares are within 0.963 and 1.005 in
-  every case.
+  takes one R channel cycle in the large build, where RREADY is held low for
+  a cycle to free its decision, at most one cycle in four. A tenant that
+  floods such lookups while the others read can therefore take up to a
+  quarter of the R channel's cycles, which are not charged to its deficit.
+  Several such lookups of different tenants arriving together leave four
+  cycles apart, so one that waits behind three others takes about 27
+  cycles.
+- The read shares are within 0.95 to 1.05 in every case on the fixed seeds
+  of both builds, and on seeds 1 to 3 of `fairness_heavy` in the large
+  build. On seed 3 of `fairness_heavy` in the small build, with one weight
+  of 91 for all four tenants and tenant 0 loaded, tenant 3 (0.945 reads a
+  lookup, all 64 of its contexts in use) gets 0.928 of its share. Its
+  lookups take about 575 cycles for reads of 315 from AR to last beat, so
+  its reads wait for the grant longer than its contexts can cover. Seeds 1
+  and 2 pass. Since the kept credit follows the weight, a participant of
+  weight 16 or more can save up to 510 beats and send them in one burst.
 - A lookup of several reads can miss the latency target even with an
   empty pipeline, because the AR channel takes one address a cycle and, in
   the small build, the R channel takes two beats a read. With every read of
@@ -285,17 +297,16 @@ checks are incomplete for the LPM engine:
   40,000 or so aimed at, because the hash matrix and the 128-bit keys do
   not scale with the build.
 - The large and small builds are not laid out on this RTL, so their timing
-  rests on the synthesis estimate, met with 82 ps and 36 ps. The large
-  build's unbuffered path report misses by 252.4 ps on completion's pick of
-  a tenant into its output register, which the estimate, with its buffers,
-  meets. These margins move by tens of picoseconds between runs after
-  changes elsewhere in the block.
+  rests on the synthesis estimate, met with 57 ps and 18 ps, on paths from
+  the register file's epoch sequencer (large) and from admission into
+  hashing (small). These margins move by tens to a hundred picoseconds
+  between runs after changes elsewhere in the block.
 - The small build's layout, tried once on an earlier RTL with the earlier
   port constraints and not run since, routed whole but missed hold at the
   fast corner by 5.9 ps (about 20 endpoints), because the hold repair
   reached its buffer limit. The 50 ps clock uncertainty applies to hold as
   well, so the repair buffers most register-to-register paths. The reduced
-  build meets hold at the fast corner with 7.4 ps to spare.
+  build meets hold at the fast corner with 5.2 ps to spare.
 - A filter word is refused when it lies in a region of either bank of
   another tenant. A tenant whose shadow bank is pointed at another tenant's
   region can therefore stop that tenant's filter writes there. They fail
@@ -308,9 +319,7 @@ checks are incomplete for the LPM engine:
   flops to the large build, mostly in the 32 bank instances.
 - Only the reduced build's netlists are proved equivalent and simulated,
   and only the synthesized one is simulated, not the routed one.
-- The five newest top-level tests (`decision_run`, `error_status`,
-  `update_check_rows`, `statistics_scope`, `check_status_bits`) have not
-  run in the second simulator.
+- The top-level list has not run in the second simulator on this RTL.
 - Mutant m20 fires assertions that do not stop the simulation, and its log
   grows to millions of lines.
 - On seeds other than the fixed ones, `update_delete_past_add` fails on
