@@ -465,8 +465,10 @@ Figures
 The figures below come from the first simulator on the design with grants
 at 15/16 of the R channel's beats, for the fixed seed of each test and for
 seeds 1 to 4. The ``perf_latency`` rows were measured with the latency
-measure above on the fixed seed only, with the read arbitration that keeps
-a busy tenant's credit. The update rows were measured on commit 01bc340, whose
+measure above on the fixed seed and on seeds 1 to 20, with the credit
+bands, the skipped R beats and the admission mark of this release. The
+memory's return order sets how long a needed read waits for the R
+channel, so these are examples, not bounds. The update rows were measured on commit 01bc340, whose
 engine refuses a spare after any failure of the tenant that had not
 responded when the ADD was first presented. The runs used the harness of
 ``make test-one TEST=<test> BUILD=<build>``, run directly and given
@@ -484,20 +486,20 @@ those offered in the window.
      - seeds 1 to 4
    * - ``perf_latency`` block's own time at worst, up to eight needed reads (target 24)
      - large
-     - 77
-     - not run
+     - 92
+     - 70 to 135 (seeds 1 to 20)
    * - ``perf_latency`` block's own time at worst, up to eight needed reads (target 24)
      - small
-     - 98
-     - not run
+     - 130
+     - 85 to 180 (seeds 1 to 20)
    * - ``perf_latency`` block's own time at worst, more than eight needed reads
      - large
-     - 204
-     - not run
+     - 264
+     - 47 to 221 (seeds 1 to 20)
    * - ``perf_latency`` block's own time at worst, more than eight needed reads
      - small
-     - 136
-     - not run
+     - 138
+     - 61 to 179 (seeds 1 to 20)
    * - ``perf_update`` fall (target 5.88%)
      - large
      - 1.60%
@@ -563,13 +565,12 @@ those offered in the window.
      - 1,872 of 2,272, 3.07%
      -
 
-The latency target is missed in both builds. On the fixed seed 45 of 123
+The latency target is missed in both builds. On the fixed seed 53 of 124
 lookups of up to eight needed reads spent more than 24 cycles in the block
-(large) and 86 of 139 (small). Lookups with one read took up to 43 cycles
-(large) and 61 (small), and the needed reads of a lookup waited up to 32
-cycles (large) and 93 (small) for the R channel past their memory latency.
-The worst lookups had seven or eight needed reads in three rounds on the
-bank with a budget of 3. In the same runs the backlogged tenants reached
+(large) and 79 of 137 (small). Lookups with one read took up to 60 cycles
+(large) and 80 (small), and the needed reads of a lookup waited up to 43
+cycles (large) and 99 (small) for the R channel past their memory latency,
+a wait that the memory's return order sets. In the same runs the backlogged tenants reached
 93% of their memory bound in both builds, and the ARs asked for at most 248
 beats in 256 cycles (250 in the small build), within the limit of 256 plus
 one burst.
@@ -595,18 +596,14 @@ Known failures
 A failing top-level test stays in the suite and is named, with its reason,
 in ``dv/tb/known_failures.txt``, and a failing unit testbench run in
 ``dv/unit/known_failures.txt``. The top-level list names ``perf_latency``
-in both builds and ``fairness_weights`` and ``fairness_large_weights`` in
-the small build, and the unit list names none.
+in both builds, and the unit list names none.
 
-The top-level list also names ``fairness_heavy`` in both builds. It was run
-on its fixed seed and on seeds 1 to 3 in both builds. In the large build it
-fails on every draw, with the heaviest tenant at 0.711 to 0.919 of its
-weight share. Those tenants make 0.94 to 0.97 reads per lookup and hold
-every context of their guarantee, yet their lookups take 599 to 756 cycles
-for reads of about 305 cycles from AR to last beat. In the small build it
-fails on the fixed seed (0.911) and on seed 3 (0.865), each time on the
-tenant of the fewest reads, and passes on seeds 1 and 2 at 0.990 or more. A
-large run takes about 57 s and a small run about 45 s.
+``fairness_heavy`` passes in both builds on its fixed seed, and on seeds 1
+to 3 in the large build (0.995 to 1.005 on the fixed seed). In the small
+build it passes on seeds 1 and 2 and fails on seed 3, where tenant 3, of
+the fewest reads (0.945 a lookup) with one weight of 91 for all four
+tenants, gets 0.928 of its share. A large run takes about 57 s and a small
+run about 45 s.
 
 The engine whose spare refusal counts every failure of the tenant, sampled
 in the first cycle in which the ADD is presented, passes
