@@ -207,9 +207,9 @@ on the inputs and a load on the outputs (`syn/swl_lpm.sdc`).
 | large build, synthesis estimate | met at 3,125 ps | met with 57 ps to spare; unbuffered path report +148.4 ps; 739,406 cells, 133,351 registers, 479,569 um2 | `make synth` |
 | small build, synthesis estimate | met at 3,125 ps | met with 18 ps to spare; unbuffered path report +271.9 ps; 311,103 cells, 60,426 registers, 97,960 um2 | `make synth` |
 | small build, routed, on an earlier RTL and the earlier port constraints | no negative slack | every net routed (523,980), 0 violations; WC +181.7 ps setup, +33.0 ps hold; BC +794.5 ps setup, -5.9 ps hold, missed | `make pnr PNR_BUILD=small` |
-| reduced build, synthesized netlist against the RTL | equivalent | equivalent, whole design, macros at their pins, 420 s | `make equivalence` |
-| reduced build, routed netlist against the RTL | equivalent | equivalent, whole design, 355 s | `make equivalence` |
-| reduced build, synthesized netlist, top-level test `random` on its fixed seed | pass | pass, 63,727 checks | `make gls` |
+| reduced build, synthesized netlist against the RTL | equivalent | equivalent, whole design, macros at their pins, 165 s | `make equivalence` |
+| reduced build, routed netlist against the RTL | equivalent | equivalent, whole design, 161 s | `make equivalence` |
+| reduced build, synthesized netlist, top-level test `random` on its fixed seed | pass | pass, 63,733 checks | `make gls` |
 | reduced build, synthesized netlist started from unknown state | every control output known after reset | 12 control outputs known for 32 cycles after reset | `make gls` |
 
 The equivalence checker runs with its rule on clock and reset glitches
