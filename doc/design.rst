@@ -2060,9 +2060,8 @@ estimate has had between 7 ps and 292 ps to spare on a path from admission
 into the hash unit, and the unbuffered slack of one admission path moved
 between -54 ps and +113 ps over three runs of the large build.
 
-The figures below are from ``make synth`` at commit f39e4b0. The later
-commit 01bc340, on which part of the checks below ran, changes only tests
-and has the same RTL. The area includes the memory macros.
+The figures below are from ``make synth`` at commit cfdcdaf, whose RTL the
+later commits keep. The area includes the memory macros.
 
 .. list-table::
    :header-rows: 1
@@ -2074,30 +2073,29 @@ and has the same RTL. The area includes the memory macros.
      - estimate
      - unbuffered
    * - large
-     - 737,381
-     - 133,009
-     - 479,100
-     - +180 ps
-     - +30 ps
+     - 739,406
+     - 133,351
+     - 479,569
+     - +57 ps
+     - +148 ps
    * - small
-     - 310,708
-     - 60,309
-     - 97,809
-     - +7 ps
-     - +451 ps
+     - 311,103
+     - 60,426
+     - 97,960
+     - +18 ps
+     - +272 ps
    * - reduced
-     - 245,565
-     - 52,870
-     - 45,225
-     - +182 ps
-     - +522 ps
+     - 245,834
+     - 52,939
+     - 45,254
+     - +436 ps
+     - +564 ps
 
-In the large and reduced builds the latest path by the estimate starts at
-the probe scheduler's configuration flag and ends in its primary list (the
-pending vector in the large build, the link memory in the reduced one). The
-worst unbuffered paths of these builds run from the deficit round robin into
-the same lists. In the small build both figures are set by the path from
-admission into the hash unit, whose estimate is only 7 ps inside the clock.
+In the large build the latest path by the estimate runs inside the register
+file's epoch sequencer, in the small build from admission into the hash
+unit, and in the reduced build inside the update contexts. The worst
+unbuffered paths of the large and reduced builds are in the update
+contexts.
 
 The reduced build
 ~~~~~~~~~~~~~~~~~
@@ -2127,8 +2125,8 @@ kinds of memory macro, at the smallest sizes that the RTL takes:
      - ``fakeregfile_128x64``
      - 11
 
-It synthesizes to 245,565 cells with 52,870 registers (``make synth`` at
-f39e4b0), which is far above the 40,000 cells we aimed for. Much of the block does not shrink with
+It synthesizes to 245,834 cells with 52,939 registers (``make synth`` at
+cfdcdaf), which is far above the 40,000 cells we aimed for. Much of the block does not shrink with
 the build: the H3 matrix alone is 8,768 flops, and keys are 128 bits wide in
 every unit. In a synthesis run that kept the units apart, the register file
 (about 52,000 cells), the update engine (43,000) and the hash unit (41,000)
@@ -2165,7 +2163,7 @@ tree and again after global route.
 Results
 ~~~~~~~
 
-The reduced build was laid out by ``make pnr`` at commit f39e4b0.
+The reduced build was laid out by ``make pnr`` at commit cfdcdaf.
 
 .. list-table::
    :header-rows: 1
@@ -2173,24 +2171,24 @@ The reduced build was laid out by ``make pnr`` at commit f39e4b0.
    * - figure
      - result
    * - worst setup and hold slack, WC
-     - +463.9 ps setup, +30.5 ps hold
+     - +480.3 ps setup, +39.8 ps hold
    * - worst setup and hold slack, BC
-     - +916.2 ps setup, +2.7 ps hold
+     - +915.0 ps setup, +5.2 ps hold
    * - routing
-     - every net routed (383,224), no DRC violation
+     - every net routed (354,717), no DRC violation
    * - cells
-     - 387,521 standard cells
+     - 359,329 standard cells
    * - area
-     - 56,473 um2 of cells (8,708 um2 of macros) in a core of 90,696 um2,
-       62.3 %
+     - 54,302 um2 of cells (8,708 um2 of macros) in a core of 90,810 um2,
+       59.8 %
    * - run time
-     - 1,503 s on two cores, with other jobs on the machine
+     - 347 s on three cores, with other jobs on the machine
 
-The estimate of synthesis is 282 ps short of the routed setup slack at the
-WC corner, because synthesis trades any spare time for area and the
-router's repair then buys some of it back. Hold at the BC corner is met with
-only 2.7 ps to spare, and the margin has been between 2 ps and 5 ps in the
-last three layouts.
+The estimate of synthesis is 44 ps short of the routed setup slack at the
+WC corner. Synthesis trades spare time for area and the router's repair
+buys some of it back, and this gap has been as large as 282 ps. Hold at the
+BC corner is met with 5.2 ps to spare, and the margin has been between
+2.7 ps and 7.4 ps in the last three layouts.
 
 The small build was laid out once, by ``make pnr PNR_BUILD=small`` at commit
 b9caa9b with the settings of the reduced build. The router took it whole:
@@ -2253,25 +2251,23 @@ are known in each of the 32 cycles after it. Both run without cell timing.
    * - check
      - result
      - measured by
-   * - synthesized netlist (245,565 cells) against the RTL
-     - equivalent, 897 s
+   * - synthesized netlist (245,834 cells) against the RTL
+     - equivalent, 165 s
      - ``make equivalence``
-   * - routed netlist (377,764 cells) against the RTL
-     - equivalent, 383 s
+   * - routed netlist (349,179 cells without tap, filler and decap cells)
+       against the RTL
+     - equivalent, 161 s
      - ``make equivalence``
    * - clear and preset pins of each netlist
-     - 37,482 pins, 2 from ``rst_ni``, 18,739 from the synchronizer and
-       18,741 tied, none through logic
+     - 37,550 pins, 2 from ``rst_ni``, 18,773 from the synchronizer and
+       18,775 tied, none through logic
      - ``make equivalence``
    * - ``random`` on the synthesized netlist
-     - 63,738 checks passed, none failed, 35 s
+     - 63,733 checks passed, none failed, 11 s
      - ``make gls``
    * - start from X
      - 12 controls known over 32 cycles after reset, none unknown, 2 s
      - ``make gls``
 
-The synthesized netlist was proved at commit f39e4b0. The routed netlist
-(the layout above) and the gate-level runs were checked at 01bc340, which
-has the same RTL and the latest tests. At the earlier commit b9caa9b the
-same checks passed as well, with the synthesized netlist proved in 1,129 s
-and the routed one in 538 s.
+Every check in the table ran on the netlists of commit cfdcdaf (the layout
+above).
