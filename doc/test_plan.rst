@@ -195,8 +195,9 @@ every test gives the number of cycles with RREADY low. The update tests
 take each lookup's read count from the update model at its acceptance (from
 the bench's tables before the model holds them). A low cycle with only
 lookups of unknown read count open cannot be checked, so it fails the test.
-Note that a lookup that overlaps an update of its own tenant is checked
-against its read count at acceptance, although the update may change it.
+A lookup whose window overlaps an update command of its own tenant, from
+the command's handshake to its response, can see the tables before or after
+the command, so it counts as a lookup that may need no read.
 
 Statistics
 ----------

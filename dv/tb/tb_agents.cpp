@@ -102,6 +102,7 @@ void LookupWindows::accepted(unsigned tenant) {
   if (tenant >= open_.size()) return;
   open_[tenant].push_back(-1);
   unknown_++;
+  if (updates_[tenant]) make_readless(open_[tenant].back());
 }
 
 void LookupWindows::predicted(unsigned tenant, size_t reads) {
@@ -109,6 +110,23 @@ void LookupWindows::predicted(unsigned tenant, size_t reads) {
   open_[tenant].back() = static_cast<int>(reads);
   unknown_--;
   if (reads == 0) readless_++;
+}
+
+void LookupWindows::make_readless(int& window) {
+  if (window == 0) return;
+  if (window < 0) unknown_--;
+  window = 0;
+  readless_++;
+}
+
+void LookupWindows::update_accepted(unsigned tenant) {
+  if (tenant >= open_.size()) return;
+  updates_[tenant]++;
+  for (int& window : open_[tenant]) make_readless(window);
+}
+
+void LookupWindows::update_responded(unsigned tenant) {
+  if (tenant < open_.size() && updates_[tenant]) updates_[tenant]--;
 }
 
 void LookupWindows::result_valid(unsigned tenant, uint64_t cycle) {
@@ -126,6 +144,7 @@ void LookupWindows::result_valid(unsigned tenant, uint64_t cycle) {
 
 void LookupWindows::clear() {
   for (auto& windows : open_) windows.clear();
+  std::fill(updates_.begin(), updates_.end(), 0u);
   readless_ = 0;
   unknown_ = 0;
   readless_closed_ = ~uint64_t{0};

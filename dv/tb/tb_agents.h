@@ -64,13 +64,18 @@ class ApbDriver : public Agent {
 
 // Lookups from their request handshake to their result TVALID, each with
 // the reads the model predicts for it once the bench has predicted it. A
-// lookup that no prediction reached counts as unknown.
+// lookup that no prediction reached counts as unknown. A lookup whose window
+// overlaps an update command of its tenant, from the command's handshake to
+// its response, may see the tables before or after it, so it counts as one
+// that may need no read.
 class LookupWindows {
  public:
-  explicit LookupWindows(unsigned tenants) : open_(tenants) {}
+  explicit LookupWindows(unsigned tenants) : open_(tenants), updates_(tenants, 0) {}
   void accepted(unsigned tenant);
   void predicted(unsigned tenant, size_t reads);
   void result_valid(unsigned tenant, uint64_t cycle);
+  void update_accepted(unsigned tenant);
+  void update_responded(unsigned tenant);
   void clear();
 
   // A lookup predicted to need no read, or one of unknown reads, is open in
@@ -81,6 +86,9 @@ class LookupWindows {
  private:
   // Predicted reads of each tenant's open lookups, -1 until predicted
   std::vector<std::deque<int>> open_;
+  // Update commands of each tenant between handshake and response
+  std::vector<unsigned> updates_;
+  void make_readless(int& window);
   uint64_t readless_ = 0;
   uint64_t unknown_ = 0;
   uint64_t readless_closed_ = ~uint64_t{0};

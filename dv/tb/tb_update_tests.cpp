@@ -107,7 +107,8 @@ Updates::Updates(Bench& bench)
 
   // Reads of each lookup for the RREADY check, from the tables as they
   // stand at its acceptance: the update model's once it holds them, before
-  // that the bench's
+  // that the bench's. A lookup overlapping an update command of its tenant
+  // may need no read (LookupWindows).
   b.lookups.on_accept = [this](const LookupRequest& request, uint64_t cycle) {
     lookups_accepted++;
     if (board) board->lookup_accepted(request);
@@ -151,6 +152,7 @@ Updates::Updates(Bench& bench)
       board->update_accepted(command);
     }
     taken_last_cycle_ = true;
+    b.windows.update_accepted(command.tenant & 0xF);
     if (command.op == static_cast<unsigned>(UpdateOp::EpochSwitch)) switches_in_flight++;
   };
   b.apb.switch_in_flight = [this] { return switches_in_flight > 0; };
@@ -161,6 +163,7 @@ Updates::Updates(Bench& bench)
       return;
     }
     const UpdateCommand command = sent[board->responses()];
+    b.windows.update_responded(command.tenant & 0xF);
     for (const std::string& message : board->update_response(word)) b.checks.fail("%s", message.c_str());
     received.push_back(response);
     if (command.op == static_cast<unsigned>(UpdateOp::EpochSwitch) && switches_in_flight) switches_in_flight--;
