@@ -1775,8 +1775,8 @@ and the table now names their current lines.
 The read arbitration change of this release removed the lines of m15 to
 m17, m19 and m51 in the DRR, so with the seven above 12 of the 77 rows no
 longer count and 65 do. In this release's CI run, on commit
-a4f3725, the mutant table ran beside the other checks in 1,607 s and
-passed. Each mutant build took 5 to 143 s.
+bbff9bc, the mutant table ran beside the other checks in 1,907 s and
+passed. Each mutant build took 6 to 231 s.
 
 .. list-table::
    :header-rows: 1

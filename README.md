@@ -170,11 +170,11 @@ backlogged (4 in the small build) and a memory latency drawn uniformly from
 | route replacements, an ADD and a DELETE in turn, in one tenant, at one update per 64 lookups | pace and fall as above | 2,228 of 2,229 answered, fall 1.36% (large); 884 of 885, 0.96% (small) | `make test` (`perf_update_replace_one_tenant`) |
 | the same spread over the tenants | pace and fall as above | 2,312 of 2,308, 1.52% (large); 1,004 of 1,006, 1.22% (small) | `make test` (`perf_update_replace_spread`) |
 | the three mixes at one update per 32 lookups | none | `perf_update_double` 4,278 of 4,553 answered, fall 2.81% (large), 1,715 of 1,754, 1.99% (small); one tenant's replacements 3,804 of 4,569, 2.45% (large), 1,338 of 1,844, 1.51% (small); spread replacements 3,938 of 4,424, 2.46% (large), 1,864 of 2,295, 1.97% (small) | `make test` (`perf_update_double`, `perf_update_replace_one_tenant_double`, `perf_update_replace_spread_double`) |
-| line, branch and cover-point coverage, top-level tests, all builds merged | 90% | 99.66% of lines (1,455 of 1,460), 98.15% of branches (1,431 of 1,458), 6 of 6 cover points | `make coverage-gate` |
+| line, branch and cover-point coverage, top-level tests, all builds merged | 90% | 99.66% of lines (1,462 of 1,467), 98.16% of branches (1,443 of 1,470), 6 of 6 cover points | `make coverage-gate` |
 | formal proofs | pass | 10 proofs pass, 9 of them unbounded and the update engine's response order bounded at 10 cycles, 2 cover runs reach their targets, and the properties pass in both simulators | `make formal` |
 | Murphi models of the update ordering and of the flow table's commit protocol | every normal run passes and every variant without a wait ends in a counterexample, each run within five minutes | update ordering: 58 of 58 runs as expected, the longest 74 s; commit protocol: 12 of 12 with the commit turn that skips a side waiting for its stream, the longest 68 s; on this RTL, one run at a time on a loaded machine | `make model` |
 | mutants killed or proved equivalent | 30, at most two waived | 77 drawn, 65 count (12 lines gone, 5 of them with the read arbitration change): 60 killed, 3 proved equivalent (m03, m50, m65), 2 waived (m12, m23), no survivor | `make mutants` |
-| CI in a fresh clone with an empty HOME, both blocks side by side | about 30 minutes each, the whole run within 45 minutes | 27 min 3 s (1,623 s) on 8 cores for commit a4f3725, passing, with every check of both blocks, with `TERM=dumb` and a seed sweep of up to three test runs at a time beside it for its first 25 minutes; the LPM engine's side ended after 1,607 s and the flow table's after 1,623 s | `.ci/run` (`make ci`) |
+| CI in a fresh clone with an empty HOME, both blocks side by side | about 30 minutes each, the whole run within 45 minutes | 41 min 4 s (2,464 s) on 8 cores for commit bbff9bc, passing, with every check of both blocks, with `TERM=dumb` and up to eight other test, build and proof jobs beside it for the whole run; the mutant tables took 1,907 s (LPM engine) and 1,956 s (flow table) of it | `.ci/run` (`make ci`) |
 
 The latency figure is the block's own time as the interface specification
 defines it under "Performance targets": from the request handshake to
