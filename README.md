@@ -320,6 +320,10 @@ checks are incomplete for the LPM engine:
 - Only the reduced build's netlists are proved equivalent and simulated,
   and only the synthesized one is simulated, not the routed one.
 - The top-level list has not run in the second simulator on this RTL.
+- The RREADY check of the update tests counts a lookup that overlaps an
+  update command of its own tenant as one that may need no read, because
+  it can see the tables from before or after the command. RREADY low beside
+  such a lookup is therefore not checked against its read count.
 - Mutant m20 fires assertions that do not stop the simulation, and its log
   grows to millions of lines.
 - On seeds other than the fixed ones, `update_delete_past_add` fails on
