@@ -264,14 +264,24 @@ checks are incomplete for the LPM engine:
   cycles apart, so one that waits behind three others takes about 27
   cycles.
 - The read shares are within 0.95 to 1.05 in every case on the fixed seeds
-  of both builds, and on seeds 1 to 3 of `fairness_heavy` in the large
-  build. On seed 3 of `fairness_heavy` in the small build, with one weight
-  of 91 for all four tenants and tenant 0 loaded, tenant 3 (0.945 reads a
-  lookup, all 64 of its contexts in use) gets 0.928 of its share. Its
-  lookups take about 575 cycles for reads of 315 from AR to last beat, so
-  its reads wait for the grant longer than its contexts can cover. Seeds 1
-  and 2 pass. Since the kept credit follows the weight, a participant of
-  weight 16 or more can save up to 510 beats and send them in one burst.
+  of both builds, and on seeds 1 to 5 of `fairness_weights`,
+  `fairness_large_weights`, `fairness_heavy` and `perf_fairness` in the
+  large build. In the small build every one of those runs passes but seed 3
+  of `fairness_heavy`. There, with one weight of 91 for all four tenants
+  and tenant 0 loaded, tenant 3 (0.945 reads a lookup, all 64 of its
+  contexts in use) gets 0.928 of its share. The scheduler does not hold it
+  back. Its credit stays near the cap (440 beats on average), and its reads
+  wait 13 cycles on average for the grant, which is the pace's rate through
+  bursts of its own reads. Its contexts are held for about 555 cycles, and
+  about 200 of them are spent waiting for earlier results in the tenant's
+  order. About 3% of its lookups read an overflow bucket after the primary
+  one, so they take two memory latencies (about 660 cycles to the decision,
+  against 310 for the rest), and the results behind them wait. Its 64
+  contexts then carry 0.217 beats a cycle against a share of 0.234.
+  Granting its reads from the reserve as well gave 0.896, because they
+  queued longer for the R channel. Since the kept credit follows the
+  weight, a participant of weight 16 or more can save up to 510 beats and
+  send them in one burst.
 - A lookup of several reads can miss the latency target even with an
   empty pipeline, because the AR channel takes one address a cycle and, in
   the small build, the R channel takes two beats a read. With every read of
