@@ -429,6 +429,20 @@ cap of 32 reads for all would let a tenant of weight 1 in the small build
 make up 64 rounds and one of weight 4 only 16. No participant can save up a
 burst of more than the cap.
 
+Credit and bands only decide how long a read waits for its grant. A
+tenant's beats are also bounded by its contexts over the time each one is
+held, and most of that time lies outside the scheduler: the memory latency,
+and the wait of a decided lookup for its turn in the tenant's result order.
+When that bound is below the tenant's share, its credit sits at the cap,
+each of its reads goes on the next normal grant, and the other tenants take
+the beats it leaves. Lookups that read an overflow bucket make this likely,
+because they take two memory latencies and every later result of the
+tenant waits for them. We tried two changes for such a tenant. Granting its
+reads from the reserve as well only moved the wait into the memory's R
+queue, and its share fell. Holding back the other tenants' grants while its
+credit sits at the cap raised its share, but only by leaving the R channel
+idle, so neither is part of the design.
+
 Credit that covers a read but waits for a tracker slot also holds back the
 next round. A primary or update read can be issued only when a slot is
 free, and an overflow hop needs none, so while the pool is empty the cycle
