@@ -599,12 +599,15 @@ in ``dv/tb/known_failures.txt``, and a failing unit testbench run in
 ``dv/unit/known_failures.txt``. The top-level list names ``perf_latency``
 in both builds, and the unit list names none.
 
-``fairness_heavy`` passes in both builds on its fixed seed, and on seeds 1
-to 3 in the large build (0.995 to 1.005 on the fixed seed). In the small
-build it passes on seeds 1 and 2 and fails on seed 3, where tenant 3, of
-the fewest reads (0.945 a lookup) with one weight of 91 for all four
-tenants, gets 0.928 of its share. A large run takes about 57 s and a small
-run about 45 s.
+``fairness_heavy`` passes in both builds on its fixed seed (0.995 to 1.005),
+and on seeds 1 to 5 in the large build (0.980 to 1.016). In the small build
+it passes on seeds 1, 2, 4 and 5 (0.990 to 1.004) and fails on seed 3, where
+tenant 3, of the fewest reads (0.945 a lookup) with one weight of 91 for
+all four tenants, gets 0.928 of its share. On seeds 1 to 5,
+``fairness_weights`` gives 0.998 to 1.002 (large) and 0.961 to 1.020
+(small), ``fairness_large_weights`` 0.993 to 1.011 and 0.987 to 1.007, and
+``perf_fairness`` 1.000 in both builds. A large run takes about 57 s and a
+small run about 45 s.
 
 The engine whose spare refusal counts every failure of the tenant, sampled
 in the first cycle in which the ADD is presented, passes
