@@ -330,6 +330,14 @@ checks are incomplete for the LPM engine:
 - Only the reduced build's netlists are proved equivalent and simulated,
   and only the synthesized one is simulated, not the routed one.
 - The top-level list has not run in the second simulator on this RTL.
+- On seeds other than the fixed one, a lookup of seven or eight reads of
+  the sparse tenant in `sparse_service` (large build) takes 25 to 27 cycles
+  of the block's own on seeds 1, 3 and 9, with its first AR 11 to 13 cycles
+  after the request handshake instead of 10, in three of four cases with no
+  read of its tenant outstanding. The cause has not been looked into. On
+  the same sweep `fairness_heavy` small seed 7 (0.947) and
+  `fairness_large_weights` small seed 10 (0.949) fall short like seed 3,
+  each on the tenant of fewest reads a lookup with every context in use.
 - The RREADY check of the update tests counts a lookup that overlaps an
   update command of its own tenant as one that may need no read, because
   it can see the tables from before or after the command. RREADY low beside
