@@ -253,8 +253,8 @@ checks are incomplete for the LPM engine:
   next lookup waits in the round robin for up to `2T - 1` admissions.
   Admission marks only a tenant that holds no context, because backlogged
   tenants whose queues ran empty for a moment took early turns ahead of the
-  tenant under its share. `sparse_service` meets 24 cycles at its limit in
-  both builds, but this wait is not bounded in the latency budget.
+  tenant under its share. `sparse_service` meets 24 cycles at its limit on
+  its fixed seed in both builds, but this wait is not bounded in the latency budget.
 - A lookup decided without a read (no candidate, or a disabled tenant)
   takes one R channel cycle in the large build, where RREADY is held low for
   a cycle to free its decision, at most one cycle in four. A tenant that
@@ -279,7 +279,10 @@ checks are incomplete for the LPM engine:
   against 310 for the rest), and the results behind them wait. Its 64
   contexts then carry 0.217 beats a cycle against a share of 0.234.
   Granting its reads from the reserve as well gave 0.896, because they
-  queued longer for the R channel. Since the kept credit follows the
+  queued longer for the R channel. On seeds 7 of `fairness_heavy` (0.947)
+  and 10 of `fairness_large_weights` (0.949) the small build falls short
+  the same way, on the tenant of fewest reads a lookup with every context
+  in use. Since the kept credit follows the
   weight, a participant of weight 16 or more can save up to 510 beats and
   send them in one burst.
 - A lookup of several reads can miss the latency target even with an
@@ -334,10 +337,11 @@ checks are incomplete for the LPM engine:
   the sparse tenant in `sparse_service` (large build) takes 25 to 27 cycles
   of the block's own on seeds 1, 3 and 9, with its first AR 11 to 13 cycles
   after the request handshake instead of 10, in three of four cases with no
-  read of its tenant outstanding. The cause has not been looked into. On
-  the same sweep `fairness_heavy` small seed 7 (0.947) and
-  `fairness_large_weights` small seed 10 (0.949) fall short like seed 3,
-  each on the tenant of fewest reads a lookup with every context in use.
+  read of its tenant outstanding. That is by the interface specification's
+  measure, to the drawn latency of the read that would end last. The test
+  in this tree measures from the AR of the read that returned last and
+  fails on large seeds 1, 2, 3, 8, 9 and 10. The cause has not been looked
+  into.
 - The RREADY check of the update tests counts a lookup that overlaps an
   update command of its own tenant as one that may need no read, because
   it can see the tables from before or after the command. RREADY low beside
