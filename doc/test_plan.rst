@@ -110,6 +110,31 @@ Top-level tests
        target of a tenant under its share allows the memory latency plus 24
        cycles, and a lookup of tenant 0 has no memory latency, so its result
        must be valid within 24 cycles of the request handshake
+   * - ``decision_burst``
+     - the tables, memory and busy tenants of ``decision_loaded``, with
+       tenants 0 to 3 idle and their filter words zero (tenants 0 to 2 in
+       the small build, which has four tenants, so that one stays busy).
+       Every 50 to 350 cycles after the last result of the previous burst,
+       each idle tenant sends one IPv4 lookup, in consecutive cycles and
+       ahead of the busy tenants' requests, for 40,000 cycles. Each of
+       these lookups is decided DEFAULT at arrival, so its result must be
+       valid within 24 cycles of its own request handshake
+   * - ``early_turn_held``
+     - the busy tenants of ``decision_loaded`` on tenants 1 and up, and
+       tenant 0 with ``GUARANTEE`` 32, two or three IPv4 slots of /16 to
+       /32, ``BUDGET`` = ``B_MAX``, every bit of its filter words set and 30
+       to 40 routes at its longest slot length, none in an overflow bucket.
+       Each key lies under one of those routes, so a lookup reads every
+       candidate's bucket in one round and is decided by the hit of its
+       longest one, while the shorter candidates' reads can still be at the
+       memory and keep the context. Tenant 0 sends its next lookup 1 to 40
+       cycles after each result, for 40,000 cycles. The block's own time of
+       each lookup, from the request handshake to the AR of the deciding
+       read plus from that read's last R beat to result TVALID (and any
+       cycle in which its beat waits on RREADY low), must be at most 24
+       cycles. The test also reports the longest wait for the deciding AR
+       and how many lookups were sent while a read of the previous one was
+       outstanding
    * - ``result_marks``
      - marked tenants among ready unmarked ones. Tenants ``T/2`` to ``T - 1``
        each queue 16 lookups behind TREADY and have two results taken, then

@@ -44,8 +44,16 @@ void write_enable(Bench& b, unsigned tenant, bool enable) {
           "TENANT_CTRL");
 }
 
-// Every read one latency drawn from [low, high], ARREADY high and a due
-// beat returned in every cycle
+// Keeps every tenant's credit counter above 2,000
+void top_up_credits(Bench& b) {
+  if (!b.credits.idle()) return;
+  for (unsigned t = 0; t < b.tenants(); t++) {
+    if (b.credits.counter(t) < 2000) b.credits.grant(t, 4000);
+  }
+}
+
+}  // namespace
+
 void set_memory(Bench& b, unsigned low, unsigned high) {
   b.memory.options.latency_min = low;
   b.memory.options.latency_max = high;
@@ -55,35 +63,38 @@ void set_memory(Bench& b, unsigned low, unsigned high) {
   b.memory.options.interleave = true;
 }
 
-// Keeps every tenant's credit counter above 2,000
-void top_up_credits(Bench& b) {
-  if (!b.credits.idle()) return;
-  for (unsigned t = 0; t < b.tenants(); t++) {
-    if (b.credits.counter(t) < 2000) b.credits.grant(t, 4000);
-  }
-}
-
-// Lookups measured and over the limit, and the worst wait with its request
-// handshake and the results of other tenants meanwhile
-struct WaitTally {
-  uint64_t measured = 0;
-  uint64_t late = 0;
-  uint64_t worst = 0;
-  uint64_t worst_at = 0;
-  uint64_t worst_others = 0;
-
-  void add(uint64_t took, uint64_t limit, uint64_t accepted, uint64_t others) {
-    measured++;
-    if (took > limit) late++;
-    if (took > worst) {
-      worst = took;
-      worst_at = accepted;
-      worst_others = others;
+swl::Config one_read_config(Bench& b, std::mt19937_64& rng) {
+  swl::RandomConfigOptions options;
+  options.v4_slots = 1;
+  options.v6_slots = 0;
+  options.table_log2 = 4;
+  options.budget = 1;
+  swl::Config config = swl::random_config(b.build, rng(), options);
+  config.enable = true;
+  for (swl::TenantConfig& tenant : config.tenant) {
+    tenant.enable = true;
+    tenant.guarantee = 32;
+    tenant.shared_max = 0;
+    uint32_t nexthop = 1 + static_cast<uint32_t>(rng() % 0xFFFFFE);
+    for (swl::BankConfig& bank : tenant.bank) {
+      for (swl::FamilyConfig& family : bank.family) {
+        family.lengths.fill(swl::kLenUnused);
+        family.region_log2 = 0;
+      }
+      bank.family[swl::kFamilyV4].lengths[0] = 24;
+      bank.family[swl::kFamilyV4].default_valid = true;
+      bank.family[swl::kFamilyV4].default_nexthop = nexthop;
     }
   }
-};
+  return config;
+}
 
-}  // namespace
+void fill_one_read_words(Bench& b, unsigned first_busy) {
+  for (unsigned t = first_busy; t < b.tenants(); t++) {
+    const swl::TenantConfig& tc = b.config.tenant[t];
+    b.tables->filters().set_word(0, tc.bank[tc.active_bank].family[swl::kFamilyV4].region_base, ~uint64_t{0});
+  }
+}
 
 // A tenant with one lookup at a time among tenants that keep their ingress
 // queues full, then one enabled tenant among disabled ones, all backlogged
@@ -665,35 +676,10 @@ void test_decision_loaded(Bench& b) {
   const uint64_t limit = 24;
   const uint64_t window = 40000;
 
-  swl::RandomConfigOptions options;
-  options.v4_slots = 1;
-  options.v6_slots = 0;
-  options.table_log2 = 4;
-  options.budget = 1;
-  swl::Config config = swl::random_config(b.build, rng(), options);
-  config.enable = true;
-  for (swl::TenantConfig& tenant : config.tenant) {
-    tenant.enable = true;
-    tenant.guarantee = 32;
-    tenant.shared_max = 0;
-    uint32_t nexthop = 1 + static_cast<uint32_t>(rng() % 0xFFFFFE);
-    for (swl::BankConfig& bank : tenant.bank) {
-      for (swl::FamilyConfig& family : bank.family) {
-        family.lengths.fill(swl::kLenUnused);
-        family.region_log2 = 0;
-      }
-      bank.family[swl::kFamilyV4].lengths[0] = 24;
-      bank.family[swl::kFamilyV4].default_valid = true;
-      bank.family[swl::kFamilyV4].default_nexthop = nexthop;
-    }
-  }
+  swl::Config config = one_read_config(b, rng);
   b.reset();
   b.use_config(config);
-  for (unsigned t = 0; t < tenants; t++) {
-    if (t == light) continue;
-    const swl::TenantConfig& tc = b.config.tenant[t];
-    b.tables->filters().set_word(0, tc.bank[tc.active_bank].family[swl::kFamilyV4].region_base, ~uint64_t{0});
-  }
+  fill_one_read_words(b, light + 1);
   b.program(true);
 
   set_memory(b, 200, 400);

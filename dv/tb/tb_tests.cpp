@@ -2,6 +2,7 @@
 #include "tb_service_tests.h"
 #include "tb_update_tests.h"
 #include "tb_arbitration_tests.h"
+#include "tb_turn_tests.h"
 
 #include <algorithm>
 #include <cmath>
@@ -3584,6 +3585,8 @@ const std::vector<TestCase> kTests = {
     {"decision_wait", test_decision_wait},
     {"decision_run", test_decision_run},
     {"decision_loaded", test_decision_loaded},
+    {"decision_burst", test_decision_burst},
+    {"early_turn_held", test_early_turn_held},
     {"result_marks", test_result_marks},
     {"reset_first_cycle", test_reset_first_cycle},
     {"reset_mid_traffic", test_reset_mid_traffic},
