@@ -31,6 +31,9 @@ module swl_read_tracker
     // AXI4 read data
     input logic m_axi_rvalid_i,
     output logic m_axi_rready_o,
+
+    // A beat presented while RREADY was low, one cycle late
+    output logic beat_held_o,
     input logic [IdW-1:0] m_axi_rid_i,
     input logic [DataW-1:0] m_axi_rdata_i,
     input logic [1:0] m_axi_rresp_i,
@@ -102,6 +105,7 @@ module swl_read_tracker
   localparam int unsigned FirstBeatW = $bits(first_beat_t);
 
   logic rready_q;
+  logic beat_held_q;
   logic beat;
 
   logic s1_valid_q;
@@ -197,6 +201,16 @@ module swl_read_tracker
   end
 
   assign m_axi_rready_o = rready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_held_q <= 1'b0;
+    end else begin
+      beat_held_q <= m_axi_rvalid_i && !rready_q;
+    end
+  end
+
+  assign beat_held_o = beat_held_q;
   assign beat = m_axi_rvalid_i && rready_q;
 
   // Slot table, written at issue and read by the returning beat
@@ -506,7 +520,7 @@ module swl_read_tracker
 
   // Interface checks
   `SWL_ASSERT(RreadyUnlessSkipped, $past(rst_ni) |-> m_axi_rready_o == !$past(skip_beat_i))
-  `SWL_ASSERT(RreadyLowAlone, $past(rst_ni) && !m_axi_rready_o |=> m_axi_rready_o [* 3])
+  `SWL_ASSERT(HeldAsSeen, $past(rst_ni) |-> beat_held_o == $past(m_axi_rvalid_i && !m_axi_rready_o))
   `SWL_ASSERT_KNOWN(SkipKnown, skip_beat_i)
   `SWL_ASSERT_HANDSHAKE(SlotOfferStable, slot_avail_o, slot_take_i, slot_id_o)
   `SWL_ASSERT(TakeOnlyOffered, slot_take_i |-> slot_avail_o)

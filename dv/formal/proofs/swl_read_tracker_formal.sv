@@ -36,6 +36,7 @@ module swl_read_tracker_formal
   logic slot_avail;
   rslot_t slot_id;
   logic rready;
+  logic beat_held;
   logic ovf_valid;
   overflow_req_t ovf;
   logic outcome_valid;
@@ -90,6 +91,7 @@ module swl_read_tracker_formal
       .skip_beat_i(skip_beat_i),
       .m_axi_rvalid_i(m_axi_rvalid_i),
       .m_axi_rready_o(rready),
+      .beat_held_o(beat_held),
       .m_axi_rid_i(m_axi_rid_i),
       .m_axi_rdata_i(m_axi_rdata_i),
       .m_axi_rresp_i(m_axi_rresp_i),

@@ -17,6 +17,7 @@ module swl_read_tracker_props
     input logic skip_beat_i,
     input logic m_axi_rvalid_i,
     input logic m_axi_rready_o,
+    input logic beat_held_o,
     input logic [IdW-1:0] m_axi_rid_i,
     input logic m_axi_rlast_i,
     input logic ovf_valid_o,
@@ -203,29 +204,26 @@ module swl_read_tracker_props
   `SWL_PROVE(HopFlags, hop_q == hop_expected)
   `SWL_PROVE(StageTwoHop, !final_q[1] || (s2_hop == hop_q[s2_rid]))
 
-  // RREADY follows the skip asked one cycle earlier, and priority select asks
-  // at most once in any four cycles
-  localparam int unsigned SkipSpacing = 4;
-
+  // RREADY follows the skip asked one cycle earlier, and a beat presented
+  // while it is low is reported as held one cycle later
   logic out_of_reset_q;
-  logic [SkipSpacing-2:0] skip_past_q;
-  logic [SkipSpacing-2:0] low_past_q;
+  logic skip_past_q;
+  logic held_past_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_of_reset_q <= 1'b0;
-      skip_past_q <= '0;
-      low_past_q <= '0;
+      skip_past_q <= 1'b0;
+      held_past_q <= 1'b0;
     end else begin
       out_of_reset_q <= 1'b1;
-      skip_past_q <= {skip_past_q[SkipSpacing-3:0], skip_beat_i};
-      low_past_q <= {low_past_q[SkipSpacing-3:0], out_of_reset_q && !m_axi_rready_o};
+      skip_past_q <= skip_beat_i;
+      held_past_q <= m_axi_rvalid_i && !m_axi_rready_o;
     end
   end
 
-  `SWL_ASSUME(SkipSpaced, !skip_beat_i || (skip_past_q == '0))
-  `SWL_PROVE(RreadyAsAsked, !out_of_reset_q || (m_axi_rready_o == !skip_past_q[0]))
-  `SWL_PROVE(RreadyLowSpaced, !out_of_reset_q || m_axi_rready_o || (low_past_q == '0))
+  `SWL_PROVE(RreadyAsAsked, !out_of_reset_q || (m_axi_rready_o == !skip_past_q))
+  `SWL_PROVE(HeldReported, beat_held_o == held_past_q)
 
   // A hop keeps its slot and is taken once per slot
   `SWL_PROVE(HopOnce, !ovf_valid_o || !hopped_q[hop_id])
