@@ -47,6 +47,9 @@ module swl_probe_sched
     input logic [T-1:0] tenant_active_i,
     input logic update_active_i,
 
+    // R beat held back in the cycle before
+    input logic beat_held_i,
+
     // Read tracker slots
     input logic slot_avail_i,
     input rslot_t slot_id_i,
@@ -344,6 +347,7 @@ module swl_probe_sched
       .clk_i(clk_i),
       .rst_ni(rst_ni),
       .grant_i(grant_valid),
+      .held_i(beat_held_i),
       .normal_ok_o(pace_ok),
       .early_ok_o(pace_early_ok)
   );

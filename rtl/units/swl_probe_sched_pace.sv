@@ -4,6 +4,8 @@
 // 15/16 of the beat rate, and a participant back from idle can send several
 // reads back to back while the memory's R queue stays short. The normal
 // budget banks one beat, and a beat it has no room for goes to the reserve.
+// An R beat that the block held back with RREADY low is a beat the memory
+// could not return, so it is owed and paid from the next normal beats.
 module swl_probe_sched_pace #(
     parameter int unsigned Cost = 1,
     parameter int unsigned ReserveBeats = 8,
@@ -13,6 +15,7 @@ module swl_probe_sched_pace #(
     input logic rst_ni,
 
     input  logic grant_i,
+    input  logic held_i,
     output logic normal_ok_o,
     output logic early_ok_o
 );
@@ -24,6 +27,8 @@ module swl_probe_sched_pace #(
   localparam int unsigned NormalW = $clog2(Cost + 2);
   localparam int unsigned ReserveW = $clog2(ReserveBeats + 1);
   localparam int unsigned SumW = ((NormalW > ReserveW) ? NormalW : ReserveW) + 1;
+  localparam int unsigned DebtMax = 7;
+  localparam int unsigned DebtW = $clog2(DebtMax + 1);
 
   if (Period < 4 || (Period & (Period - 1)) != 0) begin : gen_period_check
     $error("pace period must be a power of two of at least 4");
@@ -44,8 +49,12 @@ module swl_probe_sched_pace #(
   reserve_t reserve_d;
   logic normal_ok_q;
   logic early_ok_q;
+  logic [DebtW-1:0] debt_q;
+  logic [DebtW-1:0] debt_d;
 
   // Beats of this cycle
+  logic phase_beat;
+  logic pay;
   logic normal_beat;
   logic reserve_beat;
   normal_t normal_avail;
@@ -59,7 +68,17 @@ module swl_probe_sched_pace #(
   logic [1:0] permit_idle;
   logic [1:0] permit_spent;
 
-  assign normal_beat = (phase_q != '0) && (phase_q != PhaseW'(Period / 2));
+  function automatic logic beat_phase(logic [PhaseW-1:0] phase);
+    return (phase != '0) && (phase != PhaseW'(Period / 2));
+  endfunction
+
+  // Held beats
+  assign phase_beat = beat_phase(phase_q);
+  assign pay = phase_beat && (debt_q != '0);
+  assign normal_beat = phase_beat && !pay;
+  assign debt_d = (debt_q == DebtW'(DebtMax)) ? debt_q - DebtW'(pay) :
+      debt_q + DebtW'(held_i) - DebtW'(pay);
+
   assign reserve_beat = (phase_q == '0) && (reserve_q != reserve_t'(ReserveBeats));
   assign normal_avail = normal_q + normal_t'(normal_beat);
   assign reserve_avail = reserve_q + reserve_t'(reserve_beat);
@@ -75,10 +94,10 @@ module swl_probe_sched_pace #(
   // Next cycle's permissions, formed for both outcomes of the grant so that
   // the grant only selects
   function automatic logic [1:0] permits(normal_t normal, reserve_t reserve,
-                                         logic [PhaseW-1:0] phase);
+                                         logic [PhaseW-1:0] phase, logic in_debt);
     sum_t normal_next;
     sum_t reserve_next;
-    normal_next = sum_t'(normal) + sum_t'((phase != '0) && (phase != PhaseW'(Period / 2)));
+    normal_next = sum_t'(normal) + sum_t'(beat_phase(phase) && !in_debt);
     reserve_next = sum_t'(reserve) + sum_t'((phase == '0) && (reserve != reserve_t'(ReserveBeats)));
     return {normal_next >= sum_t'(Cost), normal_next + reserve_next >= sum_t'(Cost)};
   endfunction
@@ -92,8 +111,8 @@ module swl_probe_sched_pace #(
   assign normal_spent = from_normal ? normal_avail - normal_t'(Cost) : '0;
   assign reserve_spent = from_normal ? reserve_avail :
       reserve_avail - reserve_t'(sum_t'(Cost) - sum_t'(normal_avail));
-  assign permit_idle = permits(normal_idle, reserve_idle, phase_d);
-  assign permit_spent = permits(normal_spent, reserve_spent, phase_d);
+  assign permit_idle = permits(normal_idle, reserve_idle, phase_d, debt_d != '0);
+  assign permit_spent = permits(normal_spent, reserve_spent, phase_d, debt_d != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -102,8 +121,10 @@ module swl_probe_sched_pace #(
       reserve_q <= reserve_t'(ReserveBeats);
       normal_ok_q <= (NormalCap >= Cost);
       early_ok_q <= 1'b1;
+      debt_q <= '0;
     end else begin
       phase_q <= phase_d;
+      debt_q <= debt_d;
       normal_q <= normal_d;
       reserve_q <= reserve_d;
       {normal_ok_q, early_ok_q} <= grant_i ? permit_spent : permit_idle;
@@ -120,6 +141,7 @@ module swl_probe_sched_pace #(
   `SWL_ASSERT(EarlyOkExact,
               early_ok_q == (sum_t'(normal_avail) + sum_t'(reserve_avail) >= sum_t'(Cost)))
   `SWL_ASSERT(NormalImpliesEarly, normal_ok_q |-> early_ok_q)
+  `SWL_ASSERT(DebtBelowMax, debt_q < DebtW'(DebtMax))
 
 `ifndef SYNTHESIS
   // A window of 256 cycles drops one beat in every period and starts with at

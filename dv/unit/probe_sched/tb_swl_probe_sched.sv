@@ -62,6 +62,8 @@ module tb_swl_probe_sched #(
   rslot_entry_t slot_wr;
   logic arvalid;
   logic arready;
+  logic beat_held = 1'b0;
+  int held_pct = 0;
   addr_t araddr;
   logic [IdW-1:0] arid;
   logic issue_valid;
@@ -87,6 +89,7 @@ module tb_swl_probe_sched #(
     .tenant_waiting_i(tenant_waiting),
     .tenant_active_i(tenant_active),
     .update_active_i(update_active),
+    .beat_held_i(beat_held),
     .slot_avail_i(slot_avail),
     .slot_id_i(slot_id),
     .slot_take_o(slot_take),
@@ -531,6 +534,9 @@ module tb_swl_probe_sched #(
     if (stall_left > 0) stall_left--;
     else if (chance(ph.stall_pct)) stall_left = urange(1, ph.stall_max);
     arready = stall_left == 0 && chance(ph.arready_pct);
+
+    // R beats held back by the decision path
+    beat_held = chance(held_pct);
   endtask
 
   // Sample: inputs and outputs of this cycle
@@ -633,7 +639,7 @@ module tb_swl_probe_sched #(
     // R channel budget: one beat a cycle, plus the reads that the AR queue
     // and both stages may release at once after a stall, the beat banked in
     // the normal budget and the reserve of early grants
-    pace_tokens = (pace_tokens + 1 > PaceCap) ? PaceCap : pace_tokens + 1;
+    if (!beat_held) pace_tokens = (pace_tokens + 1 > PaceCap) ? PaceCap : pace_tokens + 1;
     if (handshake) pace_tokens -= Beats;
     check(pace_tokens >= 0, "reads paced to the R channel",
           $sformatf("AR handshakes ahead of the R channel by %0d beats", -pace_tokens));
@@ -994,10 +1000,12 @@ module tb_swl_probe_sched #(
       set_weights(0);
       ph = p;
       feeding = 1'b1;
+      held_pct = 10;
       repeat (40000) begin
         step();
         if (cycle % 5000 == 0) ph.pool_limit = chance(50) ? urange(2, 16) : R;
       end
+      held_pct = 0;
       drain("random");
     end
 
