@@ -468,7 +468,9 @@ read spends ``beats_per_bucket`` beats. The normal budget banks one beat,
 and a beat that it has no room for goes to the reserve. Normal grants
 therefore run at 15/16 of the beat rate once every participant is
 backlogged, and the reserve is spent only by early grants (see Early
-service).
+service). A beat that the R channel could not take because the decision
+path held RREADY low is owed, and the next normal beats pay it before they
+add to the budget.
 
 We keep the rate under the R channel for two reasons. A grant rate at or
 above it would not move more data, because the R channel carries one beat per
@@ -999,29 +1001,38 @@ to hold RREADY low for one cycle. A request in cycle ``t`` keeps RREADY low
 in ``t + 2`` and leaves stage 1 empty in ``t + 6``, and a pending decision
 takes that cycle as any other free one.
 
-A request is made in the cycle a lookup is decided at arrival. A second rule
-keeps progress from depending on the first free cycle reaching the right
-decision: when stage 1 blocked the queue in the previous cycle and the queue
-holds more decisions than requests made in the last six cycles, we ask
-again. With two beats a bucket (small and reduced builds) stage 1 rarely
+The unit counts the decisions without reads that are owed a free cycle,
+from the arrival that decides them to the cycle they leave the queue, and
+asks while that count is larger than the number of requests made in the
+last six cycles. It asks only while stage 1 would hold those decisions
+back. In the large build that means stage 1 decided in each of the last
+three cycles, or the queue was blocked in the previous one, so a lookup
+decided at arrival during a run of stage 1 decisions asks in its arrival
+cycle. With two beats a bucket (small and reduced builds) stage 1 rarely
 decides in two cycles running, because each decision takes two beats and
-only interleaved beats of different reads bring two together. There we make
-no request on arrival and ask only after the queue was blocked in two
-cycles in a row, so these builds skip a beat only under such a run. Requests are at least four cycles apart. An arrival that comes too
-soon after the last request keeps its request until the spacing allows it.
-For example, under a steady stream of stage 1 decisions, a lookup without
-candidates that arrives in cycle 0 asks in cycle 0, enters the queue in
-cycle 4 and takes the free cycle 6, and its DEFAULT is in the decision
-register in cycle 7.
+only interleaved beats of different reads bring two together, so there we
+ask only after the queue was blocked in two cycles in a row. In a sparse
+stream of stage 1 decisions the free cycles come by themselves, and a
+request there would cost a beat for nothing.
 
-The cost is one R beat for each lookup decided at arrival, since the memory
-keeps the beat and presents it again a cycle later, and no more than one
-cycle in four however many such lookups arrive. A request is made only while
-a decision without reads waits in the unit, or in the cycle it leaves for
-the decision register, which is several cycles before its result leaves the
-block. RREADY is therefore low only between such a lookup's request and its
-result, as Read requests in the interface specification requires. An
-assertion checks the spacing.
+Requests spend tokens from a bucket of four, refilled by one every four
+cycles. A burst of lookups decided at arrival, up to four of them, gets its
+free cycles back to back, and in any ``n`` cycles there are at most
+``4 + ceil(n / 4)`` requests. For example, under a steady stream of stage 1
+decisions, a lookup without candidates that arrives in cycle 0 asks in
+cycle 0, enters the queue in cycle 4 and takes the free cycle 6, and its
+DEFAULT is in the decision register in cycle 7. Three more that arrive in
+cycles 1 to 3 ask in their own cycles and leave in cycles 7 to 9.
+
+Each request costs one R beat, since the memory keeps the beat and presents
+it again a cycle later. The read tracker reports every cycle in which a
+beat was presented with RREADY low, and the probe scheduler's grant budget
+pays for it with its next normal beat. The reads granted therefore never
+outrun what the R channel can carry. A request is made only while a
+decision without reads is owed, which is several cycles before its result
+leaves the block. RREADY is therefore low only between such a lookup's
+request and its result, as Read requests in the interface specification
+requires. Assertions check the request rate and the count.
 
 A pending context's group is loaded at least once in every ``C / 32``
 loads, and within the group the pointer passes each of the other 31

@@ -381,11 +381,12 @@ Every read is one 64-byte aligned bucket: ``ARLEN`` is ``beats - 1``,
 ``ARPROT`` 000. ARID is the read's tracker slot. An overflow read reuses the
 slot, and so the ARID, of its primary. The subordinate may return reads of
 different IDs in any order and, in the small build, interleave their beats.
-RREADY is high after reset except in single cycles in which the block makes
-room in its decision path for a lookup decided without a read. Such a cycle
-comes only while a lookup that needs no read is between its request
-handshake and its result, RREADY is never low in two cycles in a row, and in
-any four consecutive cycles it is low in at most one. The block assumes that
+RREADY is high after reset except in cycles in which the block makes room
+in its decision path for a lookup decided without a read. Such a cycle comes
+only while a lookup that needs no read is between its request handshake and
+its result, and in any ``n`` consecutive cycles RREADY is low in at most
+``4 + ceil(n / 4)`` of them. A burst of such lookups can therefore take up
+to four cycles back to back, and over long windows at most a quarter. The block assumes that
 memory is single-copy atomic for each aligned 32 bytes.
 
 Bucket format

@@ -451,12 +451,19 @@ void AxiMemory::sample(const Pins& pins) {
   // RREADY low only beside a lookup without a read, and never often
   if (open && !pins.rready) {
     rready_low_cycles++;
-    if (rready_low_seen_ && now - last_rready_low_ == 1) {
-      checks.fail("RREADY low in cycles %llu and %llu, two in a row", static_cast<unsigned long long>(now - 1),
-                  static_cast<unsigned long long>(now));
-    } else if (rready_low_seen_ && now - last_rready_low_ < 4) {
-      checks.fail("RREADY low in cycles %llu and %llu, two in four consecutive cycles",
-                  static_cast<unsigned long long>(last_rready_low_), static_cast<unsigned long long>(now));
+    rready_lows_.push_back(now);
+    if (rready_lows_.size() > kRreadyLowHistory) rready_lows_.pop_front();
+    for (size_t i = 0; i < rready_lows_.size(); i++) {
+      uint64_t span = now - rready_lows_[i] + 1;
+      uint64_t count = rready_lows_.size() - i;
+      uint64_t limit = kRreadyLowBurst + (span + kRreadyLowRefill - 1) / kRreadyLowRefill;
+      if (count > limit) {
+        checks.fail("RREADY low in %llu of the %llu cycles %llu to %llu, limit %llu",
+                    static_cast<unsigned long long>(count), static_cast<unsigned long long>(span),
+                    static_cast<unsigned long long>(rready_lows_[i]), static_cast<unsigned long long>(now),
+                    static_cast<unsigned long long>(limit));
+        break;
+      }
     }
     bool readless = windows && windows->readless_open(now);
     bool unknown = windows && windows->unknown_open(now);
@@ -470,8 +477,6 @@ void AxiMemory::sample(const Pins& pins) {
                   "between its request handshake and its result TVALID",
                   static_cast<unsigned long long>(now), static_cast<unsigned long long>(env_.edges_since_reset()));
     }
-    rready_low_seen_ = true;
-    last_rready_low_ = now;
   }
   if (presenting_ >= 0 && pins.rready && open) {
     Read& read = reads_[presenting_];
@@ -504,7 +509,7 @@ void AxiMemory::reset() {
   reads_.clear();
   presenting_ = -1;
   held_.reset();
-  rready_low_seen_ = false;
+  rready_lows_.clear();
   ar_pending_ = false;
   span_ars_.clear();
   span_beats_ = 0;

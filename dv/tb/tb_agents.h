@@ -273,8 +273,11 @@ class AxiMemory : public Agent {
   bool arready_ = false;
   std::deque<std::pair<uint64_t, unsigned>> span_ars_;
   uint64_t span_beats_ = 0;
-  uint64_t last_rready_low_ = 0;
-  bool rready_low_seen_ = false;
+  // In any n consecutive cycles RREADY is low in at most 4 + ceil(n / 4)
+  static constexpr uint64_t kRreadyLowBurst = 4;
+  static constexpr uint64_t kRreadyLowRefill = 4;
+  static constexpr size_t kRreadyLowHistory = 256;
+  std::deque<uint64_t> rready_lows_;
   // The beat presented in a cycle with RREADY low
   struct Beat {
     unsigned id;

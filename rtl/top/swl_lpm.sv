@@ -130,6 +130,7 @@ module swl_lpm
   outcome_t outcome;
   logic decision_valid;
   logic skip_beat;
+  logic beat_held;
   decision_t decision;
   logic sent_valid;
   ctx_t sent_ctx;
@@ -335,6 +336,7 @@ module swl_lpm
       .tenant_waiting_i(tenant_waiting),
       .tenant_active_i(tenant_active),
       .update_active_i(update_active),
+      .beat_held_i(beat_held),
       .slot_avail_i(slot_avail),
       .slot_id_i(slot_id),
       .slot_take_o(slot_take),
@@ -363,6 +365,7 @@ module swl_lpm
       .m_axi_rvalid_i(m_axi_rvalid_i),
       .skip_beat_i(skip_beat),
       .m_axi_rready_o(m_axi_rready_o),
+      .beat_held_o(beat_held),
       .m_axi_rid_i(m_axi_rid_i),
       .m_axi_rdata_i(m_axi_rdata_i),
       .m_axi_rresp_i(m_axi_rresp_i),

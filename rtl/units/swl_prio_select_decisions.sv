@@ -5,7 +5,7 @@
 // queue that could overflow. Pending bits are taken in round-robin order over
 // the groups of 32 contexts and within each group, which bounds their wait.
 // Under a steady stream of outcome decisions we ask the read tracker to skip
-// one R beat, which opens a free cycle here six cycles later.
+// one R beat for each of them, which opens a free cycle here six cycles later.
 module swl_prio_select_decisions
   import swl_lpm_pkg::*;
 #(
@@ -308,51 +308,74 @@ module swl_prio_select_decisions
 
   // Beat skips. A request in cycle t keeps RREADY low in t + 2, and the beat
   // not taken then leaves no outcome decision in t + 6 (read tracker beat,
-  // compare and resolve stages, outcome flop, then stage 1 here). We ask on
-  // every arrival decision, and again while the queue is blocked and holds
-  // more decisions than there are skips on their way. Requests are at least
-  // four cycles apart, which caps the R channel we take at a quarter, and an
-  // arrival that finds no room keeps its request until there is. With two
-  // beats a bucket, stage 1 seldom decides in two cycles running, so we ask
-  // only after the queue was blocked twice in a row and never on arrival,
-  // which keeps those builds from skipping beats for nothing.
+  // compare and resolve stages, outcome flop, then stage 1 here). We ask
+  // while more decisions without reads are owed a cycle than there are
+  // skips on their way, and only while outcome decisions would hold them
+  // back. In the large build that is after three cycles of outcome
+  // decisions (a cycle freed by an earlier skip counts as one) or a blocked
+  // queue. With two beats a bucket stage 1 seldom decides in two cycles
+  // running, so there we wait for the queue to be blocked twice in a row.
+  // Asking in a sparse stream would cost beats that no decision needs.
+  // Requests spend tokens of a small bucket, so a burst of such lookups gets
+  // its free cycles back to back while the long-run cost stays at a quarter
+  // of the R channel. The probe scheduler pays for every beat held back.
   localparam int unsigned SkipTrail = 6;
-  localparam int unsigned SkipSpacing = 4;
-  localparam bit SkipOnArrival = (Cfg.beats_per_bucket == 1);
-  localparam int unsigned BlockedRun = SkipOnArrival ? 1 : 2;
+  localparam int unsigned SkipBurst = 4;
+  localparam int unsigned SkipRefill = 4;
+  localparam int unsigned DenseRun = 3;
+  localparam bit DenseAsk = (Cfg.beats_per_bucket == 1);
+  localparam int unsigned BlockedRun = DenseAsk ? 1 : 2;
+  localparam int unsigned OwedW = CtxIdxW + 1;
+  localparam int unsigned ComingW = $clog2(SkipTrail + 1);
+  localparam int unsigned TokenW = $clog2(SkipBurst + 1);
+  localparam int unsigned RefillW = $clog2(SkipRefill);
 
   logic [SkipTrail-1:0] skip_trail_q;
   logic skip_d;
-  logic arrival_owed_q;
-  logic skip_room;
   logic [BlockedRun-1:0] hold_blocked_q;
-  logic hold_behind;
-  logic arrival_skip;
-  logic [HoldCountW-1:0] skips_coming;
-
-  assign skip_room = (skip_trail_q[SkipSpacing-2:0] == '0);
+  logic [DenseRun-1:0] outcome_run_q;
+  logic [OwedW-1:0] owed_q;
+  logic [ComingW-1:0] skips_coming;
+  logic [TokenW-1:0] tokens_q;
+  logic [RefillW-1:0] refill_phase_q;
+  logic refill;
+  logic held_back;
+  logic owed_more;
 
   always_comb begin
     skips_coming = '0;
     for (int unsigned i = 0; i < SkipTrail; i++) begin
-      skips_coming += HoldCountW'(skip_trail_q[i]);
+      skips_coming += ComingW'(skip_trail_q[i]);
     end
   end
 
-  assign hold_behind = (&hold_blocked_q) && (hold_count_q > skips_coming);
-  assign arrival_skip = SkipOnArrival && (arrival_valid_i || arrival_owed_q);
-  assign skip_d = skip_room && (arrival_skip || hold_behind);
+  // Both compares come from flops and the arrival only selects
+  assign owed_more = arrival_valid_i ? (owed_q >= OwedW'(skips_coming)) :
+      (owed_q > OwedW'(skips_coming));
+  assign held_back = (&hold_blocked_q) || (DenseAsk && (&outcome_run_q));
+  assign skip_d = (tokens_q != '0) && held_back && owed_more;
+  assign refill = (refill_phase_q == '0);
 
   // The blocked flag is one cycle old, so outcome_valid_i stays off the request
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hold_blocked_q <= '0;
-      arrival_owed_q <= 1'b0;
+      outcome_run_q <= '0;
+      owed_q <= '0;
       skip_trail_q <= '0;
+      tokens_q <= TokenW'(SkipBurst);
+      refill_phase_q <= '0;
     end else begin
       hold_blocked_q <= BlockedRun'({hold_blocked_q, (hold_count_q != '0) && outcome_valid_i});
-      arrival_owed_q <= SkipOnArrival && (arrival_valid_i || arrival_owed_q) && !skip_d;
+      outcome_run_q <= DenseRun'({outcome_run_q, outcome_valid_i || skip_trail_q[SkipTrail-1]});
+      owed_q <= owed_q + OwedW'(arrival_valid_i) - OwedW'(hold_pop);
       skip_trail_q <= {skip_trail_q[SkipTrail-2:0], skip_d};
+      refill_phase_q <= refill_phase_q + RefillW'(1);
+      if (refill && !skip_d && tokens_q != TokenW'(SkipBurst)) begin
+        tokens_q <= tokens_q + TokenW'(1);
+      end else if (!refill && skip_d) begin
+        tokens_q <= tokens_q - TokenW'(1);
+      end
     end
   end
 
@@ -373,12 +396,26 @@ module swl_prio_select_decisions
   `SWL_ASSERT(GroupChosen, pending_q != '0 |-> group_valid)
   `SWL_ASSERT(GroupKept, group_valid_q && hold_full |=> $stable(group_q) && group_valid_q)
   `SWL_ASSERT_ONEHOT0(TakeOneHot, take_bit)
-  `SWL_ASSERT(SkipSpaced, skip_beat_o |=> !skip_beat_o [* SkipSpacing - 1])
-  `SWL_ASSERT(SkipWhilePending,
-              skip_d |-> arrival_valid_i || arrival_owed_q || hold_count_q != '0)
-  `SWL_ASSERT(SkipsCounted, skips_coming <= HoldCountW'(2))
+  `SWL_ASSERT(SkipWhileOwed, skip_d |-> arrival_valid_i || owed_q != '0)
+  `SWL_ASSERT(TokensInRange, tokens_q <= TokenW'(SkipBurst))
+  `SWL_ASSERT(OwedInRange, owed_q <= OwedW'(C))
 
 `ifndef SYNTHESIS
+  // Skips in any window of SkipWindow cycles
+  localparam int unsigned SkipWindow = 64;
+  localparam int unsigned SkipLimit = SkipBurst + SkipWindow / SkipRefill;
+  logic [SkipWindow-1:0] skip_window_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skip_window_q <= '0;
+    end else begin
+      skip_window_q <= {skip_window_q[SkipWindow-2:0], skip_d};
+    end
+  end
+
+  `SWL_ASSERT(SkipsWithinWindow, $countones(skip_window_q) <= SkipLimit)
+
   // Wait bound. A pending context is taken within C + 1 cycles in which the
   // queue has room: its group is loaded at least once in every Groups loads,
   // and the group's pointer passes each of the other 31 bits at most once on

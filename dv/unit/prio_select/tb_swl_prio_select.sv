@@ -16,10 +16,12 @@ module tb_swl_prio_select #(
   localparam int DrainLimit = 20000;
   localparam int CandDecisionLimit = 16;
   // Under a flood of outcome decisions a decision without reads leaves 7
-  // cycles after its cand, and 4 more for every other one waiting with it.
-  // With two beats a bucket the skip is asked only after two blocked cycles,
-  // six cycles later.
-  localparam int FloodAlone = (Cfg.beats_per_bucket == 1) ? 7 : 13;
+  // cycles after its cand when it arrives after three cycles of outcome
+  // decisions, and within 11 when a gap in them delays its skip until the
+  // queue is blocked. Every other one waiting with it adds at most 4. With
+  // two beats a bucket the skip is asked only after two blocked cycles, six
+  // cycles later.
+  localparam int FloodAlone = (Cfg.beats_per_bucket == 1) ? 11 : 13;
   localparam int FloodEach = 4;
   // A decision without reads leaves within C + 6 cycles of its cand, plus one
   // cycle for every decision from an outcome in that time
@@ -32,7 +34,10 @@ module tb_swl_prio_select #(
   // A skip asked in cycle n keeps RREADY low in n + 1, so the read tracker has
   // no outcome in n + 4
   localparam int SkipDelay = 4;
-  localparam int SkipSpacing = 4;
+  // In any n consecutive cycles at most SkipBurst + ceil(n / SkipRefill) skips
+  localparam int SkipBurst = 4;
+  localparam int SkipRefill = 4;
+  localparam int SkipHistory = 64;
   localparam string Name = "prio_select";
 
   // DUT
@@ -208,7 +213,7 @@ module tb_swl_prio_select #(
   bit victim_due;
   int next_victim;
   int skip_due[$];
-  int last_skip = -SkipSpacing;
+  int skip_cycles[$];
   int skips;
   int skips_wasted;
   int cand_decisions;
@@ -581,10 +586,15 @@ module tb_swl_prio_select #(
           waiting = 1'b1;
         end
       end
-      check(cycle - last_skip >= SkipSpacing, "skips spaced",
-            $sformatf("skip %0d cycles after the last", cycle - last_skip));
+      skip_cycles.push_back(cycle);
+      if (skip_cycles.size() > SkipHistory) void'(skip_cycles.pop_front());
+      foreach (skip_cycles[i]) begin
+        int span = cycle - skip_cycles[i] + 1;
+        int count = skip_cycles.size() - i;
+        check(count <= SkipBurst + (span + SkipRefill - 1) / SkipRefill, "skips within their rate",
+              $sformatf("%0d skips in %0d cycles", count, span));
+      end
       check(waiting, "skip only for a waiting decision", "skip with no decision without reads waiting");
-      last_skip = cycle;
       skips++;
       skips_wasted++;
       skip_due.push_back(cycle + SkipDelay);
