@@ -184,6 +184,9 @@ Top-level tests
        different numbers of reads, listed below
    * - ``sparse_service``
      - a tenant under its share against the AR channel's rate, listed below
+   * - ``fairness_mixed``, ``latency_mixed``, ``fairness_bursty``
+     - read-beat shares, lookup rate and latency when many lookups find no
+       candidate or a tenant arrives in bursts, listed below
 
 Every test also checks RREADY at the memory model. After reset RREADY may
 be low only in single cycles, never in two cycles in a row and in at most
@@ -306,6 +309,36 @@ runs each test on its fixed seed, and ``ARGS=+seed=N`` runs another.
        in which a beat of a needed read was presented with RREADY low
      - at most 24 cycles, the fixed path of 10 and 7 cycles and one cycle
        for each needed read after the first
+   * - ``fairness_mixed``
+     - each tenant's share of the read beats over 100,000 cycles after 4,000
+       cycles of warm-up, with every tenant backlogged under the mixed keys
+       below, first with equal weights, then with weights 1 to 4 repeating,
+       then with weights drawn from 40 to 255. ``GUARANTEE`` is ``C`` x
+       weight / (sum of weights), at least 1, and no update command is sent.
+       The lookups per cycle of the same window, and the cycles with RREADY
+       low and with RVALID high and RREADY low, are printed beside them
+     - between 0.95 and 1.05 of its weight share, and at least 90% of the
+       memory bound of ``perf_throughput`` for the lookups of the window
+   * - ``latency_mixed``
+     - tenants 1 and up backlogged with weight 1 under the mixed keys, and
+       tenant 0 sending one lookup at a time, 1 to 40 cycles after its
+       previous result, over 100,000 cycles. Tenant 0 has eight slots a
+       family, ``BUDGET`` = ``B_MAX`` and no overflow bucket, and its keys
+       are drawn so that every count from 0 to 8 needed reads is equally
+       likely, using keys made false at 1 to 8 of its lengths for the long
+       ones. The block's own time is measured as in ``sparse_service``
+     - at most 24 cycles for lookups of up to eight needed reads (large) or
+       up to four (small, whose fixed path is ``15 + 2n``, so longer ones
+       are only printed). A lookup with no read has result TVALID within 24
+       cycles of its request handshake in both builds
+   * - ``fairness_bursty``
+     - four tenants enabled with weight 1, ``GUARANTEE`` 64 and
+       ``SHARED_MAX`` 0 under the mixed keys, tenant 0 with a filter density
+       of 0.45. Tenants 1 to 3 are backlogged. Tenant 0 sends 68 lookups at
+       once whenever it has had nothing outstanding for 150 to 600 cycles.
+       The shares are taken over 100,000 cycles after 4,000 of warm-up
+     - each of tenants 1 to 3 between 0.95 and 1.05 of an equal third of
+       the read beats that tenant 0 left
    * - ``perf_update``
      - every tenant backlogged, a quarter of the buckets linked, results per
        cycle over their memory bound in 150,000 cycles without updates and
@@ -344,6 +377,26 @@ average (those cycles summed over the window's results, divided by the
 window) and the mean cycles from AR to last R beat, which tell whether a
 tenant below its share was held by its contexts, by the read grant or by
 the memory.
+
+Mixed keys
+~~~~~~~~~~
+
+``fairness_mixed``, ``latency_mixed`` and ``fairness_bursty`` keep the
+table shapes of the read mix above but do not fit a density. Every tenant
+has ``BUDGET`` 4, 4 to 8 valid slots per family, tables of 64 to 256
+buckets, up to half of them linked to overflow buckets, filter regions of 1
+to 8 words and 30 to 60 routes. Each filter bit that no route sets is set
+with a chance of 0.25. A request's family is drawn at random, and its key
+falls under one of the tenant's routes of that family with a chance of 0.6
+and is random otherwise. Many random keys then find no candidate and need
+no read, so the lookups of a tenant range from none to several reads. Each
+test prints the fraction of lookups without a read.
+
+A tenant's contexts are not visible at the ports, so ``fairness_bursty``
+prints the lookups between request handshake and result instead, on
+average and as the fraction of cycles with 64 or more. That count includes
+lookups still waiting in the ingress queue, so it is an upper bound on the
+contexts held.
 
 Latency measure
 ~~~~~~~~~~~~~~~

@@ -15,7 +15,7 @@ export TB_TESTS_reduced := random latency registers
 
 TB_MODEL_SRCS := $(or $(SWL_MODEL_SRCS),$(wildcard $(SWL_ROOT)/dv/model/swl_model*.cpp))
 TB_SRCS := $(addprefix $(TB_DIR)/,tb_main.cpp tb_tests.cpp tb_service_tests.cpp tb_arbitration_tests.cpp \
-  tb_update_tests.cpp tb_bench.cpp tb_agents.cpp tb_env.cpp tb_dut.cpp)
+  tb_load_tests.cpp tb_update_tests.cpp tb_bench.cpp tb_agents.cpp tb_env.cpp tb_dut.cpp)
 TB_DEPS := $(TB_SRCS) $(wildcard $(TB_DIR)/*.h) $(TB_DIR)/swl_tb_top.sv $(TB_DIR)/tb.mk $(TB_MODEL_SRCS) \
   $(wildcard $(SWL_ROOT)/dv/model/*.h) $(SWL_ROOT)/rtl/swl_lpm.f \
   $(wildcard $(SWL_ROOT)/rtl/*/*.sv $(SWL_ROOT)/rtl/*/*.svh)

@@ -341,6 +341,11 @@ swl::LookupRequest Bench::request(unsigned tenant, unsigned family, const swl::K
   return request;
 }
 
+double memory_bound(const Bench& b, double mean_reads) {
+  double cap = 1.0 / b.params.beats_per_bucket;
+  return mean_reads > 0 ? std::min(cap, cap / mean_reads) : cap;
+}
+
 BacklogSource::BacklogSource(Bench& bench, std::vector<uint32_t> weights_in, int idle)
     : b(bench), rng(bench.env.rng()()), weights(std::move(weights_in)) {
   const unsigned tenants = b.tenants();

@@ -94,6 +94,10 @@ class Bench {
   uint16_t next_tag = 0;
 };
 
+// Memory bound in lookups per cycle: one read per cycle on the large build's
+// R channel and one beat per cycle on the small one's
+double memory_bound(const Bench& b, double mean_reads);
+
 // Two requests of every backlogged tenant wait at the source, and credits
 // are topped up long before any tenant runs short. The owner counts inside
 // the measurement window through the count hooks, and the on_ hooks belong

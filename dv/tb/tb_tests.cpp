@@ -2,6 +2,7 @@
 #include "tb_service_tests.h"
 #include "tb_update_tests.h"
 #include "tb_arbitration_tests.h"
+#include "tb_load_tests.h"
 
 #include <algorithm>
 #include <cmath>
@@ -2989,13 +2990,6 @@ uint64_t percentile(std::vector<uint64_t> values, double fraction) {
   return values[std::min(values.size() - 1, rank ? rank - 1 : 0)];
 }
 
-// Memory bound in lookups per cycle: one read per cycle on the large build's
-// R channel and one beat per cycle on the small one's
-double memory_bound(const Bench& b, double mean_reads) {
-  double cap = 1.0 / b.params.beats_per_bucket;
-  return mean_reads > 0 ? std::min(cap, cap / mean_reads) : cap;
-}
-
 void test_perf_throughput(Bench& b) {
   Backlog backlog(b, {});
   backlog.run(4000, 50000);
@@ -3600,6 +3594,9 @@ const std::vector<TestCase> kTests = {
     {"fairness_large_weights", test_fairness_large_weights},
     {"fairness_heavy", test_fairness_heavy},
     {"sparse_service", test_sparse_service},
+    {"fairness_mixed", test_fairness_mixed},
+    {"latency_mixed", test_latency_mixed},
+    {"fairness_bursty", test_fairness_bursty},
     {"apb_reset_edge", test_apb_reset_edge},
     {"perf_latency", test_perf_latency},
     {"update_random", test_update_random},
