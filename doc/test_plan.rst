@@ -323,10 +323,12 @@ runs each test on its fixed seed, and ``ARGS=+seed=N`` runs another.
      - tenants 1 and up backlogged with weight 1 under the mixed keys, and
        tenant 0 sending one lookup at a time, 1 to 40 cycles after its
        previous result, over 100,000 cycles. Tenant 0 has eight slots a
-       family, ``BUDGET`` = ``B_MAX`` and no overflow bucket, and its keys
-       are drawn so that every count from 0 to 8 needed reads is equally
-       likely, using keys made false at 1 to 8 of its lengths for the long
-       ones. The block's own time is measured as in ``sparse_service``
+       family at lengths of at least 8 (IPv4) and 16 (IPv6), ``BUDGET`` =
+       ``B_MAX``, regions of 8 words and no overflow bucket. Its keys are
+       drawn so that every count from 0 to 8 needed reads is equally
+       likely, using four keys made false at each count of its lengths for
+       the long ones. The block's own time is measured as in
+       ``sparse_service``
      - at most 24 cycles for lookups of up to eight needed reads (large) or
        up to four (small, whose fixed path is ``15 + 2n``, so longer ones
        are only printed). A lookup with no read has result TVALID within 24
@@ -382,15 +384,16 @@ Mixed keys
 ~~~~~~~~~~
 
 ``fairness_mixed``, ``latency_mixed`` and ``fairness_bursty`` keep the
-table shapes of the read mix above but do not fit a density. Every tenant
-has ``BUDGET`` 4, 4 to 8 valid slots per family, tables of 64 to 256
-buckets, up to half of them linked to overflow buckets, filter regions of 1
-to 8 words and 30 to 60 routes. Each filter bit that no route sets is set
-with a chance of 0.25. A request's family is drawn at random, and its key
-falls under one of the tenant's routes of that family with a chance of 0.6
-and is random otherwise. Many random keys then find no candidate and need
-no read, so the lookups of a tenant range from none to several reads. Each
-test prints the fraction of lookups without a read.
+table shapes of the read mix above but do not fit a density. Apart from
+tenant 0 of ``latency_mixed``, every tenant has ``BUDGET`` 4, 4 to 8 valid
+slots per family, tables of 64 to 256 buckets, up to half of them linked to
+overflow buckets, filter regions of 1 to 8 words and 30 to 60 routes. Each
+filter bit that no route sets is set with a chance of 0.25. A request's
+family is drawn at random, and its key falls under one of the tenant's
+routes of that family with a chance of 0.6 and is random otherwise. A probe
+needs three filter bits, so most random keys find no candidate, and about a
+quarter of the lookups (22 to 35% by run) need no read while the rest need
+one to several. Each test prints that fraction.
 
 A tenant's contexts are not visible at the ports, so ``fairness_bursty``
 prints the lookups between request handshake and result instead, on

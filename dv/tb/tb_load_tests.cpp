@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <array>
 #include <cstdio>
+#include <functional>
 #include <map>
 #include <set>
 #include <string>
@@ -23,8 +24,8 @@ struct Recipe {
   bool enabled = true;
   bool backlogged = true;
   double density = 0.25;  // chance of each filter bit beyond the routes' own
-  // Eight slots a family, BUDGET B_MAX and no overflow bucket, so that
-  // every lookup takes one round
+  // Eight slots a family, BUDGET B_MAX, regions of 8 words and no overflow
+  // bucket, so that every lookup takes one round
   bool one_round = false;
 };
 
@@ -134,9 +135,23 @@ MixedKeys::MixedKeys(Bench& bench, std::vector<uint32_t> weights_in, const std::
       swl::FamilyConfig& fc = bank.family[f];
       const unsigned slots = one_round ? 8 : 4 + static_cast<unsigned>(rng() % 5);
       for (unsigned slot = slots; slot < swl::kMaxSlots; slot++) fc.lengths[slot] = swl::kLenUnused;
+      if (one_round) {
+        // A very short length is a candidate for most keys, and then no
+        // key would be left without a read, so lengths start at 8 (IPv4)
+        // and 16 (IPv6)
+        const unsigned shortest = f == swl::kFamilyV4 ? 8 : 16;
+        std::vector<unsigned> lengths;
+        for (unsigned length = shortest; length <= (f == swl::kFamilyV4 ? 32u : 128u); length++) {
+          lengths.push_back(length);
+        }
+        std::shuffle(lengths.begin(), lengths.end(), rng);
+        lengths.resize(slots);
+        std::sort(lengths.begin(), lengths.end(), std::greater<unsigned>());
+        for (unsigned slot = 0; slot < slots; slot++) fc.lengths[slot] = static_cast<uint8_t>(lengths[slot]);
+      }
       fc.table_log2 = one_round ? 8 : 6 + static_cast<unsigned>(rng() % 3);
       fc.table_base = tc.window_base + f * (uint64_t{64} << 8);
-      fc.region_log2 = static_cast<unsigned>(rng() % 4);
+      fc.region_log2 = one_round ? 3 : static_cast<unsigned>(rng() % 4);
     }
     tc.bank[1] = bank;
   }
@@ -347,11 +362,12 @@ void test_latency_mixed(Bench& b) {
   MixedKeys mix(b, std::vector<uint32_t>(tenants, 1), recipes);
 
   // Keys false at 1 to 8 lengths give the long lookups, which the mixed
-  // keys alone give too seldom
+  // keys alone give too seldom. A few of them per count keep the filter
+  // words from filling up, which would leave no key without a candidate.
   std::mt19937_64 rng(b.env.rng()());
   std::vector<LookupRequest> drawn;
   for (unsigned count = 1; count <= kMostReads; count++) {
-    for (unsigned i = 0; i < 8; i++) {
+    for (unsigned i = 0; i < 4; i++) {
       unsigned family = static_cast<unsigned>(rng() % 2);
       const swl::FamilyConfig& fc = b.config.tenant[0].bank[0].family[family];
       std::vector<unsigned> lengths;
