@@ -133,6 +133,12 @@ Decisions (``decision_t``)
 Sent (``sent_valid``, ``sent_ctx``)
    Pulsed in the cycle of the result handshake.
 
+Listed tenants (``listed``)
+   Completion sends one registered bit per tenant, high while the tenant's
+   order list holds a lookup. A lookup broadcast in cycle 1 is listed from
+   cycle 3 until the cycle after its result is picked from the list.
+   Admission uses the bits for its early turns.
+
 Releases (``release_valid[1:0]``)
    Priority select releases a context when its result has been sent and
    every requested candidate has its final outcome. Two releases can happen
@@ -276,16 +282,16 @@ least seven. The reserve therefore holds ``7 + beats_per_bucket`` beats (8
 large, 9 small), and the normal budget banks one beat (see Deficit round
 robin).
 
-A tenant under its share has nothing queued when its lookup arrives, so
-each arbiter on the path treats it as back from idle and serves it ahead of
-its round robin. For admission the tenant must also hold no context, which
-is the case once its previous lookup has been released. The other tenants
-are backlogged. Completion treats a backlogged tenant that way only when its
-queue has just run empty. Admission never does, because such a tenant still
-holds the contexts of its last admissions, and neither does the scheduler,
-since the tenant's ingress queue still holds lookups when its list runs
-empty. The waits of such a lookup, with the bounds that hold while it is the
-only tenant back from idle, are:
+A tenant under its share has nothing queued when its lookup arrives, so each
+arbiter on the path treats it as back from idle and serves it ahead of its
+round robin. For admission the tenant must also have no lookup left in
+completion's order list, which is the case once its previous result has been
+picked for sending. The other tenants are backlogged. Completion treats a
+backlogged tenant that way only when its queue has just run empty, and
+admission only when every result of the tenant has also left the order list.
+The scheduler never does, since the tenant's ingress queue still holds
+lookups when its list runs empty. The waits of such a lookup, with the
+bounds that hold while it is the only tenant back from idle, are:
 
 .. list-table::
    :header-rows: 1
@@ -626,15 +632,17 @@ tenant can be admitted on consecutive cycles.
 
 Round robin alone makes a tenant that has been idle wait behind every
 eligible tenant between the pointer and itself, up to ``T - 1`` admissions.
-A lookup that finds its tenant's queue empty while the tenant holds no
-context (both in-flight counts zero) therefore marks the tenant, and a
-second ``swl_rr_arb`` over the marked eligible tenants picks ahead of the
-pointer. The mark is cleared when the tenant is admitted, so each idle period
-buys one early turn. The pointer's round robin sees only the unmarked
-eligible tenants, and a flag records whether the tenant admitted last was
-marked. A marked tenant is never admitted right after another marked one
-while an unmarked tenant is eligible, so backlogged tenants keep at least
-every other admission and nobody starves. This gives two bounds:
+A lookup that finds its tenant's queue empty while the tenant is idle
+therefore marks the tenant, and a second ``swl_rr_arb`` over the marked
+eligible tenants picks ahead of the pointer. A tenant is idle when
+completion's order list holds none of its lookups (``listed`` low) and none
+of its admissions is on the way there. The mark is cleared when the tenant
+is admitted, so each idle period buys one early turn. The pointer's round
+robin sees only the unmarked eligible tenants, and a flag records whether
+the tenant admitted last was marked. A marked tenant is never admitted right
+after another marked one while an unmarked tenant is eligible, so backlogged
+tenants keep at least every other admission and nobody starves. This gives
+two bounds:
 
 .. list-table::
    :header-rows: 1
@@ -650,18 +658,29 @@ For example, with 15 tenants backlogged a lookup of the sixteenth tenant
 waits for at most one other admission, where round robin alone allowed 15.
 Both bounds count admissions while the tenant stays eligible.
 
-The context condition keeps backlogged tenants out of the early turns. Their
+The idle condition keeps backlogged tenants out of the early turns. Their
 queues run empty now and then, for example while the request stream carries
-other tenants' lookups, but they still hold the contexts of their last
-admissions, so they wait for the pointer. Without the condition such a
-tenant could be admitted twice in a row, once by the pointer and once early,
-and with 15 tenants backlogged a lookup of the sixteenth waited behind the
-marks of the others for as long as 13 cycles. Note that a tenant under its
-share whose previous lookup still holds a context is not marked either, and
-it waits in the round robin like an unmarked tenant.
+other tenants' lookups, but their last admissions are still in the order
+list, so they wait for the pointer. Without the condition such a tenant
+could be admitted twice in a row, once by the pointer and once early, and
+with 15 tenants backlogged a lookup of the sixteenth waited behind the marks
+of the others for as long as 13 cycles.
+
+The condition looks at the order list rather than at the contexts held,
+because a lookup decided by its first read keeps its context until its
+other reads have returned, often after its result has been sent. A tenant
+under its share that sends its next lookup on that result would otherwise
+wait in the round robin for up to ``2T - 1`` admissions.
+
+An admission in cycle 0 is listed from cycle 3, and ``listed`` reaches the
+idle flag through the flag's register, which keeps the bit off the port's
+path. The flag is therefore held low in the three cycles after each
+admission of its tenant, by the admission itself and a two-bit shift
+register of the earlier ones, and follows ``listed`` after that. An
+assertion checks that the flag is never high while ``listed`` is.
 
 Such a lookup need not wait in the queue at all. When its tenant's queue is
-empty, the tenant holds no context, a context can be charged to it, and no
+empty, the tenant is idle, a context can be charged to it, and no
 other marked tenant is eligible, the request is admitted in its handshake
 cycle, straight from the port into the broadcast register, and counts as an
 early pick. Apart from the tenant select, the test uses registered state
@@ -694,6 +713,9 @@ every shared charge against the exact pool.
    * - early marks
      - 16 flops
      - request / admission
+   * - idle flags and admission history
+     - 16 x 3 flops
+     - admission / request
    * - owed bubbles
      - 15 bits
      - every cycle

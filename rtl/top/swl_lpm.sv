@@ -135,6 +135,7 @@ module swl_lpm
   ctx_t sent_ctx;
   logic [1:0] release_valid;
   ctx_t [1:0] release_ctx;
+  logic [T-1:0] listed;
 
   // Update path
   logic fw_valid;
@@ -246,6 +247,7 @@ module swl_lpm
       .adm_o(adm),
       .release_valid_i(release_valid),
       .release_ctx_i(release_ctx),
+      .listed_i(listed),
       .guarantee_charged_o(guarantee_charged),
       .shared_in_use_o(shared_in_use),
       .bank_busy_o(bank_busy),
@@ -400,6 +402,7 @@ module swl_lpm
       .sent_valid_o(sent_valid),
       .sent_ctx_o(sent_ctx),
       .credit_overflow_o(credit_overflow),
+      .listed_o(listed),
       .credit_stall_o(credit_stall)
   );
 

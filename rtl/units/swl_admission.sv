@@ -2,9 +2,10 @@
 // cycle we pick one tenant among those with a queued lookup and a context they
 // may take, then allocate the context and broadcast the lookup. The pick is
 // round robin, except that a tenant whose lookup found its queue empty while
-// it held no context goes first once, straight from the port when it would be
-// the early pick anyway. The charge (guarantee or shared pool) and the bank
-// are kept per context, so that a release returns them to the right counters.
+// it had no earlier lookup in completion's order list goes first once,
+// straight from the port when it would be the early pick anyway. The charge
+// (guarantee or shared pool) and the bank are kept per context, so that a
+// release returns them to the right counters.
 module swl_admission
   import swl_lpm_pkg::*;
 #(
@@ -34,6 +35,9 @@ module swl_admission
     // Context releases from priority select
     input logic [1:0] release_valid_i,
     input ctx_t [1:0] release_ctx_i,
+
+    // Per tenant: completion's order list holds a lookup
+    input logic [T-1:0] listed_i,
 
     // Quota and drain state, to the register file
     output quota_t [T-1:0] guarantee_charged_o,
@@ -224,14 +228,17 @@ module swl_admission
   end
 
   // Early turns. A lookup that finds its tenant's queue empty while the
-  // tenant holds no context marks the tenant, and a marked tenant is picked
-  // ahead of the round robin once. We ask for no context because a
-  // backlogged tenant's queue can run empty for a moment, and such a tenant
-  // would then take an early turn right after its round robin turn. The
+  // tenant is idle marks the tenant, and a marked tenant is picked ahead of
+  // the round robin once. Idle means that no lookup of the tenant waits in
+  // completion's order list or is on its way there. A backlogged tenant's
+  // queue can run empty for a moment, and without that condition such a
+  // tenant would take an early turn right after its round robin turn. The
   // round robin sees only unmarked tenants, and a marked pick never follows
   // another while an unmarked tenant is eligible, so it keeps at least every
   // other admission.
-  logic [T-1:0] idle_tenant;
+  logic [T-1:0] idle_q;
+  logic [T-1:0][1:0] admitted_q;
+  logic [T-1:0] in_transit;
   logic [T-1:0] early_q;
   logic [T-1:0] early_d;
   logic early_last_q;
@@ -242,7 +249,7 @@ module swl_admission
   logic use_early;
 
   for (genvar t = 0; t < T; t++) begin : gen_idle
-    assign idle_tenant[t] = (bank_count_q[t] == '0);
+    assign in_transit[t] = (admitted_q[t] != '0);
   end
 
   assign early_eligible = eligible & early_q;
@@ -305,7 +312,7 @@ module swl_admission
   // tenant eligible and no early pick just before while an unmarked tenant
   // waits. Everything but the tenant select comes from flops, which keeps the
   // port's path short.
-  assign bypass_ready = ~queue_valid & idle_tenant & chargeable;
+  assign bypass_ready = ~queue_valid & idle_q & chargeable;
   assign bypass_open = ready_q && ctx_valid && (owed_q == '0) && (early_eligible == '0) &&
       !(early_last_q && plain_valid);
   assign bypass = s_lookup_tvalid_i && !in_bad && bypass_open && bypass_ready[in_index];
@@ -319,10 +326,26 @@ module swl_admission
     assign take[t] = queue_pop[t] || (bypass && (in_index == tenant_idx_t'(t)));
   end
 
+  // Idle flags. A lookup admitted in cycle 0 is broadcast in cycle 1,
+  // appended in cycle 2 and listed from cycle 3, and the list state reaches
+  // the flag through its register in cycle 4. The tenant's own admissions
+  // therefore hold the flag low for cycles 1 to 3.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_q <= '1;
+      admitted_q <= '0;
+    end else begin
+      for (int unsigned t = 0; t < T; t++) begin
+        idle_q[t] <= !listed_i[t] && !take[t] && !in_transit[t];
+        admitted_q[t] <= {admitted_q[t][0], take[t]};
+      end
+    end
+  end
+
   always_comb begin
     early_d = early_q;
     for (int unsigned t = 0; t < T; t++) begin
-      if (queue_push[t] && !queue_valid[t] && idle_tenant[t]) begin
+      if (queue_push[t] && !queue_valid[t] && idle_q[t]) begin
         early_d[t] = 1'b1;
       end
       if (queue_pop[t]) begin
@@ -612,8 +635,8 @@ module swl_admission
   `SWL_ASSERT(NoAdmitWhileOwed, adm_valid_o |-> $past(owed_q) == '0)
   `SWL_ASSERT(ReleasesDiffer, &release_valid_i |-> release_ctx_i[0] != release_ctx_i[1])
   `SWL_ASSERT(EarlyOnlyWhenQueued, (early_q & ~queue_valid) == '0)
-  `SWL_ASSERT(EarlyOnlyFromIdle, (early_d & ~early_q & ~idle_tenant) == '0)
-  `SWL_ASSERT(BypassOnlyFromIdle, bypass |-> idle_tenant[in_index])
+  `SWL_ASSERT(EarlyOnlyFromIdle, (early_d & ~early_q & (listed_i | in_transit)) == '0)
+  `SWL_ASSERT(BypassOnlyFromIdle, bypass |-> !listed_i[in_index] && !in_transit[in_index])
   `SWL_ASSERT(EarlyNotTwice,
               admit && (use_early || bypass) && early_last_q |-> (eligible & ~early_q) == '0)
   `SWL_ASSERT(PlainPickUnmarked, admit_queued && !use_early |-> (queue_pop & early_q) == '0)
@@ -628,6 +651,8 @@ module swl_admission
     `SWL_ASSERT(SharedInRange, shared_q[t] <= quota_t'(C))
     `SWL_ASSERT(BankCountInRange,
                 (bank_count_q[t][0] <= count_t'(C)) && (bank_count_q[t][1] <= count_t'(C)))
+    // Fails when the hold after an admission is shorter than its way to the list
+    `SWL_ASSERT(IdleNotListed, idle_q[t] |-> !listed_i[t])
   end
 
   // Statistics: queued with no context to take

@@ -41,6 +41,9 @@ module swl_completion
 
     output err_event_t credit_overflow_o,
 
+    // Per tenant: the order list holds a lookup, to admission's early turns
+    output logic [T-1:0] listed_o,
+
     // Per tenant: the head result is decided and no credit is left
     output logic [T-1:0] credit_stall_o
 );
@@ -630,6 +633,7 @@ module swl_completion
   assign m_result_tdata_o = out_q.result;
   assign sent_valid_o = handshake;
   assign sent_ctx_o = ctx_t'(out_q.ctx);
+  assign listed_o = head_valid_q;
 
   // Credits. A counter is checked against the results already chosen for its
   // tenant and taken only at the handshake, so saturation sees the same
