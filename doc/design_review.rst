@@ -784,8 +784,8 @@ calls it a listed known failure.
        window took 27 and 28 cycles on two seeds.
      - medium
      - A lookup marks its tenant, or bypasses the queue, only when the
-       queue is empty and the tenant holds no context. A tenant under its
-       share that still holds a context waits in the round robin.
+       queue is empty and the tenant has no lookup in completion's order
+       list or on its way there.
      - Top-level tests ``decision_run`` and ``decision_loaded`` in both
        builds, and the assertions ``EarlyOnlyFromIdle`` and
        ``BypassOnlyFromIdle``.

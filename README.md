@@ -248,13 +248,6 @@ checks are incomplete for the LPM engine:
   142 cycles for the R channel. A lookup of several rounds also spends
   about 9 cycles of its own between a round's last beat and the next
   round's AR.
-- A tenant under its share whose previous lookup still holds its context
-  (a read of it still outstanding) is not taken early by admission, and its
-  next lookup waits in the round robin for up to `2T - 1` admissions.
-  Admission marks only a tenant that holds no context, because backlogged
-  tenants whose queues ran empty for a moment took early turns ahead of the
-  tenant under its share. `sparse_service` meets 24 cycles at its limit on
-  its fixed seed in both builds, but this wait is not bounded in the latency budget.
 - A lookup decided without a read (no candidate, or a disabled tenant)
   takes one R channel cycle in the large build, where RREADY is held low for
   a cycle to free its decision, at most one cycle in four. A tenant that
@@ -340,8 +333,11 @@ checks are incomplete for the LPM engine:
   read of its tenant outstanding. That is by the interface specification's
   measure, to the drawn latency of the read that would end last. The test
   in this tree measures from the AR of the read that returned last and
-  fails on large seeds 1, 2, 3, 8, 9 and 10. The cause has not been looked
-  into.
+  fails on large seeds 1, 2, 3, 8 and 10, each by one cycle. It passes on
+  seed 9 since admission's early turns look at completion's order list
+  rather than at the contexts held. The figures by the specification's
+  measure above were taken before that change. The cause of the remaining
+  misses has not been looked into.
 - The RREADY check of the update tests counts a lookup that overlaps an
   update command of its own tenant as one that may need no read, because
   it can see the tables from before or after the command. RREADY low beside
