@@ -1668,6 +1668,9 @@ the lookup's first read and 7 cycles from the last R beat of a needed read
 to result TVALID. The AR channel takes one address a cycle, so the last of
 ``n`` reads of a round goes out at least ``n - 1`` cycles after the first,
 and a lookup of one round spends at least ``16 + n`` cycles in the block.
+In the small build, whose reads take two beats, a lookup whose reads all
+have the same latency and return in order spends ``15 + 2n``, so there
+lookups of five or more needed reads miss the target.
 Lookups of more than eight needed reads are therefore a known miss of the
 target. For example, a key that is a candidate at all 16 lengths of a
 family and misses at each spends at least 32 cycles in the block when its
