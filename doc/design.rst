@@ -437,11 +437,7 @@ When that bound is below the tenant's share, its credit sits at the cap,
 each of its reads goes on the next normal grant, and the other tenants take
 the beats it leaves. Lookups that read an overflow bucket make this likely,
 because they take two memory latencies and every later result of the
-tenant waits for them. We tried two changes for such a tenant. Granting its
-reads from the reserve as well only moved the wait into the memory's R
-queue, and its share fell. Holding back the other tenants' grants while its
-credit sits at the cap raised its share, but only by leaving the R channel
-idle, so neither is part of the design.
+tenant waits for them.
 
 Credit that covers a read but waits for a tracker slot also holds back the
 next round. A primary or update read can be issued only when a slot is

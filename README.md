@@ -277,9 +277,7 @@ checks are incomplete for the LPM engine:
   order. About 3% of its lookups read an overflow bucket after the primary
   one, so they take two memory latencies (about 660 cycles to the decision,
   against 310 for the rest), and the results behind them wait. Its 64
-  contexts then carry 0.217 beats a cycle against a share of 0.234.
-  Granting its reads from the reserve as well gave 0.896, because they
-  queued longer for the R channel. On seeds 7 of `fairness_heavy` (0.947)
+  contexts then carry 0.217 beats a cycle against a share of 0.234. On seeds 7 of `fairness_heavy` (0.947)
   and 10 of `fairness_large_weights` (0.949) the small build falls short
   the same way, on the tenant of fewest reads a lookup with every context
   in use. Since the kept credit follows the
