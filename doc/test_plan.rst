@@ -433,10 +433,9 @@ its counting filter, so a DELETE clears the bits whose count drops to zero.
 Every tenant is enabled, and the filter regions and windows of the tenants
 are disjoint. Writes answer after 200 to 400 cycles.
 
-Both parts matter. With the earlier mix of 45% ADDs of new routes against
-35% DELETEs, the large build's tables grew by about 160 routes during the
-window. The reads per lookup rose from 1.042 to 1.137, so the lookup rate
-fell by 9.5%, while its ratio to the memory bound fell by only 1.25%.
+Both parts matter. Tables that grow during the window raise the reads per
+lookup, and the lookup rate then falls for that reason alone while its ratio
+to the memory bound hardly moves.
 
 The engine must keep pace with the commands offered. Over the window the
 commands answered may trail those offered by at most ``U``, the commands in
@@ -463,20 +462,16 @@ tenant cannot, and then one tenant's DELETEs are served one at a time.
 Figures
 ~~~~~~~
 
-The figures below come from the first simulator on the design with grants
-at 15/16 of the R channel's beats, for the fixed seed of each test and for
-seeds 1 to 4. The ``perf_latency`` rows were measured with the latency
-measure above on the fixed seed and on seeds 1 to 20, with the credit
-bands, the skipped R beats and the admission mark of this release. The
-memory's return order sets how long a needed read waits for the R
-channel, so these are examples, not bounds. The update rows were measured on commit 01bc340, whose
-engine refuses a spare after any failure of the tenant that had not
-responded when the ADD was first presented. The runs used the harness of
-``make test-one TEST=<test> BUILD=<build>``, run directly and given
-``+seed=N`` for seeds 1 to 4. Every figure is the same as on the engine
-before, which counted only failed writes. The fall is that of the lookup
-rate over its memory bound, and the pace is the commands answered over
-those offered in the window.
+The figures below come from the first simulator, for the fixed seed of
+each test and for other seeds, each run with ``make test-one TEST=<test>
+BUILD=<build> ARGS=+seed=N``. The ``perf_latency`` rows were measured with
+the latency measure above on the fixed seed and on seeds 1 to 20. The
+memory's return order sets how long a needed read waits for the R channel,
+so these are examples, not bounds. The update rows' figures for seeds 1 to
+4 and the most commands held were measured on an earlier RTL (commit
+01bc340) and have not been run again. The fall is that of the lookup rate
+over its memory bound, and the pace is the commands answered over those
+offered in the window.
 
 .. list-table::
    :header-rows: 1
@@ -503,19 +498,19 @@ those offered in the window.
      - 61 to 179 (seeds 1 to 20)
    * - ``perf_update`` fall (target 5.88%)
      - large
-     - 1.60%
+     - 1.51%
      - 1.39%, 1.29%, 1.56%, 1.72%
    * - ``perf_update`` fall (target 20%)
      - small
-     - 1.25%
+     - 1.12%
      - 1.46%, 0.64%, 0.89%, 1.51%
    * - ``perf_update`` pace
      - large
-     - 2,105 of 2,106
+     - 2,091 of 2,090
      - 2,306 of 2,308, 2,292 of 2,308, 2,111 of 2,112, 2,201 of 2,196
    * - ``perf_update`` pace
      - small
-     - 931 of 932
+     - 922 of 926
      - 1,200 of 1,210, 878 of 878, 770 of 768, 1,053 of 1,047
    * - ``perf_update`` most commands held (queue of 128)
      - large
@@ -527,43 +522,43 @@ those offered in the window.
      - 29, 31, 20, 34
    * - ``perf_update_double`` pace and fall, no target
      - large
-     - 4,346 of 4,552, 2.59%
+     - 4,278 of 4,553, 2.81%
      -
    * - ``perf_update_double`` pace and fall, no target
      - small
-     - 1,761 of 1,754, 2.07%
+     - 1,715 of 1,754, 1.99%
      -
    * - ``perf_update_replace_one_tenant`` pace and fall
      - large
-     - 2,250 of 2,249, 0.99%
+     - 2,228 of 2,229, 1.36%
      -
    * - ``perf_update_replace_one_tenant`` pace and fall
      - small
-     - 886 of 887, 0.96%
+     - 884 of 885, 0.96%
      -
    * - ``perf_update_replace_spread`` pace and fall
      - large
-     - 2,310 of 2,308, 1.35%
+     - 2,312 of 2,308, 1.52%
      -
    * - ``perf_update_replace_spread`` pace and fall
      - small
-     - 1,016 of 1,017, 1.64%
+     - 1,004 of 1,006, 1.22%
      -
    * - ``perf_update_replace_one_tenant_double`` pace and fall, no target
      - large
-     - 3,810 of 4,569, 2.25%
+     - 3,804 of 4,569, 2.45%
      -
    * - ``perf_update_replace_one_tenant_double`` pace and fall, no target
      - small
-     - 1,388 of 1,840, 1.78%
+     - 1,338 of 1,844, 1.51%
      -
    * - ``perf_update_replace_spread_double`` pace and fall, no target
      - large
-     - 3,952 of 4,477, 2.75%
+     - 3,938 of 4,424, 2.46%
      -
    * - ``perf_update_replace_spread_double`` pace and fall, no target
      - small
-     - 1,872 of 2,272, 3.07%
+     - 1,864 of 2,295, 1.97%
      -
 
 The latency target is missed in both builds. On the fixed seed 53 of 124
@@ -575,21 +570,18 @@ a wait that the memory's return order sets. In the same runs the backlogged tena
 93% of their memory bound in both builds, and the ARs asked for at most 248
 beats in 256 cycles (250 in the small build), within the limit of 256 plus
 one burst.
-Both builds keep pace on every seed of ``perf_update``, and the
-replacement runs keep pace in both builds now that a DELETE no longer waits
-for the ADD of a route that does not nest with its own. Before that change
-one tenant's replacements were answered at 290 of 2,268 commands (large)
-and 220 of 891 (small). The commands held are those between acceptance and
+Both builds keep pace in ``perf_update`` and in the two replacement runs
+at the target's rate. The commands held are those between acceptance and
 response, so they include the skid buffer, the start stage and the response
 queue besides the retirement queue. At twice the rate ``perf_update_double``
-keeps pace in the small build and trails by 206 commands in the large one,
-and the replacement mixes trail by 400 to 760 commands in both builds.
+trails by 275 commands in the large build and 39 in the small one, and the
+replacement mixes trail by 431 to 765 commands in both builds.
 
-On the same design ``perf_throughput`` reached 0.427 lookups per cycle
-against a target of 0.409 in the large build, and ``perf_fairness`` passed
-in both builds. Its loaded tenant draws eight times the others' share of
-false keys, because with five times it showed only 3.31 times their false
-positives per lookup in the large build.
+``perf_throughput`` reaches 0.428 lookups per cycle against a bound of 0.456
+in the large build (94%) and 0.244 against 0.261 in the small one (93%), and
+``perf_fairness`` passes in both builds. Its loaded tenant draws eight times
+the others' share of false keys, because five times the share gives fewer
+than four times their false positives per lookup in the large build.
 
 Known failures
 --------------
@@ -609,22 +601,11 @@ all four tenants, gets 0.928 of its share. On seeds 1 to 5,
 ``perf_fairness`` 1.000 in both builds. A large run takes about 57 s and a
 small run about 45 s.
 
-The engine whose spare refusal counts every failure of the tenant, sampled
-in the first cycle in which the ADD is presented, passes
-``update_spare_after_failed_read`` and
-``update_spare_failed_before_accept`` in both builds, which were listed
-before (design review cases 44 and 45), and the new test
-``update_spare_after_failed_check``. ``update_random`` now sees 27 ADDs
-(large) and 76 (small) refused at the spare write behind failures that
-wrote nothing, and the scoreboard expects each of them.
-
-The lookup rate of ``perf_update`` falls by less than the update share in
-both builds, and both builds keep pace on every seed.
-
-The statistics checks of ``random``, ``false_positive``, ``registers`` and
-``statistics`` pass in both builds with the register file's counters, and
-``perf_fairness`` and ``quota_changes`` pass in the small build since grants
-are paced to the R channel.
+``update_spare_after_failed_read``, ``update_spare_failed_before_accept``
+and ``update_spare_after_failed_check`` pass in both builds (design review
+cases 44 and 45). ``update_random`` sees 27 ADDs (large) and 76 (small)
+refused at the spare write behind failures that wrote nothing, and the
+scoreboard expects each of them.
 
 Second simulator
 ~~~~~~~~~~~~~~~~
@@ -633,70 +614,16 @@ Second simulator
 the whole top-level list against ``dv/tb/known_failures.txt``, in the large
 and small builds and with the reduced build's three tests. Its model of the
 large build runs slower than the first simulator's, so each run may take
-an hour (``TB_SIM_TIMEOUT``) instead of the 900 s of ``make test``. Every
-run below used two jobs (``TB_JOBS=2``) on a machine shared with other
-work.
+an hour (``TB_SIM_TIMEOUT``) instead of the 900 s of ``make test``.
 
-The latest run is on commit a2d5d69, with the decision, read arbitration,
-result mark and APB changes of this release, before the five newest
-tests were added. It ran as ``make test-sim TB_JOBS=2`` in 51 minutes 41
-seconds on a loaded machine. 173 of the 177 runs passed (86 of 87 large, 84 of 87
-small, 3 of 3 reduced), and the other four were the listed known failures
-(``perf_latency`` in both builds, ``fairness_weights`` and
-``fairness_large_weights`` in the small build), each with the figures of
-its entry. The longest run was ``perf_fairness`` of the large build, 366 s.
+The list last ran on commit a2d5d69, the RTL before the skipped R beats,
+the credit bands and the admission mark, as ``make test-sim TB_JOBS=2`` in
+51 minutes 41 seconds on a machine shared with other work. 173 of the 177 runs passed, and
+the other four were the listed known failures of that RTL. The list has not
+run in the second simulator on the current RTL.
 
-The run before it is on commit 5d1936e, with the update engine that refuses a
-spare ADD after any failure of its tenant that had not responded when the
-ADD was first presented, and with the scoreboard of that rule. It ran as
-``make test-sim TB_JOBS=2 TB_BUILDS="small reduced large"`` with
-``TB_TESTS_large`` set to the large build's whole list in another order.
-The small and reduced builds ran first, and the large build's list began
-with ``perf_fairness`` and ended with its six ``perf_update`` runs, so
-that a run cut short by the time available would leave out only
-performance runs of the large build.
-
-All 165 runs passed: 81 in each of the large and small builds and three
-in the reduced build. The four tests that b9caa9b lacks are
-``update_spare_after_failed_check``, ``update_delete_behind_filter_write``,
-``update_delete_freed_add`` and ``update_delete_nested_consecutive``. No run
-was a known failure, and the list of known failures is empty on that
-commit. The whole run took 41 minutes, harness builds included. The small
-and reduced builds were done after 10 minutes, and ``perf_fairness`` of the
-large build took 248 s. ``update_spare_after_failed_read`` and
-``update_spare_failed_before_accept`` pass now in both builds. Every fixed-seed figure in the table above, and
-``perf_throughput`` with 0.428 lookups per cycle against 0.411 in the large
-build, came out in the second simulator as on the engine before the
-change.
-
-An earlier run on commit b9caa9b, with the engine before that change, ran
-the whole list with ``make test-sim TB_JOBS=2`` in 73 minutes 41 seconds.
-153 of the 157 runs passed, and the other four were the known failures of
-that tree, ``update_spare_after_failed_read`` and
-``update_spare_failed_before_accept`` in both builds. Each failed as its
-entry under Known failures describes, with an ADD naming the bucket of a
-failed DELETE answered OK instead of ERR_SPARE and the bucket linked under
-two primaries. The first simulator was not run again on that seed. Every
-fixed-seed figure of the table above that was measured on the same engine
-came out the same in the second simulator: the worst block time of
-``perf_latency`` (24 cycles in both builds), and the fall, pace and
-most commands held of ``perf_update`` and of its five variants in both
-builds. ``perf_throughput`` reached 0.428 lookups per cycle against a target of
-0.411 in the large build. The 0.427 against 0.409 quoted above comes from
-an earlier tree, so the two simulators were not compared on it.
-
-A run on commit 4e91a2b, with the new engine but the scoreboard of the
-earlier rule, was stopped after 71 runs of the large build when the new
-scoreboard landed. 66 passed. ``update_random``, ``update_epoch_random``,
-``update_reset``, ``update_slow_head`` and ``isolation_neighbours`` failed,
-every one with ADDs answered ERR_SPARE where the earlier scoreboard
-expected OK. All five pass on 5d1936e, whose scoreboard follows the new
-rule, so we take these failures for the difference between the two rules
-and not for a fault. The first simulator was not run on that commit.
-
-No mutant survives as a known issue. On the RTL of commit 68dc8ed every
-counting row is killed, proved equivalent or waived, as described under
-Coverage and mutants.
+No mutant survives as a known issue. Every counting row is killed, proved
+equivalent or waived, as described under Coverage and mutants.
 
 Updates
 -------
@@ -1351,9 +1278,8 @@ explored up to it.
      - ``update_delete_nested_consecutive``
 
 Every run ended as expected. The longest, ``tenants_short_replacement``,
-took 121 seconds. Under a load average of about 25, ``tenants_replacement``
-took 217 seconds (commit 57c3dac), so a busier machine can push a run past
-the limit, which then fails it. The flow table's eight runs, which the
+took 121 seconds. A busier machine can push a run past the limit, which
+then fails it. The flow table's eight runs, which the
 same target makes, are described in the flow table's interface
 specification under "Model checking", and in this run they also ended as
 expected, the longest in 92 seconds.
@@ -1505,41 +1431,20 @@ must be accepted.
        break every rule passes, and the accepted write leaves
        ``CHECK_STATUS`` as it was
 
-The first five tests and ``registers`` pass in both builds with the register
-file and update engine that make the isolation checks, and so does every
-other top-level test apart from the ``perf_*`` tests, which were not run on
-that design. On the design before, ``isolation_enable``,
-``isolation_switch``, ``isolation_filter_words`` and ``registers`` failed in
-the small build, the third with tenant 0's lookups falling to the default
-route once tenant 1's word was written. ``isolation_neighbours`` passed
-there as well, since it sends only commands that software may send.
-
-``check_status_bits`` passes in both builds. Before it, the register model
-placed the tables against a misaligned window base itself and expected
-``TABLE`` beside ``WINDOW`` for a table at the aligned base. The interface
-specification places them against the base with its bits below the window
-size cleared, and the model now does too. No earlier test read
-``CHECK_STATUS`` after such a refusal that could tell the two apart, since
-the tables of ``isolation_random`` start at or above the window base, where
-both placements give the same bits.
+The first five tests, ``registers`` and ``check_status_bits`` pass in both
+builds. The register model places the tables of a misaligned window against
+the base with its bits below the window size cleared, as the interface
+specification does. The tables of ``isolation_random`` start at or above
+the window base, where the aligned and the misaligned base give the same
+bits, so only ``check_status_bits`` tells the two placements apart.
 
 The bound of ``4T + 40`` cycles in ``isolation_enable_retry`` covers the
 switch's own checks, the check of one enabling write ahead of it and the
 command and response path, with room to spare. A switch alone is answered in
-16 cycles in the small build and 28 in the large one, one cycle more than
-before the scan registered its span ends. With the register file
-in which enabling writes and switches take the checks in turn, the test
-passes in both builds on its default seed and on seeds 1 to 6. On the
-default seed, switches beside the writes were answered in at most 21 (small)
-and 45 (large) cycles, and enabling writes in access cycle 12 and 35 at the
-latest. With the registered span ends the default seed gives 23 and 47
-cycles, and access cycles 14 and 38 (``2T + 6``). On that design every other top-level test passes in both builds as
-well, apart from ``perf_latency`` and the small build's ``perf_update``,
-which were listed as known failures, and the reduced build passes its three
-tests. On the register file before, where an enabling write restarted a
-switch's checks, the first switch of each round got no response while the
-writes went on and was answered only once they stopped, so the test failed
-in both builds.
+16 cycles in the small build and 28 in the large one. On the default seed,
+switches beside the writes are answered in at most 23 (small) and 47
+(large) cycles, and enabling writes in access cycle 14 and 38 at the latest
+(``2T + 6``).
 
 Unit testbenches
 ----------------
@@ -1734,11 +1639,10 @@ a switch that waits behind an enabling write, both reached by
 
 Three exclusions remain: the package's build function, which runs only at
 elaboration, and the defaults of the update context's write kinds and of a
-bank's family registers, whose cases name every value that can arrive. On
-the landed tree the gate reached 99.66% of lines
-(1455 of 1460), 98.15% of branches (1431 of 1458) and all six cover points,
-with the data of the large, small and reduced builds merged (``make
-coverage-gate`` in ``.ci/run``).
+bank's family registers, whose cases name every value that can arrive.
+With the data of the large, small and reduced builds merged, the gate
+reaches 99.66% of lines (1,462 of 1,467), 98.16% of branches (1,443 of
+1,470) and all six cover points.
 
 ``make mutants`` applies each row of ``dv/mutants/mutants.tsv`` to a copy of
 the tree and runs the test that the row names, which must then fail. The
@@ -1755,30 +1659,16 @@ proof with an error instead of giving each copy its own free input. A
 survivor that is settled neither way is listed with its reason in
 ``dv/mutants/known.tsv`` and stays a known issue.
 
-The table holds 77 one-line faults from seven draws. The first 30 were
-drawn across the units before the update engine was written, and three
-later draws added 15 on the update engine and on the statistics and epoch
-modules of the register file. Once the isolation checks, the grant pacing
-and the hash timing had changed the RTL, three more draws added 32 rows,
-half of them in control logic. They were weighted toward the units whose
-rows had been lost, toward the isolation scan, the update checks and the
-pacing, and toward the hash unit and the RAM wrappers.
+The table holds 77 one-line faults, drawn across every unit, the update
+engine and the register file's statistics, epoch and isolation logic.
 
 A row is found at its line, or anywhere in its file when its text occurs
-there exactly once. Seven rows (m04, m06, m09, m18, m61, m63 and m64) no
-longer count, because their text is gone from their files, which leaves 70.
-The texts of m33 to m35 and m40 occur twice in their files, so the run
-could not place them and they had been set aside. The file history shows
-that the lines they were drawn from are, unchanged, lines 184, 201 and 206
-of the update contexts and line 117 of the statistics module, so these four
-rows now name those lines and count again. On the same RTL 48 more rows
-had moved with their text unique in the file. The run found each of them,
-and the table now names their current lines.
-
-The read arbitration change of this release removed the lines of m15 to
-m17, m19 and m51 in the DRR, so with the seven above 12 of the 77 rows no
-longer count and 65 do. In this release's CI run, on commit
-bbff9bc, the mutant table ran beside the other checks in 1,907 s and
+there exactly once. The texts of m33 to m35 and m40 occur twice in their
+files, so those rows name their lines (184, 201 and 206 of the update
+contexts and 117 of the statistics module). Twelve rows (m04, m06, m09, m15
+to m19, m51, m61, m63 and m64) no longer count, because their text is gone
+from their files, so 65 count. In the CI run on
+commit bbff9bc the mutant table ran beside the other checks in 1,907 s and
 passed. Each mutant build took 6 to 231 s.
 
 .. list-table::
@@ -1859,10 +1749,10 @@ Every test runs in the small build unless named otherwise. Most tests
 fail within a few seconds, and the longest besides m59 were m74 (73 s),
 m20 (66 s) and m01 (62 s). m59 makes the last write of a command start
 again after its response, so the command never responds while the repeated
-writes still count as progress for the general watchdog. It used to run
-into the cycle limit of ``update_random`` (301 s, close to the runner's
-limit of 300 processor seconds a test) and is now killed by the update
-response watchdog at cycle 101,976, after 3.3 s.
+writes still count as progress for the general watchdog. The update
+response watchdog kills it at cycle 101,976, after 3.3 s. The cycle limit of
+``update_random`` alone would take about 300 s, the runner's limit of
+processor seconds a test.
 
 In m47 the completion arbiter's round-robin pointer also moves on early
 picks, so the unmarked tenant it points at loses its turn.
