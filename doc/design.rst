@@ -249,11 +249,8 @@ budget of the lookup's tenant and bank is at least ``NB``, which the target
 assumes. With a smaller budget, and behind such a lookup without a gap, it
 takes two (see Priority select).
 
-The first budget, of 12 and 8 cycles, left 4 cycles of the 24 for
-arbitration and did not count the spread of a lookup's own reads on the AR
-channel. A lookup of eight reads then took up to 26 cycles (large) and 28
-(small). Three stages of that budget waited on nothing when the lookup's
-tenant was idle, and we now skip them in that case:
+Three stages of the path wait on nothing when the lookup's tenant is idle,
+and we skip them in that case:
 
 - Admission takes a request straight from the port into the broadcast
   register when its tenant's queue is empty and it would be the early pick
@@ -476,8 +473,8 @@ whereas at 15/16 it holds a few reads on average. In the small build's
 ``perf_latency`` run, the reads waiting there for the R channel fell from
 22.6 to 6.0 on average, and the worst wait of a read past its drawn latency
 from 174 to 74 cycles. The cost is the same 1/16 of the memory bound, and
-``perf_throughput`` still reaches 0.427 lookups per cycle against a bound of
-0.455 (large) and 0.245 against 0.262 (small), above its target of 90%. With 31/32 the reserve would hold
+``perf_throughput`` still reaches 0.428 lookups per cycle against a bound of
+0.456 (large) and 0.244 against 0.261 (small), above its target of 90%. With 31/32 the reserve would hold
 only four beats for the same window bound.
 
 No window of 256 cycles can grant more than ``256 + beats_per_bucket``
@@ -1042,7 +1039,8 @@ and two others waiting with it bring that to 23. A burst of more such
 lookups from different tenants waits longer, at one decision in four
 cycles. In the top-level tests ``decision_run`` and ``decision_loaded``,
 with 15 tenants backlogged (3 in the small build), such lookups take at
-most 15 cycles from request to result. With two beats a bucket the
+most 15 cycles from request to result in the large build, and at most 19
+(``decision_run``) and 16 (``decision_loaded``) in the small one. With two beats a bucket the
 skip comes six cycles later (13 cycles from the candidate vector to the
 decision register under a flood of stage 1 decisions), and such a flood
 needs the memory to interleave the beats of many reads.
@@ -1606,9 +1604,9 @@ costs about 8,100 flops in the large build and 4,000 in the small one. The
 per-tenant push and filtered counts grew by one bit. Responses stay in
 global command order, which the interface fixes.
 
-Now that a DELETE waits only for the ADDs of nesting routes, the DELETE of
-a replacement has its turn once its own read is in, and the queue no longer
-fills. The runs below are at one update per 64 lookups on the fixed seed
+Because a DELETE waits only for the ADDs of nesting routes, the DELETE of
+a replacement has its turn once its own read is in, and the queue does not
+fill. The runs below are at one update per 64 lookups on the fixed seed
 (``make test-one``), with the most commands held between acceptance and
 response and the mean wait of a DELETE from acceptance to its first write:
 
@@ -1622,32 +1620,32 @@ response and the mean wait of a DELETE from acceptance to its first write:
      - DELETE to first write, cycles
    * - ``perf_update``
      - large
-     - 2,106, 2,105
+     - 2,090, 2,091
      - 49
      - 1,021
    * - ``perf_update``
      - small
-     - 932, 931
+     - 926, 922
      - 25
      - 1,205
    * - ``perf_update_replace_one_tenant``
      - large
-     - 2,249, 2,250
+     - 2,229, 2,228
      - 90
      - 1,012
    * - ``perf_update_replace_one_tenant``
      - small
-     - 887, 886
+     - 885, 884
      - 23
      - 1,385
    * - ``perf_update_replace_spread``
      - large
-     - 2,308, 2,310
+     - 2,308, 2,312
      - 43
      - 767
    * - ``perf_update_replace_spread``
      - small
-     - 1,017, 1,016
+     - 1,006, 1,004
      - 26
      - 963
 
@@ -1728,17 +1726,6 @@ The 128-bit prefix of each context and the vector of ``4U`` retirement
 entries that each context keeps for a DELETE are the largest items. The
 fence records are below the size at which the RAM wrapper maps to macros,
 so they become flops too.
-
-The figures below are of an earlier engine with a queue of ``2U`` entries,
-one flip per cycle and no nesting compares. It has been synthesized on its own at the ASAP7 slow corner
-with the block's constraints, which give every input 900 ps of delay. The large
-build has 105,877 cells with 24,706 registers in 14,514 um2 and meets
-3,125 ps with 176 ps to spare, its worst path running from the decision
-input through the fence records. The small build has 47,095 cells with
-12,430 registers in 6,771 um2 and misses by 3 ps from the decision stage
-into the context records. Synthesis puts that margin at 26 ps (large) and
-71 ps (small) once it estimates the layout. The whole block has not been
-synthesized with the engine in place.
 
 Register file
 ~~~~~~~~~~~~~
@@ -2051,24 +2038,15 @@ were restructured for this, each by forming its result ahead of a late
 select rather than behind it:
 
 - The guarantee check of the register file gates only the ``GUARANTEE``
-  write and PSLVERR (see Register file). It had set the estimate, with 12 ps
-  to spare.
+  write and PSLVERR (see Register file).
 - The probe scheduler's lists form their next state once for a pop and once
-  without, and the pop from the grant only selects. Their second element
-  was the worst unbuffered path, 184 ps short.
+  without, and the pop from the grant only selects.
 - The deficit round robin forms the four deficits of gain and grant, and
   the round start and the grant only select.
 
-Margins move between runs with RTL changes elsewhere, because synthesis
-restructures the whole block each time. The decision stage of the update
-contexts, for example, selects the state of the context that a returned
-bucket belongs to out of 32 and writes its decision back. At commit b9caa9b
-it was the worst unbuffered path of the large build, 7 ps short. The next
-change to the update engine left that stage as it was, and at f39e4b0 the
-same path had more than 280 ps to spare. In the same way, the small build's
-estimate has had between 7 ps and 292 ps to spare on a path from admission
-into the hash unit, and the unbuffered slack of one admission path moved
-between -54 ps and +113 ps over three runs of the large build.
+Margins move by tens to a hundred picoseconds between runs after RTL
+changes elsewhere, even on paths that the change left as they were, because
+synthesis restructures the whole block each time.
 
 The figures below are from ``make synth`` at commit cfdcdaf, whose RTL the
 later commits keep. The area includes the memory macros.
@@ -2195,10 +2173,9 @@ The reduced build was laid out by ``make pnr`` at commit cfdcdaf.
      - 347 s on three cores, with other jobs on the machine
 
 The estimate of synthesis is 44 ps short of the routed setup slack at the
-WC corner. Synthesis trades spare time for area and the router's repair
-buys some of it back, and this gap has been as large as 282 ps. Hold at the
-BC corner is met with 5.2 ps to spare, and the margin has been between
-2.7 ps and 7.4 ps in the last three layouts.
+WC corner, because synthesis trades spare time for area and the router's
+repair buys some of it back. Hold at the BC corner is met with 5.2 ps to
+spare.
 
 The small build was laid out once, by ``make pnr PNR_BUILD=small`` at commit
 b9caa9b with the settings of the reduced build. The router took it whole:

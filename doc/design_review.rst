@@ -100,10 +100,10 @@ calls it a listed known failure.
      - The latency budget leaves no room for arbitration. A tenant under its
        share that lost its deficit waits for the DRR pointer.
      - high
-     - Fixed path of 12 + 8 cycles. A participant returning from idle is
+     - Fixed path of 10 + 7 cycles (row 38). A participant returning from idle is
        served first for its current round and may borrow up to ``B_MAX``
        reads of deficit.
-     - Top-level test ``latency`` (12 and 8 cycles measured, both builds).
+     - Top-level test ``latency`` (10 and 7 cycles measured, both builds).
        Scheduler unit testbench, ``latency``, ``sparse`` and ``contention``
        phases. Top-level test ``perf_latency`` with every other tenant
        backlogged misses the target in both builds, a listed known failure.
@@ -163,8 +163,8 @@ calls it a listed known failure.
      - medium
      - ``U`` is 32 in the large build and 16 in the small one, freed at the
        last write response.
-     - Top-level test ``perf_update``, which passes in the small build and
-       is a listed known failure in the large build (row 31).
+     - Top-level test ``perf_update``, which passes in both builds (rows 31
+       and 41).
    * - 12
      - The small build cannot reach 90% of a bound stated in reads, since a
        bucket takes two beats.
@@ -266,7 +266,8 @@ calls it a listed known failure.
        pointer.
      - high
      - Participants served early take turns, one read each, and spend a
-       reserve of eight beats that normal grants never touch (row 32), so
+       reserve of ``7 + beats_per_bucket`` beats that normal grants never
+       touch (rows 32 and 38), so
        pacing adds no wait. The first read of a round then waits at most
        ``beats_per_bucket`` cycles for each other participant served early.
      - Scheduler unit testbench, ``contention`` phase (every round of an
@@ -281,7 +282,8 @@ calls it a listed known failure.
      - The test compares with the latency the memory drew for the last
        needed read plus one cycle a beat, and prints the R channel wait as a
        part of the excess.
-     - Top-level test ``perf_latency``, whose measure row 32 replaces.
+     - Top-level test ``perf_latency``, whose measure rows 32 and 52
+       replace.
    * - 23
      - With a candidate every cycle and ``round_ready`` low for about 20
        cycles, the round queue of priority select overflows, because it
@@ -316,15 +318,11 @@ calls it a listed known failure.
        columns with a copy of the record per row, completion reads its
        readiness and credit flags from flops, priority select stores round
        bounds at arrival, the scheduler picks by prefix OR and the free list
-       offers from a short queue. The worst slack went from -1,476 ps
-       (large) and -686 ps (small) to -1,052 ps and -406 ps. The worst
-       paths now run from the read tracker's outcome into priority
-       select's outcome stage, from the scheduler's deficits, DRR pointer
-       and AR queue count into its list heads and the free list, from the
-       update engine's filter register, and from the register file's
-       address decode into its bank registers and read data. Those figures
-       came from the unbuffered path report (row 36), and by the router's
-       slack the clock is met.
+       offers from a short queue. The synthesis estimate meets the clock
+       with 57 ps (large) and 18 ps (small) to spare, and the unbuffered
+       path report gives +148 ps and +272 ps (row 36). The latest paths by
+       the estimate run inside the register file's epoch sequencer (large)
+       and from admission into the hash unit (small).
      - ``make pnr`` and ``make synth`` (row 36).
    * - 26
      - The spare bucket was written with its unused entries all zero, which
@@ -414,20 +412,13 @@ calls it a listed known failure.
        fault, a measure from AR to last R beat that let the block push its
        own backlog into the memory's time.
      - high
-     - The memory latency of a lookup is the memory's response time of its
-       last needed read, from its AR handshake to the handshake of its last
-       R beat, and the block can no longer inflate it. Normal grants run at
-       15/16 of the R channel's beats, with a reserve of eight beats for a
-       tenant back from idle, and an assertion bounds the beats granted in
-       any 256 cycles. The test adds every cycle with RVALID high and RREADY
-       low to the block's time, checks the AR beats of every 256-cycle
-       span, and checks in the same run that the backlogged tenants reach
-       90% of their memory bound. At the lower grant rate the reads waiting
-       in the memory's return queue fell from about 21 to about 6. A lookup
-       whose eight reads leave one per cycle on the AR channel still takes
-       up to 26 cycles (large) and 28 (small) in the block, because the fixed path of 12 and 8
-       cycles plus the seven cycles between its first and last AR exceed 24
-       whenever its last read returns last. Row 38 shortens the fixed path.
+     - Normal grants run at 15/16 of the R channel's beats, with a reserve
+       of ``7 + beats_per_bucket`` beats for a tenant back from idle, and an
+       assertion bounds the beats granted in any 256 cycles. The test adds
+       every cycle with RVALID high and RREADY low to the block's time,
+       checks the AR beats of every 256-cycle span, and checks in the same
+       run that the backlogged tenants reach 90% of their memory bound. The
+       memory latency of a lookup is measured as row 52 states.
      - Top-level test ``perf_latency``. Scheduler unit testbench (grant
        rate, back-to-back reads from the reserve).
    * - 33
@@ -443,13 +434,9 @@ calls it a listed known failure.
        start) and divides each window's rate by the memory bound of that
        window's lookups. No fault was found in the design: a filter write
        costs one admission slot, an update read is charged its beats, and
-       no fence holds admission. The engine does not keep pace in the small
-       build, where DELETEs wait about 2,600 cycles for their first write
-       behind the earlier commands of their tenant and their fence, and the
-       retirement queue of ``2U`` is full in about a third of the cycles.
+       no fence holds admission.
      - Top-level test ``perf_update`` (lookup rate within the update share
-       in both builds on five seeds), a listed known failure in the small
-       build for the pace check.
+       and commands answered within ``U`` in both builds).
    * - 34
      - Filter words, DELETE turns and spare writes are ordered per tenant,
        which is safe only while no two tenants share a filter word or a
@@ -493,8 +480,8 @@ calls it a listed known failure.
        the real timing of the design was unknown.
      - medium
      - The reduced build is laid out at both corners and the router's worst
-       setup and hold slack is the timing figure: 852.6 ps and 38.8 ps at
-       the slow corner, 1,153.3 ps and 6.8 ps at the fast one. For the large
+       setup and hold slack is the timing figure: +480.3 ps and +39.8 ps at
+       the slow corner, +915.0 ps and +5.2 ps at the fast one. For the large
        and small builds, which are not laid out, ``make synth`` gives the
        estimate with its latest path, and the unbuffered worst slack beside
        it, labelled as such. The hash unit's chunk sums became a tree of
@@ -511,11 +498,11 @@ calls it a listed known failure.
      - m28 is unique in its file again and counts. Three new draws added 32
        rows (m46 to m77, half in control logic), weighted toward those units
        and the new RTL. The survivors got tests (``isolation_switch``,
-       ``isolation_filter_words``, ``update_random``, a RAM wrapper unit
-       testbench for the macro branch) or an equivalence proof (m61), and
-       three remain listed (m47, m50, m65).
-     - ``make mutants``: 69 rows count, 62 killed, 2 proved equivalent, 2
-       waived, 3 listed survivors.
+       ``isolation_filter_words``, ``update_random``, ``completion_bound``,
+       a RAM wrapper unit testbench for the macro branch) or equivalence
+       proofs (m50, m65).
+     - ``make mutants``: 77 rows drawn, 65 count, 60 killed, 3 proved
+       equivalent (m03, m50, m65), 2 waived (m12, m23), no survivor.
    * - 38
      - The architecture's latency budget of 12 cycles from request to AR and
        8 from the last R beat to the result left 4 of the 24 for
@@ -626,8 +613,8 @@ calls it a listed known failure.
      - The storage table of the update engine added up to about 17,000
        bits in the small build, while the text gave 16,000.
      - low
-     - The table and the text were recomputed for the engine as built
-       (about 33,000 and 17,000 bits).
+     - The table and the text give the engine as built (about 42,000 bits
+       in the large build and 20,000 in the small one).
      - None, a document correction.
    * - 44
      - Spare after a DELETE that failed before its writes. Primary A is
@@ -955,12 +942,10 @@ the interface specification.
        at its limit of 20 % of the instances with about 7,800 endpoints
        still short (-9.8 ps).
      - medium
-     - Partly landed. A second hold repair after global route with a limit
-       of 50 % and a margin of 30 ps meets hold at every register. One
-       path to a way RAM macro's write data stays 0.03 ps short, because
-       the routed wires take about 27 ps off what the global route
-       estimate gave.
-     - ``make flow-pnr``, which still reports the miss.
+     - A second hold repair after global route with a limit of 50 % and a
+       margin of 30 ps meets hold at every register, with 8.7 ps to spare
+       at the fast corner.
+     - ``make flow-pnr``.
    * - F14
      - Two gaps in the mutation run itself. Six rows of the table (m05,
        m12 to m15 and m18) had texts that occur more than once in their

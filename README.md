@@ -145,8 +145,11 @@ Which tool runs each step, and every tool-specific command, is in `tools/`
 
 ## Measured results
 
-Every row was measured on this RTL in one `.ci/run`, on each test's fixed
-seed. The targets are the requirements' figures, with 16 tenants
+Every row was measured on this RTL. The rows of `make test`,
+`make coverage-gate`, `make formal` and `make mutants` come from one
+`.ci/run`, on each test's fixed seed. The figures over seeds 1 to 20 of `perf_latency`
+come from `make test-one` runs, and the Murphi row from runs of `make model`
+outside CI. The targets are the requirements' figures, with 16 tenants
 backlogged (4 in the small build) and a memory latency drawn uniformly from
 200 to 400 cycles.
 
