@@ -145,8 +145,11 @@ Which tool runs each step, and every tool-specific command, is in `tools/`
 
 ## Measured results
 
-Every row was measured on this RTL in one `.ci/run`, on each test's fixed
-seed. The targets are the requirements' figures, with 16 tenants
+Every row was measured on this RTL. The rows of `make test`,
+`make coverage-gate`, `make formal` and `make mutants` come from one
+`.ci/run`, on each test's fixed seed. The figures over seeds 1 to 20 of `perf_latency`
+come from `make test-one` runs, and the Murphi row from runs of `make model`
+outside CI. The targets are the requirements' figures, with 16 tenants
 backlogged (4 in the small build) and a memory latency drawn uniformly from
 200 to 400 cycles.
 
@@ -270,9 +273,7 @@ checks are incomplete for the LPM engine:
   order. About 3% of its lookups read an overflow bucket after the primary
   one, so they take two memory latencies (about 660 cycles to the decision,
   against 310 for the rest), and the results behind them wait. Its 64
-  contexts then carry 0.217 beats a cycle against a share of 0.234.
-  Granting its reads from the reserve as well gave 0.896, because they
-  queued longer for the R channel. On seeds 7 of `fairness_heavy` (0.947)
+  contexts then carry 0.217 beats a cycle against a share of 0.234. On seeds 7 of `fairness_heavy` (0.947)
   and 10 of `fairness_large_weights` (0.949) the small build falls short
   the same way, on the tenant of fewest reads a lookup with every context
   in use. Since the kept credit follows the
