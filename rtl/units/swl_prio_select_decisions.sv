@@ -310,31 +310,42 @@ module swl_prio_select_decisions
   // not taken then leaves no outcome decision in t + 6 (read tracker beat,
   // compare and resolve stages, outcome flop, then stage 1 here). We ask
   // while more decisions without reads are owed a cycle than there are
-  // skips on their way, once outcome decisions have come in every cycle for
-  // a while with one owed. A decision that meets a gap in the outcomes
-  // takes it, and asking sooner would cost beats that it does not need. With
-  // two beats a bucket stage 1 seldom decides in two cycles running, so two
-  // such cycles are enough there. Requests spend tokens of a small bucket,
-  // so a burst of such lookups gets its free cycles back to back while the
-  // long-run cost stays at a quarter of the R channel. The probe scheduler
-  // pays for every beat held back.
+  // skips on their way, and only where outcome decisions hold them back. In
+  // the large build that is a stream with outcome decisions in at least 12
+  // of the last 16 cycles, where we ask on arrival, or a queue blocked for
+  // four cycles running. In a sparser stream the gaps come by themselves,
+  // and asking there would cost beats that no decision needs. With two
+  // beats a bucket stage 1 seldom decides in two cycles running, so there
+  // we wait for the queue to be blocked twice in a row. Requests spend
+  // tokens of a small bucket, so a burst of such lookups can get its free
+  // cycles back to back while the long-run cost stays at a quarter of the R
+  // channel. The probe scheduler pays for every beat held back.
   localparam int unsigned SkipTrail = 6;
   localparam int unsigned SkipBurst = 4;
   localparam int unsigned SkipRefill = 4;
-  localparam int unsigned BlockedRun = (Cfg.beats_per_bucket == 1) ? 4 : 2;
+  localparam bit DenseAsk = (Cfg.beats_per_bucket == 1);
+  localparam int unsigned DenseWindow = 16;
+  localparam int unsigned DenseMin = 12;
+  localparam int unsigned BlockedRun = DenseAsk ? 4 : 2;
   localparam int unsigned OwedW = CtxIdxW + 1;
   localparam int unsigned ComingW = $clog2(SkipTrail + 1);
   localparam int unsigned TokenW = $clog2(SkipBurst + 1);
   localparam int unsigned RefillW = $clog2(SkipRefill);
+  localparam int unsigned DenseW = $clog2(DenseWindow + 1);
 
   logic [SkipTrail-1:0] skip_trail_q;
   logic skip_d;
-  logic [BlockedRun-1:0] blocked_q;
+  logic [BlockedRun-1:0] hold_blocked_q;
+  logic [DenseWindow-1:0] stream_q;
+  logic [DenseW-1:0] stream_count;
+  logic dense_q;
   logic [OwedW-1:0] owed_q;
   logic [ComingW-1:0] skips_coming;
   logic [TokenW-1:0] tokens_q;
   logic [RefillW-1:0] refill_phase_q;
   logic refill;
+  logic held_back;
+  logic owed_more;
 
   always_comb begin
     skips_coming = '0;
@@ -343,19 +354,35 @@ module swl_prio_select_decisions
     end
   end
 
-  assign skip_d = (tokens_q != '0) && (&blocked_q) && (owed_q > OwedW'(skips_coming));
+  always_comb begin
+    stream_count = '0;
+    for (int unsigned i = 0; i < DenseWindow; i++) begin
+      stream_count += DenseW'(stream_q[i]);
+    end
+  end
+
+  // Both compares come from flops and the arrival only selects
+  assign owed_more = arrival_valid_i ? (owed_q >= OwedW'(skips_coming)) :
+      (owed_q > OwedW'(skips_coming));
+  assign held_back = (&hold_blocked_q) || (DenseAsk && dense_q);
+  assign skip_d = (tokens_q != '0) && held_back && owed_more;
   assign refill = (refill_phase_q == '0);
 
-  // The blocked flags are one cycle old, so outcome_valid_i stays off the request
+  // The blocked and stream flags are one cycle old, so outcome_valid_i stays
+  // off the request
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      blocked_q <= '0;
+      hold_blocked_q <= '0;
+      stream_q <= '0;
+      dense_q <= 1'b0;
       owed_q <= '0;
       skip_trail_q <= '0;
       tokens_q <= TokenW'(SkipBurst);
       refill_phase_q <= '0;
     end else begin
-      blocked_q <= BlockedRun'({blocked_q, (owed_q != '0) && outcome_valid_i});
+      hold_blocked_q <= BlockedRun'({hold_blocked_q, (hold_count_q != '0) && outcome_valid_i});
+      stream_q <= {stream_q[DenseWindow-2:0], outcome_valid_i};
+      dense_q <= (stream_count >= DenseW'(DenseMin));
       owed_q <= owed_q + OwedW'(arrival_valid_i) - OwedW'(hold_pop);
       skip_trail_q <= {skip_trail_q[SkipTrail-2:0], skip_d};
       refill_phase_q <= refill_phase_q + RefillW'(1);
@@ -384,7 +411,7 @@ module swl_prio_select_decisions
   `SWL_ASSERT(GroupChosen, pending_q != '0 |-> group_valid)
   `SWL_ASSERT(GroupKept, group_valid_q && hold_full |=> $stable(group_q) && group_valid_q)
   `SWL_ASSERT_ONEHOT0(TakeOneHot, take_bit)
-  `SWL_ASSERT(SkipWhileOwed, skip_d |-> owed_q != '0)
+  `SWL_ASSERT(SkipWhileOwed, skip_d |-> arrival_valid_i || owed_q != '0)
   `SWL_ASSERT(TokensInRange, tokens_q <= TokenW'(SkipBurst))
   `SWL_ASSERT(OwedInRange, owed_q <= OwedW'(C))
 

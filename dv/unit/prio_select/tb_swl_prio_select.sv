@@ -15,11 +15,12 @@ module tb_swl_prio_select #(
   localparam int CycleLimit = 300000;
   localparam int DrainLimit = 20000;
   localparam int CandDecisionLimit = 16;
-  // Under a flood of outcome decisions a decision without reads asks for
-  // its skip after four cycles of outcome decisions (two with two beats a
-  // bucket) and leaves six cycles later. Every other one waiting with it
-  // adds at most 4.
-  localparam int FloodAlone = (Cfg.beats_per_bucket == 1) ? 12 : 13;
+  // Under a flood of outcome decisions a decision without reads leaves 7
+  // cycles after its cand when it asks for its skip on arrival, and within
+  // 14 when it asks only after four blocked cycles in the queue. With two
+  // beats a bucket it asks after two blocked cycles. Every other one
+  // waiting with it adds at most 4.
+  localparam int FloodAlone = (Cfg.beats_per_bucket == 1) ? 14 : 13;
   localparam int FloodEach = 4;
   // A decision without reads leaves within C + 6 cycles of its cand, plus one
   // cycle for every decision from an outcome in that time
