@@ -1345,6 +1345,12 @@ void test_credit_quota(Bench& b) {
                  static_cast<unsigned long long>(b.scoreboard->statistics(0).lookups));
   b.read(swl::reg::tenant(0, swl::reg::kCharged), tc0.guarantee, false, "CHARGED of tenant 0 after the others");
 
+  // A context is freed only after the last read of its lookup returns, so
+  // the others' shared contexts can still be held after their results
+  uint64_t release_deadline = b.env.cycle() + 5000;
+  while (b.read(swl::reg::kSharedInUse) != shared && b.env.cycle() < release_deadline) b.env.run(16);
+  b.read(swl::reg::kSharedInUse, shared, false, "SHARED_IN_USE after the others' reads returned");
+
   // Guarantee raises are checked against the shared contexts in use
   uint32_t others = guarantee_sum - tc0.guarantee - b.config.tenant[1].guarantee;
   uint32_t room = contexts - shared - tc0.guarantee - others;
