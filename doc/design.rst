@@ -1019,25 +1019,26 @@ takes that cycle as any other free one.
 The unit counts the decisions without reads that are owed a free cycle,
 from the arrival that decides them to the cycle they leave the queue, and
 asks while that count is larger than the number of requests made in the
-last six cycles. It asks only while stage 1 would hold those decisions
-back. In the large build that means stage 1 decided in each of the last
-three cycles, or the queue was blocked in the previous one, so a lookup
-decided at arrival during a run of stage 1 decisions asks in its arrival
-cycle. With two beats a bucket (small and reduced builds) stage 1 rarely
-decides in two cycles running, because each decision takes two beats and
-only interleaved beats of different reads bring two together, so there we
-ask only after the queue was blocked in two cycles in a row. In a sparse
-stream of stage 1 decisions the free cycles come by themselves, and a
-request there would cost a beat for nothing.
+last six cycles. It asks only where stage 1 holds those decisions back. In
+the large build a lookup decided at arrival asks in its arrival cycle when
+stage 1 decided in at least 12 of the last 16 cycles, and otherwise the
+unit asks once the queue was blocked in four cycles in a row. With two
+beats a bucket (small and reduced builds) stage 1 rarely decides in two
+cycles running, because each decision takes two beats and only interleaved
+beats of different reads bring two together, so there we ask only after
+the queue was blocked in two cycles in a row. In a sparser stream of stage
+1 decisions the free cycles mostly come by themselves, and a request there
+would cost a beat for nothing.
 
 Requests spend tokens from a bucket of four, refilled by one every four
-cycles. A burst of lookups decided at arrival, up to four of them, gets its
-free cycles back to back, and in any ``n`` cycles there are at most
-``4 + ceil(n / 4)`` requests. For example, under a steady stream of stage 1
-decisions, a lookup without candidates that arrives in cycle 0 asks in
-cycle 0, enters the queue in cycle 4 and takes the free cycle 6, and its
-DEFAULT is in the decision register in cycle 7. Three more that arrive in
-cycles 1 to 3 ask in their own cycles and leave in cycles 7 to 9.
+cycles, so in any ``n`` cycles there are at most ``4 + ceil(n / 4)``
+requests. For example, in a dense stream of stage 1 decisions, a lookup
+without candidates that arrives in cycle 0 asks in cycle 0, enters the
+queue in cycle 4 and takes the free cycle 6, and its DEFAULT is in the
+decision register in cycle 7. Three more that arrive in cycles 1 to 3 ask
+in their own cycles and leave in cycles 7 to 9. In a stream that is busy
+but below 12 of 16, the same four wait for the queue to be blocked four
+times and leave about eight cycles later.
 
 Each request costs one R beat, since the memory keeps the beat and presents
 it again a cycle later. The read tracker reports every cycle in which a
@@ -1064,19 +1065,19 @@ a store of ``C`` decisions.
 
 The skipped beats keep this wait short in practice. Under a stage 1 decision
 in every cycle, a lone decision without reads reaches the decision register
-7 cycles after its candidate vector, against 5 with no stage 1 decisions,
-and every other decision without reads that waits at the same time adds at
-most 4 cycles. With the pipeline table under Latency budget, a lone lookup
-decided at arrival therefore has its result 15 cycles after its request,
-and two others waiting with it bring that to 23. A burst of more such
-lookups from different tenants waits longer, at one decision in four
-cycles. In the top-level tests ``decision_run`` and ``decision_loaded``,
-with 15 tenants backlogged (3 in the small build), such lookups take at
-most 15 cycles from request to result in the large build, and at most 19
-(``decision_run``) and 16 (``decision_loaded``) in the small one. With two beats a bucket the
-skip comes six cycles later (13 cycles from the candidate vector to the
-decision register under a flood of stage 1 decisions), and such a flood
-needs the memory to interleave the beats of many reads.
+7 cycles after its candidate vector when it asks on arrival, against 5 with
+no stage 1 decisions, and within 14 when it waits for four blocked cycles.
+Every other decision without reads that waits at the same time adds at
+most 4 cycles once the tokens are spent. With the pipeline table under
+Latency budget, a lone lookup decided at arrival that asks on arrival has
+its result 15 cycles after its request. In the top-level tests
+``decision_run`` and ``decision_loaded``, with 15 tenants backlogged (3 in
+the small build), such lookups take at most 22 and 23 cycles from request
+to result in the large build, and at most 18 and 16 in the small one. With
+two beats a bucket the skip comes six cycles later (13 cycles from the
+candidate vector to the decision register under a flood of stage 1
+decisions), and such a flood needs the memory to interleave the beats of
+many reads.
 
 An assertion in ``swl_prio_select_decisions`` follows up to four pending
 contexts at a time and checks the ``C + 1`` bound. The priority select
@@ -1085,9 +1086,9 @@ its overload phase, context 31 waited at most 74 cycles (large) and 56
 cycles (small) behind lower contexts that kept arriving and outcomes that
 decided a lookup in every second cycle on average. Its outcome flood phase
 offers an outcome in every cycle, models the skipped beats and checks the
-7 and 4 cycles above (13 and 4 with two beats a bucket) for each decision
-without reads, and that the skips never outnumber the lookups decided at
-arrival.
+14 and 4 cycles above (13 and 4 with two beats a bucket) for each decision
+without reads, the request rate, and that the skips never outnumber the
+lookups decided at arrival.
 
 The flags are written one cycle late from a registered row and column
 decode of the context number, as in admission. Each read compares its

@@ -677,13 +677,15 @@ calls it a listed known failure.
        two-entry queue is full, so a pending decision is taken within
        ``C + 1`` cycles in which the queue has room. Decisions of stage 1
        keep their priority, and priority select asks the read tracker to
-       hold RREADY low for one cycle when a lookup is decided at arrival and
-       while its queue stays blocked, at most once in four cycles. The
-       skipped beat leaves stage 1 empty six cycles after the request, and
-       the pending decision leaves in that cycle.
+       hold RREADY low for one cycle for a lookup decided at arrival in a
+       dense stream of stage 1 decisions, or once its queue stays blocked,
+       from a bucket of four requests refilled every four cycles. The
+       skipped beat leaves stage 1 empty six cycles after the request, the
+       pending decision leaves in that cycle, and the grant budget pays for
+       the beat.
      - Top-level test ``decision_run`` in both builds, ``decision_wait``,
        the priority select testbench's overload and outcome flood phases and
-       the assertions ``PendingTakenInTime`` and ``SkipSpaced``, with the
+       the assertions ``PendingTakenInTime`` and ``SkipsWithinWindow``, with the
        fix of row 53 also ``decision_loaded``.
    * - 47
      - Read-beat shares follow the reads a tenant has queued. With weights

@@ -214,10 +214,10 @@ Top-level tests
        candidate or a tenant arrives in bursts, listed below
 
 Every test also checks RREADY at the memory model. After reset RREADY may
-be low only in single cycles, never in two cycles in a row and in at most
-one of any four consecutive cycles, and only while a lookup that the
-reference model predicts to need no read is between its request handshake
-and its result TVALID. A beat presented while RREADY is low must keep
+be low in at most ``4 + ceil(n / 4)`` of any ``n`` consecutive cycles,
+checked for every window that starts at one of the last 256 low cycles,
+and only while a lookup that the reference model predicts to need no read
+is between its request handshake and its result TVALID. A beat presented while RREADY is low must keep
 RVALID, RID, RDATA, RRESP and RLAST until it is taken. The closing note of
 every test gives the number of cycles with RREADY low. The update tests
 take each lookup's read count from the update model at its acceptance (from
@@ -1605,8 +1605,14 @@ rate, a gapless candidate stream that needs ``hold_req`` bubbles, error
 ordering with returns in any order, and one candidate, outcome and result
 per cycle, and an overload phase in which lower contexts keep taking
 lookups without reads while stage-1 decisions arrive about every second
-cycle and context 31 waits among them. Every decision without a read is
-checked against ``C + 6`` cycles from its candidate vector. The run
+cycle and context 31 waits among them, and an outcome flood with an
+outcome offered in every cycle. Every decision without a read is checked
+against ``C + 6`` cycles from its candidate vector, and in the flood
+against 14 cycles (13 with two beats a bucket) plus 4 for every other one
+waiting with it. Every beat skip must come while a decision without reads
+waits, at most ``4 + ceil(n / 4)`` in any ``n`` cycles. The probe scheduler
+testbench holds an R beat in 10% of the cycles of its random phase and
+checks that the grants pay for each of them. The run
 ``prio_select_backpressure`` adds short and then long
 ``round_ready`` stalls of up to 400 cycles at full rate. It checks that
 the round queue never holds more than it can take, because priority select
