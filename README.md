@@ -86,7 +86,9 @@ microarchitecture, `doc/design_review.rst` the review cases and
   `sw/swl_lpm_regs.h` gives the register map to software.
 - All three builds lint and elaborate. The large and small builds pass every
   unit testbench and every top-level test but the listed known failures
-  (see Known issues): `perf_latency` in both builds. The reduced build
+  (see Known issues): `perf_latency` and `fairness_mixed` in both builds,
+  and `decision_burst`, `latency_mixed` and `fairness_bursty` in the large
+  build. The reduced build
   passes the three top-level tests that CI runs on it.
 - The reduced build is laid out at both ASAP7 corners with every net
   routed, no DRC violation and positive slack, its synthesized and routed
@@ -158,21 +160,26 @@ backlogged (4 in the small build) and a memory latency drawn uniformly from
 | request handshake to ARVALID, empty pipeline, budget of at least the candidates | at most 17 cycles together with the next row | 10, both builds | `make test` (`latency`) |
 | last R beat to result TVALID | | 7, both builds | `make test` (`latency`) |
 | lookups admitted per cycle, no reads | 1 | 1.000, both builds | `make test` (`throughput`) |
-| lookups per cycle against the memory bound | at least 90% of the bound | 0.428 at a bound of 0.456, 94% (large); 0.244 at 0.261, 93% (small) | `make test` (`perf_throughput`) |
+| lookups per cycle against the memory bound | at least 90% of the bound | 0.429 at a bound of 0.456, 94% (large); 0.244 at 0.261, 93% (small) | `make test` (`perf_throughput`) |
 | read-beat share over weight share, 100,000 cycles, equal, unequal and fault-loaded weights of 1 to 16 with equal reads per lookup | 0.95 to 1.05 | 1.000 in every case, both builds | `make test` (`perf_fairness`) |
-| the same with reads per lookup of 1.1 to 2.6 by tenant, weights 1 to 4 repeating and equal | 0.95 to 1.05 | 1.000 and 0.999 to 1.001 (large); 0.994 to 1.007 and 0.992 to 1.007 (small) | `make test` (`fairness_weights`) |
-| the same with weights of 250, 250 with tenant 0 loaded to 4.6 times its false positives, and 40 to 255 | 0.95 to 1.05 | 0.996 to 1.001, 0.994 to 1.001 and 0.989 to 1.003 (large); 0.998 to 1.001, 1.000 and 1.000 to 1.001 (small) | `make test` (`fairness_large_weights`) |
-| the same with weights of 40 to 255, guarantees in proportion, the heaviest tenant making the fewest reads (0.94 to 0.97 a lookup), three draws; small build: one weight of 64 to 255 for all, tenant 0 loaded, six draws | 0.95 to 1.05 | 0.995 to 1.005 (large); 0.996 to 1.003 (small) | `make test` (`fairness_heavy`) |
-| block's own time of a lookup of a tenant under its share, up to eight needed reads, against the memory latency as the memory drew it, every round counted | at most 24 cycles | missed, with no bound in the block (see Known issues); worst of a run 70 to 135 cycles over seeds 1 to 20 (large), 85 to 180 (small); fixed seed 92, 53 of 124 lookups over (large), and 130, 79 of 137 over (small) | `make test` (`perf_latency`); `make test-one TEST=perf_latency ARGS=+seed=N` |
+| the same with reads per lookup of 1.1 to 2.6 by tenant, weights 1 to 4 repeating and equal | 0.95 to 1.05 | 1.000 and 1.000 (large); 0.994 to 1.006 and 0.997 to 1.003 (small) | `make test` (`fairness_weights`) |
+| the same with weights of 250, 250 with tenant 0 loaded to 4.6 times its false positives, and 40 to 255 | 0.95 to 1.05 | 1.000 to 1.002, 0.997 to 1.011 and 0.992 to 1.003 (large); 1.000, 0.999 to 1.000 and 1.000 (small) | `make test` (`fairness_large_weights`) |
+| the same with weights of 40 to 255, guarantees in proportion, the heaviest tenant making the fewest reads (0.94 to 0.97 a lookup), three draws; small build: one weight of 64 to 255 for all, tenant 0 loaded, six draws | 0.95 to 1.05 | 0.994 to 1.004 (large); 0.998 to 1.002 (small) | `make test` (`fairness_heavy`) |
+| block's own time of a lookup of a tenant under its share, up to eight needed reads, against the memory latency as the memory drew it, every round counted | at most 24 cycles | missed, with no bound in the block (see Known issues); fixed seed 74, 50 of 125 lookups over (large), and 105, 99 of 142 over (small) | `make test` (`perf_latency`); `make test-one TEST=perf_latency ARGS=+seed=N` |
 | block's own time of such a lookup without the memory's response time (request to the last needed AR, and last beat to TVALID) | at most 24 cycles | 24 at worst, both builds | `make test` (`sparse_service`) |
 | result of a lookup with no read among backlogged tenants whose lookups need none | at most 24 cycles | 13 (large) and 12 (small) at worst | `make test` (`decision_wait`) |
-| result of a lookup with no read among backlogged tenants whose lookups each need one read, memory latency 8 and 8 to 64 cycles | at most 24 cycles | 15 (large) and 19 (small) at worst | `make test` (`decision_run`) |
-| the same with a memory latency of 200 to 400 cycles | at most 24 cycles | 15 (large) and 16 (small) at worst | `make test` (`decision_loaded`) |
-| lookup rate fall against the memory bound, one update per 64 lookups | at most the update share (5.88% large, 20% small) | 1.51% (large), 1.12% (small) | `make test` (`perf_update`) |
-| commands answered against commands offered in the same run | all, within `U` | 2,091 of 2,090 (large); 922 of 926 (small) | `make test` (`perf_update`) |
-| route replacements, an ADD and a DELETE in turn, in one tenant, at one update per 64 lookups | pace and fall as above | 2,228 of 2,229 answered, fall 1.36% (large); 884 of 885, 0.96% (small) | `make test` (`perf_update_replace_one_tenant`) |
-| the same spread over the tenants | pace and fall as above | 2,312 of 2,308, 1.52% (large); 1,004 of 1,006, 1.22% (small) | `make test` (`perf_update_replace_spread`) |
-| the three mixes at one update per 32 lookups | none | `perf_update_double` 4,278 of 4,553 answered, fall 2.81% (large), 1,715 of 1,754, 1.99% (small); one tenant's replacements 3,804 of 4,569, 2.45% (large), 1,338 of 1,844, 1.51% (small); spread replacements 3,938 of 4,424, 2.46% (large), 1,864 of 2,295, 1.97% (small) | `make test` (`perf_update_double`, `perf_update_replace_one_tenant_double`, `perf_update_replace_spread_double`) |
+| result of a lookup with no read among backlogged tenants whose lookups each need one read, memory latency 8 and 8 to 64 cycles | at most 24 cycles | 22 (large) and 18 (small) at worst | `make test` (`decision_run`) |
+| the same with a memory latency of 200 to 400 cycles | at most 24 cycles | 23 (large) and 17 (small) at worst | `make test` (`decision_loaded`) |
+| four lookups with no read of four tenants sent in consecutive cycles among tenants whose lookups each need one read, 200 to 400 cycles | at most 24 cycles | missed in the large build, 32 at worst, 20 of 696 over (see Known issues); 19 (small) | `make test` (`decision_burst`) |
+| block's own time of a lookup decided by the first of its reads while its previous lookup still holds a context, among backlogged tenants | at most 24 cycles | 18, both builds; deciding AR at most 11 cycles after the request | `make test` (`early_turn_held`) |
+| read-beat share and lookup rate with mixed keys (27 to 35% of the lookups without a read), three weight draws | 0.95 to 1.05; at least 90% of the bound | missed (see Known issues): 0.871 to 1.060, 84 to 85% (large); 0.808 to 1.100, 88 to 97% (small) | `make test` (`fairness_mixed`) |
+| block's own time of a lookup of a tenant under its share among tenants with mixed keys | at most 24 cycles | missed in the large build, 32 at worst at five to eight reads, 14 of 271 over, lookups without a read 24 at worst; small build 23 at worst up to four reads, the range its fixed path allows, and 25 at eight | `make test` (`latency_mixed`) |
+| read-beat shares of three backlogged tenants beside a bursty one, 64 contexts each | 0.95 to 1.05 | missed in the large build, 0.722 to 1.420 with the R channel at 0.45 beats a cycle (see Known issues); 0.959 to 1.023 (small) | `make test` (`fairness_bursty`) |
+| lookup rate fall against the memory bound, one update per 64 lookups | at most the update share (5.88% large, 20% small) | 0.65% (large), 1.14% (small) | `make test` (`perf_update`) |
+| commands answered against commands offered in the same run | all, within `U` | 1,937 of 1,935 (large); 921 of 922 (small) | `make test` (`perf_update`) |
+| route replacements, an ADD and a DELETE in turn, in one tenant, at one update per 64 lookups | pace and fall as above | 2,110 of 2,095 answered, fall 0.43% (large); 878 of 881, 0.97% (small) | `make test` (`perf_update_replace_one_tenant`) |
+| the same spread over the tenants | pace and fall as above | 2,222 of 2,216, 0.87% (large); 994 of 997, 1.07% (small) | `make test` (`perf_update_replace_spread`) |
+| the three mixes at one update per 32 lookups | none | `perf_update_double` 4,038 of 4,449 answered, fall 1.42% (large), 1,750 of 1,744, 2.00% (small); one tenant's replacements 3,876 of 4,403, 1.47% (large), 1,402 of 1,833, 1.43% (small); spread replacements 3,808 of 4,061, 1.14% (large), 1,822 of 2,248, 2.95% (small) | `make test` (`perf_update_double`, `perf_update_replace_one_tenant_double`, `perf_update_replace_spread_double`) |
 | line, branch and cover-point coverage, top-level tests, all builds merged | 90% | 99.66% of lines (1,462 of 1,467), 98.16% of branches (1,443 of 1,470), 6 of 6 cover points | `make coverage-gate` |
 | formal proofs | pass | 10 proofs pass, 9 of them unbounded and the update engine's response order bounded at 10 cycles, 2 cover runs reach their targets, and the properties pass in both simulators | `make formal` |
 | Murphi models of the update ordering and of the flow table's commit protocol | every normal run passes and every variant without a wait ends in a counterexample, each run within five minutes | update ordering: 58 of 58 runs as expected, the longest 74 s; commit protocol: 12 of 12 with the commit turn that skips a side waiting for its stream, the longest 68 s; on this RTL, one run at a time on a loaded machine | `make model` |
@@ -203,12 +210,12 @@ on the inputs and a load on the outputs (`syn/swl_lpm.sdc`).
 
 | figure | requirement | measured | make target |
 |---|---|---|---|
-| reduced build, routed: worst setup and hold slack, slow corner (WC) | no negative slack at 3,125 ps | +480.3 ps setup, +39.8 ps hold | `make pnr` |
-| reduced build, routed: worst setup and hold slack, fast corner (BC) | no negative slack | +915.0 ps setup, +5.2 ps hold | `make pnr` |
-| reduced build, routing | every net routed, no DRC violation | 354,717 nets routed, 0 violations; 359,329 cells, 54,302 um2 of cells (8,708 um2 of macros) in a 90,810 um2 core, 59.8% | `make pnr` |
-| reduced build, synthesis estimate of the same netlist | | met with 436 ps to spare; unbuffered path report +563.8 ps; 245,834 cells, 52,939 registers | `make synth` |
-| large build, synthesis estimate | met at 3,125 ps | met with 57 ps to spare; unbuffered path report +148.4 ps; 739,406 cells, 133,351 registers, 479,569 um2 | `make synth` |
-| small build, synthesis estimate | met at 3,125 ps | met with 18 ps to spare; unbuffered path report +271.9 ps; 311,103 cells, 60,426 registers, 97,960 um2 | `make synth` |
+| reduced build, routed: worst setup and hold slack, slow corner (WC) | no negative slack at 3,125 ps | +641.2 ps setup, +28.2 ps hold | `make pnr` |
+| reduced build, routed: worst setup and hold slack, fast corner (BC) | no negative slack | +984.9 ps setup, +8.3 ps hold | `make pnr` |
+| reduced build, routing | every net routed, no DRC violation | 348,943 nets routed, 0 violations; 354,083 cells, 53,879 um2 of cells (8,708 um2 of macros) in a 90,826 um2 core, 59.3% | `make pnr` |
+| reduced build, synthesis estimate of the same netlist | | met with 445 ps to spare; unbuffered path report +473.8 ps; 245,807 cells, 52,960 registers | `make synth` |
+| large build, synthesis estimate | met at 3,125 ps | met with 75 ps to spare; unbuffered path report +28.9 ps; 739,284 cells, 133,435 registers, 479,543 um2 | `make synth` |
+| small build, synthesis estimate | met at 3,125 ps | met with 149 ps to spare; unbuffered path report +383.1 ps; 310,799 cells, 60,454 registers, 97,853 um2 | `make synth` |
 | small build, routed, on an earlier RTL and the earlier port constraints | no negative slack | every net routed (523,980), 0 violations; WC +181.7 ps setup, +33.0 ps hold; BC +794.5 ps setup, -5.9 ps hold, missed | `make pnr PNR_BUILD=small` |
 | reduced build, synthesized netlist against the RTL | equivalent | equivalent, whole design, macros at their pins, 165 s | `make equivalence` |
 | reduced build, routed netlist against the RTL | equivalent | equivalent, whole design, 161 s | `make equivalence` |
@@ -251,19 +258,40 @@ checks are incomplete for the LPM engine:
   142 cycles for the R channel. A lookup of several rounds also spends
   about 9 cycles of its own between a round's last beat and the next
   round's AR.
-- A lookup decided without a read (no candidate, or a disabled tenant)
-  takes one R channel cycle in the large build, where RREADY is held low for
-  a cycle to free its decision, at most one cycle in four. A tenant that
-  floods such lookups while the others read can therefore take up to a
-  quarter of the R channel's cycles, which are not charged to its deficit.
-  Several such lookups of different tenants arriving together leave four
-  cycles apart, so one that waits behind three others takes about 27
-  cycles.
-- The read shares are within 0.95 to 1.05 in every case on the fixed seeds
-  of both builds, and on seeds 1 to 5 of `fairness_weights`,
-  `fairness_large_weights`, `fairness_heavy` and `perf_fairness` in the
-  large build. In the small build every one of those runs passes but seed 3
-  of `fairness_heavy`. There, with one weight of 91 for all four tenants
+- A lookup decided without a read (no candidate, or a disabled tenant) can
+  take one R channel cycle, in which RREADY is held low so that its
+  decision finds a free cycle among the decisions of the reads. The
+  decision path takes one decision a cycle for both kinds. The large build
+  asks for that cycle on arrival where the reads decided a lookup in at
+  least 12 of the last 16 cycles, and otherwise after the decision was
+  blocked four cycles in a row (the small build after two). The grant
+  budget pays for every beat so held, so the reads granted never outrun
+  the R channel, but the cycle is charged to no tenant's deficit. A tenant
+  that floods such lookups while the others read can take up to a quarter
+  of the R channel's cycles from all of them. With mixed keys, where 27 to
+  35% of the lookups find no candidate, RREADY is low in about a tenth of
+  the cycles in the large build, and the lookup rate reaches 84 to 85% of
+  the memory bound against 90% (`fairness_mixed`, a listed known failure;
+  the small build reaches 97%, 88% and 93% on its three weight draws).
+  Four such lookups of different tenants sent in consecutive cycles while
+  the reads decide a lookup in most cycles, but in fewer than 12 of 16,
+  take up to 32 cycles in the large build (`decision_burst`, 20 of 696
+  over 24 on the fixed seed, a listed known failure; the small build
+  passes at 19). Lookups of five to eight needed reads of a tenant under
+  its share among tenants with mixed keys take up to 32 cycles of the
+  block's own in the large build (`latency_mixed`, 14 of 271 over 24, a
+  listed known failure; the small build passes, 23 at worst up to four
+  reads). Its cause has not been traced. A second decision path into
+  completion for lookups without reads would need no skipped beats, and
+  is not built.
+- The read shares of `perf_fairness`, `fairness_weights`,
+  `fairness_large_weights` and `fairness_heavy` are within 0.95 to 1.05 in
+  every case on the fixed seeds of both builds. On the RTL before the
+  grant budget paid for skipped beats and before the skip requests and
+  admission's early turns changed, they were also within it on seeds 1 to
+  5 in the large build, and in the small build on every one of those runs
+  but seed 3 of `fairness_heavy`; those seeds have not run on this RTL.
+  On that RTL, seed 3 of `fairness_heavy` gave the following. There, with one weight of 91 for all four tenants
   and tenant 0 loaded, tenant 3 (0.945 reads a lookup, all 64 of its
   contexts in use) gets 0.928 of its share. The scheduler does not hold it
   back. Its credit stays near the cap (440 beats on average), and its reads
@@ -273,12 +301,21 @@ checks are incomplete for the LPM engine:
   order. About 3% of its lookups read an overflow bucket after the primary
   one, so they take two memory latencies (about 660 cycles to the decision,
   against 310 for the rest), and the results behind them wait. Its 64
-  contexts then carry 0.217 beats a cycle against a share of 0.234. On seeds 7 of `fairness_heavy` (0.947)
+  contexts then carry 0.217 beats a cycle against a share of 0.234. On that RTL, seeds 7 of `fairness_heavy` (0.947)
   and 10 of `fairness_large_weights` (0.949) the small build falls short
   the same way, on the tenant of fewest reads a lookup with every context
-  in use. Since the kept credit follows the
-  weight, a participant of weight 16 or more can save up to 510 beats and
-  send them in one burst.
+  in use. The scheduler only hands on the beats that a tenant leaves, so a
+  tenant whose contexts bound its reads falls short wherever the others
+  can take more. With mixed keys (`fairness_mixed`) that gives 0.871 to
+  1.060 in the large build and 0.808 to 1.100 in the small one, on tenants
+  with many lookups that need no read or two memory latencies. With four
+  tenants of 64 contexts, one of them bursty (`fairness_bursty`), the small
+  build passes on the fixed seed (0.959 to 1.023), and the large build's R
+  channel carries only 0.45 beats a cycle, so every tenant's beats follow
+  its reads a lookup (1.420, 0.858 and 0.722 of an equal share at 1.26,
+  0.72 and 0.76 reads a lookup, a listed known failure). Since the kept
+  credit follows the weight, a participant of weight 16 or more can save
+  up to 510 beats and send them in one burst.
 - A lookup of several reads can miss the latency target even with an
   empty pipeline, because the AR channel takes one address a cycle and, in
   the small build, the R channel takes two beats a read. With every read of
@@ -304,16 +341,16 @@ checks are incomplete for the LPM engine:
   40,000 or so aimed at, because the hash matrix and the 128-bit keys do
   not scale with the build.
 - The large and small builds are not laid out on this RTL, so their timing
-  rests on the synthesis estimate, met with 57 ps and 18 ps, on paths from
-  the register file's epoch sequencer (large) and from admission into
-  hashing (small). These margins move by tens to a hundred picoseconds
+  rests on the synthesis estimate, met with 75 ps and 149 ps, on paths
+  within admission (large) and from the register file's access decode into
+  its epoch sequencer (small). These margins move by tens to a hundred picoseconds
   between runs after changes elsewhere in the block.
 - The small build's layout, tried once on an earlier RTL with the earlier
   port constraints and not run since, routed whole but missed hold at the
   fast corner by 5.9 ps (about 20 endpoints), because the hold repair
   reached its buffer limit. The 50 ps clock uncertainty applies to hold as
   well, so the repair buffers most register-to-register paths. The reduced
-  build meets hold at the fast corner with 5.2 ps to spare.
+  build meets hold at the fast corner with 8.3 ps to spare.
 - A filter word is refused when it lies in a region of either bank of
   another tenant. A tenant whose shadow bank is pointed at another tenant's
   region can therefore stop that tenant's filter writes there. They fail
@@ -337,8 +374,9 @@ checks are incomplete for the LPM engine:
   fails on large seeds 1, 2, 3, 8 and 10, each by one cycle. It passes on
   seed 9 since admission's early turns look at completion's order list
   rather than at the contexts held. The figures by the specification's
-  measure above were taken before that change. The cause of the remaining
-  misses has not been looked into.
+  measure above were taken before that change, and none of these seeds
+  has run since the grant budget began to pay for skipped beats. The cause
+  of the remaining misses has not been looked into.
 - The RREADY check of the update tests counts a lookup that overlaps an
   update command of its own tenant as one that may need no read, because
   it can see the tables from before or after the command. RREADY low beside
