@@ -217,8 +217,8 @@ on the inputs and a load on the outputs (`syn/swl_lpm.sdc`).
 | large build, synthesis estimate | met at 3,125 ps | met with 75 ps to spare; unbuffered path report +28.9 ps; 739,284 cells, 133,435 registers, 479,543 um2 | `make synth` |
 | small build, synthesis estimate | met at 3,125 ps | met with 149 ps to spare; unbuffered path report +383.1 ps; 310,799 cells, 60,454 registers, 97,853 um2 | `make synth` |
 | small build, routed, on an earlier RTL and the earlier port constraints | no negative slack | every net routed (523,980), 0 violations; WC +181.7 ps setup, +33.0 ps hold; BC +794.5 ps setup, -5.9 ps hold, missed | `make pnr PNR_BUILD=small` |
-| reduced build, synthesized netlist against the RTL | equivalent | equivalent, whole design, macros at their pins, 165 s | `make equivalence` |
-| reduced build, routed netlist against the RTL | equivalent | equivalent, whole design, 161 s | `make equivalence` |
+| reduced build, synthesized netlist against the RTL | equivalent | equivalent, whole design, macros at their pins, 257 s | `make equivalence` |
+| reduced build, routed netlist against the RTL | equivalent | equivalent, whole design, 401 s | `make equivalence` |
 | reduced build, synthesized netlist, top-level test `random` on its fixed seed | pass | pass, 63,733 checks | `make gls` |
 | reduced build, synthesized netlist started from unknown state | every control output known after reset | 12 control outputs known for 32 cycles after reset | `make gls` |
 
