@@ -165,7 +165,7 @@ backlogged (4 in the small build) and a memory latency drawn uniformly from
 | the same with reads per lookup of 1.1 to 2.6 by tenant, weights 1 to 4 repeating and equal | 0.95 to 1.05 | 1.000 and 1.000 (large); 0.994 to 1.006 and 0.997 to 1.003 (small) | `make test` (`fairness_weights`) |
 | the same with weights of 250, 250 with tenant 0 loaded to 4.6 times its false positives, and 40 to 255 | 0.95 to 1.05 | 1.000 to 1.002, 0.997 to 1.011 and 0.992 to 1.003 (large); 1.000, 0.999 to 1.000 and 1.000 (small) | `make test` (`fairness_large_weights`) |
 | the same with weights of 40 to 255, guarantees in proportion, the heaviest tenant making the fewest reads (0.94 to 0.97 a lookup), three draws; small build: one weight of 64 to 255 for all, tenant 0 loaded, six draws | 0.95 to 1.05 | 0.994 to 1.004 (large); 0.998 to 1.002 (small) | `make test` (`fairness_heavy`) |
-| block's own time of a lookup of a tenant under its share, up to eight needed reads, against the memory latency as the memory drew it, every round counted | at most 24 cycles | missed, with no bound in the block (see Known issues); fixed seed 74, 50 of 125 lookups over (large), and 105, 99 of 142 over (small) | `make test` (`perf_latency`); `make test-one TEST=perf_latency ARGS=+seed=N` |
+| block's own time of a lookup of a tenant under its share, up to eight needed reads, against the memory latency as the memory drew it, every round counted | at most 24 cycles | missed, with no bound in the block (see Known issues); worst of a run 65 to 125 cycles over seeds 1 to 20 (large), 87 to 218 (small); fixed seed 74, 50 of 125 lookups over (large), and 105, 99 of 142 over (small) | `make test` (`perf_latency`); `make test-one TEST=perf_latency ARGS=+seed=N` |
 | block's own time of such a lookup without the memory's response time (request to the last needed AR, and last beat to TVALID) | at most 24 cycles | 24 at worst, both builds | `make test` (`sparse_service`) |
 | result of a lookup with no read among backlogged tenants whose lookups need none | at most 24 cycles | 13 (large) and 12 (small) at worst | `make test` (`decision_wait`) |
 | result of a lookup with no read among backlogged tenants whose lookups each need one read, memory latency 8 and 8 to 64 cycles | at most 24 cycles | 22 (large) and 18 (small) at worst | `make test` (`decision_run`) |
@@ -252,10 +252,10 @@ checks are incomplete for the LPM engine:
   returns its ready reads sets how long a read waits, so the block puts no
   bound on that wait. As examples, over seeds 1 to 20 of `perf_latency`
   (`make test-one TEST=perf_latency BUILD=large ARGS=+seed=N`, and the same
-  with `BUILD=small`) the worst lookup of a run took 70 to 135 cycles of the
-  block's own in the large build and 85 to 180 in the small one, lookups
-  with one read up to 84 and 104, and a needed read waited up to 115 and
-  142 cycles for the R channel. A lookup of several rounds also spends
+  with `BUILD=small`) the worst lookup of a run took 65 to 125 cycles of the
+  block's own in the large build and 87 to 218 in the small one, lookups
+  with one read up to 63 and 135, and a needed read waited up to 105 and
+  189 cycles for the R channel. A lookup of several rounds also spends
   about 9 cycles of its own between a round's last beat and the next
   round's AR.
 - A lookup decided without a read (no candidate, or a disabled tenant) can
