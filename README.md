@@ -180,11 +180,11 @@ backlogged (4 in the small build) and a memory latency drawn uniformly from
 | route replacements, an ADD and a DELETE in turn, in one tenant, at one update per 64 lookups | pace and fall as above | 2,110 of 2,095 answered, fall 0.43% (large); 878 of 881, 0.97% (small) | `make test` (`perf_update_replace_one_tenant`) |
 | the same spread over the tenants | pace and fall as above | 2,222 of 2,216, 0.87% (large); 994 of 997, 1.07% (small) | `make test` (`perf_update_replace_spread`) |
 | the three mixes at one update per 32 lookups | none | `perf_update_double` 4,038 of 4,449 answered, fall 1.42% (large), 1,750 of 1,744, 2.00% (small); one tenant's replacements 3,876 of 4,403, 1.47% (large), 1,402 of 1,833, 1.43% (small); spread replacements 3,808 of 4,061, 1.14% (large), 1,822 of 2,248, 2.95% (small) | `make test` (`perf_update_double`, `perf_update_replace_one_tenant_double`, `perf_update_replace_spread_double`) |
-| line, branch and cover-point coverage, top-level tests, all builds merged | 90% | 99.66% of lines (1,462 of 1,467), 98.16% of branches (1,443 of 1,470), 6 of 6 cover points | `make coverage-gate` |
+| line, branch and cover-point coverage, top-level tests, all builds merged | 90% | 99.66% of lines (1,476 of 1,481), 98.13% of branches (1,470 of 1,498), 6 of 6 cover points | `make coverage-gate` |
 | formal proofs | pass | 10 proofs pass, 9 of them unbounded and the update engine's response order bounded at 10 cycles, 2 cover runs reach their targets, and the properties pass in both simulators | `make formal` |
 | Murphi models of the update ordering and of the flow table's commit protocol | every normal run passes and every variant without a wait ends in a counterexample, each run within five minutes | update ordering: 58 of 58 runs as expected, the longest 74 s; commit protocol: 12 of 12 with the commit turn that skips a side waiting for its stream, the longest 68 s; on this RTL, one run at a time on a loaded machine | `make model` |
 | mutants killed or proved equivalent | 30, at most two waived | 77 drawn, 65 count (12 lines gone, 5 of them with the read arbitration change): 60 killed, 3 proved equivalent (m03, m50, m65), 2 waived (m12, m23), no survivor | `make mutants` |
-| CI in a fresh clone with an empty HOME, both blocks side by side | about 30 minutes each, the whole run within 45 minutes | 41 min 4 s (2,464 s) on 8 cores for commit bbff9bc, passing, with every check of both blocks, with `TERM=dumb` and up to eight other test, build and proof jobs beside it for the whole run; the mutant tables took 1,907 s (LPM engine) and 1,956 s (flow table) of it | `.ci/run` (`make ci`) |
+| CI in a fresh clone with an empty HOME, both blocks side by side | about 30 minutes each, the whole run within 45 minutes | 34 min 3 s (2,043 s) on 8 cores for commit 91cdc3a, passing, with every check of both blocks, with `TERM=dumb` and a two-core layout run of the small build beside it for most of the run; the mutant tables took 1,877 s (LPM engine) and 1,957 s (flow table) of it | `.ci/run` (`make ci`) |
 
 The latency figure is the block's own time as the interface specification
 defines it under "Performance targets": from the request handshake to
@@ -200,13 +200,13 @@ limit of 256 plus one burst.
 
 ### Timing, layout and sign-off
 
-The reduced build is laid out. Its timing figure is the router's worst
-slack at both corners. The large and small builds are not laid out on this
-RTL, and their figure is the synthesis tool's own estimate of the layout,
-with the unbuffered path-report slack beside it for reference only. The
-small build was laid out once, on an earlier RTL with the earlier port
-constraints. Every port has a minimum and a maximum delay, a driving cell
-on the inputs and a load on the outputs (`syn/swl_lpm.sdc`).
+The reduced and small builds are laid out, and their timing figure is the
+router's worst slack at both corners. The small build misses hold at the
+fast corner. The large build is not laid out on this RTL, and its figure
+is the synthesis tool's own estimate of the layout, with the unbuffered
+path-report slack beside it for reference only. Every port has a minimum
+and a maximum delay, a driving cell on the inputs and a load on the
+outputs (`syn/swl_lpm.sdc`).
 
 | figure | requirement | measured | make target |
 |---|---|---|---|
@@ -216,7 +216,7 @@ on the inputs and a load on the outputs (`syn/swl_lpm.sdc`).
 | reduced build, synthesis estimate of the same netlist | | met with 445 ps to spare; unbuffered path report +473.8 ps; 245,807 cells, 52,960 registers | `make synth` |
 | large build, synthesis estimate | met at 3,125 ps | met with 75 ps to spare; unbuffered path report +28.9 ps; 739,284 cells, 133,435 registers, 479,543 um2 | `make synth` |
 | small build, synthesis estimate | met at 3,125 ps | met with 149 ps to spare; unbuffered path report +383.1 ps; 310,799 cells, 60,454 registers, 97,853 um2 | `make synth` |
-| small build, routed, on an earlier RTL and the earlier port constraints | no negative slack | every net routed (523,980), 0 violations; WC +181.7 ps setup, +33.0 ps hold; BC +794.5 ps setup, -5.9 ps hold, missed | `make pnr PNR_BUILD=small` |
+| small build, routed | no negative slack | every net routed (525,906), 0 violations; WC +65.7 ps setup, +22.8 ps hold; BC +742.7 ps setup, -10.0 ps hold, missed | `make pnr PNR_BUILD=small` |
 | reduced build, synthesized netlist against the RTL | equivalent | equivalent, whole design, macros at their pins, 257 s | `make equivalence` |
 | reduced build, routed netlist against the RTL | equivalent | equivalent, whole design, 401 s | `make equivalence` |
 | reduced build, synthesized netlist, top-level test `random` on its fixed seed | pass | pass, 63,733 checks | `make gls` |
@@ -340,15 +340,14 @@ checks are incomplete for the LPM engine:
 - The reduced layout build synthesizes to about 245,000 cells, not the
   40,000 or so aimed at, because the hash matrix and the 128-bit keys do
   not scale with the build.
-- The large and small builds are not laid out on this RTL, so their timing
-  rests on the synthesis estimate, met with 75 ps and 149 ps, on paths
-  within admission (large) and from the register file's access decode into
-  its epoch sequencer (small). These margins move by tens to a hundred picoseconds
-  between runs after changes elsewhere in the block.
-- The small build's layout, tried once on an earlier RTL with the earlier
-  port constraints and not run since, routed whole but missed hold at the
-  fast corner by 5.9 ps (about 20 endpoints), because the hold repair
-  reached its buffer limit. The 50 ps clock uncertainty applies to hold as
+- The large build is not laid out on this RTL, so its timing rests on the
+  synthesis estimate, met with 75 ps on a path within admission. That
+  margin moves by tens to a hundred picoseconds between runs after changes
+  elsewhere in the block.
+- The small build's layout routes whole but misses hold at the fast
+  corner: by 10.0 ps on this RTL, and by 5.9 ps (about 20 endpoints) on an
+  earlier RTL with the earlier port constraints, because the hold repair
+  reaches its buffer limit. The 50 ps clock uncertainty applies to hold as
   well, so the repair buffers most register-to-register paths. The reduced
   build meets hold at the fast corner with 8.3 ps to spare.
 - A filter word is refused when it lies in a region of either bank of
