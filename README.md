@@ -286,12 +286,12 @@ checks are incomplete for the LPM engine:
   is not built.
 - The read shares of `perf_fairness`, `fairness_weights`,
   `fairness_large_weights` and `fairness_heavy` are within 0.95 to 1.05 in
-  every case on the fixed seeds of both builds. On the RTL before the
-  grant budget paid for skipped beats and before the skip requests and
-  admission's early turns changed, they were also within it on seeds 1 to
-  5 in the large build, and in the small build on every one of those runs
-  but seed 3 of `fairness_heavy`; those seeds have not run on this RTL.
-  On that RTL, seed 3 of `fairness_heavy` gave the following. There, with one weight of 91 for all four tenants
+  every case on the fixed seeds of both builds, and on seeds 1 to 5 of
+  each in both builds (`make test-one TEST=... ARGS=+seed=N`, 0.984 to
+  1.023) but seed 3 of `fairness_heavy` in the small build, where tenant 3
+  gets 0.934 of its share. The following trace of that case was taken on
+  the RTL before the grant budget paid for skipped beats, which gave 0.928.
+  There, with one weight of 91 for all four tenants
   and tenant 0 loaded, tenant 3 (0.945 reads a lookup, all 64 of its
   contexts in use) gets 0.928 of its share. The scheduler does not hold it
   back. Its credit stays near the cap (440 beats on average), and its reads
@@ -363,19 +363,17 @@ checks are incomplete for the LPM engine:
 - Only the reduced build's netlists are proved equivalent and simulated,
   and only the synthesized one is simulated, not the routed one.
 - The top-level list has not run in the second simulator on this RTL.
-- On seeds other than the fixed one, a lookup of seven or eight reads of
-  the sparse tenant in `sparse_service` (large build) takes 25 to 27 cycles
-  of the block's own on seeds 1, 3 and 9, with its first AR 11 to 13 cycles
-  after the request handshake instead of 10, in three of four cases with no
-  read of its tenant outstanding. That is by the interface specification's
-  measure, to the drawn latency of the read that would end last. The test
-  in this tree measures from the AR of the read that returned last and
-  fails on large seeds 1, 2, 3, 8 and 10, each by one cycle. It passes on
-  seed 9 since admission's early turns look at completion's order list
-  rather than at the contexts held. The figures by the specification's
-  measure above were taken before that change, and none of these seeds
-  has run since the grant budget began to pay for skipped beats. The cause
-  of the remaining misses has not been looked into.
+- `sparse_service` measures from the AR of the read that returned last,
+  not to the drawn latency of the read that would end last as the
+  interface specification's measure does. By its own measure it passes on
+  this RTL on seeds 1 to 5 of both builds and on seeds 8 to 10 of the large
+  build (23 or 24 cycles). By the specification's measure, on the RTL
+  before admission's early turns looked at completion's order list, a
+  lookup of seven or eight reads of its sparse tenant took 25 to 27 cycles
+  on large seeds 1, 3 and 9, with its first AR 11 to 13 cycles after the
+  request handshake instead of 10. The test has not been changed to that
+  measure, so this RTL has no figure by it, and the cause of those misses
+  has not been looked into.
 - The RREADY check of the update tests counts a lookup that overlaps an
   update command of its own tenant as one that may need no read, because
   it can see the tables from before or after the command. RREADY low beside
